@@ -1,0 +1,289 @@
+kh_regs
+=======
+
+kh_regs holds the NVMe controller registers of BAR0, the 129 pairs of doorbells
+with the queue pointer file behind them, the enable, disable and shutdown
+sequencing, and the firmware APB port. It runs on the free clock and is never
+gated.
+
+The unit is split into four modules under ``rtl/regs``:
+
+=================== ===========================================================
+Module              Contents
+=================== ===========================================================
+``kh_regs``         Top level, wiring only.
+``kh_regs_bar``     BAR0 AXI4 slave, burst engine and MSI-X forwarding.
+``kh_regs_ctrl``    CAP to ACQ, CSTS, the enable state machine and the queue
+                    configuration channels.
+``kh_regs_ptr``     Pointer file, doorbell checks and the registered flags.
+``kh_regs_fw``      APB slave, window 0 registers, the doorbell event queue and
+                    forwarding to windows 1 to 7.
+=================== ===========================================================
+
+BAR0 slave
+----------
+
+One burst is served at a time, one beat per cycle. The engine takes a new AW or
+AR when it is idle or in the cycle of the last beat of the current burst, so
+single-beat doorbell writes can be accepted in every cycle. When both an AW and
+an AR wait, they are taken in turn. A read is taken only when no write burst is
+open, so its data includes every write accepted before it. B and R responses
+leave through two-entry queues, and every response is OKAY.
+
+The slave accepts INCR, FIXED and WRAP bursts. An AxSIZE above 8 bytes is
+treated as 8 bytes. Each beat is decoded on its 8-byte aligned address and
+covers two 32-bit registers. A register half is written only when one of its
+strobes is set, and the strobed bytes are merged into the register. A doorbell
+takes bits 15:0 of its whole 32-bit word when any of its four strobes is set,
+and bits 31:16 are ignored.
+
+========================== =====================================================
+Address                    Behaviour
+========================== =====================================================
+0000h to 0037h             Controller registers, see below.
+0038h to 0FFFh             Read zero, writes ignored.
+1000h to 1407h             Doorbells of queues 0 to 128. Reads return zero.
+1408h to 1FFFh             Read zero, writes ignored, no doorbell event.
+2000h to 280Fh             MSI-X table, forwarded to kh_irq.
+3000h to 3017h             MSI-X PBA, forwarded to kh_irq.
+any other address          Read zero, writes ignored.
+========================== =====================================================
+
+Every beat in the MSI-X ranges is one ``msix_req_o`` request with the offset in
+its window and ``pba`` set for the PBA. kh_irq answers every request, read or
+write, with one ``rvalid`` in order. A write beat is complete when kh_irq takes
+it, and up to six write answers may be outstanding. A read beat waits for its
+answer. If a clear reaches kh_irq while a read answer is outstanding, the beat
+returns zero data.
+
+Controller registers
+--------------------
+
+======= ======== ====== ============ =================================================
+Offset  Name     Access Reset        Fields
+======= ======== ====== ============ =================================================
+00h     CAP      RO     0000_0020_   MQES 15:0 = FFFFh, CQR 16 = 1, AMS 18:17 = 01b,
+                        1403_FFFFh   TO 31:24 = 20, DSTRD 35:32 = 0, CSS 44:37 = 01h,
+                                     MPSMIN 51:48 = 0, MPSMAX 55:52 = 0
+08h     VS       RO     0001_0400h
+0Ch     INTMS    RO     0            Writes ignored.
+10h     INTMC    RO     0            Writes ignored.
+14h     CC       RW     0            EN 0, CSS 6:4, MPS 10:7, AMS 13:11, SHN 15:14,
+                                     IOSQES 19:16, IOCQES 23:20. Other bits read 0.
+1Ch     CSTS     RO     0            RDY 0, CFS 1, SHST 3:2.
+20h     NSSR     RO     0            Not supported (CAP.NSSRS = 0).
+24h     AQA      RW     0            ASQS 11:0, ACQS 27:16.
+28h     ASQ      RW     0            Bits 63:12, bits 11:0 read 0.
+30h     ACQ      RW     0            Bits 63:12, bits 11:0 read 0.
+======= ======== ====== ============ =================================================
+
+Enable and disable
+~~~~~~~~~~~~~~~~~~
+
+When CC.EN goes from 0 to 1, the unit checks the configuration and raises the
+enable event (FW_IRQ_STATUS bit 0). The check bits are kept in CTRL_STATUS:
+
+* bit 4: CC.CSS is not 000b (NVM command set),
+* bit 5: CC.MPS is not 0 (4 KiB pages),
+* bit 6: CC.AMS is neither round robin nor weighted round robin with urgent,
+* bit 7: AQA.ASQS or AQA.ACQS is zero.
+
+Firmware answers in CTRL_ACK. A refusal, or an acceptance while any check bit
+is set, sets CSTS.CFS. An acceptance with no check bit set sends the admin SQ
+(``create`` = 1, qid 0, base from ASQ, size ASQS, prio 0) on ``sq_cfg`` and the
+admin CQ (qid 0, base from ACQ, size ACQS, vector 0, ``ien`` = 1) on ``cq_cfg``.
+The pointer file enables each admin queue when its config is taken, and CSTS.RDY
+rises in the cycle after both were taken. ``fetch_en_o`` is CSTS.RDY while
+CSTS.SHST is 00b.
+
+When CC.EN goes from 1 to 0 in any state, ``drain_req_o`` rises and stays high
+until ``drain_done_i``. The clear from kh_pm that comes before it disables every
+queue and zeroes the pointer file, drops a queue config that is still offered,
+empties the doorbell event queue and clears the enable, shutdown and overflow
+event bits. CC, AQA, ASQ, ACQ and the window 0 settings are kept. At
+``drain_done_i`` CSTS returns to zero. If CC.EN was written back to 1 during the
+drain, the enable event is raised at that point and the checks run on the CC
+value of that cycle.
+
+An FLR clear (``clr_i`` with ``pm_ctl_i.flr``) does all of that and also returns
+CC, AQA, ASQ, ACQ, CSTS and the enable state machine to their reset values. A
+host read that is in flight during an FLR clear may return the value from either
+side of it.
+
+Shutdown
+~~~~~~~~
+
+A CC write with a nonzero SHN while CSTS.SHST is 00b sets SHST to 01b and
+raises the shutdown event (FW_IRQ_STATUS bit 1). Firmware writes the shutdown
+complete bit of CTRL_ACK when it is done, which sets SHST to 10b. Further SHN
+writes are ignored until SHST returns to 00b at the end of a controller reset.
+Fetching stops while SHST is not 00b.
+
+Pointer file and doorbells
+--------------------------
+
+Each of the 129 queue pairs holds, in reset flops, the SQ tail, SQ head, SQ
+size, CQ head, reserved CQ tail, CQ size and the two enabled bits. Sizes are
+NVMe 0's based. A config taken on ``sq_cfg`` or ``cq_cfg`` sets the size,
+zeroes both pointers and sets the enabled bit to ``create``. kh_sqarb writes the
+SQ head and kh_cpl the reserved CQ tail with one-cycle pulses, and the host
+writes the SQ tail and the CQ head through the doorbells. A clear wins over a
+config, and a config wins over a pointer write in the same cycle.
+
+A doorbell is checked in the cycle of its W handshake, against the pointers as
+they were before that cycle:
+
+* a queue that is not enabled gives an invalid doorbell register event,
+* an SQ tail or CQ head greater than the queue size gives an invalid doorbell
+  value event,
+* a CQ head that is not between the current head and the reserved tail, inclusive
+  and wrapping at the end of the queue, gives an invalid doorbell value event.
+
+A refused doorbell changes nothing. An accepted SQ tail doorbell pulses
+``sq_db_o`` and an accepted CQ head doorbell pulses ``cq_db_o`` in the W
+handshake cycle. The pointer is written at the end of that cycle, and
+``sq_nonempty_o`` and ``cq_room_o`` show it in the next cycle. Both flags are
+registered from the next pointer values, so a head or tail pulse from a unit is
+also reflected in the next cycle. ``sq_nonempty_o[q]`` is the enabled bit and
+tail not equal to head. ``cq_room_o[q]`` is the enabled bit and the slot after
+the reserved tail not being the head.
+
+The read ports ``sq_rd``, ``cq_rd``, ``sqhd`` and ``cq_free`` are combinational
+from the flops and return zero for a qid above 128. ``cq_free_o`` is head minus
+tail minus 1 modulo the number of entries, built from two parallel sums.
+
+Doorbell events
+~~~~~~~~~~~~~~~
+
+Each refused beat becomes one entry in an 8-entry event queue, two cycles after
+its W handshake. One entry holds the qid, the event kind of the SQ tail half and
+of the CQ head half (0 none, 1 invalid register, 2 invalid value) and both
+values written, so a 64-bit beat that fails on both halves takes one entry. An
+event that finds the queue full is dropped and sets the overflow bit. Firmware
+reads the head entry in DB_EVT and DB_EVT_VALUE and removes it by writing
+DB_EVT_POP.
+
+Queue operations
+~~~~~~~~~~~~~~~~
+
+Firmware fills QOP_QID, QOP_BASE_LO, QOP_BASE_HI, QOP_SIZE and QOP_ATTR and
+writes QOP_CMD. The config is offered on the SQ or CQ channel from the next cycle
+and QOP_STATUS.BUSY stays set until it is taken. A command is refused, with
+QOP_STATUS.ERR set and nothing sent, when another config is still offered, while
+the admin queues are being sent, for an unknown command, for qid 0 or a qid above
+128, and for an SQ create whose CQ is 0 or above 128. ERR is updated by every
+QOP_CMD write. Base, size and the other attributes are not checked, which is
+left to firmware.
+
+Firmware APB port
+-----------------
+
+The APB slave decodes ``paddr[15:12]``. A transfer starts in its first access
+cycle and ends with PREADY from a register, so every transfer has at least one
+wait state. Window 0 is served by kh_regs. For windows 1 to 7 the access is
+offered on ``win_req_o`` until the unit's ``ready``, and the transfer ends in the
+cycle after the unit's ``rvalid`` with its data and ``err`` as PSLVERR. Windows 8
+to 15 answer PSLVERR. If a clear arrives while an answer from window 1 to 6 is
+outstanding and the answer is not in that cycle, the transfer ends with PSLVERR
+and zero data, because the cleared unit will not answer. kh_pm (window 7) is
+never cleared.
+
+``fw_irq_o`` is registered from FW_IRQ_STATUS and FW_IRQ_ENABLE.
+
+Window 0 registers
+~~~~~~~~~~~~~~~~~~
+
+Unlisted offsets answer PSLVERR. Writes to read-only registers are ignored
+without an error. Strobed bytes are merged into RW registers.
+
+====== ============== ====== =========== ==========================================================
+Offset Name           Access Reset       Fields
+====== ============== ====== =========== ==========================================================
+000h   ID             RO     4B48_0100h  31:16 "KH", 15:8 major 1, 7:0 minor 0
+004h   FW_IRQ_STATUS  RW1C   0           0 enable event, 1 shutdown event, 2 doorbell event queue
+                                         not empty (RO), 3 doorbell event dropped, 15:9 irq level
+                                         of window 7 to 1 (bit 8 + w, RO)
+008h   FW_IRQ_ENABLE  RW     0           Enables of the FW_IRQ_STATUS bits 0 to 3 and 9 to 15
+00Ch   CTRL_ACK       WO     0           0 accept enable, 1 refuse enable, 2 shutdown complete
+010h   CTRL_STATUS    RO     0           2:0 state (0 off, 1 waiting for acknowledge, 2 sending
+                                         admin queues, 3 ready, 4 refused, 5 draining), 7:4 check
+                                         bits, 8 CC.EN, 9 RDY, 10 CFS, 12:11 SHST
+014h   CC             RO     0           Copy of CC
+020h   QOP_QID        RW     0           7:0 queue identifier
+024h   QOP_BASE_LO    RW     0           31:12 base address bits 31:12
+028h   QOP_BASE_HI    RW     0           31:0 base address bits 63:32
+02Ch   QOP_SIZE       RW     0           15:0 queue size, 0's based
+030h   QOP_ATTR       RW     0           7:0 CQ of an SQ, 15:8 interrupt vector of a CQ, 16 interrupts
+                                         enabled, 18:17 SQ priority (0 urgent to 3 low)
+034h   QOP_CMD        WO     0           2:0 command: 1 create SQ, 2 delete SQ, 3 create CQ, 4 delete CQ
+038h   QOP_STATUS     RO     0           0 BUSY, 1 ERR
+040h   DB_EVT         RO     0           31 valid, 11:10 CQ head kind, 9:8 SQ tail kind, 7:0 qid.
+                                         Zero while the queue is empty.
+044h   DB_EVT_VALUE   RO     0           31:16 CQ head written, 15:0 SQ tail written
+048h   DB_EVT_POP     WO     0           Any write removes the head entry
+04Ch   DB_EVT_COUNT   RO     0           3:0 entries in the event queue
+050h   PTR_QID        RW     0           7:0 queue shown by the PTR registers
+054h   PTR_SQ         RO     0           31:16 SQ head, 15:0 SQ tail
+058h   PTR_CQ         RO     0           31:16 reserved CQ tail, 15:0 CQ head
+05Ch   PTR_SIZE       RO     0           31:16 CQ size, 15:0 SQ size
+060h   PTR_EN         RO     0           1 CQ enabled, 0 SQ enabled
+====== ============== ====== =========== ==========================================================
+
+Window 0 settings (FW_IRQ_ENABLE, the QOP fields and PTR_QID) are kept across
+every clear, FLR included. The event bits 0, 1 and 3, QOP_STATUS and the event
+queue are cleared by every clear.
+
+Reset
+-----
+
+Every control flop has the asynchronous reset. Each AXI ready is low during reset,
+in the first cycle after it and during a clear, and PREADY is low until a
+transfer has been started. An APB access whose access phase falls in the first
+cycle after reset is served normally. A burst that was open when a clear
+arrives continues after it.
+
+Tests
+-----
+
+``dv/unit/regs/tb_kh_regs.sv`` (tests ``regs`` and ``regs_seed3`` in
+``dv/tests.txt``) drives the unit alone with a host AXI master, an APB master,
+models of kh_irq, kh_sqarb, kh_cpl, kh_pm and the window units, and a
+cycle-level reference model of the registers, the pointer file, the event queue
+and the enable state machine written from this page. The model checks every
+registered output and read port in every cycle, every B and R response, every
+request into kh_irq and the windows, every queue config and every APB answer.
+Every output channel sees random backpressure, the host leaves random gaps, and
+the run starts from random flop values.
+
+============================== ====================================================================
+Phase                          What it checks
+============================== ====================================================================
+reset values                   CAP, VS and zero holes, writes to read-only registers, PSLVERR
+bursts                         INCR, FIXED and WRAP bursts of 4 and 8-byte beats with random
+                               strobes over the registers and the doorbells
+MSI-X                          table and PBA forwarding at the range ends, random strobes
+enable refused                 refusal, check bits, CFS, disable of a refused controller
+enable checks                  40 random CC and AQA configurations, accept and refuse
+enable accepted                admin configs, RDY, fetch enable
+doorbells on every queue       valid and invalid tail and head writes on all 129 queues,
+                               disabled queues, 16-bit queue sizes
+doorbell latency               ``sq_db_o`` in the W cycle, ``sq_nonempty_o`` one cycle later
+event overflow                 dropped event and the overflow bit
+refused queue operations       qid 0, qid 129, unknown command, busy, deleted queue events
+random traffic                 doorbells, pointer writes from the units, firmware reads of the
+                               event queue and pointers, window forwarding, at 0%, 30% and 70%
+                               backpressure
+shutdown                       SHST 01b and 10b, fetch enable
+disable and drain              drain handshake, queues cleared, ASQ kept
+clear aborts                   a clear while a window answer and an MSI-X read are outstanding
+clears under traffic           10 drain and FLR clears with back-to-back host accesses
+enable during drain            CC.EN written back to 1 before ``drain_done_i``
+FLR under traffic              BAR registers back to reset values
+reset under traffic            reset at a random cycle, then an APB access and host read and
+                               write in the first cycle after reset
+============================== ====================================================================
+
+The test fails if any of the counted cases (accepted and refused doorbells of
+both kinds, dropped events, MSI-X requests, window accesses, clears and FLR
+clears, pointer writes from the units, aborted MSI-X reads and window answers)
+was never reached.

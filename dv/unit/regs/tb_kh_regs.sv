@@ -1,0 +1,2158 @@
+// kh_regs unit testbench
+
+module tb_kh_regs;
+  import kh_pkg::*;
+
+  localparam kh_cfg_t Cfg = kh_pkg::KhCfg;
+  localparam int NumQ = Cfg.num_queues;
+  localparam int Vectors = Cfg.vectors;
+  localparam int PbaWords = (Vectors + 63) / 64;
+  localparam int Watchdog = 2000000;
+  localparam int EvtDepth = 8;
+
+  // Window 0 offsets
+  localparam logic [15:0] FwId = 16'h0000;
+  localparam logic [15:0] FwIrqStatus = 16'h0004;
+  localparam logic [15:0] FwIrqEnable = 16'h0008;
+  localparam logic [15:0] FwCtrlAck = 16'h000c;
+  localparam logic [15:0] FwCtrlStatus = 16'h0010;
+  localparam logic [15:0] FwCc = 16'h0014;
+  localparam logic [15:0] FwQopQid = 16'h0020;
+  localparam logic [15:0] FwQopBaseLo = 16'h0024;
+  localparam logic [15:0] FwQopBaseHi = 16'h0028;
+  localparam logic [15:0] FwQopSize = 16'h002c;
+  localparam logic [15:0] FwQopAttr = 16'h0030;
+  localparam logic [15:0] FwQopCmd = 16'h0034;
+  localparam logic [15:0] FwQopStatus = 16'h0038;
+  localparam logic [15:0] FwDbEvt = 16'h0040;
+  localparam logic [15:0] FwDbEvtValue = 16'h0044;
+  localparam logic [15:0] FwDbEvtPop = 16'h0048;
+  localparam logic [15:0] FwDbEvtCount = 16'h004c;
+  localparam logic [15:0] FwPtrQid = 16'h0050;
+  localparam logic [15:0] FwPtrSq = 16'h0054;
+  localparam logic [15:0] FwPtrCq = 16'h0058;
+  localparam logic [15:0] FwPtrSize = 16'h005c;
+  localparam logic [15:0] FwPtrEn = 16'h0060;
+
+  // Controller states as firmware reads them
+  localparam int StOff = 0;
+  localparam int StWaitAck = 1;
+  localparam int StAdmin = 2;
+  localparam int StReady = 3;
+  localparam int StFailed = 4;
+  localparam int StDrain = 5;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  kh_pm_ctl_t pm_ctl;
+  logic clr;
+  bar_req_t bar_req;
+  bar_rsp_t bar_rsp;
+  apb_req_t apb_req;
+  apb_rsp_t apb_rsp;
+  logic fw_irq;
+  kh_rb_req_t [7:1] win_req;
+  kh_rb_rsp_t [7:1] win_rsp;
+  logic [7:1] win_irq;
+  kh_msix_req_t msix_req;
+  kh_msix_rsp_t msix_rsp;
+  logic [NumQ-1:0] sq_nonempty;
+  logic [NumQ-1:0] cq_room;
+  logic [QidW-1:0] sq_rd_qid;
+  logic [QptrW-1:0] sq_rd_tail;
+  logic [QptrW-1:0] sq_rd_head;
+  kh_ptr_wr_t sq_head_wr;
+  logic [QidW-1:0] cq_free_qid;
+  logic [QptrW-1:0] cq_free;
+  logic [QidW-1:0] cq_rd_qid;
+  logic [QptrW-1:0] cq_rd_head;
+  logic [QptrW-1:0] cq_rd_tail;
+  kh_ptr_wr_t cq_tail_wr;
+  logic [QidW-1:0] sqhd_qid;
+  logic [QptrW-1:0] sqhd;
+  logic sq_db;
+  logic cq_db;
+  logic fetch_en;
+  kh_qcfg_t sq_cfg;
+  logic sq_cfg_valid;
+  logic sq_cfg_ready;
+  kh_qcfg_t cq_cfg;
+  logic cq_cfg_valid;
+  logic cq_cfg_ready;
+  logic drain_req;
+  logic drain_done;
+
+  kh_regs dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .pm_ctl_i      (pm_ctl),
+      .clr_i         (clr),
+      .bar_req_i     (bar_req),
+      .bar_rsp_o     (bar_rsp),
+      .apb_req_i     (apb_req),
+      .apb_rsp_o     (apb_rsp),
+      .fw_irq_o      (fw_irq),
+      .win_req_o     (win_req),
+      .win_rsp_i     (win_rsp),
+      .win_irq_i     (win_irq),
+      .msix_req_o    (msix_req),
+      .msix_rsp_i    (msix_rsp),
+      .sq_nonempty_o (sq_nonempty),
+      .sq_rd_qid_i   (sq_rd_qid),
+      .sq_rd_tail_o  (sq_rd_tail),
+      .sq_rd_head_o  (sq_rd_head),
+      .sq_head_wr_i  (sq_head_wr),
+      .cq_room_o     (cq_room),
+      .cq_free_qid_i (cq_free_qid),
+      .cq_free_o     (cq_free),
+      .cq_rd_qid_i   (cq_rd_qid),
+      .cq_rd_head_o  (cq_rd_head),
+      .cq_rd_tail_o  (cq_rd_tail),
+      .cq_tail_wr_i  (cq_tail_wr),
+      .sqhd_qid_i    (sqhd_qid),
+      .sqhd_o        (sqhd),
+      .sq_db_o       (sq_db),
+      .cq_db_o       (cq_db),
+      .fetch_en_o    (fetch_en),
+      .sq_cfg_o      (sq_cfg),
+      .sq_cfg_valid_o(sq_cfg_valid),
+      .sq_cfg_ready_i(sq_cfg_ready),
+      .cq_cfg_o      (cq_cfg),
+      .cq_cfg_valid_o(cq_cfg_valid),
+      .cq_cfg_ready_i(cq_cfg_ready),
+      .drain_req_o   (drain_req),
+      .drain_done_i  (drain_done)
+  );
+
+  always #5 clk = ~clk;
+
+  int unsigned cycle;
+  int unsigned errors;
+
+  task automatic fail(input string what);
+    $display("[%0d] MISMATCH %s", cycle, what);
+    errors++;
+    $fatal(1, "tb_kh_regs: %s", what);
+  endtask
+
+  // Inputs change just after the falling edge
+  task automatic tick(input int n = 1);
+    repeat (n) @(negedge clk);
+    #1;
+  endtask
+
+  // Random knobs, set per phase
+  int bp_pct;  // backpressure on every output channel, in percent
+  bit slow_units;  // kh_irq and window units answer late
+  int gap_pct;  // idle cycles between host beats
+  bit unit_traffic;  // kh_sqarb and kh_cpl pointer writes
+
+  // ==========================================================================
+  // Reference model
+  // ==========================================================================
+
+  // Pointer file
+  int m_sq_tail[NumQ];
+  int m_sq_head[NumQ];
+  int m_sq_size[NumQ];
+  int m_cq_head[NumQ];
+  int m_cq_tail[NumQ];
+  int m_cq_size[NumQ];
+  bit m_sq_en[NumQ];
+  bit m_cq_en[NumQ];
+  bit m_nonempty[NumQ];
+  bit m_room[NumQ];
+
+  // BAR registers and controller
+  logic [31:0] m_cc;
+  logic [31:0] m_aqa;
+  logic [63:0] m_asq;
+  logic [63:0] m_acq;
+  bit m_rdy;
+  bit m_cfs;
+  logic [1:0] m_shst;
+  int m_state;
+  logic [3:0] m_check;
+  bit m_admin_sent;
+
+  // Queue configuration channels
+  bit m_sq_valid;
+  bit m_cq_valid;
+  kh_qcfg_t m_sq_exp;
+  kh_qcfg_t m_cq_exp;
+  bit m_qop_err;
+
+  // Firmware window 0
+  logic [15:0] m_irq_enable;
+  bit m_en_evt;
+  bit m_shn_evt;
+  bit m_ovf;
+  logic [7:0] m_qop_qid;
+  logic [31:0] m_qop_base_lo;
+  logic [31:0] m_qop_base_hi;
+  logic [15:0] m_qop_size;
+  logic [18:0] m_qop_attr;
+  logic [7:0] m_ptr_qid;
+  bit m_irq;
+
+  // Doorbell events
+  typedef struct {
+    int qid;
+    int sq_kind;
+    int cq_kind;
+    int sq_value;
+    int cq_value;
+  } evt_t;
+  evt_t m_evt_fifo[$];
+  bit m_evt_pending;
+  evt_t m_evt_next;
+
+  // Host write bursts accepted and not yet finished
+  typedef struct {
+    logic [7:0] id;
+    logic [15:0] addr;
+    int len;
+    int size;
+    int burst;
+    int beat;
+  } burst_t;
+  burst_t m_wr_burst[$];
+
+  // Expected host responses
+  typedef struct {
+    logic [7:0] id;
+    logic [63:0] data;
+    bit from_msix;
+    bit last;
+    bit settled;
+    logic [15:0] base;
+  } rbeat_t;
+  rbeat_t exp_r[$];
+  logic [7:0] exp_b[$];
+
+  // Expected requests into kh_irq
+  typedef struct {
+    bit write;
+    logic [11:0] addr;
+    bit pba;
+    logic [63:0] wdata;
+    logic [7:0] wstrb;
+  } msix_exp_t;
+  msix_exp_t exp_msix[$];
+
+  logic [63:0] last_r_data;
+
+  // APB transfer in progress
+  bit m_apb_started;
+  logic [31:0] m_apb_rdata;
+  bit m_apb_err;
+  bit m_apb_forward;
+
+  // Counters for the end report
+  int unsigned n_db_ok, n_db_bad_reg, n_db_bad_val, n_evt_drop, n_rbeats, n_wbeats, n_msix;
+  int unsigned n_cfg, n_clr, n_flr, n_win, n_win_abort, n_head_wr, n_tail_wr, n_msix_abort;
+
+  function automatic bit cq_full(input int head, input int tail, input int size);
+    int next;
+    next = (tail == size) ? 0 : tail + 1;
+    return next == head;
+  endfunction
+
+  function automatic int cq_free_count(input int q);
+    int entries;
+    entries = m_cq_size[q] + 1;
+    return (m_cq_head[q] - m_cq_tail[q] - 1 + 2 * entries) % entries;
+  endfunction
+
+  function automatic void refresh_flags();
+    for (int q = 0; q < NumQ; q++) begin
+      m_nonempty[q] = m_sq_en[q] && (m_sq_tail[q] != m_sq_head[q]);
+      m_room[q] = m_cq_en[q] && !cq_full(m_cq_head[q], m_cq_tail[q], m_cq_size[q]);
+    end
+  endfunction
+
+  function automatic void clear_queues();
+    for (int q = 0; q < NumQ; q++) begin
+      m_sq_tail[q] = 0;
+      m_sq_head[q] = 0;
+      m_sq_size[q] = 0;
+      m_cq_head[q] = 0;
+      m_cq_tail[q] = 0;
+      m_cq_size[q] = 0;
+      m_sq_en[q]   = 0;
+      m_cq_en[q]   = 0;
+    end
+  endfunction
+
+  function automatic void model_reset();
+    clear_queues();
+    refresh_flags();
+    m_cc = 0;
+    m_aqa = 0;
+    m_asq = 0;
+    m_acq = 0;
+    m_rdy = 0;
+    m_cfs = 0;
+    m_shst = 0;
+    m_state = StOff;
+    m_check = 0;
+    m_admin_sent = 0;
+    m_sq_valid = 0;
+    m_cq_valid = 0;
+    m_qop_err = 0;
+    m_irq_enable = 0;
+    m_en_evt = 0;
+    m_shn_evt = 0;
+    m_ovf = 0;
+    m_qop_qid = 0;
+    m_qop_base_lo = 0;
+    m_qop_base_hi = 0;
+    m_qop_size = 0;
+    m_qop_attr = 0;
+    m_ptr_qid = 0;
+    m_irq = 0;
+    m_evt_fifo.delete();
+    m_evt_pending = 0;
+    m_wr_burst.delete();
+    exp_r.delete();
+    exp_b.delete();
+    exp_msix.delete();
+    m_apb_started = 0;
+  endfunction
+
+  // Byte merge
+  function automatic logic [31:0] merge(input logic [31:0] old_value, input logic [31:0] data,
+                                        input logic [3:0] strb);
+    logic [31:0] r;
+    for (int b = 0; b < 4; b++) r[8*b+:8] = strb[b] ? data[8*b+:8] : old_value[8*b+:8];
+    return r;
+  endfunction
+
+  // BAR read value of an 8-byte aligned beat
+  function automatic logic [63:0] bar_local(input logic [15:0] base, input logic [31:0] cc);
+    case (base)
+      16'h0000: return {32'h0000_0020, 8'd20, 5'd0, 2'b01, 1'b1, 16'hffff};
+      16'h0008: return {32'h0, 32'h0001_0400};
+      16'h0010: return {cc, 32'h0};
+      16'h0018: return {28'h0, m_shst, m_cfs, m_rdy, 32'h0};
+      16'h0020: return {m_aqa, 32'h0};
+      16'h0028: return {m_asq[63:12], 12'h0};
+      16'h0030: return {m_acq[63:12], 12'h0};
+      default:  return '0;
+    endcase
+  endfunction
+
+  typedef enum int {
+    RegionLocal,
+    RegionDoorbell,
+    RegionTable,
+    RegionPba,
+    RegionNone
+  } region_e;
+
+  function automatic region_e region_of(input logic [15:0] base);
+    if (base < 16'h1000) return RegionLocal;
+    if (base < 16'h1000 + 8 * NumQ) return RegionDoorbell;
+    if (base >= 16'h2000 && base < 16'h2000 + 16 * Vectors) return RegionTable;
+    if (base >= 16'h3000 && base < 16'h3000 + 8 * PbaWords) return RegionPba;
+    return RegionNone;
+  endfunction
+
+  // Address of beat n of a burst, from the AXI rules
+  function automatic logic [15:0] beat_addr(input logic [15:0] start, input int size,
+                                            input int burst, input int len, input int n);
+    int bytes;
+    int aligned;
+    int addr;
+    int total;
+    int lower;
+    bytes   = 1 << size;
+    aligned = (int'(start) / bytes) * bytes;
+    if (burst == 0) return start;
+    if (n == 0) return start;
+    if (burst == 1) return 16'(aligned + n * bytes);
+    total = bytes * (len + 1);
+    lower = (int'(start) / total) * total;
+    addr  = aligned + n * bytes;
+    while (addr >= lower + total) addr -= total;
+    return 16'(addr);
+  endfunction
+
+  // Doorbell decision from the state before the edge
+  typedef struct {
+    bit sq_touch;
+    bit cq_touch;
+    bit sq_ok;
+    bit cq_ok;
+    int sq_new;
+    int cq_new;
+    int sq_kind;
+    int cq_kind;
+  } db_t;
+
+  function automatic db_t doorbell(input int q, input logic [63:0] data, input logic [7:0] strb);
+    db_t d;
+    int  head;
+    int  tail;
+    bit  window_ok;
+    d.sq_touch = (strb[3:0] != 0);
+    d.cq_touch = (strb[7:4] != 0);
+    d.sq_new = data[15:0];
+    d.cq_new = data[47:32];
+    d.sq_ok = m_sq_en[q] && d.sq_new <= m_sq_size[q];
+    head = m_cq_head[q];
+    tail = m_cq_tail[q];
+    if (head <= tail) window_ok = d.cq_new >= head && d.cq_new <= tail;
+    else window_ok = d.cq_new >= head || d.cq_new <= tail;
+    d.cq_ok   = m_cq_en[q] && d.cq_new <= m_cq_size[q] && window_ok;
+    d.sq_kind = !d.sq_touch ? 0 : !m_sq_en[q] ? 1 : !d.sq_ok ? 2 : 0;
+    d.cq_kind = !d.cq_touch ? 0 : !m_cq_en[q] ? 1 : !d.cq_ok ? 2 : 0;
+    return d;
+  endfunction
+
+  // Firmware window 0 read value before the edge
+  function automatic logic [31:0] fw_read(input logic [11:0] off, output bit hit);
+    logic [31:0] v;
+    int pq;
+    evt_t h;
+    hit = 1;
+    v   = 0;
+    pq  = m_ptr_qid;
+    if (m_evt_fifo.size() > 0) h = m_evt_fifo[0];
+    else h = '{0, 0, 0, 0, 0};
+    case (16'(off))
+      FwId: v = 32'h4b48_0100;
+      FwIrqStatus: v = irq_status();
+      FwIrqEnable: v = 32'(m_irq_enable);
+      FwCtrlAck: v = 0;
+      FwCtrlStatus: begin
+        v[2:0] = 3'(m_state);
+        v[7:4] = m_check;
+        v[8] = m_cc[0];
+        v[9] = m_rdy;
+        v[10] = m_cfs;
+        v[12:11] = m_shst;
+      end
+      FwCc: v = m_cc;
+      FwQopQid: v = 32'(m_qop_qid);
+      FwQopBaseLo: v = {m_qop_base_lo[31:12], 12'h0};
+      FwQopBaseHi: v = m_qop_base_hi;
+      FwQopSize: v = 32'(m_qop_size);
+      FwQopAttr: v = 32'(m_qop_attr);
+      FwQopCmd: v = 0;
+      FwQopStatus: v = {30'h0, m_qop_err, m_sq_valid | m_cq_valid};
+      FwDbEvt: begin
+        if (m_evt_fifo.size() > 0) begin
+          v = {1'b1, 19'h0, 2'(h.cq_kind), 2'(h.sq_kind), 8'(h.qid)};
+        end
+      end
+      FwDbEvtValue: if (m_evt_fifo.size() > 0) v = {16'(h.cq_value), 16'(h.sq_value)};
+      FwDbEvtPop: v = 0;
+      FwDbEvtCount: v = m_evt_fifo.size();
+      FwPtrQid: v = 32'(m_ptr_qid);
+      FwPtrSq: if (pq < NumQ) v = {16'(m_sq_head[pq]), 16'(m_sq_tail[pq])};
+      FwPtrCq: if (pq < NumQ) v = {16'(m_cq_tail[pq]), 16'(m_cq_head[pq])};
+      FwPtrSize: if (pq < NumQ) v = {16'(m_cq_size[pq]), 16'(m_sq_size[pq])};
+      FwPtrEn: if (pq < NumQ) v = {30'h0, m_cq_en[pq], m_sq_en[pq]};
+      default: hit = 0;
+    endcase
+    return v;
+  endfunction
+
+  function automatic logic [15:0] irq_status();
+    logic [15:0] s;
+    s = 0;
+    s[0] = m_en_evt;
+    s[1] = m_shn_evt;
+    s[2] = (m_evt_fifo.size() > 0);
+    s[3] = m_ovf;
+    s[15:9] = win_irq;
+    return s;
+  endfunction
+
+  // ==========================================================================
+  // Stimulus state, driven after each falling edge
+  // ==========================================================================
+
+  // Host transactions
+  typedef struct {
+    bit write;
+    logic [7:0] id;
+    logic [15:0] addr;
+    int len;
+    int size;
+    int burst;
+    logic [63:0] data[$];
+    logic [7:0] strb[$];
+  } txn_t;
+  txn_t aw_pend[$];
+  txn_t w_pend[$];
+  txn_t ar_pend[$];
+  int w_beat;
+  int outstanding;
+  logic [7:0] next_id;
+
+  // Handshakes seen at the last rising edge
+  bit aw_fire, w_fire, ar_fire, r_fire, b_fire;
+
+  // kh_irq model
+  typedef struct {
+    bit read;
+    logic [63:0] data;
+    int due;
+  } msix_ans_t;
+  msix_ans_t msix_ans[$];
+  logic [63:0] msix_table[2*Vectors];
+  logic [63:0] msix_pba[PbaWords];
+  logic [63:0] msix_rd_log[$];
+
+  // Firmware window units
+  typedef struct {
+    logic [31:0] rdata;
+    bit err;
+    int due;
+  } win_ans_t;
+  win_ans_t win_ans[8][$];
+  logic [31:0] win_mem[8][1024];
+  logic [31:0] win_last_rdata;
+  bit win_last_err;
+
+  // APB transfer being driven
+  logic [15:0] apb_addr;
+  bit apb_write;
+  logic [31:0] apb_wdata;
+  logic [3:0] apb_strb;
+
+  // Pointer writers
+  bit head_wr_last[NumQ];
+  bit tail_wr_last[NumQ];
+
+  // kh_pm model
+  int drain_wait;
+  bit drain_auto;
+
+  // ==========================================================================
+  // Model update at each rising edge
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_reset();
+      aw_fire = 0;
+      w_fire  = 0;
+      ar_fire = 0;
+      r_fire  = 0;
+      b_fire  = 0;
+    end else begin
+      model_edge();
+    end
+  end
+
+  task automatic model_edge();
+    bit en_fall;
+    bit en_rise;
+    bit shn_start;
+    bit admin_load;
+    bit accept;
+    bit refuse;
+    bit shn_done;
+    bit qop;
+    logic [2:0] qop_cmd;
+    bit qop_ok;
+    bit pop;
+    bit w1c_en;
+    bit w1c_shn;
+    bit w1c_ovf;
+    bit evt_push_ok;
+    bit db_valid;
+    int db_q;
+    db_t d;
+    logic [31:0] cc_new;
+    bit flr;
+    bit sq_apply;
+    bit cq_apply;
+    bit next_irq;
+    int next_state;
+
+    flr = clr & pm_ctl.flr;
+    next_irq = |(irq_status() & m_irq_enable);
+    aw_fire = bar_req.aw_valid & bar_rsp.aw_ready;
+    w_fire = bar_req.w_valid & bar_rsp.w_ready;
+    ar_fire = bar_req.ar_valid & bar_rsp.ar_ready;
+    r_fire = bar_rsp.r_valid & bar_req.r_ready;
+    b_fire = bar_rsp.b_valid & bar_req.b_ready;
+
+    // ---- Registered outputs against the model
+    for (int q = 0; q < NumQ; q++) begin
+      if (sq_nonempty[q] !== m_nonempty[q])
+        fail($sformatf("sq_nonempty[%0d]=%b model %b", q, sq_nonempty[q], m_nonempty[q]));
+      if (cq_room[q] !== m_room[q])
+        fail($sformatf("cq_room[%0d]=%b model %b", q, cq_room[q], m_room[q]));
+    end
+    if (fetch_en !== (m_rdy && m_shst == 0)) fail("fetch_en");
+    if (drain_req !== (m_state == StDrain))
+      fail($sformatf("drain_req %b state %0d", drain_req, m_state));
+    if (sq_cfg_valid !== m_sq_valid) fail("sq_cfg_valid");
+    if (cq_cfg_valid !== m_cq_valid) fail("cq_cfg_valid");
+    if (fw_irq !== m_irq) fail($sformatf("fw_irq %b model %b", fw_irq, m_irq));
+
+    // ---- Same-cycle read ports
+    check_read_ports();
+
+    // ---- Nothing is taken during a clear
+    if (clr && (aw_fire || w_fire || ar_fire)) fail("BAR transfer taken during a clear");
+
+    // ---- Host writes
+    if (aw_fire) begin
+      burst_t b;
+      b.id = bar_req.aw.id;
+      b.addr = bar_req.aw.addr;
+      b.len = bar_req.aw.len;
+      b.size = (bar_req.aw.size > 3) ? 3 : bar_req.aw.size;
+      b.burst = bar_req.aw.burst;
+      b.beat = 0;
+      m_wr_burst.push_back(b);
+    end
+
+    db_valid = 0;
+    en_fall = 0;
+    en_rise = 0;
+    shn_start = 0;
+    cc_new = m_cc;
+    if (w_fire) begin
+      burst_t b;
+      logic [15:0] a;
+      logic [15:0] base;
+      region_e r;
+      if (m_wr_burst.size() == 0) fail("W beat before its AW was taken");
+      b = m_wr_burst[0];
+      a = beat_addr(b.addr, b.size, b.burst, b.len, b.beat);
+      base = {a[15:3], 3'b000};
+      r = region_of(base);
+      n_wbeats++;
+      if (bar_req.w.last !== (b.beat == b.len)) fail("wlast driven wrong by the testbench");
+      case (r)
+        RegionLocal: begin
+          logic [63:0] data;
+          logic [ 7:0] strb;
+          data = bar_req.w.data;
+          strb = bar_req.w.strb;
+          if (base == 16'h0010 && strb[7:4] != 0) begin
+            cc_new = merge(m_cc, data[63:32], strb[7:4]) & 32'h00ff_fff1;
+            en_rise = cc_new[0] & ~m_cc[0];
+            en_fall = ~cc_new[0] & m_cc[0];
+            shn_start = (cc_new[15:14] != 0) && (m_shst == 0);
+          end
+          if (base == 16'h0020 && strb[7:4] != 0)
+            m_aqa = merge(m_aqa, data[63:32], strb[7:4]) & 32'h0fff_0fff;
+          if (base == 16'h0028) begin
+            if (strb[3:0] != 0)
+              m_asq[31:0] = merge(m_asq[31:0], data[31:0], strb[3:0]) & 32'hffff_f000;
+            if (strb[7:4] != 0) m_asq[63:32] = merge(m_asq[63:32], data[63:32], strb[7:4]);
+          end
+          if (base == 16'h0030) begin
+            if (strb[3:0] != 0)
+              m_acq[31:0] = merge(m_acq[31:0], data[31:0], strb[3:0]) & 32'hffff_f000;
+            if (strb[7:4] != 0) m_acq[63:32] = merge(m_acq[63:32], data[63:32], strb[7:4]);
+          end
+        end
+        RegionDoorbell: begin
+          db_valid = 1;
+          db_q = (base - 16'h1000) >> 3;
+        end
+        RegionTable, RegionPba: begin
+          msix_exp_t e;
+          e.write = 1;
+          e.pba   = (r == RegionPba);
+          e.addr  = 12'(base - (e.pba ? 16'h3000 : 16'h2000));
+          e.wdata = bar_req.w.data;
+          e.wstrb = bar_req.w.strb;
+          exp_msix.push_back(e);
+        end
+        default: ;
+      endcase
+      b.beat++;
+      if (b.beat > b.len) begin
+        exp_b.push_back(b.id);
+        void'(m_wr_burst.pop_front());
+      end else begin
+        m_wr_burst[0] = b;
+      end
+    end
+
+    // ---- Doorbell
+    if (db_valid) d = doorbell(db_q, bar_req.w.data, bar_req.w.strb);
+    if (sq_db !== (db_valid && d.sq_touch && d.sq_ok)) fail($sformatf("sq_db %b", sq_db));
+    if (cq_db !== (db_valid && d.cq_touch && d.cq_ok)) fail($sformatf("cq_db %b", cq_db));
+
+    // ---- Host reads, all earlier writes have taken effect
+    if (ar_fire) begin
+      int size;
+      size = (bar_req.ar.size > 3) ? 3 : bar_req.ar.size;
+      if (m_wr_burst.size() != 0) fail("read accepted while a write burst is unfinished");
+      for (int n = 0; n <= bar_req.ar.len; n++) begin
+        logic [15:0] a;
+        logic [15:0] base;
+        region_e r;
+        rbeat_t rb;
+        a = beat_addr(bar_req.ar.addr, size, bar_req.ar.burst, bar_req.ar.len, n);
+        base = {a[15:3], 3'b000};
+        r = region_of(base);
+        rb.id = bar_req.ar.id;
+        rb.base = base;
+        rb.last = (n == bar_req.ar.len);
+        rb.from_msix = (r == RegionTable || r == RegionPba);
+        rb.data = (r == RegionLocal) ? bar_local(base, cc_new) : '0;
+        rb.settled = 1;
+
+        // CSTS may move between the AR and the read of its beat while
+        // firmware or kh_pm can still act, so it is checked only when settled
+        if (r == RegionLocal && base == 16'h0018 &&
+            (m_state == StWaitAck || m_state == StAdmin || m_state == StDrain || m_shst == 1 ||
+             en_rise || en_fall || shn_start)) begin
+          rb.settled = 0;
+        end
+        if (rb.from_msix) begin
+          msix_exp_t e;
+          e.write = 0;
+          e.pba   = (r == RegionPba);
+          e.addr  = 12'(base - (e.pba ? 16'h3000 : 16'h2000));
+          e.wdata = 'x;
+          e.wstrb = 0;
+          exp_msix.push_back(e);
+        end
+        exp_r.push_back(rb);
+      end
+    end
+
+    if (b_fire) begin
+      if (exp_b.size() == 0) fail("unexpected B");
+      else if (bar_rsp.b.id !== exp_b[0] || bar_rsp.b.resp !== 2'b00) fail("B id or resp");
+      void'(exp_b.pop_front());
+      outstanding--;
+    end
+
+    if (r_fire) begin
+      rbeat_t rb;
+      logic [63:0] expect_data;
+      if (exp_r.size() == 0) fail("unexpected R");
+      rb = exp_r.pop_front();
+      expect_data = rb.data;
+      if (rb.from_msix) begin
+        if (msix_rd_log.size() == 0) fail("R beat from MSI-X without an answer");
+        expect_data = msix_rd_log.pop_front();
+      end
+      if (bar_rsp.r.id !== rb.id || bar_rsp.r.last !== rb.last || bar_rsp.r.resp !== 2'b00) begin
+        fail("R id, last or resp");
+      end
+      if ((rb.settled || rb.from_msix) && bar_rsp.r.data !== expect_data) begin
+        fail($sformatf("R data %h expected %h at %h", bar_rsp.r.data, expect_data, rb.base));
+      end
+      n_rbeats++;
+      last_r_data = bar_rsp.r.data;
+      if (rb.last) outstanding--;
+    end
+
+    // ---- Requests into kh_irq
+    if (msix_req.valid && msix_rsp.ready) begin
+      msix_exp_t e;
+      msix_ans_t ans;
+      int idx;
+      if (exp_msix.size() == 0) fail("unexpected MSI-X request");
+      e = exp_msix.pop_front();
+      if (msix_req.write !== e.write || msix_req.addr !== e.addr || msix_req.pba !== e.pba) begin
+        fail($sformatf(
+             "MSI-X request w%b a%h p%b expected w%b a%h p%b",
+             msix_req.write,
+             msix_req.addr,
+             msix_req.pba,
+             e.write,
+             e.addr,
+             e.pba
+             ));
+      end
+      if (e.write && (msix_req.wdata !== e.wdata || msix_req.wstrb !== e.wstrb))
+        fail("MSI-X write data");
+      idx = msix_req.addr >> 3;
+      ans.read = !e.write;
+      ans.due = cycle + 1 + (slow_units ? 80 : $urandom_range(3));
+      if (e.write) begin
+        for (int b = 0; b < 8; b++) begin
+          if (e.wstrb[b]) begin
+            if (e.pba) msix_pba[idx][8*b+:8] = e.wdata[8*b+:8];
+            else msix_table[idx][8*b+:8] = e.wdata[8*b+:8];
+          end
+        end
+        ans.data = 0;
+      end else begin
+        ans.data = e.pba ? msix_pba[idx] : msix_table[idx];
+      end
+      msix_ans.push_back(ans);
+      n_msix++;
+    end
+    if (msix_rsp.rvalid) begin
+      msix_ans_t ans;
+      ans = msix_ans.pop_front();
+      if (ans.read) msix_rd_log.push_back(ans.data);
+    end
+    if (clr) begin
+      // kh_irq is cleared, so answers not yet given are lost and a waiting read
+      // completes with zero data
+      foreach (msix_ans[i]) begin
+        if (msix_ans[i].read) begin
+          msix_rd_log.push_back('0);
+          n_msix_abort++;
+        end
+      end
+      msix_ans.delete();
+    end
+
+    // ---- APB
+    accept = 0;
+    refuse = 0;
+    shn_done = 0;
+    qop = 0;
+    qop_cmd = 0;
+    pop = 0;
+    w1c_en = 0;
+    w1c_shn = 0;
+    w1c_ovf = 0;
+    if (apb_req.psel && apb_req.penable && !m_apb_started && !clr) begin
+      logic [ 3:0] w;
+      logic [11:0] off;
+      m_apb_started = 1;
+      w = apb_req.paddr[15:12];
+      off = apb_req.paddr[11:0];
+      m_apb_forward = (w >= 1 && w <= 7);
+      if (w == 0) begin
+        bit hit;
+        logic [31:0] rv;
+        logic [31:0] mv;
+        logic [31:0] wd;
+        logic [3:0] st;
+        rv = fw_read(off, hit);
+        m_apb_rdata = apb_req.pwrite ? 0 : rv;
+        m_apb_err = !hit;
+        wd = apb_req.pwdata;
+        st = apb_req.pstrb;
+        mv = merge(rv, wd, st);
+        if (apb_req.pwrite) begin
+          case (16'(off))
+            FwIrqStatus: begin
+              w1c_en  = st[0] & wd[0];
+              w1c_shn = st[0] & wd[1];
+              w1c_ovf = st[0] & wd[3];
+            end
+            FwIrqEnable: m_irq_enable = mv[15:0] & 16'hfe0f;
+            FwCtrlAck: begin
+              accept   = st[0] & wd[0];
+              refuse   = st[0] & wd[1];
+              shn_done = st[0] & wd[2];
+            end
+            FwQopQid: m_qop_qid = mv[7:0];
+            FwQopBaseLo: m_qop_base_lo = mv & 32'hffff_f000;
+            FwQopBaseHi: m_qop_base_hi = mv;
+            FwQopSize: m_qop_size = mv[15:0];
+            FwQopAttr: m_qop_attr = mv[18:0];
+            FwQopCmd: begin
+              qop = st[0];
+              qop_cmd = wd[2:0];
+            end
+            FwDbEvtPop: pop = (m_evt_fifo.size() > 0);
+            FwPtrQid: m_ptr_qid = mv[7:0];
+            default: ;
+          endcase
+        end
+      end else if (w >= 8) begin
+        m_apb_rdata = 0;
+        m_apb_err   = 1;
+      end
+    end
+    if (apb_req.psel && apb_req.penable && apb_rsp.pready) begin
+      if (!m_apb_started) fail("pready before the transfer started");
+      m_apb_started = 0;
+    end
+
+    // ---- Config handshakes
+    sq_apply = m_sq_valid && sq_cfg_ready && !clr;
+    cq_apply = m_cq_valid && cq_cfg_ready && !clr;
+    if (sq_apply) begin
+      if (sq_cfg !== m_sq_exp) fail($sformatf("sq_cfg %p expected %p", sq_cfg, m_sq_exp));
+      n_cfg++;
+    end
+    if (cq_apply) begin
+      if (cq_cfg !== m_cq_exp) fail($sformatf("cq_cfg %p expected %p", cq_cfg, m_cq_exp));
+      n_cfg++;
+    end
+
+    // ---- Controller sequencing
+    next_state = m_state;
+    case (m_state)
+      StOff: if (en_rise) next_state = StWaitAck;
+      StWaitAck: begin
+        if (en_fall) next_state = StDrain;
+        else if (refuse || (accept && m_check != 0)) next_state = StFailed;
+        else if (accept) next_state = StAdmin;
+      end
+      StAdmin: begin
+        if (en_fall) next_state = StDrain;
+        else if (m_admin_sent && !m_sq_valid && !m_cq_valid) next_state = StReady;
+      end
+      StReady, StFailed: if (en_fall) next_state = StDrain;
+      StDrain: if (drain_done) next_state = cc_new[0] ? StWaitAck : StOff;
+      default: ;
+    endcase
+    admin_load = (m_state == StAdmin) && !m_admin_sent && !m_sq_valid && !m_cq_valid && !clr && !en_fall;
+
+    qop_ok = 0;
+    if (qop) begin
+      bit is_sq;
+      bit is_cq;
+      is_sq = (qop_cmd == 1) || (qop_cmd == 2);
+      is_cq = (qop_cmd == 3) || (qop_cmd == 4);
+      qop_ok = (is_sq || is_cq) && !m_sq_valid && !m_cq_valid && (m_state != StAdmin) && !clr &&
+          m_qop_qid != 0 && m_qop_qid < NumQ &&
+          (qop_cmd != 1 || (m_qop_attr[7:0] != 0 && m_qop_attr[7:0] < NumQ));
+    end
+
+    // ---- Doorbell event from the previous cycle enters the queue
+    evt_push_ok = 0;
+    if (m_evt_pending && !clr) begin
+      if (m_evt_fifo.size() < EvtDepth) evt_push_ok = 1;
+      else begin
+        m_ovf = 1;
+        n_evt_drop++;
+      end
+    end
+
+
+    // ==== Apply updates
+
+    // Event queue
+    if (pop) void'(m_evt_fifo.pop_front());
+    if (evt_push_ok) m_evt_fifo.push_back(m_evt_next);
+    m_evt_pending = 0;
+    if (db_valid && !clr && (d.sq_kind != 0 || d.cq_kind != 0)) begin
+      m_evt_pending = 1;
+      m_evt_next = '{db_q, d.sq_kind, d.cq_kind, d.sq_new, d.cq_new};
+    end
+    if (db_valid) begin
+      if (d.sq_kind == 1 || d.cq_kind == 1) n_db_bad_reg++;
+      if (d.sq_kind == 2 || d.cq_kind == 2) n_db_bad_val++;
+      if ((d.sq_touch && d.sq_ok) || (d.cq_touch && d.cq_ok)) n_db_ok++;
+    end
+
+    // Status bits
+    if (m_state != StWaitAck && next_state == StWaitAck && !flr) m_en_evt = 1;
+    else if (w1c_en) m_en_evt = 0;
+    if (shn_start && !flr) m_shn_evt = 1;
+    else if (w1c_shn) m_shn_evt = 0;
+    if (w1c_ovf && !(m_evt_pending && !evt_push_ok && !clr)) m_ovf = 0;
+
+    // Controller registers
+    if (next_state == StWaitAck && m_state != StWaitAck) begin
+      logic [31:0] cc_use;
+      cc_use = cc_new;
+      m_check[0] = (cc_use[6:4] != 0);
+      m_check[1] = (cc_use[10:7] != 0);
+      m_check[2] = (cc_use[13:11] > 1);
+      m_check[3] = (m_aqa[11:0] == 0) || (m_aqa[27:16] == 0);
+    end
+    if (m_state == StAdmin && next_state == StReady) m_rdy = 1;
+    if (m_state == StWaitAck && next_state == StFailed) m_cfs = 1;
+    if (m_state == StDrain && drain_done) begin
+      m_rdy  = 0;
+      m_cfs  = 0;
+      m_shst = 0;
+    end else if (shn_start) m_shst = 1;
+    else if (shn_done && m_shst == 1) m_shst = 2;
+    m_cc = cc_new;
+    if (admin_load) m_admin_sent = 1;
+    else if (clr || m_state != StAdmin) m_admin_sent = 0;
+    m_state = next_state;
+
+    // Config channels
+    if (sq_apply) begin
+      m_sq_en[sq_cfg.qid] = sq_cfg.create;
+      m_sq_tail[sq_cfg.qid] = 0;
+      m_sq_head[sq_cfg.qid] = 0;
+      m_sq_size[sq_cfg.qid] = sq_cfg.qsize;
+      m_sq_valid = 0;
+    end
+    if (cq_apply) begin
+      m_cq_en[cq_cfg.qid] = cq_cfg.create;
+      m_cq_head[cq_cfg.qid] = 0;
+      m_cq_tail[cq_cfg.qid] = 0;
+      m_cq_size[cq_cfg.qid] = cq_cfg.qsize;
+      m_cq_valid = 0;
+    end
+    if (admin_load) begin
+      m_sq_valid = 1;
+      m_cq_valid = 1;
+      m_sq_exp   = '{1'b1, 8'd0, m_asq[63:12], 16'(m_aqa[11:0]), 8'd0, 8'd0, 1'b0, 2'd0};
+      m_cq_exp   = '{1'b1, 8'd0, m_acq[63:12], 16'(m_aqa[27:16]), 8'd0, 8'd0, 1'b1, 2'd0};
+    end
+    if (qop) m_qop_err = !qop_ok;
+    if (qop_ok) begin
+      kh_qcfg_t c;
+      c.create = (qop_cmd == 1) || (qop_cmd == 3);
+      c.qid = m_qop_qid;
+      c.base_pfn = {m_qop_base_hi, m_qop_base_lo[31:12]};
+      c.qsize = m_qop_size;
+      c.cqid = m_qop_attr[7:0];
+      c.vector = m_qop_attr[15:8];
+      c.ien = m_qop_attr[16];
+      c.prio = m_qop_attr[18:17];
+      if (qop_cmd <= 2) begin
+        m_sq_valid = 1;
+        m_sq_exp   = c;
+      end else begin
+        m_cq_valid = 1;
+        m_cq_exp   = c;
+      end
+    end
+
+    // Pointer writes from the units and the host
+    if (!clr) begin
+      if (db_valid && d.sq_touch && d.sq_ok && !(sq_apply && sq_cfg.qid == db_q)) begin
+        m_sq_tail[db_q] = d.sq_new;
+      end
+      if (db_valid && d.cq_touch && d.cq_ok && !(cq_apply && cq_cfg.qid == db_q)) begin
+        m_cq_head[db_q] = d.cq_new;
+      end
+      if (sq_head_wr.valid && !(sq_apply && sq_cfg.qid == sq_head_wr.qid)) begin
+        m_sq_head[sq_head_wr.qid] = sq_head_wr.ptr;
+        n_head_wr++;
+      end
+      if (cq_tail_wr.valid && !(cq_apply && cq_cfg.qid == cq_tail_wr.qid)) begin
+        m_cq_tail[cq_tail_wr.qid] = cq_tail_wr.ptr;
+        n_tail_wr++;
+      end
+    end
+
+    // Clear from kh_pm
+    if (clr) begin
+      n_clr++;
+      clear_queues();
+      m_sq_valid = 0;
+      m_cq_valid = 0;
+      m_qop_err = 0;
+      m_en_evt = 0;
+      m_shn_evt = 0;
+      m_ovf = 0;
+      m_evt_fifo.delete();
+      m_evt_pending = 0;
+    end
+    if (flr) begin
+      // A read in flight may sample the registers on either side of the FLR
+      foreach (exp_r[i]) if (!exp_r[i].from_msix) exp_r[i].settled = 0;
+      n_flr++;
+      m_cc = 0;
+      m_aqa = 0;
+      m_asq = 0;
+      m_acq = 0;
+      m_rdy = 0;
+      m_cfs = 0;
+      m_shst = 0;
+      m_state = StOff;
+      m_check = 0;
+      m_admin_sent = 0;
+    end
+    refresh_flags();
+    m_irq = next_irq;
+  endtask
+
+  // Read ports against the state before the edge
+  task automatic check_read_ports();
+    int q;
+    q = sq_rd_qid;
+    if (q < NumQ && (sq_rd_tail !== 16'(m_sq_tail[q]) || sq_rd_head !== 16'(m_sq_head[q]))) begin
+      fail($sformatf("sq_rd port q%0d", q));
+    end
+    q = cq_rd_qid;
+    if (q < NumQ && (cq_rd_head !== 16'(m_cq_head[q]) || cq_rd_tail !== 16'(m_cq_tail[q]))) begin
+      fail($sformatf("cq_rd port q%0d", q));
+    end
+    q = sqhd_qid;
+    if (q < NumQ && sqhd !== 16'(m_sq_head[q])) fail("sqhd port");
+    q = cq_free_qid;
+    if (q < NumQ && m_cq_en[q] && cq_free !== 16'(cq_free_count(q))) begin
+      fail($sformatf("cq_free q%0d %0d expected %0d", q, cq_free, cq_free_count(q)));
+    end
+  endtask
+
+  // ==========================================================================
+  // Drivers
+  // ==========================================================================
+
+  always @(negedge clk) begin
+    cycle++;
+    if (cycle > Watchdog) $fatal(1, "tb_kh_regs: watchdog expired at cycle %0d", cycle);
+  end
+
+  // Host AXI master, response readies and unit models
+  // Drivers run after the test thread and the kh_pm model in each cycle.
+  always @(negedge clk) begin
+    #2;
+    if (!rst_n) begin
+      bar_req <= '0;
+      sq_cfg_ready <= 0;
+      cq_cfg_ready <= 0;
+      sq_head_wr <= '0;
+      cq_tail_wr <= '0;
+      w_beat = 0;
+      for (int w = 1; w < 8; w++) win_ans[w].delete();
+      msix_ans.delete();
+      msix_rd_log.delete();
+      aw_pend.delete();
+      w_pend.delete();
+      ar_pend.delete();
+      outstanding = 0;
+    end else begin
+      drive_host();
+      drive_units();
+    end
+  end
+
+  task automatic drive_host();
+    bar_req_t r;
+    r = bar_req;
+
+    // AW
+    if (aw_fire) begin
+      r.aw_valid = 0;
+      void'(aw_pend.pop_front());
+    end
+    if (!r.aw_valid && aw_pend.size() > 0 && $urandom_range(99) >= gap_pct) begin
+      r.aw_valid = 1;
+      r.aw.id = aw_pend[0].id;
+      r.aw.addr = aw_pend[0].addr;
+      r.aw.len = 8'(aw_pend[0].len);
+      r.aw.size = 3'(aw_pend[0].size);
+      r.aw.burst = 2'(aw_pend[0].burst);
+    end
+
+    // W, which may run ahead of its AW
+    if (w_fire) begin
+      r.w_valid = 0;
+      w_beat++;
+      if (w_beat > w_pend[0].len) begin
+        void'(w_pend.pop_front());
+        w_beat = 0;
+      end
+    end
+    if (!r.w_valid && w_pend.size() > 0 && $urandom_range(99) >= gap_pct) begin
+      r.w_valid = 1;
+      r.w.data  = w_pend[0].data[w_beat];
+      r.w.strb  = w_pend[0].strb[w_beat];
+      r.w.last  = (w_beat == w_pend[0].len);
+    end
+
+    // AR
+    if (ar_fire) begin
+      r.ar_valid = 0;
+      void'(ar_pend.pop_front());
+    end
+    if (!r.ar_valid && ar_pend.size() > 0 && $urandom_range(99) >= gap_pct) begin
+      r.ar_valid = 1;
+      r.ar.id = ar_pend[0].id;
+      r.ar.addr = ar_pend[0].addr;
+      r.ar.len = 8'(ar_pend[0].len);
+      r.ar.size = 3'(ar_pend[0].size);
+      r.ar.burst = 2'(ar_pend[0].burst);
+    end
+
+    r.b_ready = ($urandom_range(99) >= bp_pct);
+    r.r_ready = ($urandom_range(99) >= bp_pct);
+    bar_req <= r;
+  endtask
+
+  task automatic drive_units();
+    kh_ptr_wr_t hw;
+    kh_ptr_wr_t tw;
+
+    // Config takers
+    sq_cfg_ready <= ($urandom_range(99) >= bp_pct);
+    cq_cfg_ready <= ($urandom_range(99) >= bp_pct);
+
+    // kh_sqarb consumes entries and kh_cpl reserves tails. Each queue is left
+    // alone for one cycle after a write, as the units mask it.
+    hw = '0;
+    tw = '0;
+    for (int q = 0; q < NumQ; q++) begin
+      head_wr_last[q] = sq_head_wr.valid && sq_head_wr.qid == q;
+      tail_wr_last[q] = cq_tail_wr.valid && cq_tail_wr.qid == q;
+    end
+    if (unit_traffic && $urandom_range(2) == 0) begin
+      int q;
+      q = $urandom_range(NumQ - 1);
+      if (m_nonempty[q] && !head_wr_last[q]) begin
+        int entries;
+        int span;
+        entries = m_sq_size[q] + 1;
+        span = (m_sq_tail[q] - m_sq_head[q] + entries) % entries;
+        hw.valid = 1;
+        hw.qid = 8'(q);
+        hw.ptr = 16'((m_sq_head[q] + 1 + $urandom_range(span - 1)) % entries);
+      end
+    end
+    if (unit_traffic && $urandom_range(2) == 0) begin
+      int q;
+      q = $urandom_range(NumQ - 1);
+      if (m_room[q] && !tail_wr_last[q]) begin
+        int entries;
+        int free;
+        int k;
+        entries = m_cq_size[q] + 1;
+        free = cq_free_count(q);
+        k = 1 + $urandom_range(((free < 8) ? free : 8) - 1);
+        tw.valid = 1;
+        tw.qid = 8'(q);
+        tw.ptr = 16'((m_cq_tail[q] + k) % entries);
+      end
+    end
+    sq_head_wr <= hw;
+    cq_tail_wr <= tw;
+
+    // Read port addresses
+    sq_rd_qid <= 8'($urandom_range(NumQ - 1));
+    cq_rd_qid <= 8'($urandom_range(NumQ - 1));
+    sqhd_qid <= 8'($urandom_range(NumQ - 1));
+    cq_free_qid <= 8'($urandom_range(NumQ - 1));
+  endtask
+
+  // kh_irq and the window units 1..7: random ready, in-order answers after a
+  // delay. A unit being cleared takes nothing.
+  always @(negedge clk) begin
+    kh_msix_rsp_t m;
+    #3;
+    m.ready  = ($urandom_range(99) >= bp_pct) && !clr && rst_n;
+    m.rvalid = (msix_ans.size() > 0) && (msix_ans[0].due <= cycle);
+    m.rdata  = (m.rvalid && msix_ans[0].read) ? msix_ans[0].data : 64'hx;
+    if (m.rvalid && !msix_ans[0].read) m.rdata = '0;
+    msix_rsp <= m;
+    for (int w = 1; w < 8; w++) begin
+      kh_rb_rsp_t s;
+      s.ready = ($urandom_range(99) >= bp_pct) && (w == 7 || !clr) && rst_n;
+      s.rvalid = (win_ans[w].size() > 0) && (win_ans[w][0].due <= cycle);
+      s.rdata = s.rvalid ? win_ans[w][0].rdata : 32'hx;
+      s.err = s.rvalid ? win_ans[w][0].err : 1'bx;
+      win_rsp[w] <= s;
+    end
+  end
+
+  // Window request taken or answered at the rising edge
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int w = 1; w < 8; w++) begin
+        if (win_rsp[w].rvalid) begin
+          win_last_rdata = win_rsp[w].rdata;
+          win_last_err   = win_rsp[w].err;
+          void'(win_ans[w].pop_front());
+        end
+        if (win_req[w].valid && win_rsp[w].ready) begin
+          win_ans_t a;
+          int idx;
+          if (!(apb_req.psel && apb_addr[15:12] == 4'(w)))
+            fail("window request without an APB access");
+          if (win_req[w].addr !== apb_addr[11:0] || win_req[w].write !== apb_write ||
+              (apb_write && (win_req[w].wdata !== apb_wdata || win_req[w].wstrb !== apb_strb)) ||
+              (!apb_write && win_req[w].wstrb !== 0)) begin
+            fail("forwarded window request");
+          end
+          idx = win_req[w].addr[11:2];
+          a.err = win_req[w].addr[11];
+          a.rdata = 0;
+          if (!a.err) begin
+            if (win_req[w].write) begin
+              win_mem[w][idx] = merge(win_mem[w][idx], win_req[w].wdata, win_req[w].wstrb);
+            end else begin
+              a.rdata = win_mem[w][idx];
+            end
+          end
+          a.due = cycle + 1 +
+              (slow_units ? 100 : ($urandom_range(3) == 0) ? $urandom_range(12) : 0);
+          win_ans[w].push_back(a);
+          n_win++;
+        end
+      end
+
+      // A cleared unit forgets answers it has not given; kh_pm is never cleared
+      if (clr) begin
+        for (int w = 1; w < 7; w++) begin
+          if (win_ans[w].size() > 0) begin
+            n_win_abort++;
+            win_last_rdata = 0;
+            win_last_err   = 1;
+          end
+          win_ans[w].delete();
+        end
+      end
+    end
+  end
+
+  bit flr_pulse;
+
+  // kh_pm model: answers a drain request after a delay with a clear and done
+  always @(negedge clk) begin
+    #1;
+    if (!rst_n) begin
+      clr <= 0;
+      pm_ctl <= '0;
+      drain_done <= 0;
+      drain_wait = -1;
+    end else begin
+      clr <= 0;
+      pm_ctl.flr <= 0;
+      drain_done <= 0;
+      if (flr_pulse) begin
+        clr <= 1;
+        pm_ctl.flr <= 1;
+        flr_pulse = 0;
+      end else if (drain_auto && drain_req && !drain_done) begin
+        if (drain_wait < 0) drain_wait = 2 + $urandom_range(40);
+        else if (drain_wait == 1) begin
+          clr <= 1;
+          pm_ctl.drain <= 1;
+          drain_wait = 0;
+        end else if (drain_wait == 0) begin
+          drain_done   <= 1;
+          pm_ctl.drain <= 0;
+          drain_wait = -1;
+        end else drain_wait--;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Test helpers
+  // ==========================================================================
+
+  task automatic do_reset(input int cycles);
+    rst_n   = 0;
+    apb_req = '0;
+    win_irq = '0;
+    tick(cycles);
+    rst_n = 1;
+  endtask
+
+  // Queue a host transaction
+  task automatic bar_issue(input bit write, input logic [15:0] addr, input int len, input int size,
+                           input int burst, input logic [63:0] data[$], input logic [7:0] strb[$]);
+    txn_t t;
+    t.write = write;
+    t.id = next_id++;
+    t.addr = addr;
+    t.len = len;
+    t.size = size;
+    t.burst = burst;
+    t.data = data;
+    t.strb = strb;
+    outstanding++;
+    if (write) begin
+      aw_pend.push_back(t);
+      w_pend.push_back(t);
+    end else begin
+      ar_pend.push_back(t);
+    end
+  endtask
+
+  task automatic bar_wait(input int limit = 20000);
+    int n;
+    n = 0;
+    while (outstanding != 0 && rst_n) begin
+      tick();
+      n++;
+      if (n > limit) fail("host transactions did not complete");
+    end
+  endtask
+
+  // Single 32-bit register write, lanes from the address
+  task automatic bar_wr32(input logic [15:0] addr, input logic [31:0] value);
+    logic [63:0] d[$];
+    logic [ 7:0] s[$];
+    d.push_back(addr[2] ? {value, 32'h0} : {32'h0, value});
+    s.push_back(addr[2] ? 8'hf0 : 8'h0f);
+    bar_issue(1, addr, 0, 2, 1, d, s);
+  endtask
+
+  task automatic bar_wr64(input logic [15:0] addr, input logic [63:0] value);
+    logic [63:0] d[$];
+    logic [ 7:0] s[$];
+    d.push_back(value);
+    s.push_back(8'hff);
+    bar_issue(1, addr, 0, 3, 1, d, s);
+  endtask
+
+  task automatic bar_rd(input logic [15:0] addr, input int len, input int size, input int burst);
+    logic [63:0] d[$];
+    logic [ 7:0] s[$];
+    bar_issue(0, addr, len, size, burst, d, s);
+  endtask
+
+  // One APB transfer, checked against the model or the window unit
+  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                     output logic [31:0] rdata, input logic [3:0] strb = 4'hf);
+    apb_addr = addr;
+    apb_write = write;
+    apb_wdata = wdata;
+    apb_strb = write ? strb : 4'h0;
+    apb_req.paddr = addr;
+    apb_req.pwrite = write;
+    apb_req.pwdata = wdata;
+    apb_req.pstrb = apb_strb;
+    apb_req.pprot = 3'b000;
+    apb_req.psel = 1;
+    apb_req.penable = 0;
+    tick();
+    apb_req.penable = 1;
+    do tick(); while (!apb_rsp.pready && rst_n);
+
+    // A reset ends the transfer without an answer
+    if (!rst_n) begin
+      rdata   = '0;
+      apb_req = '0;
+      return;
+    end
+    rdata = apb_rsp.prdata;
+    if (m_apb_forward) begin
+      if (apb_rsp.pslverr !== win_last_err || (!write && !win_last_err && rdata !== win_last_rdata)) begin
+        fail($sformatf(
+             "APB %h forwarded answer %h/%b expected %h/%b",
+             addr,
+             rdata,
+             apb_rsp.pslverr,
+             win_last_rdata,
+             win_last_err
+             ));
+      end
+    end else if (apb_rsp.pslverr !== m_apb_err || rdata !== m_apb_rdata) begin
+      fail(
+          $sformatf(
+          "APB %h answer %h/%b expected %h/%b", addr, rdata, apb_rsp.pslverr, m_apb_rdata, m_apb_err
+          ));
+    end
+    tick();
+    apb_req.psel = 0;
+    apb_req.penable = 0;
+  endtask
+
+  task automatic fw_wr(input logic [15:0] addr, input logic [31:0] value);
+    logic [31:0] unused;
+    apb(1, addr, value, unused);
+  endtask
+
+  task automatic fw_rd(input logic [15:0] addr, output logic [31:0] value);
+    apb(0, addr, 0, value);
+  endtask
+
+  // Read a BAR register through the host port and return its value
+  task automatic bar_peek(input logic [15:0] addr, output logic [63:0] value);
+    bar_wait();
+    bar_rd(addr, 0, 3, 1);
+    bar_wait();
+    value = last_r_data;
+  endtask
+
+  task automatic wait_state(input int st, input int limit = 2000);
+    int n;
+    n = 0;
+    while (m_state != st) begin
+      tick();
+      if (++n > limit) fail($sformatf("controller never reached state %0d", st));
+    end
+  endtask
+
+  // Enable the controller with the admin queues given
+  task automatic enable_ctrl(input int asqs, input int acqs, input bit accept);
+    logic [31:0] v;
+    bar_wr32(16'h0024, {4'h0, 12'(acqs), 4'h0, 12'(asqs)});
+    bar_wr64(16'h0028, 64'h0000_1234_5678_9000);
+    bar_wr64(16'h0030, 64'h0000_0abc_def0_1000);
+    bar_wr32(16'h0014, 32'h0046_0001);
+    bar_wait();
+    wait_state(StWaitAck);
+    fw_rd(FwIrqStatus, v);
+    if (!v[0]) fail("no enable event");
+    fw_rd(FwCtrlStatus, v);
+    fw_wr(FwIrqStatus, 32'h1);
+    fw_wr(FwCtrlAck, accept ? 32'h1 : 32'h2);
+    if (accept) wait_state(StReady);
+    else wait_state(StFailed);
+  endtask
+
+  // Create an I/O queue pair through the firmware window
+  task automatic create_pair(input int q, input int sq_size, input int cq_size);
+    logic [31:0] v;
+    int n;
+    fw_wr(FwQopQid, q);
+    fw_wr(FwQopBaseLo, 32'(q) << 12);
+    fw_wr(FwQopBaseHi, 32'h1);
+    fw_wr(FwQopSize, cq_size);
+    fw_wr(FwQopAttr, {13'h0, 2'(q % 4), 1'b1, 8'(q), 8'(q)});
+    fw_wr(FwQopCmd, 3);
+    n = 0;
+    do begin
+      fw_rd(FwQopStatus, v);
+      if (++n > 100) fail("queue create stuck");
+    end while (v[0]);
+    if (v[1]) fail("CQ create refused");
+    fw_wr(FwQopSize, sq_size);
+    fw_wr(FwQopCmd, 1);
+    n = 0;
+    do begin
+      fw_rd(FwQopStatus, v);
+      if (++n > 100) fail("queue create stuck");
+    end while (v[0]);
+    if (v[1]) fail("SQ create refused");
+  endtask
+
+  // Random doorbell beats, mostly legal
+  task automatic random_doorbells(input int count, input int bad_pct);
+    for (int i = 0; i < count; i++) begin
+      logic [63:0] d[$];
+      logic [7:0] s[$];
+      int q;
+      int len;
+      int kind;
+      q   = ($urandom_range(9) == 0) ? $urandom_range(NumQ + 3) : pick_enabled_queue();
+      len = ($urandom_range(7) == 0) ? $urandom_range(3) : 0;
+      for (int n = 0; n <= len; n++) begin
+        int qq;
+        int sq_v;
+        int cq_v;
+        logic [7:0] st;
+        qq   = q + n;
+        sq_v = 0;
+        cq_v = 0;
+        if (qq < NumQ) begin
+          if ($urandom_range(99) < bad_pct) sq_v = m_sq_size[qq] + 1 + $urandom_range(3);
+          else sq_v = $urandom_range(m_sq_size[qq]);
+          if ($urandom_range(99) < bad_pct) cq_v = $urandom_range(m_cq_size[qq] + 2);
+          else begin
+            int entries;
+            int posted;
+            entries = m_cq_size[qq] + 1;
+            posted = (m_cq_tail[qq] - m_cq_head[qq] + entries) % entries;
+            cq_v = (m_cq_head[qq] + $urandom_range(posted)) % entries;
+          end
+        end
+        kind = $urandom_range(9);
+        case (kind)
+          0, 1, 2: st = 8'h0f;
+          3, 4, 5: st = 8'hf0;
+          6, 7: st = 8'hff;
+          8: st = 8'(1 << $urandom_range(7));
+          default: st = 8'($urandom_range(255));
+        endcase
+        d.push_back({16'($urandom_range(3) == 0 ? $urandom : 0), 16'(cq_v), 16'(0), 16'(sq_v)});
+        s.push_back(st);
+      end
+      bar_issue(1, 16'h1000 + 16'(8 * q), len, 3, 1, d, s);
+      if ($urandom_range(3) == 0) bar_wait();
+      else repeat ($urandom_range(2)) tick();
+    end
+  endtask
+
+  function automatic int pick_enabled_queue();
+    for (int tries = 0; tries < 20; tries++) begin
+      int q;
+      q = $urandom_range(NumQ - 1);
+      if (m_sq_en[q] || m_cq_en[q]) return q;
+    end
+    return 0;
+  endfunction
+
+  // Firmware drains the doorbell events it can see
+  task automatic drain_events(input int max);
+    logic [31:0] v;
+    for (int i = 0; i < max; i++) begin
+      fw_rd(FwDbEvt, v);
+      if (!v[31]) break;
+      fw_rd(FwDbEvtValue, v);
+      fw_wr(FwDbEvtPop, 1);
+    end
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  task automatic test_reset_values();
+    logic [63:0] v;
+    logic [31:0] f;
+    $display("[%0d] reset values and read-only registers", cycle);
+    bar_rd(16'h0000, 7, 3, 1);
+    bar_wait();
+    bar_peek(16'h0000, v);
+    if (v != 64'h0000_0020_1403_ffff) fail($sformatf("CAP %h", v));
+    bar_wr64(16'h0000, '1);
+    bar_wr64(16'h0008, '1);
+    bar_wr32(16'h0010, '1);
+    bar_wr32(16'h0020, '1);
+    bar_wr32(16'h001c, '1);
+    bar_wr64(16'h0f00, '1);
+    bar_wr64(16'h5000, '1);
+    bar_wr64(16'hfff8, '1);
+    bar_wait();
+    bar_rd(16'h0000, 15, 3, 1);
+    bar_rd(16'h0f00, 1, 3, 1);
+    bar_rd(16'h5000, 0, 3, 1);
+    bar_rd(16'h1000, 3, 3, 1);
+    bar_wait();
+    fw_rd(FwId, f);
+    fw_rd(FwCtrlStatus, f);
+    fw_rd(16'h0ffc, f);
+    fw_rd(16'h8000, f);
+    fw_rd(16'hf004, f);
+  endtask
+
+  task automatic test_bursts();
+    $display("[%0d] bursts, sizes and strobes", cycle);
+
+    // Byte strobes on the admin registers
+    for (int i = 0; i < 40; i++) begin
+      logic [63:0] d[$];
+      logic [ 7:0] s[$];
+      d.push_back({$urandom, $urandom});
+      s.push_back(8'($urandom_range(255)));
+      bar_issue(1, 16'h0020 + 16'(8 * $urandom_range(2)), 0, 3, 1, d, s);
+      if ($urandom_range(1)) bar_rd(16'h0020, 2, 3, 1);
+    end
+    bar_wait();
+
+    // INCR, FIXED and WRAP bursts, 4 and 8 byte beats, over registers and holes
+    for (int i = 0; i < 60; i++) begin
+      logic [63:0] d[$];
+      logic [7:0] s[$];
+      int burst;
+      int size;
+      int len;
+      logic [15:0] addr;
+      burst = $urandom_range(2);
+      size  = 2 + $urandom_range(1);
+      len   = (burst == 2) ? (1 << $urandom_range(1, 3)) - 1 : $urandom_range(9);
+      addr  = 16'(8 * $urandom_range(10)) + (size == 2 ? 16'(4 * $urandom_range(1)) : 0);
+      if ($urandom_range(3) == 0) addr = 16'h0fc0 + 16'(8 * $urandom_range(6));
+      for (int n = 0; n <= len; n++) begin
+        logic [15:0] a;
+        logic [ 7:0] st;
+        a = beat_addr(addr, size, burst, len, n);
+        d.push_back({$urandom, $urandom});
+        st = (size == 3) ? 8'($urandom_range(255)) : (a[2] ? 8'hf0 : 8'h0f);
+        if (a[15:3] == 13'h2 && $urandom_range(1)) st = st & 8'h0f;
+        s.push_back(st);
+      end
+      if ($urandom_range(1)) bar_issue(1, addr, len, size, burst, d, s);
+      else bar_issue(0, addr, len, size, burst, d, s);
+    end
+    bar_wait();
+
+    // Leave CC clear so the controller stays off
+    bar_wr64(16'h0010, 64'h0);
+    bar_wait();
+    wait_state(StOff, 500);
+    fw_wr(FwIrqStatus, 32'h3);
+  endtask
+
+  task automatic test_msix();
+    $display("[%0d] MSI-X table and PBA forwarding", cycle);
+    for (int i = 0; i < 150; i++) begin
+      logic [63:0] d[$];
+      logic [7:0] s[$];
+      int len;
+      logic [15:0] base;
+      len = $urandom_range(3);
+      case ($urandom_range(
+          3
+      ))
+        0: base = 16'h3000 + 16'(8 * $urandom_range(PbaWords));
+        1: base = 16'h2000 + 16'(16 * Vectors) - 16'h10 + 16'(8 * $urandom_range(2));
+        default: base = 16'h2000 + 16'(8 * $urandom_range(2 * Vectors - 1));
+      endcase
+      for (int n = 0; n <= len; n++) begin
+        d.push_back({$urandom, $urandom});
+        s.push_back(($urandom_range(3) == 0) ? 8'($urandom_range(255)) : 8'hff);
+      end
+      bar_issue($urandom_range(1), base, len, 3, 1, d, s);
+      if ($urandom_range(4) == 0) bar_wait();
+    end
+    bar_wait();
+  endtask
+
+  task automatic test_enable_refuse();
+    logic [63:0] v;
+    logic [31:0] f;
+    $display("[%0d] enable refused by firmware, then a bad configuration", cycle);
+    enable_ctrl(15, 15, 0);
+    bar_peek(16'h0018, v);
+    if (v[33:32] != 2'b10) fail($sformatf("CSTS after refuse %h", v[63:32]));
+    if (fetch_en) fail("fetch enabled after refuse");
+    bar_wr32(16'h0014, 32'h0046_0000);
+    bar_wait();
+    wait_state(StOff, 500);
+    bar_peek(16'h0018, v);
+    if (v[63:32] != 0) fail("CSTS after disable of a refused controller");
+
+    // MPS 8 KiB and AMS vendor specific fail the checks, accept is refused
+    bar_wr32(16'h0014, 32'h0046_3881);
+    bar_wait();
+    wait_state(StWaitAck);
+    fw_rd(FwCtrlStatus, f);
+    if (f[7:4] != 4'b0110) fail($sformatf("check bits %b", f[7:4]));
+    fw_wr(FwCtrlAck, 1);
+    wait_state(StFailed);
+    bar_wr32(16'h0014, 32'h0);
+    bar_wait();
+    wait_state(StOff, 500);
+    fw_wr(FwIrqStatus, 32'h3);
+  endtask
+
+  task automatic test_enable_accept();
+    logic [63:0] v;
+    $display("[%0d] enable accepted, admin queues sent", cycle);
+    enable_ctrl(31, 63, 1);
+    bar_peek(16'h0018, v);
+    if (v[33:32] != 2'b01) fail("CSTS.RDY not set");
+    if (!fetch_en) fail("fetch not enabled");
+    if (!m_sq_en[0] || !m_cq_en[0] || m_sq_size[0] != 31 || m_cq_size[0] != 63)
+      fail("admin queues");
+  endtask
+
+  // Every queue gets a doorbell write of each kind
+  task automatic test_doorbells_all_queues();
+    $display("[%0d] doorbells on every queue", cycle);
+    for (int q = 1; q < NumQ; q += 1) begin
+      if (q % 3 != 0) create_pair(q, 3 + (q % 50), 2 + (q % 40));
+    end
+    create_pair(NumQ - 1, 16'hfffe, 16'hffff);
+    for (int q = 0; q < NumQ; q++) begin
+      bar_wr32(16'h1000 + 16'(8 * q), 32'(m_sq_size[q] > 0 ? 1 : 0));
+      bar_wr32(16'h1000 + 16'(8 * q), 32'(m_sq_size[q] + 1));
+      bar_wr32(16'h1004 + 16'(8 * q), 32'h0);
+      bar_wr32(16'h1004 + 16'(8 * q), 32'h1);
+      bar_wait();
+      drain_events(4);
+    end
+    drain_events(EvtDepth + 1);
+  endtask
+
+  // Doorbell raises sq_nonempty in the cycle after its W handshake
+  task automatic test_doorbell_latency();
+    int q;
+    $display("[%0d] doorbell to nonempty latency", cycle);
+    unit_traffic = 0;
+    tick(4);
+    q = 5;
+    if (!m_sq_en[q]) create_pair(q, 20, 20);
+    bar_wr32(16'h1000 + 16'(8 * q), 32'((m_sq_head[q] + 3) % (m_sq_size[q] + 1)));
+
+    // The model checks sq_db in the handshake cycle itself
+    do tick(); while (!w_fire);
+    if (!sq_nonempty[q]) fail("sq_nonempty not raised one cycle after the W handshake");
+    bar_wait();
+    unit_traffic = 1;
+  endtask
+
+  // Fill the event queue past its depth so one event is dropped
+  task automatic test_event_overflow();
+    logic [31:0] v;
+    $display("[%0d] doorbell event overflow", cycle);
+    drain_events(EvtDepth + 2);
+    for (int i = 0; i < EvtDepth + 3; i++) bar_wr32(16'h1000 + 16'(8 * (3 * (i % 40))), 32'hffff);
+    bar_wait();
+    tick(3);
+    fw_rd(FwDbEvtCount, v);
+    fw_rd(FwIrqStatus, v);
+    if (!v[3]) fail("overflow not flagged");
+    fw_wr(FwIrqStatus, 32'h8);
+    drain_events(EvtDepth + 2);
+  endtask
+
+  task automatic test_random_traffic(input int rounds);
+    logic [31:0] v;
+    $display("[%0d] random traffic, %0d rounds, bp %0d%%", cycle, rounds, bp_pct);
+    for (int r = 0; r < rounds; r++) begin
+      case ($urandom_range(
+          9
+      ))
+        0, 1, 2, 3: random_doorbells(1 + $urandom_range(6), 15);
+        4: drain_events(1 + $urandom_range(3));
+        5: begin
+          fw_wr(FwPtrQid, $urandom_range(NumQ + 2));
+          fw_rd(FwPtrSq + 16'(4 * $urandom_range(3)), v);
+        end
+        6: begin
+          win_irq = 7'($urandom_range(127));
+          fw_wr(FwIrqEnable, $urandom);
+          fw_rd(FwIrqStatus, v);
+        end
+        7: begin
+          logic [15:0] a;
+          a = {1'b0, 3'($urandom_range(1, 7)), 12'(4 * $urandom_range(1023))};
+          if ($urandom_range(1)) fw_wr(a, $urandom);
+          else fw_rd(a, v);
+        end
+        8: bar_rd(16'h0000 + 16'(8 * $urandom_range(7)), $urandom_range(3), 3, 1);
+        default: begin
+          logic [63:0] d[$];
+          logic [ 7:0] s[$];
+          d.push_back({$urandom, $urandom});
+          s.push_back(8'hff);
+          bar_issue($urandom_range(1), 16'h2000 + 16'(8 * $urandom_range(2 * Vectors - 1)), 0, 3, 1,
+                    d, s);
+        end
+      endcase
+    end
+    bar_wait();
+  endtask
+
+  // Queue operations that must be refused
+  task automatic test_qop_errors();
+    logic [31:0] v;
+    $display("[%0d] refused queue operations", cycle);
+    fw_wr(FwQopQid, 0);
+    fw_wr(FwQopCmd, 1);
+    fw_rd(FwQopStatus, v);
+    if (v[1] != 1) fail("qid 0 accepted");
+    fw_wr(FwQopQid, NumQ);
+    fw_wr(FwQopCmd, 3);
+    fw_rd(FwQopStatus, v);
+    if (v[1] != 1) fail("qid past the last queue accepted");
+    fw_wr(FwQopQid, 7);
+    fw_wr(FwQopCmd, 6);
+    fw_rd(FwQopStatus, v);
+    if (v[1] != 1) fail("unknown command accepted");
+    fw_wr(FwQopAttr, 0);
+    fw_wr(FwQopCmd, 1);
+    fw_rd(FwQopStatus, v);
+    if (v[1] != 1) fail("SQ on the admin CQ accepted");
+
+    // A second command while the first is waiting is refused
+    sq_cfg_hold = 1;
+    fw_wr(FwQopAttr, 32'h7);
+    fw_wr(FwQopCmd, 2);
+    fw_wr(FwQopCmd, 4);
+    fw_rd(FwQopStatus, v);
+    if (v != 32'h3) fail($sformatf("busy refusal status %h", v));
+    sq_cfg_hold = 0;
+    tick(20);
+    fw_rd(FwQopStatus, v);
+    if (v[0]) fail("still busy");
+
+    // Delete makes further doorbells invalid register events
+    drain_events(EvtDepth + 1);
+    fw_wr(FwQopQid, 7);
+    fw_wr(FwQopCmd, 4);
+    tick(20);
+    bar_wr32(16'h1000 + 16'(8 * 7), 32'h1);
+    bar_wr32(16'h1004 + 16'(8 * 7), 32'h0);
+    bar_wait();
+    tick(3);
+    fw_rd(FwDbEvt, v);
+    if (v != {1'b1, 19'h0, 2'd1, 2'd1, 8'd7} && v != {1'b1, 19'h0, 2'd0, 2'd1, 8'd7}) begin
+      fail($sformatf("deleted queue event %h", v));
+    end
+    drain_events(EvtDepth + 1);
+  endtask
+
+  // Shutdown notification and completion
+  task automatic test_shutdown();
+    logic [63:0] v;
+    logic [31:0] f;
+    $display("[%0d] shutdown", cycle);
+    bar_wr32(16'h0014, m_cc | 32'h4000);
+    bar_wait();
+    tick(2);
+    bar_peek(16'h0018, v);
+    if (v[35:34] != 2'b01) fail("SHST not in progress");
+    if (fetch_en) fail("fetch during shutdown");
+    fw_rd(FwIrqStatus, f);
+    if (!f[1]) fail("no shutdown event");
+    fw_wr(FwCtrlAck, 32'h4);
+    bar_peek(16'h0018, v);
+    if (v[35:34] != 2'b10) fail("SHST not complete");
+    fw_wr(FwIrqStatus, 32'h2);
+  endtask
+
+  // Disable with the drain handshake
+  task automatic test_disable();
+    logic [63:0] v;
+    $display("[%0d] disable and drain", cycle);
+    drain_auto = 1;
+    bar_wr32(16'h0014, m_cc & ~32'h1);
+    bar_wait();
+    wait_state(StOff, 500);
+    bar_peek(16'h0018, v);
+    if (v[63:32] != 0) fail("CSTS after disable");
+    for (int q = 0; q < NumQ; q++) if (m_sq_en[q] || m_cq_en[q]) fail("queue left enabled");
+    bar_peek(16'h0028, v);
+    if (v == 0) fail("ASQ lost on controller reset");
+  endtask
+
+  // Re-enable while the drain still runs
+  task automatic test_enable_during_drain();
+    $display("[%0d] enable written during the drain", cycle);
+    enable_ctrl(7, 7, 1);
+    drain_auto = 0;
+    bar_wr32(16'h0014, m_cc & ~32'h1);
+    bar_wait();
+    wait_state(StDrain);
+    bar_wr32(16'h0014, m_cc | 32'h1);
+    bar_wait();
+    drain_auto = 1;
+    wait_state(StWaitAck, 500);
+    fw_wr(FwCtrlAck, 1);
+    wait_state(StReady);
+    fw_wr(FwIrqStatus, 32'h1);
+  endtask
+
+  // FLR clear in the middle of traffic returns BAR registers to reset
+  task automatic test_flr_mid_traffic();
+    logic [63:0] v;
+    $display("[%0d] FLR clear under traffic", cycle);
+    for (int q = 1; q < 20; q++) if (!m_sq_en[q]) create_pair(q, 30, 30);
+    fork
+      random_doorbells(30, 10);
+      begin
+        tick(150 + $urandom_range(100));
+        flr_pulse = 1;
+        tick(2);
+      end
+    join
+    bar_wait();
+    bar_peek(16'h0010, v);
+    if (v != 0) fail("CC after FLR");
+    bar_peek(16'h0028, v);
+    if (v != 0) fail("ASQ after FLR");
+    if (m_state != StOff) fail("state after FLR");
+  endtask
+
+  // Reset in the middle of traffic, then accesses in the first cycle after
+  task automatic test_reset_mid_traffic();
+    logic [63:0] v;
+    logic [31:0] f;
+    $display("[%0d] reset under traffic", cycle);
+    enable_ctrl(15, 15, 1);
+    for (int q = 1; q < 10; q++) create_pair(q, 30, 30);
+    fork
+      begin
+        tick(150 + $urandom_range(150));
+        rst_n = 0;
+      end
+    join_none
+
+    // Keep host and firmware busy until the reset hits
+    while (rst_n) begin
+      random_doorbells(1 + $urandom_range(3), 10);
+      if (!rst_n) break;
+      drain_events(2);
+      if (!rst_n) break;
+      bar_rd(16'h2000 + 16'(8 * $urandom_range(20)), $urandom_range(3), 3, 1);
+      fw_wr(16'h3000 + 16'(4 * $urandom_range(100)), $urandom);
+    end
+    $display("[%0d] reset asserted", cycle);
+    tick(2);
+    aw_pend.delete();
+    w_pend.delete();
+    ar_pend.delete();
+    outstanding = 0;
+
+    // APB setup in the last reset cycle, so its access is the first cycle after
+    apb_addr = FwId;
+    apb_write = 0;
+    apb_req = '0;
+    apb_req.paddr = FwId;
+    apb_req.psel = 1;
+    tick();
+    rst_n = 1;
+    apb_req.penable = 1;
+    bar_rd(16'h0000, 0, 3, 1);
+    bar_wr32(16'h0024, 32'h0003_0003);
+    bar_rd(16'h0020, 0, 3, 1);
+    do tick(); while (!apb_rsp.pready);
+    if (apb_rsp.prdata != 32'h4b48_0100 || apb_rsp.pslverr) fail("APB access right after reset");
+    tick();
+    apb_req = '0;
+    bar_wait();
+    bar_peek(16'h0020, v);
+    if (v[63:32] != 32'h0003_0003) fail("AQA write right after reset");
+    fw_rd(FwCtrlStatus, f);
+    if (f != 0) fail("controller state after reset");
+  endtask
+
+  // A clear while a window answer or an MSI-X read is pending
+  task automatic test_clear_aborts();
+    logic [31:0] f;
+    int n0;
+    int m0;
+    $display("[%0d] clear with pending window and MSI-X answers", cycle);
+    n0 = n_win_abort;
+    m0 = n_msix_abort;
+    slow_units = 1;
+    drain_auto = 0;
+    bar_wr32(16'h0014, m_cc & ~32'h1);
+    bar_wait();
+    wait_state(StDrain);
+    fork
+      fw_rd(16'h3010, f);
+      begin
+        bar_rd(16'h2000, 1, 3, 1);
+        tick(8);
+        drain_auto = 1;
+      end
+    join
+    bar_wait();
+    wait_state(StOff, 500);
+    slow_units = 0;
+    fw_rd(16'h5020, f);
+    bar_rd(16'h2010, 1, 3, 1);
+    bar_wait();
+    if (n_win_abort == n0 || n_msix_abort == m0) fail("aborts not reached");
+  endtask
+
+  // Enable with random configurations, every check bit read by firmware
+  task automatic test_enable_checks(input int rounds);
+    logic [31:0] f;
+    $display("[%0d] enable checks over %0d configurations", cycle, rounds);
+    for (int r = 0; r < rounds; r++) begin
+      logic [31:0] cc;
+      int ams;
+      ams = $urandom_range(7);
+      if (ams > 3 && $urandom_range(1)) ams = $urandom_range(3);
+      cc = 32'h0046_0001;
+      cc[6:4] = ($urandom_range(2) == 0) ? 3'($urandom_range(7)) : 3'd0;
+      cc[10:7] = ($urandom_range(2) == 0) ? 4'($urandom_range(15)) : 4'd0;
+      cc[13:11] = 3'(ams);
+      bar_wr32(16'h0024, {
+               4'h0,
+               12'($urandom_range(3) == 0 ? 0 : $urandom_range(4095)),
+               4'h0,
+               12'($urandom_range(3) == 0 ? 0 : $urandom_range(4095))
+               });
+      bar_wr32(16'h0014, cc);
+      bar_wait();
+      wait_state(StWaitAck);
+      fw_rd(FwCtrlStatus, f);
+      fw_wr(FwIrqStatus, 32'h1);
+      fw_wr(FwCtrlAck, $urandom_range(3) == 0 ? 32'h2 : 32'h1);
+      tick(8);
+      bar_rd(16'h0018, 0, 3, 1);
+      bar_wr32(16'h0014, cc & ~32'h1);
+      bar_wait();
+      wait_state(StOff, 1000);
+    end
+  endtask
+
+  // Dense host traffic while clears land
+  task automatic test_clear_under_traffic(input int rounds);
+    int saved_bp;
+    int saved_gap;
+    $display("[%0d] clears under dense host traffic", cycle);
+    saved_bp = bp_pct;
+    saved_gap = gap_pct;
+    bp_pct = 0;
+    gap_pct = 0;
+    for (int r = 0; r < rounds; r++) begin
+      enable_ctrl(15, 15, 1);
+      for (int q = 1; q < 6; q++) create_pair(q, 20, 20);
+      drain_auto = 0;
+      bar_wr32(16'h0014, m_cc & ~32'h1);
+      bar_wait();
+      wait_state(StDrain);
+      for (int i = 0; i < 60; i++) begin
+        if ($urandom_range(1)) bar_rd(16'(8 * $urandom_range(7)), 0, 3, 1);
+        else bar_wr32(16'h1000 + 16'(8 * $urandom_range(6)), $urandom_range(5));
+      end
+      tick($urandom_range(10));
+      if (r % 2) flr_pulse = 1;
+      else drain_auto = 1;
+      bar_wait();
+      drain_auto = 1;
+      wait_state(StOff, 1000);
+      drain_events(EvtDepth + 1);
+    end
+    bp_pct  = saved_bp;
+    gap_pct = saved_gap;
+  endtask
+
+  bit sq_cfg_hold;
+  always @(negedge clk) begin
+    #4;
+    if (sq_cfg_hold) begin
+      sq_cfg_ready <= 0;
+      cq_cfg_ready <= 0;
+    end
+  end
+
+  initial begin
+    logic [31:0] seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 32'd11;
+    void'($urandom(seed));
+    $display("tb_kh_regs: seed %0d", seed);
+    cycle = 0;
+    errors = 0;
+    next_id = 0;
+    outstanding = 0;
+    bp_pct = 30;
+    gap_pct = 30;
+    unit_traffic = 1;
+    drain_auto = 1;
+    slow_units = 0;
+    sq_cfg_hold = 0;
+    apb_req = '0;
+    win_irq = '0;
+    for (int i = 0; i < 2 * Vectors; i++) msix_table[i] = {$urandom, $urandom};
+    for (int i = 0; i < PbaWords; i++) msix_pba[i] = {$urandom, $urandom};
+    for (int w = 0; w < 8; w++) for (int i = 0; i < 1024; i++) win_mem[w][i] = $urandom;
+    do_reset(5);
+
+    test_reset_values();
+    test_bursts();
+    test_msix();
+    test_enable_refuse();
+    test_enable_checks(40);
+    test_enable_accept();
+    test_doorbells_all_queues();
+    test_doorbell_latency();
+    test_event_overflow();
+    test_qop_errors();
+    test_random_traffic(300);
+    bp_pct  = 70;
+    gap_pct = 60;
+    test_random_traffic(200);
+    bp_pct  = 0;
+    gap_pct = 0;
+    test_random_traffic(200);
+    bp_pct  = 30;
+    gap_pct = 30;
+    test_shutdown();
+    test_disable();
+    test_enable_accept();
+    test_clear_aborts();
+    test_clear_under_traffic(10);
+    test_enable_during_drain();
+    test_flr_mid_traffic();
+    test_reset_mid_traffic();
+    test_enable_accept();
+    test_random_traffic(100);
+    tick(20);
+
+    $display(
+        "tb_kh_regs: %0d cycles, doorbells ok %0d, bad register %0d, bad value %0d, events dropped %0d",
+        cycle, n_db_ok, n_db_bad_reg, n_db_bad_val, n_evt_drop);
+    $display(
+        "tb_kh_regs: W beats %0d, R beats %0d, MSI-X requests %0d, configs %0d, window accesses %0d (%0d aborted)",
+        n_wbeats, n_rbeats, n_msix, n_cfg, n_win, n_win_abort);
+    $display(
+        "tb_kh_regs: clears %0d (FLR %0d), head writes %0d, tail writes %0d, MSI-X reads aborted %0d",
+        n_clr, n_flr, n_head_wr, n_tail_wr, n_msix_abort);
+    if (n_db_ok == 0 || n_db_bad_reg == 0 || n_db_bad_val == 0 || n_evt_drop == 0 || n_msix == 0 ||
+        n_win == 0 || n_clr < 3 || n_flr == 0 || n_head_wr == 0 || n_tail_wr == 0) begin
+      fail("a case was never reached");
+    end
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

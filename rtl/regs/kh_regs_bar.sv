@@ -1,0 +1,387 @@
+// BAR0 AXI4 slave
+
+module kh_regs_bar
+  import kh_pkg::*;
+#(
+    parameter kh_cfg_t Cfg = kh_pkg::KhCfg,
+    parameter type bar_req_t = kh_pkg::bar_req_t,
+    parameter type bar_rsp_t = kh_pkg::bar_rsp_t,
+    parameter type msix_req_t = kh_pkg::kh_msix_req_t,
+    parameter type msix_rsp_t = kh_pkg::kh_msix_rsp_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clr_i,
+
+    input  bar_req_t bar_req_i,
+    output bar_rsp_t bar_rsp_o,
+
+    // Register and doorbell beats
+    output logic                wr_valid_o,
+    output logic [BarAddrW-1:0] wr_addr_o,
+    output logic [        63:0] wr_data_o,
+    output logic [         7:0] wr_strb_o,
+    output logic                db_valid_o,
+    output logic [    QidW-1:0] db_qid_o,
+    output logic [BarAddrW-1:0] rd_addr_o,
+    input  logic [        63:0] rd_data_i,
+
+    // MSI-X table and PBA
+    output msix_req_t msix_req_o,
+    input  msix_rsp_t msix_rsp_i
+);
+
+  // Size of the forwarded windows
+  localparam int unsigned MsixTableBytes = Cfg.vectors * 16;
+  localparam int unsigned MsixPbaBytes = ((Cfg.vectors + 63) / 64) * 8;
+  localparam int unsigned DoorbellBytes = Cfg.num_queues * 8;
+
+  typedef enum logic [1:0] {
+    EngIdle,
+    EngWrite,
+    EngRead
+  } eng_state_e;
+
+  typedef enum logic [1:0] {
+    RegionLocal,
+    RegionDoorbell,
+    RegionMsix,
+    RegionNone
+  } region_e;
+
+  typedef logic [BarAddrW-1:0] addr_t;
+
+  // Requests toward kh_irq still waiting for their answer
+  localparam int unsigned MsixOutW = 3;
+  localparam logic [MsixOutW-1:0] MsixOutMax = 3'd6;
+
+  eng_state_e state_q;
+  eng_state_e state_d;
+  logic alive_q;
+  logic rd_prio_q;
+  logic [BarIdW-1:0] id_q;
+  addr_t addr_q;
+  addr_t mask_q;
+  logic [2:0] size_q;
+  logic [7:0] left_q;
+
+  // Beat address decode
+  region_e region;
+  logic is_pba;
+  addr_t beat_base;
+  addr_t step;
+  addr_t addr_next;
+
+  // Handshakes
+  logic boundary_ok;
+  logic aw_hs;
+  logic ar_hs;
+  logic w_hs;
+  logic beat_done;
+  logic burst_end;
+  logic take_aw;
+  logic take_ar;
+
+  // B and R queues
+  logic [1:0] unused_b_count;
+  logic [1:0] unused_r_count;
+  bar_b_t b_in;
+  logic b_in_valid;
+  logic b_in_ready;
+  bar_r_t r_in;
+  logic r_in_valid;
+  logic r_in_ready;
+
+  // MSI-X forwarding
+  logic msix_rd_valid_q;
+  logic msix_rd_wait_q;
+  logic [MsixOutW-1:0] msix_out_q;
+  logic [MsixOutW-1:0] msix_out_now;
+  logic msix_room;
+  logic msix_take;
+  logic msix_rd_done;
+  logic msix_rd_abort;
+  logic msix_wr_valid;
+
+  // --------------------------------------------------------------------------
+  // Decode
+  // --------------------------------------------------------------------------
+
+  assign beat_base = {addr_q[BarAddrW-1:3], 3'b000};
+
+  always_comb begin
+    region = RegionNone;
+    is_pba = 1'b0;
+    if (beat_base < BarDoorbellBase) begin
+      region = RegionLocal;
+    end else if (beat_base < BarDoorbellBase + addr_t'(DoorbellBytes)) begin
+      region = RegionDoorbell;
+    end else if ((beat_base >= BarMsixTableBase) &&
+                 (beat_base < BarMsixTableBase + addr_t'(MsixTableBytes))) begin
+      region = RegionMsix;
+    end else if ((beat_base >= BarMsixPbaBase) &&
+                 (beat_base < BarMsixPbaBase + addr_t'(MsixPbaBytes))) begin
+      region = RegionMsix;
+      is_pba = 1'b1;
+    end
+  end
+
+  // Step to the next beat
+  // The mask keeps the wrap boundary: all ones for INCR, zero for FIXED.
+  assign step = addr_t'(1) << size_q;
+  assign addr_next = (addr_q & ~mask_q) | ((((addr_q & ~(step - 1'b1))) + step) & mask_q);
+
+  // --------------------------------------------------------------------------
+  // Handshakes
+  // --------------------------------------------------------------------------
+
+  // Take a new burst when idle or with the last beat of the current one
+  assign boundary_ok = alive_q & ~clr_i & ((state_q == EngIdle) | burst_end);
+  assign take_aw = bar_req_i.aw_valid & ~(bar_req_i.ar_valid & rd_prio_q);
+  assign take_ar = bar_req_i.ar_valid & ~(bar_req_i.aw_valid & ~rd_prio_q);
+
+  assign bar_rsp_o.aw_ready = boundary_ok & take_aw;
+  assign bar_rsp_o.ar_ready = boundary_ok & take_ar;
+  assign aw_hs = bar_req_i.aw_valid & bar_rsp_o.aw_ready;
+  assign ar_hs = bar_req_i.ar_valid & bar_rsp_o.ar_ready;
+
+  // Accept a W beat when its B slot and any MSI-X target are ready
+  assign msix_wr_valid = (state_q == EngWrite) & alive_q & ~clr_i & bar_req_i.w_valid &
+      b_in_ready & msix_room & (region == RegionMsix);
+  assign bar_rsp_o.w_ready = (state_q == EngWrite) & alive_q & ~clr_i & b_in_ready &
+      ((region != RegionMsix) | (msix_room & msix_rsp_i.ready));
+  assign w_hs = bar_req_i.w_valid & bar_rsp_o.w_ready;
+
+  // Push a read beat
+  always_comb begin
+    r_in_valid = 1'b0;
+    r_in.id = id_q;
+    r_in.resp = AxiRespOkay;
+    r_in.last = (left_q == '0);
+    r_in.data = '0;
+    if (state_q == EngRead && alive_q) begin
+      if (region == RegionMsix) begin
+        r_in_valid = msix_rd_done | msix_rd_abort;
+        r_in.data  = msix_rd_done ? msix_rsp_i.rdata : '0;
+      end else begin
+        // Offer a register beat only when the R queue has room, so its data
+        // is sampled in the cycle it is taken
+        r_in_valid = r_in_ready;
+        r_in.data  = (region == RegionLocal) ? rd_data_i : '0;
+      end
+    end
+  end
+
+  assign beat_done = w_hs | (r_in_valid & r_in_ready);
+  assign burst_end = beat_done & (left_q == '0);
+
+  // --------------------------------------------------------------------------
+  // Burst state
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    state_d = state_q;
+    if (burst_end) begin
+      state_d = EngIdle;
+    end
+    if (aw_hs) begin
+      state_d = EngWrite;
+    end else if (ar_hs) begin
+      state_d = EngRead;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q   <= EngIdle;
+      alive_q   <= 1'b0;
+      rd_prio_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      alive_q <= 1'b1;
+      if (aw_hs) begin
+        rd_prio_q <= 1'b1;
+      end else if (ar_hs) begin
+        rd_prio_q <= 1'b0;
+      end
+    end
+  end
+
+  // Pick the accepted address
+  // Sizes above the bus width are treated as 8 bytes.
+  bar_ax_t ax;
+  logic [2:0] ax_size;
+  addr_t ax_mask;
+
+  assign ax = aw_hs ? bar_req_i.aw : bar_req_i.ar;
+  assign ax_size = (ax.size > 3'd3) ? 3'd3 : ax.size;
+
+  always_comb begin
+    unique case (ax.burst)
+      2'b00:   ax_mask = '0;
+      2'b10:   ax_mask = ((addr_t'(ax.len) + 1'b1) << ax_size) - 1'b1;
+      default: ax_mask = '1;
+    endcase
+  end
+
+  // Load a burst or step its address
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      id_q   <= '0;
+      addr_q <= '0;
+      mask_q <= '0;
+      size_q <= '0;
+      left_q <= '0;
+    end else if (aw_hs || ar_hs) begin
+      id_q   <= ax.id;
+      addr_q <= ax.addr;
+      size_q <= ax_size;
+      left_q <= ax.len;
+      mask_q <= ax_mask;
+    end else if (beat_done) begin
+      addr_q <= addr_next;
+      left_q <= left_q - 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Responses
+  // --------------------------------------------------------------------------
+
+  assign b_in_valid = w_hs & (left_q == '0);
+  assign b_in.id = id_q;
+  assign b_in.resp = AxiRespOkay;
+
+  kh_fifo #(
+      .T    (bar_b_t),
+      .Depth(2)
+  ) u_b_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (1'b0),
+      .in_valid_i (b_in_valid),
+      .in_ready_o (b_in_ready),
+      .in_data_i  (b_in),
+      .out_valid_o(bar_rsp_o.b_valid),
+      .out_ready_i(bar_req_i.b_ready),
+      .out_data_o (bar_rsp_o.b),
+      .count_o    (unused_b_count)
+  );
+
+  kh_fifo #(
+      .T    (bar_r_t),
+      .Depth(2)
+  ) u_r_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (1'b0),
+      .in_valid_i (r_in_valid),
+      .in_ready_o (r_in_ready),
+      .in_data_i  (r_in),
+      .out_valid_o(bar_rsp_o.r_valid),
+      .out_ready_i(bar_req_i.r_ready),
+      .out_data_o (bar_rsp_o.r),
+      .count_o    (unused_r_count)
+  );
+
+  // --------------------------------------------------------------------------
+  // Register and doorbell beats
+  // --------------------------------------------------------------------------
+
+  assign wr_valid_o = w_hs & (region == RegionLocal);
+  assign wr_addr_o = beat_base;
+  assign wr_data_o = bar_req_i.w.data;
+  assign wr_strb_o = bar_req_i.w.strb;
+  assign db_valid_o = w_hs & (region == RegionDoorbell);
+  assign db_qid_o = QidW'(beat_base[11:3]);
+  assign rd_addr_o = beat_base;
+
+  // --------------------------------------------------------------------------
+  // MSI-X forwarding
+  // --------------------------------------------------------------------------
+
+  // Issue a read beat once the R queue has room for its answer
+  // kh_irq answers every request, write or read, with one rvalid in order, so
+  // the read data is the answer that leaves no request outstanding.
+  assign msix_take = msix_req_o.valid & msix_rsp_i.ready;
+  assign msix_out_now = msix_out_q + MsixOutW'(msix_take);
+  assign msix_room = (msix_out_q < MsixOutMax);
+  assign msix_rd_done = (msix_rd_wait_q | (msix_take & msix_rd_valid_q)) & msix_rsp_i.rvalid &
+      (msix_out_now == MsixOutW'(1));
+  assign msix_rd_abort = msix_rd_wait_q & clr_i & ~msix_rd_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msix_rd_valid_q <= 1'b0;
+      msix_rd_wait_q  <= 1'b0;
+      msix_out_q      <= '0;
+    end else begin
+      if (state_q == EngRead && region == RegionMsix && !msix_rd_valid_q && !msix_rd_wait_q &&
+          r_in_ready && !clr_i) begin
+        msix_rd_valid_q <= 1'b1;
+      end else if (msix_take) begin
+        msix_rd_valid_q <= 1'b0;
+      end
+      if (msix_rd_done || msix_rd_abort) begin
+        msix_rd_wait_q <= 1'b0;
+      end else if (msix_take && msix_rd_valid_q) begin
+        msix_rd_wait_q <= 1'b1;
+      end
+      if (clr_i) begin
+        msix_out_q <= '0;
+      end else begin
+        msix_out_q <= msix_out_now - MsixOutW'(msix_rsp_i.rvalid && msix_out_now != '0);
+      end
+    end
+  end
+
+  always_comb begin
+    msix_req_o.valid = msix_wr_valid | msix_rd_valid_q;
+    msix_req_o.write = (state_q == EngWrite);
+    msix_req_o.addr  = is_pba ? 12'(beat_base - BarMsixPbaBase) : 12'(beat_base - BarMsixTableBase);
+    msix_req_o.wdata = (state_q == EngWrite) ? bar_req_i.w.data : '0;
+    msix_req_o.wstrb = (state_q == EngWrite) ? bar_req_i.w.strb : '0;
+    msix_req_o.pba   = is_pba;
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Host side stability
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bar_req_i.aw_valid && !bar_rsp_o.aw_ready |=> bar_req_i.aw_valid && $stable(
+      bar_req_i.aw
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bar_req_i.ar_valid && !bar_rsp_o.ar_ready |=> bar_req_i.ar_valid && $stable(
+      bar_req_i.ar
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bar_req_i.w_valid && !bar_rsp_o.w_ready |=> bar_req_i.w_valid && $stable(
+      bar_req_i.w
+  ));
+
+  // WLAST matches the burst length
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w_hs |-> bar_req_i.w.last == (left_q == '0));
+
+  // Nothing is taken in reset or clear
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clr_i |-> !aw_hs && !ar_hs && !w_hs);
+
+  // MSI-X requests are held until taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    msix_req_o.valid && !msix_rsp_i.ready |=> msix_req_o.valid && $stable(
+      msix_req_o
+  ));
+
+  // At most one read is outstanding toward kh_irq
+  assert property (@(posedge clk_i) disable iff (!rst_ni) msix_rd_wait_q |-> !msix_rd_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) msix_rsp_i.rvalid |-> msix_out_now != '0);
+
+  // Read and write bursts never overlap
+  assert property (@(posedge clk_i) disable iff (!rst_ni) msix_rd_valid_q |-> state_q == EngRead);
+`endif
+
+endmodule
