@@ -1,0 +1,216 @@
+kh_sqarb
+========
+
+kh_sqarb chooses which submission queue is fetched next, reads up to eight
+entries of it from host memory in one AXI read, and hands the entries to
+kh_cmdctx one at a time. It also keeps the per-SQ count of commands in flight
+and the per-CQ count of fetched entries that have no completion slot yet,
+which limits how far it fetches ahead of a full CQ.
+
+The unit is split into three modules: ``kh_sqarb`` (ready set, grant
+pipeline, counts and the firmware window), ``kh_sqarb_arb`` (the class
+rings and weights) and ``kh_sqarb_fetch`` (fetch slots, the fetch buffer
+and the hand-off).
+
+Arbitration
+-----------
+
+The request vector is registered. An SQ requests when ``sq_nonempty_i`` is
+set, the SQ is created and not halted, no fetch of it is in flight, its CQ
+credit is not exhausted, and fetching is allowed (``fetch_en_i`` high,
+``stop_fetch`` and ``drain`` low). The grant sets the SQ's fetch-in-flight bit,
+which masks the SQ in the very next cycle although the registered vector
+still shows it. The bit stays set until two cycles after the SQ head write,
+so the SQ returns to arbitration only once ``sq_nonempty_i`` shows the new
+head.
+
+The admin SQ (qid 0) always wins when it requests. In round-robin mode every
+I/O SQ sits in one ring. In weighted round-robin mode each SQ belongs to the
+class given by ``prio`` at creation (0 urgent, 1 high, 2 medium, 3 low).
+Urgent SQs are served before the weighted classes. High, medium and low are
+served in that order while they have credit, one credit per grant, and all
+three credits are reloaded from the weights (weight + 1) in the cycle after
+no requesting class has credit left. That cycle grants nothing. Each class
+has its own ``kh_rr_arb`` over all 129 queues, so a grant in one class never
+moves the round-robin position of another. A grant that is cancelled later in
+the pipeline has still used its class credit, so the weights hold for grants,
+not for fetched entries.
+
+Fetch size
+----------
+
+A grant fetches the smallest of:
+
+* 8 entries (``Cfg.fetch_max``),
+* the arbitration burst, 2\ :sup:`AB` entries (AB = 7 means no limit),
+* the entries between head and tail,
+* the entries up to the end of the queue, so a fetch never wraps,
+* the entries up to the next 4 KiB boundary (64 entries per page, the queue
+  base being page aligned),
+* for an I/O SQ, ``cq_free(cqid)`` minus the outstanding count of that CQ.
+
+A grant that comes to zero entries is cancelled and frees its slot. If the CQ
+credit was the reason, the SQ is parked and retried every 64 cycles, because
+no event reaches kh_sqarb when the host frees CQ entries. The unit stays busy
+while an SQ is parked.
+
+Pipeline
+--------
+
+=======  ==============================================================
+Stage    Work
+=======  ==============================================================
+A        arbitrate, reserve a fetch slot, set fetch-in-flight
+B        read the SQ record RAM and the SQ head and tail
+C        register the RAM output
+D        size limits from head, tail, queue end, page and burst; read
+         ``cq_free`` and the CQ's outstanding count
+E        subtract the outstanding count from ``cq_free`` and size the
+         fetch
+F        issue or cancel: raise the in-flight and outstanding counts,
+         record the slot and queue the AR
+=======  ==============================================================
+
+The counts are raised in stage F, so the outstanding count sampled in stage D
+misses the fetches issued in the two cycles before. A grant whose CQ matches
+one of those two is cancelled in stage E, and its SQ requests again at once.
+The first grant of a group on one CQ always goes ahead. Stage F checks once
+more that the SQ is still created and fetching is still allowed.
+
+A grant can start in every cycle. A queue configuration write takes the SQ
+record RAM in a cycle in which stage B does not read it, and no grant is made
+while a configuration write waits.
+
+Storage
+-------
+
+=====================  ==============================================
+Storage                Contents
+=====================  ==============================================
+SQ record RAM          base page, size and CQ id per SQ, 129 x 76
+                       (``kh_sram_sp``)
+fetch buffer           16 slots x 8 entries x 64 B, 256 rows x 256 bits
+                       (``kh_sram_sp``)
+flops per SQ           class, enabled, halted, fetch-in-flight, parked,
+                       in-flight count (10 bits)
+flops per CQ           outstanding count (10 bits)
+flops per slot         SQ, CQ, first index, count, next head, beat
+                       count, error
+=====================  ==============================================
+
+Slot 15 is kept for the admin SQ and slots 0 to 14 serve the I/O SQs. The AR
+carries the slot in ARID[3:0]. R beats are written into the fetch buffer at
+``{slot, beat}`` one cycle after they arrive, and R is never held back.
+
+Hand-off
+--------
+
+When the last beat of a fetch arrives without error, the SQ head is written
+on ``sq_head_wr_o`` and the slot joins the completion order. The hand-off
+serves completed fetches in that order, except that a completed admin fetch
+is taken before any waiting I/O fetch. Each entry is two buffer rows, read in
+two cycles and joined in front of a four-entry output queue, so the hand-off
+rate is one entry every two cycles while no R beat takes the buffer port.
+This is far above the one command per 128 cycles that the bus allows at
+4 KiB. The slot is freed after its last row is read.
+
+Counts
+------
+
+The in-flight count of an SQ is raised by the fetch size at issue, lowered by
+one on each ``sq_ret_i`` and lowered by the fetch size when the fetch fails.
+The outstanding count of a CQ is raised at issue, lowered by
+``cq_post_i.count`` and also lowered when a fetch fails. Firmware reads the
+in-flight count to complete Delete SQ.
+
+Errors, deletion, drain and reset
+---------------------------------
+
+An R response other than OKAY on any beat of a fetch marks the fetch failed.
+At its last beat the SQ is halted, the counts are taken back, the head is not
+moved and the entries are not handed on. The SQ id is queued as an event in
+the window (four deep, with an overflow bit) and ``irq_o`` is raised while an
+event or the overflow bit is set. You resume the SQ by writing its id to
+RESUME, which fetches the same entries again.
+
+Deleting an SQ (``sq_cfg_i.create`` = 0) removes it from arbitration at once
+and cancels a grant still in the pipeline. A fetch already issued finishes
+and its entries are handed on.
+
+During a drain no grant is made, a fetch that completes is dropped without a
+head write, and completed fetches are freed without reading. kh_cmdctx takes
+no entry during a drain and expects an offered entry to stay offered, so the
+entries already in the output queue stay there until the clear and are not
+counted in ``busy_o``. ``busy_o`` falls when the issued reads have returned. ``clr_i`` returns all
+control state to reset, including every SQ's enabled bit, while the settings
+in the window are kept.
+
+Firmware registers
+------------------
+
+Window 2. Every register is 32 bits. An unmapped offset, or a write to a
+read-only register, answers with ``err``.
+
+=============  ===========  ======  ============  ===============================================
+Offset         Name         Access  Reset         Fields
+=============  ===========  ======  ============  ===============================================
+000h           CTRL         RW      0000_0000h    [0] WRR: 0 round robin, 1 weighted round robin
+                                                  with urgent class
+004h           ARB          RW      0000_0007h    [2:0] AB, [15:8] LPW, [23:16] MPW, [31:24] HPW,
+                                                  as in the NVMe Arbitration feature (weights
+                                                  0's based)
+008h           STATUS       RO,     0000_0000h    [0] EVT, a halt event is queued;
+                            W1C                   [1] OVF, an event was lost (write 1 to clear)
+00Ch           EVENT        RO      0000_0000h    [7:0] SQ id of the oldest event, [31] valid
+010h           EVENT_POP    WO      n/a           any write removes the oldest event
+014h           RESUME       WO      n/a           [7:0] SQ id whose halt is cleared
+020h to 030h   HALT0..4     RO      0000_0000h    bit q mod 32 of word q / 32: SQ q is halted
+400h + 4q      INFLIGHT[q]  RO      0000_0000h    [9:0] entries of SQ q fetched and not yet
+                                                  returned by kh_cpl, q = 0..128
+=============  ===========  ======  ============  ===============================================
+
+Tests
+-----
+
+The testbenches are ``dv/unit/sqarb/tb_sqarb_arb.sv`` and
+``dv/unit/sqarb/tb_sqarb.sv``. ``tb_sqarb`` takes ``+tb_seed=N`` to pick
+another random stream, ``+nonempty_lag`` to make its pointer file show a head
+write in ``sq_nonempty_i`` one cycle later than the contract allows, and
+``+case_only`` to run only its first directed case.
+
+==================================  ===============================================
+Test                                What it checks
+==================================  ===============================================
+``sqarb_arb``                       ``kh_sqarb_arb`` against a cycle model of
+                                    admin-first, urgent, weighted and round-robin
+                                    selection over all 129 SQs: 40,000 random
+                                    cycles with mode and weight changes and a reset
+                                    in the middle, the exact 4:2:1 share at weights
+                                    3/1/0, and urgent ahead of every weighted class
+``sqarb``                           the whole unit against a model of the pointer
+                                    file, host memory and the completion side:
+                                    exact fetch sizes at the queue wrap, at a 4 KiB
+                                    boundary, at the CQ credit and at an
+                                    arbitration burst of two; admin fetched first
+                                    and handed off ahead of I/O fetches not yet
+                                    started; one fetch per SQ, at its head; every
+                                    entry delivered once, in order, with its data,
+                                    CQ and index; the CQ credit held at every AR;
+                                    R SLVERR halting the SQ with window event, halt
+                                    bit, overflow scan and resume; in-flight counts
+                                    read in the window; reset in mid-traffic with
+                                    configuration in the first cycle after it;
+                                    drain with ``busy_o`` falling, then clear;
+                                    ``busy_o`` low when idle. Random AR, R and entry
+                                    backpressure, interleaved and out-of-order R
+                                    beats, a cycle watchdog
+``sqarb_lag``                       ``sqarb`` with ``+nonempty_lag``: no entry is
+                                    fetched twice with one cycle more of pointer
+                                    file latency
+``sqarb_grant_masks_stale_ready``   the protocol model's ``queue_no_grant_mask``
+                                    counterexample: one SQ with two entries and
+                                    slow read data is fetched exactly once
+==================================  ===============================================
+
+The RR and WRR shares over whole queues at the top level, and the doorbell to
+request latency, are not measured by these tests.

@@ -1,0 +1,861 @@
+// kh_sqarb testbench
+
+module tb_sqarb;
+  import kh_pkg::*;
+
+  localparam kh_cfg_t Cfg = kh_pkg::KhCfg;
+  localparam int NumQ = Cfg.num_queues;
+  localparam int NumSq = 12;
+  localparam int MaxEntries = 256;
+  localparam int Watchdog = 400000;
+  localparam int StallLimit = 20000;
+  localparam logic [PfnW-1:0] BasePfn = 52'h100;
+
+  // Window offsets
+  localparam logic [11:0] RegCtrl = 12'h000;
+  localparam logic [11:0] RegArb = 12'h004;
+  localparam logic [11:0] RegStatus = 12'h008;
+  localparam logic [11:0] RegEvent = 12'h00c;
+  localparam logic [11:0] RegEventPop = 12'h010;
+  localparam logic [11:0] RegResume = 12'h014;
+  localparam logic [11:0] RegHaltBase = 12'h020;
+  localparam logic [11:0] RegInflightBase = 12'h400;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic clr = 1'b0;
+  logic busy;
+  kh_pm_ctl_t pm_ctl;
+  logic fetch_en;
+  kh_qcfg_t sq_cfg;
+  logic sq_cfg_valid;
+  logic sq_cfg_ready;
+  logic [NumQ-1:0] sq_nonempty;
+  logic [QidW-1:0] sq_rd_qid;
+  logic [QptrW-1:0] sq_rd_tail;
+  logic [QptrW-1:0] sq_rd_head;
+  kh_ptr_wr_t sq_head_wr;
+  logic [QidW-1:0] cq_free_qid;
+  logic [QptrW-1:0] cq_free;
+  axi_rd_req_t axi_req;
+  axi_rd_rsp_t axi_rsp;
+  kh_sqe_t sqe;
+  logic sqe_valid;
+  logic sqe_ready;
+  kh_cq_post_t cq_post;
+  logic cq_post_valid;
+  logic cq_post_ready;
+  kh_tag_ret_t sq_ret;
+  logic sq_ret_valid;
+  logic sq_ret_ready;
+  kh_rb_req_t rb_req;
+  kh_rb_rsp_t rb_rsp;
+  logic irq;
+
+  kh_sqarb #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .clr_i          (clr),
+      .busy_o         (busy),
+      .pm_ctl_i       (pm_ctl),
+      .fetch_en_i     (fetch_en),
+      .sq_cfg_i       (sq_cfg),
+      .sq_cfg_valid_i (sq_cfg_valid),
+      .sq_cfg_ready_o (sq_cfg_ready),
+      .sq_nonempty_i  (sq_nonempty),
+      .sq_rd_qid_o    (sq_rd_qid),
+      .sq_rd_tail_i   (sq_rd_tail),
+      .sq_rd_head_i   (sq_rd_head),
+      .sq_head_wr_o   (sq_head_wr),
+      .cq_free_qid_o  (cq_free_qid),
+      .cq_free_i      (cq_free),
+      .axi_rd_req_o   (axi_req),
+      .axi_rd_rsp_i   (axi_rsp),
+      .sqe_o          (sqe),
+      .sqe_valid_o    (sqe_valid),
+      .sqe_ready_i    (sqe_ready),
+      .cq_post_i      (cq_post),
+      .cq_post_valid_i(cq_post_valid),
+      .cq_post_ready_o(cq_post_ready),
+      .sq_ret_i       (sq_ret),
+      .sq_ret_valid_i (sq_ret_valid),
+      .sq_ret_ready_o (sq_ret_ready),
+      .rb_req_i       (rb_req),
+      .rb_rsp_o       (rb_rsp),
+      .irq_o          (irq)
+  );
+
+  always #1 clk = ~clk;
+
+  // --------------------------------------------------------------------------
+  // Reference state
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    int pos;
+    int seq;
+  } entry_t;
+
+  typedef struct {
+    int q;
+    int idx;
+    int count;
+    int slot;
+    int beat;
+    bit err;
+    int err_beat;
+    longint ready_at;
+  } fetch_t;
+
+  // Pointer file and host view
+  int sq_size[NumQ];
+  int sq_tail[NumQ];
+  int sq_head[NumQ];
+  bit sq_on[NumQ];
+  int sq_cq[NumQ];
+  int sq_prio[NumQ];
+  int seq_mem[NumQ][MaxEntries];
+  int next_seq[NumQ];
+  int to_submit[NumQ];
+  entry_t expect_q[NumQ][$];
+
+  // CQ credit
+  int cq_cap[NumQ];
+  int cq_used[NumQ];
+  int cq_out[NumQ];
+
+  // Fetches and counts
+  fetch_t fetches[$];
+  bit fetch_out[NumQ];
+  int head_due[NumQ];
+  bit head_pending[NumQ];
+  int inflight[NumQ];
+  bit halted[NumQ];
+  int evt_expect[$];
+  int exp_sizes[NumQ][$];
+  int burst_limit;
+
+  // Completion side of the testbench
+  int post_list[$];
+  int ret_list[$];
+  bit hold_ret;
+  bit traffic_on;
+  bit sink_on;
+  bit slverr_on;
+  int admin_latency;
+  int slow_sq = -1;
+  int ar_of_sq[NumQ];
+  longint cycle;
+  longint last_progress;
+  int delivered;
+  int ar_count;
+  int err_count;
+  int first_ar_q;
+  bit admin_seen;
+  int io_before_admin;
+  bit drive_now;
+  int overflow_seen;
+  bit debug = 0;
+  bit nonempty_lag = 1'b0;
+
+  function automatic logic [SqeW-1:0] entry_data(int q, int pos, int seq);
+    logic [SqeW-1:0] d;
+    for (int w = 0; w < 16; w++) begin
+      d[32*w+:32] = {8'(q), 8'(pos), 16'(seq)} ^ (32'(w) * 32'h01010101);
+    end
+    return d;
+  endfunction
+
+  function automatic int space(int q);
+    return sq_size[q] - 1 - ((sq_tail[q] - sq_head[q] + sq_size[q]) % sq_size[q]);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Pointer file model
+  // --------------------------------------------------------------------------
+
+  assign sq_rd_tail = QptrW'(sq_tail[sq_rd_qid]);
+  assign sq_rd_head = QptrW'(sq_head[sq_rd_qid]);
+  assign cq_free = QptrW'(cq_cap[cq_free_qid] - cq_used[cq_free_qid]);
+
+  // With +nonempty_lag the pointer file shows a head write in sq_nonempty one
+  // cycle later than the contract allows, to show the margin of the
+  // fetch-in-flight bit
+  always @(posedge clk) begin
+    if (nonempty_lag) begin
+      for (int q = 0; q < NumQ; q++) begin
+        sq_nonempty[q] <= sq_on[q] && (sq_tail[q] != sq_head[q]);
+      end
+    end
+    if (sq_head_wr.valid && rst_n) begin
+      int q;
+      q = int'(sq_head_wr.qid);
+      if (!head_pending[q])
+        $fatal(1, "tb_sqarb: head write for SQ %0d without a finished fetch", q);
+      if (int'(sq_head_wr.ptr) != head_due[q]) begin
+        $fatal(1, "tb_sqarb: SQ %0d head %0d, expected %0d", q, sq_head_wr.ptr, head_due[q]);
+      end
+      sq_head[q] = int'(sq_head_wr.ptr);
+      head_pending[q] = 1'b0;
+      fetch_out[q] = 1'b0;
+    end
+    if (!nonempty_lag) begin
+      for (int q = 0; q < NumQ; q++) begin
+        sq_nonempty[q] <= sq_on[q] && (sq_tail[q] != sq_head[q]);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Host memory
+  // --------------------------------------------------------------------------
+
+  logic ar_ready_r;
+  logic r_valid_r;
+  axi_r_t r_r;
+  int r_index;
+
+  always_comb begin
+    axi_rsp = '0;
+    axi_rsp.ar_ready = ar_ready_r;
+    axi_rsp.r_valid = r_valid_r;
+    axi_rsp.r = r_r;
+  end
+
+  // Check and record each AR
+  always @(posedge clk) begin
+    if (rst_n && axi_req.ar_valid && ar_ready_r) begin
+      fetch_t f;
+      int q;
+      int off;
+      longint page;
+      page = longint'(axi_req.ar.addr[HaddrW-1:PageOffW]) - longint'(BasePfn);
+      q = int'(page / 8);
+      off = int'(page % 8) * 64 + int'(axi_req.ar.addr[PageOffW-1:6]);
+      f.q = q;
+      f.idx = off;
+      f.count = (int'(axi_req.ar.len) + 1) / 2;
+      f.slot = int'(axi_req.ar.id[3:0]);
+      f.beat = 0;
+      f.err = slverr_on && ($urandom_range(24) == 0);
+      f.err_beat = $urandom_range(2 * f.count - 1);
+      f.ready_at = cycle +
+          ((q == 0) ? admin_latency : (q == slow_sq) ? 300 : $urandom_range(2, 60));
+      if (first_ar_q < 0) first_ar_q = q;
+      if (q < 0 || q >= NumSq || !sq_on[q]) $fatal(1, "tb_sqarb: AR for unknown SQ %0d", q);
+      if (axi_req.ar.addr[5:0] != 0 || axi_req.ar.size != 3'd5 ||
+          axi_req.ar.burst != AxiBurstIncr || axi_req.ar.len[0] != 1'b1) begin
+        $fatal(1, "tb_sqarb: malformed AR %p", axi_req.ar);
+      end
+      if (fetch_out[q]) $fatal(1, "tb_sqarb: second fetch for SQ %0d while one is in flight", q);
+      if (halted[q]) $fatal(1, "tb_sqarb: fetch for halted SQ %0d", q);
+      if (off != sq_head[q])
+        $fatal(1, "tb_sqarb: SQ %0d fetch at %0d, head %0d", q, off, sq_head[q]);
+      if (f.count > Cfg.fetch_max || f.count > burst_limit) begin
+        $fatal(1, "tb_sqarb: SQ %0d fetch of %0d too long", q, f.count);
+      end
+      if (off + f.count > sq_size[q]) $fatal(1, "tb_sqarb: SQ %0d fetch wraps", q);
+      if ((off % 64) + f.count > 64) $fatal(1, "tb_sqarb: SQ %0d fetch crosses 4 KiB", q);
+      if (f.count > (sq_tail[q] - sq_head[q] + sq_size[q]) % sq_size[q]) begin
+        $fatal(1, "tb_sqarb: SQ %0d fetch beyond its tail", q);
+      end
+      if ((f.slot == Cfg.fetch_slots - 1) != (q == 0)) $fatal(1, "tb_sqarb: admin slot misuse");
+      foreach (fetches[i]) begin
+        if (fetches[i].slot == f.slot) $fatal(1, "tb_sqarb: slot %0d reused while busy", f.slot);
+      end
+      if (q != 0 && cq_out[sq_cq[q]] + f.count > cq_cap[sq_cq[q]] - cq_used[sq_cq[q]]) begin
+        $fatal(1, "tb_sqarb: SQ %0d fetch of %0d exceeds CQ %0d credit (%0d out, %0d free)", q,
+               f.count, sq_cq[q], cq_out[sq_cq[q]], cq_cap[sq_cq[q]] - cq_used[sq_cq[q]]);
+      end
+      if (exp_sizes[q].size() != 0) begin
+        int want;
+        want = exp_sizes[q].pop_front();
+        if (want != f.count)
+          $fatal(1, "tb_sqarb: SQ %0d fetch of %0d, expected %0d", q, f.count, want);
+      end
+      cq_out[sq_cq[q]] += f.count;
+      inflight[q] += f.count;
+      fetch_out[q] = 1'b1;
+      ar_of_sq[q]++;
+      fetches.push_back(f);
+      ar_count++;
+    end
+  end
+
+  // Answer with beats of any ready fetch, interleaved
+  always @(negedge clk) begin
+    ar_ready_r <= traffic_on && ($urandom_range(9) < 7);
+    if (!traffic_on) begin
+      r_valid_r <= 1'b0;
+    end else begin
+      int cand[$];
+      cand.delete();
+      foreach (fetches[i]) begin
+        if (fetches[i].ready_at <= cycle) cand.push_back(i);
+      end
+      if (!r_valid_r && cand.size() != 0 && $urandom_range(3) != 0) begin
+        int i;
+        int row;
+        logic [SqeW-1:0] d;
+        i   = cand[$urandom_range(cand.size()-1)];
+        row = fetches[i].idx + fetches[i].beat / 2;
+        d   = entry_data(fetches[i].q, row, seq_mem[fetches[i].q][row]);
+        r_r.id <= HostIdW'({2'b01, 2'b00, 4'(fetches[i].slot)});
+        r_r.data <= d[BeatW*(fetches[i].beat%2)+:BeatW];
+        r_r.resp <= (fetches[i].err && fetches[i].beat == fetches[i].err_beat) ? AxiRespSlvErr :
+                                                                                AxiRespOkay;
+        r_r.last <= (fetches[i].beat == 2 * fetches[i].count - 1);
+        r_index <= i;
+        r_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  // Take a beat
+  always @(posedge clk) begin
+    if (rst_n && r_valid_r && axi_req.r_ready) begin
+      int i;
+      i = r_index;
+      fetches[i].beat++;
+      if (debug)
+        $display(
+            "R %0d slot %0d q %0d beat %0d/%0d last %0d",
+            cycle,
+            fetches[i].slot,
+            fetches[i].q,
+            fetches[i].beat,
+            fetches[i].count,
+            r_r.last
+        );
+      if (fetches[i].beat == 2 * fetches[i].count) begin
+        fetch_t f;
+        f = fetches[i];
+        if (f.err) begin
+          // The SQ halts and its counts are taken back
+          cq_out[sq_cq[f.q]] -= f.count;
+          inflight[f.q] -= f.count;
+          halted[f.q] = 1'b1;
+          fetch_out[f.q] = 1'b0;
+          evt_expect.push_back(f.q);
+          err_count++;
+        end else begin
+          head_due[f.q] = (f.idx + f.count) % sq_size[f.q];
+          head_pending[f.q] = 1'b1;
+        end
+        fetches.delete(i);
+      end
+      r_valid_r <= 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Host submissions
+  // --------------------------------------------------------------------------
+
+  always @(negedge clk) begin
+    if (traffic_on) begin
+      for (int q = 0; q < NumSq; q++) begin
+        if (sq_on[q] && to_submit[q] > 0 && space(q) > 0 && $urandom_range(7) == 0) begin
+          entry_t e;
+          e.pos = sq_tail[q];
+          e.seq = next_seq[q]++;
+          seq_mem[q][e.pos] = e.seq;
+          expect_q[q].push_back(e);
+          sq_tail[q] = (sq_tail[q] + 1) % sq_size[q];
+          to_submit[q]--;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Entry sink, postings and returns
+  // --------------------------------------------------------------------------
+
+  always @(negedge clk) begin
+    sqe_ready <= sink_on && !pm_ctl.drain && ($urandom_range(9) < 6);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && sqe_valid && sqe_ready) begin
+      int q;
+      entry_t e;
+      q = int'(sqe.sqid);
+      if (q >= NumSq || expect_q[q].size() == 0)
+        $fatal(1, "tb_sqarb: unexpected entry from SQ %0d", q);
+      e = expect_q[q].pop_front();
+      if (int'(sqe.sq_pos) != e.pos)
+        $fatal(1, "tb_sqarb: SQ %0d entry at %0d, expected %0d", q, sqe.sq_pos, e.pos);
+      if (int'(sqe.cqid) != sq_cq[q]) $fatal(1, "tb_sqarb: SQ %0d entry with CQ %0d", q, sqe.cqid);
+      if (sqe.sqe != entry_data(q, e.pos, e.seq))
+        $fatal(1, "tb_sqarb: SQ %0d entry %0d data wrong", q, e.pos);
+      post_list.push_back(q);
+      if (q == 0) admin_seen = 1'b1;
+      else if (!admin_seen) io_before_admin++;
+      delivered++;
+      last_progress = cycle;
+    end
+  end
+
+  // Post entries to their CQ, then return them
+  always @(negedge clk) begin
+    if (!traffic_on) begin
+      cq_post_valid <= 1'b0;
+      sq_ret_valid  <= 1'b0;
+    end else begin
+      if (!cq_post_valid && post_list.size() != 0 && $urandom_range(3) == 0) begin
+        cq_post.cqid  <= QidW'(sq_cq[post_list[0]]);
+        cq_post.count <= 4'd1;
+        cq_post_valid <= 1'b1;
+      end
+      if (!sq_ret_valid && !hold_ret && ret_list.size() != 0 && $urandom_range(3) == 0) begin
+        sq_ret.sqid  <= QidW'(ret_list[0]);
+        sq_ret.tag   <= TagW'($urandom);
+        sq_ret_valid <= 1'b1;
+      end
+      // Host consumes CQ entries
+      for (int c = 0; c < NumQ; c++) begin
+        if (cq_used[c] > 0 && $urandom_range(5) == 0) cq_used[c]--;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && cq_post_valid && cq_post_ready) begin
+      int q;
+      q = post_list.pop_front();
+      cq_used[sq_cq[q]] += 1;
+      cq_out[sq_cq[q]] -= 1;
+      ret_list.push_back(q);
+      cq_post_valid <= 1'b0;
+    end
+    if (rst_n && sq_ret_valid && sq_ret_ready) begin
+      int q;
+      q = ret_list.pop_front();
+      inflight[q]--;
+      sq_ret_valid <= 1'b0;
+    end
+  end
+
+  // Count cycles
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) $fatal(1, "tb_sqarb: watchdog at cycle %0d", cycle);
+  end
+
+  // --------------------------------------------------------------------------
+  // Firmware window and configuration
+  // --------------------------------------------------------------------------
+
+  task automatic rb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                           output logic [31:0] rdata, output logic err);
+    if (!drive_now) @(negedge clk);
+    drive_now = 1'b0;
+    rb_req.valid = 1'b1;
+    rb_req.write = write;
+    rb_req.addr = addr;
+    rb_req.wdata = wdata;
+    rb_req.wstrb = 4'hf;
+    @(posedge clk);
+    while (!rb_rsp.ready) @(posedge clk);
+    @(negedge clk);
+    rb_req.valid = 1'b0;
+    while (!rb_rsp.rvalid) @(negedge clk);
+    rdata = rb_rsp.rdata;
+    err   = rb_rsp.err;
+  endtask
+
+  task automatic rb_write(input logic [11:0] addr, input logic [31:0] wdata);
+    logic [31:0] rdata;
+    logic err;
+    rb_access(1'b1, addr, wdata, rdata, err);
+    if (err) $fatal(1, "tb_sqarb: window write %h refused", addr);
+  endtask
+
+  task automatic rb_read(input logic [11:0] addr, output logic [31:0] rdata);
+    logic err;
+    rb_access(1'b0, addr, '0, rdata, err);
+    if (err) $fatal(1, "tb_sqarb: window read %h refused", addr);
+  endtask
+
+  task automatic create_sq(int q, int entries, int cq, int prio, int head);
+    sq_size[q] = entries;
+    sq_tail[q] = head;
+    sq_head[q] = head;
+    sq_cq[q]   = cq;
+    sq_prio[q] = prio;
+    sq_on[q]   = 1'b1;
+    if (!drive_now) @(negedge clk);
+    drive_now = 1'b0;
+    sq_cfg = '0;
+    sq_cfg.create = 1'b1;
+    sq_cfg.qid = QidW'(q);
+    sq_cfg.base_pfn = BasePfn + PfnW'(8 * q);
+    sq_cfg.qsize = QptrW'(entries - 1);
+    sq_cfg.cqid = QidW'(cq);
+    sq_cfg.prio = 2'(prio);
+    sq_cfg_valid = 1'b1;
+    @(posedge clk);
+    while (!sq_cfg_ready) @(posedge clk);
+    @(negedge clk);
+    sq_cfg_valid = 1'b0;
+  endtask
+
+  task automatic model_clear();
+    fetches.delete();
+    post_list.delete();
+    ret_list.delete();
+    evt_expect.delete();
+    for (int q = 0; q < NumQ; q++) begin
+      expect_q[q].delete();
+      exp_sizes[q].delete();
+      sq_on[q] = 1'b0;
+      sq_tail[q] = 0;
+      sq_head[q] = 0;
+      sq_size[q] = 2;
+      sq_cq[q] = 0;
+      fetch_out[q] = 1'b0;
+      head_pending[q] = 1'b0;
+      inflight[q] = 0;
+      halted[q] = 1'b0;
+      to_submit[q] = 0;
+      cq_cap[q] = 1000;
+      cq_used[q] = 0;
+      cq_out[q] = 0;
+    end
+    r_valid_r = 1'b0;
+    cq_post_valid = 1'b0;
+    sq_ret_valid = 1'b0;
+  endtask
+
+  // Serve halt events as firmware would, then resume the SQ
+  function automatic bit take_event(int q);
+    foreach (evt_expect[i]) begin
+      if (evt_expect[i] == q) begin
+        evt_expect.delete(i);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic resume(int q);
+    rb_write(RegResume, 32'(q));
+    halted[q] = 1'b0;
+    $display("tb_sqarb: cycle %0d SQ %0d resumed after a fetch error", cycle, q);
+  endtask
+
+  task automatic serve_events();
+    logic [31:0] d;
+    int q;
+    rb_read(RegStatus, d);
+    if (d[1]) begin
+      // Lost events: scan the halt registers and resume every halted SQ
+      $display("tb_sqarb: cycle %0d event queue overflow, scanning halt bits", cycle);
+      overflow_seen++;
+      for (int w = 0; w < (NumSq + 31) / 32; w++) begin
+        rb_read(RegHaltBase + 12'(4 * w), d);
+        for (int b = 0; b < 32 && 32 * w + b < NumSq; b++) begin
+          if (d[b] != halted[32*w+b])
+            $fatal(1, "tb_sqarb: halt bit of SQ %0d is %0d", 32 * w + b, d[b]);
+          if (d[b]) begin
+            void'(take_event(32 * w + b));
+            resume(32 * w + b);
+          end
+        end
+      end
+      rb_write(RegStatus, 32'h2);
+      forever begin
+        rb_read(RegEvent, d);
+        if (!d[31]) break;
+        rb_write(RegEventPop, 32'd0);
+      end
+      return;
+    end
+    if (!d[0]) return;
+    rb_read(RegEvent, d);
+    q = int'(d[7:0]);
+    if (!d[31] || !halted[q] || !take_event(q)) $fatal(1, "tb_sqarb: event %h not expected", d);
+    rb_write(RegEventPop, 32'd0);
+    rb_read(RegHaltBase + 12'(4 * (q / 32)), d);
+    if (!d[q%32]) $fatal(1, "tb_sqarb: SQ %0d not shown halted", q);
+    repeat ($urandom_range(10, 60)) @(negedge clk);
+    resume(q);
+  endtask
+
+  task automatic check_inflight();
+    logic [31:0] d;
+    for (int q = 0; q < NumSq; q++) begin
+      rb_read(RegInflightBase + 12'(4 * q), d);
+      if (int'(d) != inflight[q]) begin
+        $fatal(1, "tb_sqarb: SQ %0d in-flight count %0d, expected %0d", q, d, inflight[q]);
+      end
+    end
+  endtask
+
+  function automatic bit all_delivered();
+    for (int q = 0; q < NumSq; q++) begin
+      if (expect_q[q].size() != 0 || to_submit[q] != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic run_until_delivered(string what);
+    last_progress = cycle;
+    while (!all_delivered()) begin
+      if (irq) serve_events();
+      else @(negedge clk);
+      if (cycle - last_progress > StallLimit) $fatal(1, "tb_sqarb: %s stalled", what);
+    end
+  endtask
+
+  task automatic settle_returns();
+    hold_ret = 1'b0;
+    while (post_list.size() != 0 || ret_list.size() != 0) @(negedge clk);
+    repeat (20) @(negedge clk);
+  endtask
+
+  task automatic reset_all();
+    @(negedge clk);
+    traffic_on = 1'b0;
+    rst_n = 1'b0;
+    model_clear();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    drive_now = 1'b1;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Phases
+  // --------------------------------------------------------------------------
+
+  // Model counterexample queue_no_grant_mask: one SQ with two new entries and
+  // free fetch slots is granted once until its fetch data arrives, although
+  // the registered ready set still shows it
+  task automatic grant_masks_stale_ready();
+    $display("tb_sqarb: case sqarb_grant_masks_stale_ready");
+    fetch_en  = 1'b0;
+    sink_on   = 1'b1;
+    slverr_on = 1'b0;
+    slow_sq   = 1;
+    create_sq(1, 16, 1, 2, 0);
+    to_submit[1] = 2;
+    exp_sizes[1] = '{2};
+    traffic_on   = 1'b1;
+    while (to_submit[1] != 0) @(negedge clk);
+    repeat (5) @(negedge clk);
+    ar_of_sq[1] = 0;
+    fetch_en = 1'b1;
+    run_until_delivered("stale ready case");
+    if (ar_of_sq[1] != 1)
+      $fatal(1, "tb_sqarb: SQ 1 fetched %0d times for two entries", ar_of_sq[1]);
+    settle_returns();
+    slow_sq = -1;
+  endtask
+
+  task automatic directed_sizes();
+    $display("tb_sqarb: directed fetch sizes");
+    fetch_en = 1'b0;
+    sink_on = 1'b0;
+    slverr_on = 1'b0;
+    admin_latency = 400;
+    create_sq(0, 32, 0, 0, 0);
+    create_sq(1, 16, 1, 2, 12);
+    create_sq(2, 128, 2, 2, 60);
+    create_sq(3, 256, 3, 2, 0);
+    create_sq(4, 64, 4, 2, 0);
+    cq_cap[4] = 3;
+    to_submit[0] = 2;
+    to_submit[1] = 7;
+    to_submit[2] = 20;
+    to_submit[3] = 5;
+    to_submit[4] = 10;
+    exp_sizes[0] = '{2};
+    exp_sizes[1] = '{4, 3};
+    exp_sizes[2] = '{4, 8, 8};
+    exp_sizes[3] = '{5};
+    exp_sizes[4] = '{3};
+    traffic_on = 1'b1;
+    while (!(to_submit[0] == 0 && to_submit[1] == 0 && to_submit[2] == 0 && to_submit[3] == 0 &&
+             to_submit[4] == 0))
+      @(negedge clk);
+    repeat (5) @(negedge clk);
+    first_ar_q = -1;
+    fetch_en   = 1'b1;
+
+    // Hold the sink until every fetch has landed, then admin must come first
+    while (exp_sizes[1].size() + exp_sizes[2].size() + exp_sizes[3].size() != 0 ||
+           fetches.size() != 0 || head_pending[1] || head_pending[2]) begin
+      @(negedge clk);
+      if (cycle > 20000) $fatal(1, "tb_sqarb: directed fetches stalled");
+    end
+    if (first_ar_q != 0) $fatal(1, "tb_sqarb: first fetch was SQ %0d, not admin", first_ar_q);
+    admin_seen = 1'b0;
+    io_before_admin = 0;
+    sink_on = 1'b1;
+    hold_ret = 1'b1;
+    run_until_delivered("directed");
+
+    // Only the fetch being handed off and the output queue may go ahead of admin
+    $display("tb_sqarb: %0d I/O entries ahead of the admin fetch", io_before_admin);
+    if (io_before_admin > Cfg.fetch_max + 4)
+      $fatal(1, "tb_sqarb: admin fetch not handed off first");
+    repeat (50) @(negedge clk);
+    check_inflight();
+    settle_returns();
+    check_inflight();
+
+    // Arbitration burst of two entries
+    rb_write(RegArb, 32'h0000_0001);
+    burst_limit = 2;
+    create_sq(5, 64, 1, 2, 0);
+    to_submit[5] = 5;
+    fetch_en = 1'b0;
+    while (to_submit[5] != 0) @(negedge clk);
+    repeat (5) @(negedge clk);
+    exp_sizes[5] = '{2, 2, 1};
+    fetch_en = 1'b1;
+    run_until_delivered("burst");
+    if (exp_sizes[5].size() != 0) $fatal(1, "tb_sqarb: burst fetches missing");
+    rb_write(RegArb, 32'h0000_0007);
+    burst_limit = 8;
+    settle_returns();
+    admin_latency = 30;
+  endtask
+
+  task automatic random_traffic(int entries, bit wrr, int cq_room);
+    logic [31:0] d;
+    $display("tb_sqarb: random traffic, %0d entries per SQ, wrr %0d", entries, wrr);
+    rb_write(RegCtrl, 32'(wrr));
+    rb_write(RegArb, 32'h0301_0207);
+    for (int q = 0; q < NumSq; q++) begin
+      create_sq(q, (q == 0) ? 16 : (8 << (q % 5)), (q == 0) ? 0 : 1 + q % 3, $urandom_range(3),
+                $urandom_range(3));
+      to_submit[q] = entries;
+    end
+    for (int c = 1; c <= 3; c++) cq_cap[c] = cq_room;
+    fetch_en = 1'b1;
+    sink_on = 1'b1;
+    traffic_on = 1'b1;
+    hold_ret = 1'b0;
+    run_until_delivered("random traffic");
+    rb_read(RegStatus, d);
+  endtask
+
+  int   tb_seed;
+  logic unmapped_err;
+
+  initial begin
+    logic [31:0] d;
+    // Pick the random stream, fixed unless +tb_seed is given
+    tb_seed = 11;
+    void'($value$plusargs("tb_seed=%d", tb_seed));
+    nonempty_lag = $test$plusargs("nonempty_lag");
+    if (nonempty_lag) $display("tb_sqarb: sq_nonempty lags the head write by one more cycle");
+    $display("tb_sqarb: random seed %0d", tb_seed);
+    void'($urandom(tb_seed));
+    pm_ctl = '0;
+    fetch_en = 1'b0;
+    sq_cfg = '0;
+    sq_cfg_valid = 1'b0;
+    rb_req = '0;
+    cq_post = '0;
+    sq_ret = '0;
+    cycle = 0;
+    drive_now = 1'b0;
+    burst_limit = 8;
+    traffic_on = 1'b0;
+    sink_on = 1'b0;
+    hold_ret = 1'b0;
+    admin_latency = 30;
+    model_clear();
+
+    // Start with an edge on the reset so no flop waits for the clock
+    #0.2 rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    drive_now = 1'b1;
+
+    // Window access in the first cycle after reset
+    rb_read(RegArb, d);
+    if (d != 32'h0000_0007) $fatal(1, "tb_sqarb: ARB reset value %h", d);
+    rb_access(1'b0, 12'hff0, '0, d, unmapped_err);
+    if (!unmapped_err) $fatal(1, "tb_sqarb: unmapped window address answered without error");
+
+    grant_masks_stale_ready();
+    if ($test$plusargs("case_only")) begin
+      $display("TEST PASSED");
+      $finish;
+    end
+    directed_sizes();
+
+    // Random traffic with fetch errors, then a reset in mid-traffic
+    slverr_on = 1'b1;
+    random_traffic(300, 1'b0, 20);
+    $display("tb_sqarb: %0d entries, %0d fetches, %0d fetch errors so far", delivered, ar_count,
+             err_count);
+    for (int q = 0; q < NumSq; q++) to_submit[q] = 200;
+    repeat ($urandom_range(500, 2000)) @(negedge clk);
+    $display("tb_sqarb: reset in mid-traffic at cycle %0d", cycle);
+    reset_all();
+
+    // Configuration in the first cycle after reset, then weighted mode
+    random_traffic(300, 1'b1, 12);
+    hold_ret = 1'b1;
+    repeat (100) @(negedge clk);
+    check_inflight();
+    settle_returns();
+    check_inflight();
+
+    // Drain in mid-traffic, then the clear
+    for (int q = 0; q < NumSq; q++) to_submit[q] = 200;
+    repeat ($urandom_range(300, 900)) @(negedge clk);
+    $display("tb_sqarb: drain at cycle %0d", cycle);
+    pm_ctl.stop_fetch = 1'b1;
+    pm_ctl.drain = 1'b1;
+    traffic_on = 1'b1;
+    begin
+      longint start;
+      start = cycle;
+      while (busy || fetches.size() != 0) begin
+        @(negedge clk);
+        if (cycle - start > 5000) $fatal(1, "tb_sqarb: busy stays high in drain");
+      end
+    end
+    traffic_on = 1'b0;
+    @(negedge clk);
+    clr = 1'b1;
+    @(negedge clk);
+    clr = 1'b0;
+    pm_ctl = '0;
+    model_clear();
+    repeat (2) @(negedge clk);
+    check_inflight();
+    repeat (2) @(negedge clk);
+    if (busy) begin
+      $display("req %0h blk %0h b%0d c%0d d%0d e%0d fb %0d slots %0h rv %0d rd %0d sv %0d dv %0d",
+               dut.req, dut.blocked_q, dut.b_valid_q, dut.c_valid_q, dut.d_valid_q, dut.e_valid_q,
+               dut.fetch_busy, dut.u_fetch.busy_q, dut.u_fetch.r_valid_q, dut.u_fetch.rd_pend_q,
+               dut.sqe_valid_o, dut.u_fetch.done_valid_o);
+      $fatal(1, "tb_sqarb: busy after clear");
+    end
+
+    // Traffic again after the clear
+    slverr_on = 1'b0;
+    random_traffic(100, 1'b1, 30);
+    settle_returns();
+    check_inflight();
+    fetch_en = 1'b0;
+    repeat (100) @(negedge clk);
+    if (busy) $fatal(1, "tb_sqarb: busy while idle");
+
+    $display("tb_sqarb: %0d entries delivered, %0d fetches, %0d fetch errors, %0d overflows",
+             delivered, ar_count, err_count, overflow_seen);
+    if (err_count == 0) $fatal(1, "tb_sqarb: no fetch error was injected");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
