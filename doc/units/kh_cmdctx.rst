@@ -1,0 +1,341 @@
+kh_cmdctx
+=========
+
+kh_cmdctx takes every submission entry that kh_sqarb fetches, gives it a tag,
+checks its fields and either completes it at once with an error status or
+dispatches it: I/O commands become walk jobs for kh_ptrwalk and media jobs for
+kh_media, and admin commands go to firmware through a mailbox. It then
+collects the done and error events of each command from six units and retires
+the command to kh_cpl when its host phase and its media phase are both done.
+Firmware reaches the unit through window 1 for the mailbox, completions,
+transfers of firmware slots, aborts, the namespace table and MDTS.
+
+The unit is split into these modules:
+
+================  ===========================================================
+Module            Job
+================  ===========================================================
+kh_cmdctx         top, input gating, job queues and the walk job merge
+kh_cmdctx_entry   admin park register, entry pipeline, checks and dispatch
+kh_cmdctx_tags    tag pool
+kh_cmdctx_cid     CID table
+kh_cmdctx_ctx     context RAM and its port arbiter
+kh_cmdctx_retire  event intake, per-tag state, retire and completion path
+kh_cmdctx_abort   abort by SQID and CID
+kh_cmdctx_fw      firmware window, mailbox and admin entry store
+================  ===========================================================
+
+Entry pipeline
+--------------
+
+An entry is taken when a tag of its kind is ready and the pipeline advances.
+It then moves through three stages that advance together, because the last
+stage writes the CID table, the context and the outputs in one cycle.
+
+=====  ====================================================================
+Stage  Work
+=====  ====================================================================
+take   take a tag, start the CID table read of the entry's set
+S1     decode, namespace lookup, field checks, SLBA + NLB low half, NLB + 1
+S2     register the CID ways, compare for a duplicate and pick a free way,
+       host length (one add), SLBA + NLB high half, chunk count
+S3     range and MDTS compares, status, then commit: CID insert, context
+       write, completion of a failed entry or dispatch
+=====  ====================================================================
+
+S3 commits only when every output queue has room, so the commit enable never
+waits on the compares of S3. The CID table has one port, so an entry cannot be
+taken in the cycle in which S3 inserts the entry ahead of it. The pipeline therefore takes one entry per
+cycle while entries fail and one every two cycles while they pass, far above
+the one command per 128 cycles that 4 KiB transfers need.
+
+An admin entry (SQ 0) that finds no admin tag is taken into a park register,
+so the I/O entries behind it keep moving and a pending queue delete is never
+held up behind it. A second admin entry waits on the channel until the parked
+one has a tag. The park register does not keep ``busy_o`` high, because the tag
+return that frees it also wakes the unit.
+
+Checks
+------
+
+Admin entries are only checked for a duplicate CID. The checks of an I/O
+entry are made in parallel and the first failing one in this order gives the
+status. Every failed entry is completed at once with DNR set, is not entered
+in the CID table and moves no data.
+
+===  =================================================================  =====================================
+No.  Check                                                              Status
+===  =================================================================  =====================================
+1    opcode other than Flush, Write, Read, Write Zeroes, DSM            Invalid Command Opcode (00h/01h)
+2    FUSE nonzero                                                       Invalid Field in Command (00h/02h)
+3    PSDT 11b, or PSDT nonzero in the lean build                        Invalid Field in Command
+4    NSID 0, above the namespace count, FFFFFFFFh, or not valid         Invalid Namespace or Format (00h/0Bh)
+5    PRINFO: PRCHK nonzero on a PI type 0 namespace; in the lean build  Invalid Field in Command
+     any PRINFO bit (Read, Write, Write Zeroes)
+6    PRP1 not dword aligned (Read, Write, DSM with PSDT 00b)            PRP Offset Invalid (00h/13h)
+7    CID of a command in flight on the same SQ                          Command ID Conflict (00h/03h)
+8    SLBA + NLB at or beyond the namespace size, or past 2^64           LBA Out of Range (00h/80h)
+     (Read, Write, Write Zeroes)
+9    host bytes above 4 KiB << MDTS (Read, Write)                       Invalid Field in Command
+===  =================================================================  =====================================
+
+Flush with NSID FFFFFFFFh is refused with Invalid Namespace or Format,
+because a media job names one namespace. Firmware must therefore report in
+Identify Controller that Flush does not take the broadcast NSID. PRACT on a
+namespace of PI type 0 is ignored. The MDTS limit counts host-stream bytes, so
+it includes the 8 bytes per block of extended metadata when they travel in
+the host buffer.
+
+Tags
+----
+
+Tags 0 to ``Cfg.admin_tags`` - 1 serve admin entries and the rest serve I/O
+entries. Each kind has a free vector and a ``kh_rr_arb`` that picks a free tag
+into a prefetch register, so a tag is offered every cycle and a returned tag
+is reused as late as possible. A tag is taken at entry and freed only by
+``tag_ret_i`` from kh_cpl after the completion entry's write response. Tag
+returns are always taken.
+
+CID table
+---------
+
+The table has 256 sets of four ways, one ``kh_sram_sp`` of 256 x 33 bits
+(SQID, CID, tag) per way, and a valid bit per way in flops. The set is the
+XOR of CID[7:0], CID[15:8] and the SQID with its nibbles swapped. The entry's
+lookup reads the four ways as it is taken. Entries inserted after that read
+are compared from a history of the last three inserts and from the entry in
+S3, so back-to-back entries with one CID are caught. An entry that passes
+every check is inserted into the first free way. A full set leaves the
+command untracked, which only means that an abort of it reports "not
+aborted". The entry is freed when its completion is queued for kh_cpl.
+
+Storage
+-------
+
+==================  =============  =====================================================
+Store               Size           Contents
+==================  =============  =====================================================
+context RAM         512 x 52       SQID, CQID, CID, opcode, tracked flag, CID set and way
+error RAM           512 x 15       first error status
+Read job RAM        512 x 250      walk job of a Read until its chunk 0 is ready
+admin entry store   8 x 512        the 64-byte admin entry, by admin tag
+per-tag flops       6 x 512        in flight, host done, media done, waiting for
+                                   chunk 0, error seen, cancel
+==================  =============  =====================================================
+
+All four stores are ``kh_sram_sp`` with one port. The entry commit has the
+first claim on the context RAM, then completions, then aborts. Firmware
+transfer state (busy and the first transfer error) is kept per admin tag in
+flops.
+
+Dispatch
+--------
+
+=================  ===========================================================
+Command            Dispatch
+=================  ===========================================================
+Read               media job; the walk job is sent on EvChunk0Ready
+Write              walk job and media job in the same cycle
+DSM                walk job of (NR + 1) x 16 bytes into one slot, media job
+                   with ``nlb`` = NR, ``num_chunks`` = 1 and ``dealloc`` = AD
+Flush              media job, host phase done at once
+Write Zeroes       media job with ``dealloc`` = DEAC, host phase done at once
+admin              mailbox
+=================  ===========================================================
+
+The host length of a Read or Write is (NLB + 1) blocks of 512 or 4096 bytes,
+plus 8 bytes per block when the format has 8 bytes of metadata and PRACT does
+not make the controller insert or strip the PI. ``num_chunks`` is NLB + 1 for
+4 KiB blocks and NLB / 8 + 1 for 512-byte blocks. PRACT, PRCHK, EILBRT (CDW14)
+and ELBAT and ELBATM (CDW15) are passed on for Read, Write and Write Zeroes
+and are zero otherwise. In the lean build the PI and SGL logic is not
+generated and these fields are zero.
+
+Walk jobs from the pipeline, from chunk 0 events and from firmware transfers
+are merged round robin into a two-entry queue. Media jobs have a two-entry
+queue of their own.
+
+Events and retire
+-----------------
+
+Each of the six event channels is a valid/ready input, and a round-robin
+arbiter takes one event per cycle into a register, where it updates the
+per-tag flops in one cycle.
+
+* EvHostDone and EvMediaDone set the phase bits of a tag in flight.
+* EvError sets the cancel bit and, if the tag has no error yet, writes the
+  status into the error RAM. The first error wins.
+* EvChunk0Ready of a Read reads the Read job RAM and sends the walk job, unless
+  the command is cancelled or a drain runs, in which case its host phase is
+  done at once.
+* A Read that is cancelled or drained before chunk 0 is ready has no host
+  phase, so its host phase is marked done once its media phase is done.
+
+A registered vector of tags with both phases done feeds a round-robin
+arbiter over all 512 tags, which retires one command per cycle into a queue.
+The completion path reads the context and, when the command had an error,
+the error RAM, and sends ``cpl_req_o`` with the first error or success. The
+CID entry is freed as the completion is queued. ``cancel_o[tag]`` is a
+registered level that is cleared when the tag's next command commits.
+
+For an admin tag, EvHostDone ends a firmware transfer and EvError sets the
+cancel bit and records the transfer's first error.
+
+Abort
+-----
+
+An abort from the window looks up the CID table, then reads the context of
+the tag it found and compares SQID and CID. It sets the cancel bit and the
+Command Abort Requested status only if they match, no context write to that
+tag came between the read and the commit, and the tag is still in flight.
+Otherwise it reports "not aborted", so a tag that retired and was given to a
+new command in between is never cancelled by mistake. An aborted command
+completes with Command Abort Requested once its phases are done. If the
+command already had an error, the abort still cancels it, the command
+completes with that error, and the result says so.
+
+Firmware window
+---------------
+
+Window 1 holds the registers below. Accesses are 32-bit. Byte strobes apply
+to the read/write registers, and an unmapped offset is answered with an error.
+The last column of the table lists the fields.
+
+======  ===============  ======  =================  ==========================================================
+Offset  Name             Access  Reset              Fields
+======  ===============  ======  =================  ==========================================================
+000h    MBOX_STATUS      RO      0                  [0] mailbox not empty, [1] transfer event pending,
+                                                    [15:8] mailbox entries, [23:16] transfer events
+004h    MBOX_HEAD        RO      0                  [8:0] tag, [23:16] SQID, [31] valid
+008h    MBOX_POP         WO      -                  any write takes the head entry; firmware then holds it
+00Ch    EPOCH            RO      0                  [7:0] enable epoch, incremented by every clear
+010h    CPL_TAG          RW      0                  [8:0] tag of the completion
+014h    CPL_DW0          RW      0                  [31:0] DW0 of the completion
+018h    CPL_STATUS       RW      0                  [7:0] SC, [10:8] SCT, [12:11] CRD, [13] M, [14] DNR
+01Ch    CPL_GO           WO      -                  [7:0] epoch; posts the completion of CPL_TAG
+020h    XFER_CTRL        RW      0                  [8:0] tag, [22:16] firmware slot, [24] to host
+024h    XFER_LEN         RW      0                  [12:0] bytes, 1 to 4096
+028h    XFER_GO          WO      -                  [7:0] epoch; starts the transfer of XFER_CTRL
+02Ch    XFER_EVT         RO      0                  [8:0] tag, [30:16] status, [31] valid
+030h    XFER_EVT_POP     WO      -                  any write takes the head transfer event
+034h    ABORT_ID         RW      0                  [7:0] SQID, [31:16] CID
+038h    ABORT_GO         WO      -                  [7:0] epoch; starts the abort of ABORT_ID
+03Ch    ABORT_RESULT     RO      0                  [0] done, [1] busy, [2] not aborted, [5:4] reason
+                                                    (0 aborted, 1 CID not found, 2 mismatch or not in
+                                                    flight, 3 earlier error), [24:16] tag
+040h    OP_STATUS        RW1C    0                  refused operations: [0] stale completion, [1] stale
+                                                    transfer, [2] stale abort, [3] bad completion, [4] bad
+                                                    transfer, [5] pop of an empty mailbox, [6] refused
+                                                    format, [7] abort while busy
+044h    IRQ_EN           RW      3h                 [0] mailbox, [1] transfer events
+048h    MDTS             RW      Cfg.mdts_default   [3:0] log2 of the limit in 4 KiB pages
+04Ch    ADM_STATE        RO      0                  [7:0] admin tags held by firmware, [15:8] admin tags
+                                                    with a transfer running
+080h    NS_SIZE_LO(n)    RW      0                  size of namespace n in blocks, bits [31:0];
+        + 10h x n                                   n = 0 to 7 for NSID n + 1
+084h    NS_SIZE_HI(n)    RW      0                  bits [63:32]
+088h    NS_FMT(n)        RW      0                  [0] valid, [1] 4 KiB blocks, [2] 8 bytes of metadata,
+                                                    [4:3] PI type, [5] PI first
+100h    MBOX_ENTRY(w)    RO      -                  word w (0 to 15) of the head entry; 0 when empty
+        + 4h x w
+======  ===============  ======  =================  ==========================================================
+
+``irq_o`` is high while the mailbox holds an entry or a transfer event waits,
+each as enabled in IRQ_EN.
+
+You handle an admin command as follows. Read MBOX_HEAD, read the 16 words of
+the entry, and write MBOX_POP. To move data, write XFER_CTRL and XFER_LEN and
+then XFER_GO with the epoch read from EPOCH. The transfer runs on a walker
+against the command's own data pointers, like a chunk of a Read or a Write,
+and its end appears in XFER_EVT with the first error of the transfer or
+success. Finally write CPL_TAG, CPL_DW0 and CPL_STATUS, then CPL_GO with the
+epoch. The completion goes to kh_cpl with the SQID, CQID and CID of the
+context.
+
+A go write is refused, and its bit set in OP_STATUS, when its epoch is not
+the current one or when its tag is not an admin tag held by firmware. A
+completion is also refused while a transfer of the tag runs, and a transfer
+is refused while another one runs or when its length is outside 1 to 4096.
+A CPL_GO or XFER_GO write waits before it answers while the previous
+completion or transfer job has not been taken.
+
+A namespace format with metadata is refused in the lean build, and a format
+with a PI type but no metadata is refused in both builds. A refused format
+keeps the old one and sets OP_STATUS bit 6. The namespace table and MDTS are
+read live by the checks, so change them only while no command uses the
+namespace. They and IRQ_EN are kept across a clear.
+
+Flow control, drain, clear and reset
+-------------------------------------
+
+Every output is valid/ready with a registered queue in front of it, and
+every input is held off until the first cycle after reset. ``busy_o`` is high
+while an I/O command is in flight between its tag and its retire, while the
+pipeline, a queue, the event stage, the completion path, an abort or a
+firmware transfer holds work, and while a window access runs. Admin commands
+held by firmware, in the mailbox or popped, do not keep it high.
+
+During a drain (``pm_ctl_i.drain``) no entry is taken and no Read walk job is
+sent. An I/O entry that reaches S3 during the drain is completed with Command
+Aborted due to SQ Deletion, which kh_cpl discards. Commands already
+dispatched finish, and their phases still report done. Because kh_ptrwalk
+starts no walker during a drain, a walk job still queued here stays offered
+until the clear. In a drain ``busy_o`` therefore counts only work that moves
+on by itself (the pipeline, events, retire, completions, media jobs, aborts
+and window accesses) and not the commands in flight or the queued walk jobs,
+whose remaining work is held by other units or dropped by the clear. ``clr_i`` returns all
+control state to reset, frees every tag, empties the mailbox and increments
+the epoch. ``rst_ni`` also resets the window settings.
+
+Tests
+-----
+
+The testbench in ``dv/unit/cmdctx`` drives entries, events from all six
+sources and tag returns with random gaps, holds back every output at random,
+and serves the window as firmware. Its reference model computes the check
+status, the jobs and the completion of every entry independently from the
+entry and its own copy of the namespace table, and tracks the CID table
+occupancy per set. It checks every job and completion field, that a command
+retires only after both phases were reported, that each command completes
+exactly once, the cancel level at each completion, that ``busy_o`` is high
+while I/O commands are in flight and low when idle, and that no port is
+active in reset. A cycle watchdog ends a hung run. Every test runs in both
+builds from random initial state.
+
+=====================  ====================================================
+Test                   Checks
+=====================  ====================================================
+cmdctx_checks          each check and its status at the edges (LBA range,
+                       64-bit overflow, MDTS, PRINFO, PRP offset, NSID,
+                       duplicate CID on one SQ and not across SQs), then
+                       1500 entries with random faults
+cmdctx_tags            all 504 I/O tags in use stalls I/O; the admin
+                       reserve; I/O passing a parked admin entry; a second
+                       admin entry stalling the channel
+cmdctx_dispatch        800 valid commands of every opcode and format
+cmdctx_retire          phase orders, errors from every source, first error
+                       wins, a Read cancelled before or after chunk 0
+cmdctx_abort           hit, miss, after completion, earlier error, and the
+                       tag reuse race swept over 40 timings with one tag
+                       free
+cmdctx_mailbox         entries, all 16 words, transfers both ways with and
+                       without errors, completions, every refusal, irq_o
+cmdctx_epoch           stale completion, transfer and abort refused after
+                       a drain and clear, traffic afterwards
+cmdctx_drain           entries refused in a drain, an entry in the
+                       pipeline, Reads without chunk 0, ``busy_o`` falling
+                       with a Write walk job still queued, every tag free
+                       after the clear
+cmdctx_random(_seed3)  all of the above mixed, with aborts and admin
+                       traffic, then a reset in mid traffic and an entry in
+                       the first cycle after it
+=====================  ====================================================
+
+Limits
+------
+
+* An abort that arrives while its command is still in the entry pipeline
+  reports "CID not found", which the NVMe Abort definition allows.
+* A late EvChunk0Ready that arrives after its command retired and its tag
+  was given to a new Read would start that Read's walk job early. kh_media
+  must send EvChunk0Ready before EvMediaDone of the same command.

@@ -1,0 +1,177 @@
+// Command tag pool
+
+module kh_cmdctx_tags
+  import kh_pkg::*;
+#(
+    parameter kh_cfg_t Cfg = kh_pkg::KhCfg
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clr_i,
+
+    // Prefetched I/O tag
+    output logic            io_valid_o,
+    output logic [TagW-1:0] io_tag_o,
+    input  logic            io_take_i,
+
+    // Prefetched admin tag
+    output logic            adm_valid_o,
+    output logic [TagW-1:0] adm_tag_o,
+    input  logic            adm_take_i,
+
+    // Tag return from kh_cpl
+    input  kh_tag_ret_t tag_ret_i,
+    input  logic        tag_ret_valid_i,
+    output logic        tag_ret_ready_o
+);
+
+  // Tags below AdmTags are kept for admin entries, the rest serve I/O
+  localparam int unsigned NumTags = Cfg.num_tags;
+  localparam int unsigned AdmTags = Cfg.admin_tags;
+  localparam int unsigned IoTags = NumTags - AdmTags;
+  localparam int unsigned IoIdxW = (IoTags > 1) ? $clog2(IoTags) : 1;
+  localparam int unsigned AdmIdxW = (AdmTags > 1) ? $clog2(AdmTags) : 1;
+
+  logic [ IoTags-1:0] io_free_q;
+  logic [ IoTags-1:0] io_free_d;
+  logic [AdmTags-1:0] adm_free_q;
+  logic [AdmTags-1:0] adm_free_d;
+
+  logic [ IoTags-1:0] io_gnt;
+  logic [ IoIdxW-1:0] io_gnt_idx;
+  logic               io_load;
+  logic [AdmTags-1:0] adm_gnt;
+  logic [AdmIdxW-1:0] adm_gnt_idx;
+  logic               adm_load;
+
+  logic               io_valid_q;
+  logic [   TagW-1:0] io_tag_q;
+  logic               adm_valid_q;
+  logic [   TagW-1:0] adm_tag_q;
+
+  logic               ret;
+  logic               ret_adm;
+
+  // Pick free tags round robin, so a returned tag is reused late
+  kh_rr_arb #(
+      .N(IoTags)
+  ) u_io_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (io_free_q),
+      .gnt_o    (io_gnt),
+      .gnt_idx_o(io_gnt_idx),
+      .advance_i(io_load)
+  );
+
+  kh_rr_arb #(
+      .N(AdmTags)
+  ) u_adm_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (adm_free_q),
+      .gnt_o    (adm_gnt),
+      .gnt_idx_o(adm_gnt_idx),
+      .advance_i(adm_load)
+  );
+
+  // Refill the prefetch registers
+  assign io_load = (|io_free_q) && (!io_valid_q || io_take_i);
+  assign adm_load = (|adm_free_q) && (!adm_valid_q || adm_take_i);
+
+  // Accept returns at once
+  assign tag_ret_ready_o = !clr_i;
+  assign ret = tag_ret_valid_i && tag_ret_ready_o;
+  assign ret_adm = (32'(tag_ret_i.tag) < AdmTags);
+
+  // Update free vectors
+  always_comb begin
+    io_free_d  = io_free_q;
+    adm_free_d = adm_free_q;
+    if (io_load) begin
+      io_free_d = io_free_d & ~io_gnt;
+    end
+    if (adm_load) begin
+      adm_free_d = adm_free_d & ~adm_gnt;
+    end
+    if (ret && ret_adm) begin
+      adm_free_d[AdmIdxW'(tag_ret_i.tag)] = 1'b1;
+    end
+    if (ret && !ret_adm) begin
+      io_free_d[IoIdxW'(32'(tag_ret_i.tag)-AdmTags)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_free_q   <= '1;
+      adm_free_q  <= '1;
+      io_valid_q  <= 1'b0;
+      adm_valid_q <= 1'b0;
+    end else if (clr_i) begin
+      io_free_q   <= '1;
+      adm_free_q  <= '1;
+      io_valid_q  <= 1'b0;
+      adm_valid_q <= 1'b0;
+    end else begin
+      io_free_q  <= io_free_d;
+      adm_free_q <= adm_free_d;
+      if (!io_valid_q || io_take_i) begin
+        io_valid_q <= io_load;
+      end
+      if (!adm_valid_q || adm_take_i) begin
+        adm_valid_q <= adm_load;
+      end
+    end
+  end
+
+  // Prefetched tag values
+  always_ff @(posedge clk_i) begin
+    if (io_load) begin
+      io_tag_q <= TagW'(32'(io_gnt_idx) + AdmTags);
+    end
+    if (adm_load) begin
+      adm_tag_q <= TagW'(adm_gnt_idx);
+    end
+  end
+
+  // The SQID of a return is kh_sqarb's
+  logic unused_sqid;
+  assign unused_sqid = ^tag_ret_i.sqid;
+
+  assign io_valid_o  = io_valid_q;
+  assign io_tag_o    = io_tag_q;
+  assign adm_valid_o = adm_valid_q;
+  assign adm_tag_o   = adm_tag_q;
+
+`ifndef SYNTHESIS
+  // A tag is taken only while offered
+  assert property (@(posedge clk_i) disable iff (!rst_ni) io_take_i |-> io_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) adm_take_i |-> adm_valid_o);
+
+  // A returned tag was in use
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    ret && ret_adm |-> !adm_free_q[AdmIdxW'(tag_ret_i.tag)] &&
+                       !(adm_valid_q && adm_tag_q == tag_ret_i.tag));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    ret && !ret_adm |-> !io_free_q[IoIdxW'(32'(tag_ret_i.tag) - AdmTags)] &&
+                        !(io_valid_q && io_tag_q == tag_ret_i.tag));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ret |-> (32'(tag_ret_i.tag) < NumTags));
+
+  // Prefetched tags are of their kind
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    io_valid_o |-> (32'(io_tag_o) >= AdmTags) && (32'(io_tag_o) < NumTags));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) adm_valid_o |-> (32'(adm_tag_o) < AdmTags));
+
+  // Offered tag stays until taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    io_valid_o && !io_take_i |=> io_valid_o && $stable(
+      io_tag_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    adm_valid_o && !adm_take_i |=> adm_valid_o && $stable(
+      adm_tag_o
+  ));
+`endif
+
+endmodule
