@@ -1,0 +1,178 @@
+kh_ptrwalk
+==========
+
+kh_ptrwalk turns the data pointer of a command into host segments. It has
+``Cfg.walkers`` (4) walkers. A walk job from kh_cmdctx takes the lowest idle
+walker, and the walker produces the command's segments in host-stream order,
+split at 4 KiB host pages, at the ends of PRP entries and SGL descriptors, and
+at chunk ends. Segments toward the buffer (Write, Dataset Management, firmware
+data from the host) leave on ``seg_rd_o`` for kh_dmard, and segments toward
+the host (Read, firmware data to the host) on ``seg_wr_o`` for kh_dmawr. Every
+walk ends with an end mark on the same channel, and the walker stays with the
+command until kh_dmard or kh_dmawr returns it on ``rel_rd_i`` or ``rel_wr_i``.
+
+==================== ========================================================
+Module               Job
+==================== ========================================================
+kh_ptrwalk           job dispatch, output channels, bind, event and AR
+                     arbitration, R routing by ARID
+kh_ptrwalk_walker    one walker: entry queue, list fetch, segment generator
+kh_ptrwalk_prp_lane  lane decode of one PRP list entry in an R beat
+==================== ========================================================
+
+Segments
+--------
+
+Every segment is as long as the rules allow, so the segmentation is fixed by
+the pointers and the format:
+
+* a segment ends at the end of its PRP entry or SGL descriptor, at the end of
+  a 4 KiB host page, at the end of a chunk and at the end of the command;
+* a chunk holds 4096 host bytes, 4104 with 4 KiB blocks and 8 bytes of PI in
+  the host stream, or 4160 with eight 512-byte blocks and their PI. PI is in
+  the host stream when ``fmt.ms8`` is set and PRACT does not strip it (PRACT
+  set with a PI type other than 0). In the lean build every chunk is 4096
+  bytes;
+* the first segment of a chunk carries ``chunk_start`` and the chunk header,
+  the last one ``chunk_end``, and the last segment of the command ``last``;
+* a bit bucket segment has ``bit_bucket`` set and a zero address, and is split
+  at 4096 bytes and at chunk ends only.
+
+The header carries the tag, walker, chunk index, ``last_chunk``, the buffer
+and host bytes of the chunk, the format, PRACT, PRCHK, the application tag
+and mask, and the reference tag of the chunk's first block (the job's
+reference tag plus the blocks before the chunk, for PI types 1 and 2). For a
+partial chunk with PI the data bytes are the host bytes less 8 per whole
+block, found with constant comparators. The slot is the one kh_media handed
+over for a Read, the job's slot for a firmware transfer, and 0 for a Write.
+
+The channel toward the host is held by one walker from a ``chunk_start``
+segment until that walker's ``chunk_end`` segment or end mark, because
+kh_dmawr serves one chunk at a time. The channel toward the buffer is
+arbitrated per segment.
+
+Reads
+-----
+
+For a Read (``to_host`` = 1 without ``fw_slot``) the walker sends
+``walker_bind_o`` to kh_media once, and then waits for each chunk's
+``rd_chunk_i`` before it emits that chunk's first segment. Up to two ready
+chunks are held per walker, and they must arrive in chunk order. A firmware
+transfer names its slot in the job and does not wait.
+
+PRP
+---
+
+PRP1 may carry any dword-aligned offset and covers the rest of its page. When
+the transfer does not fit, PRP2 is the second page if one more page is
+needed, and a list pointer otherwise. The list starts at the pointer's offset
+and runs to the end of that page. When more entries are needed than the page
+holds, its last entry points to the next list page. The setup takes three
+cycles: the bytes after PRP1, then the page count, then the first entries.
+
+The walker reports PRP Offset Invalid (SCT 0h, SC 13h) when PRP1 is not dword
+aligned, when a list pointer is not qword aligned, and when any later entry,
+a chained list pointer included, has a nonzero offset. The check is made when
+the walk reaches the entry, so every segment before it is emitted first.
+
+SGL
+---
+
+SGL logic is only built when ``Cfg.sgl_en`` is set. The descriptor in the
+command may be a data block, a bit bucket (toward the host only), or a
+segment or last segment descriptor. A segment's last descriptor must be a
+segment or last segment descriptor, and a last segment holds only data and
+bit bucket descriptors. Segments must be 16-byte aligned with a length that
+is a nonzero multiple of 16. An SGL that describes more than the transfer is
+accepted, and the extra descriptors are not used.
+
+=================================== ========================================
+Case                                Status (SCT 0h)
+=================================== ========================================
+type above 3, a subtype other than  SGL Descriptor Type Invalid (11h)
+0, a bit bucket on a transfer to
+the buffer
+segment descriptor anywhere but     Invalid SGL Segment Descriptor (0Dh)
+the end of a segment, a segment
+that does not end in one, a bad
+segment length or alignment
+descriptors end before the          Data SGL Length Invalid (0Fh)
+transfer length
+=================================== ========================================
+
+List fetch
+----------
+
+PRP entries are read in groups of at most 8 (64 bytes) and SGL descriptors in
+groups of at most 8 (128 bytes). A group ends at the next 64-byte or 128-byte
+boundary, at the end of the list page or segment, and at the last entry the
+command needs, so nothing past the transfer is read. A walker reads the next
+group only while it holds 4 entries or fewer (entries queued or reserved for a
+read in flight), so about 512 cycles of data at full rate are in hand when a
+read starts, and no list is read further ahead. The first group of a new list
+page or segment follows the arrival of the entry that points to it.
+
+Each walker has a 16-entry queue. Space for a group is reserved before its AR
+is issued, so R is never held back (``r_ready`` is always 1), and the entries
+of a group go into their reserved places in whatever order the R beats of
+different reads arrive. A walker has at most two reads in flight, and ARID
+[2:0] is the walker and a group bit.
+
+Errors, cancel and drain
+------------------------
+
+On an error the walker raises ``evt_o`` (EvError with the status, DNR set
+except for Data Transfer Error) and stops. An R SLVERR on a list read gives
+Data Transfer Error (SCT 0h, SC 04h) at once. The end mark follows the stop
+without waiting for the event to be taken. A set ``cancel_i`` bit of the
+walker's tag, or ``pm_ctl_i.drain``, stops the walker the same way without an
+event. Segments already handed on are not withdrawn. Reads still in flight
+are received and thrown away, and the walker becomes free only when they are
+all back.
+
+A Read that stops may hold ready chunks whose slots kh_media has handed over.
+The walker keeps accepting its own chunks for 4 cycles after it sees the
+cancel, and a Read that stopped on its own error first waits for the cancel,
+because kh_media stops handing over chunks only once it sees it. Each held
+chunk, and a chunk already taken for which no segment was sent, then goes out
+as a drop segment: ``chunk_start`` and ``chunk_end`` set,
+``len`` 0 and ``hdr.drop`` = 1 with the slot, so that kh_dmawr frees the slot
+through kh_buf. The end mark follows the drop segments.
+
+``walk_job_ready_o`` is low during a drain and in a clear. ``busy_o`` is high
+while a walker is not idle, an output is valid or a list read is in flight.
+
+Limits
+------
+
+* SGL segments must be 16-byte aligned. A segment descriptor that points to
+  an address with a nonzero offset in its low 4 bits is reported as Invalid
+  SGL Segment Descriptor.
+* A walker that holds the channel toward the host inside a chunk holds it
+  while it waits for list reads, so an SGL with one data descriptor per
+  segment delays the other walkers' host-bound segments by a list round trip
+  per descriptor.
+* The drop segment (``len`` 0) must be understood by kh_dmawr.
+* kh_ptrwalk_walker.sv holds more than 600 lines of logic and is not yet
+  split. The SGL decode of list data and of the command's descriptor is in
+  generate blocks, but the SGL group sizing and segment follow are ordinary
+  logic under ``Cfg.sgl_en``, which synthesis removes as a constant in the lean
+  build.
+
+Tests
+-----
+
+``dv/unit/ptrwalk/tb_kh_ptrwalk.sv`` (tests ``ptrwalk`` and
+``ptrwalk_seed2``, both builds) builds PRP lists and SGL segments in a host
+memory model and computes the expected segments and headers in the testbench.
+It checks every segment field and header, the ready-chunk order and slot use,
+that every slot handed over is used or dropped, that list reads stay inside
+the entries the command needs and inside their 64-byte or 128-byte group, that
+no more than two reads per walker are in flight and no more than 8 entries are
+read ahead of the walk, that each error has its status, and that a cancelled
+walker emits at most two data segments after the cancel. It covers PRP1 only,
+PRP1 and PRP2, lists, chained lists with a nonzero first offset, all three
+chunk sizes, every PRP offset error, SGL data blocks, bit buckets, segments
+and every SGL error (default build only), cancels, list SLVERR, random
+latency with reads returned in any order, backpressure on every output, and a
+reset in mid-traffic followed by a job in the first cycle after reset.
