@@ -1,0 +1,907 @@
+// kh_dmard testbench
+
+module tb_kh_dmard;
+  import kh_pkg::*;
+
+  localparam kh_cfg_t Cfg = kh_pkg::KhCfg;
+  localparam int unsigned NumStreams = 8;
+  localparam int unsigned NumWalkers = 4;
+  localparam longint unsigned MaxCycles = 2000000;
+  localparam longint unsigned StallLimit = 20000;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and the design
+  // --------------------------------------------------------------------------
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic clr;
+  logic busy;
+  kh_pm_ctl_t pm_ctl;
+  logic [Cfg.num_tags-1:0] cancel;
+  kh_seg_t seg;
+  logic seg_valid;
+  logic seg_ready;
+  kh_walker_rel_t rel;
+  logic rel_valid;
+  logic rel_ready;
+  axi_rd_req_t rd_req;
+  axi_rd_rsp_t rd_rsp;
+  kh_beat_t beat;
+  logic beat_valid;
+  logic beat_ready;
+  kh_evt_t evt;
+  logic evt_valid;
+  logic evt_ready;
+
+  kh_dmard #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .clr_i       (clr),
+      .busy_o      (busy),
+      .pm_ctl_i    (pm_ctl),
+      .cancel_i    (cancel),
+      .seg_i       (seg),
+      .seg_valid_i (seg_valid),
+      .seg_ready_o (seg_ready),
+      .rel_o       (rel),
+      .rel_valid_o (rel_valid),
+      .rel_ready_i (rel_ready),
+      .axi_rd_req_o(rd_req),
+      .axi_rd_rsp_i(rd_rsp),
+      .beat_o      (beat),
+      .beat_valid_o(beat_valid),
+      .beat_ready_i(beat_ready),
+      .evt_o       (evt),
+      .evt_valid_o (evt_valid),
+      .evt_ready_i (evt_ready)
+  );
+
+  // --------------------------------------------------------------------------
+  // Reference model
+  // --------------------------------------------------------------------------
+
+  // Host memory content is a hash of the byte address
+  function automatic logic [7:0] mem_byte(longint unsigned addr);
+    longint unsigned h;
+    h = (addr + 64'h1234_5678) * 64'h9E37_79B9_7F4A_7C15;
+    return h[47:40] ^ h[63:56];
+  endfunction
+
+  class Burst;
+    longint unsigned addr;
+    int unsigned bytes;
+    int unsigned beats;
+    int unsigned stream_pos;
+  endclass
+
+  class Spec;
+    longint unsigned base;
+    int unsigned off0;
+    int unsigned total;
+    int unsigned chunk_size;
+    int unsigned split_percent;
+    bit err_inj;
+    bit do_cancel;
+  endclass
+
+  class Cmd;
+    int unsigned tag;
+    int unsigned walker;
+    kh_seg_t segs[$];
+    Burst bursts[$];
+    int unsigned bursts_total;
+    int unsigned bursts_issued;
+    int unsigned bursts_back;
+    logic [7:0] data[$];
+    int unsigned chunk_len[$];
+    kh_chunk_hdr_t chunk_hdr[$];
+    int unsigned next_chunk;
+    int unsigned chunk_pos;
+    int unsigned stream_pos;
+    int unsigned chunk_base;
+    bit err_inj;
+    int unsigned err_burst;
+    int unsigned err_pos;
+    bit err_seen;
+    bit cancel_pending;
+    longint unsigned cancel_at;
+    bit cancelled;
+    longint unsigned stop_cycle;
+    bit released;
+    bit aborted;
+    bit end_taken;
+  endclass
+
+  // Cut a segment at 512-byte host boundaries
+  function automatic void add_bursts(Cmd c, longint unsigned addr, int unsigned len,
+                                     int unsigned stream_pos);
+    while (len > 0) begin
+      Burst b;
+      int unsigned room;
+      b = new();
+      room = 512 - int'(addr % 512);
+      b.addr = addr;
+      b.bytes = (len < room) ? len : room;
+      b.beats = (int'(addr % 32) + b.bytes + 31) / 32;
+      b.stream_pos = stream_pos;
+      c.bursts.push_back(b);
+      addr += b.bytes;
+      len -= b.bytes;
+      stream_pos += b.bytes;
+    end
+  endfunction
+
+  // Build the segments of one command the way a walker would
+  function automatic void build_cmd(Cmd c, Spec p);
+    int unsigned pos;
+    int unsigned page;
+    int unsigned page_off;
+    int unsigned chunk_pos;
+    int unsigned chunk_idx;
+    int unsigned chunks;
+    kh_fmt_t fmt;
+    logic [31:0] ref_tag;
+    pos = 0;
+    page = 0;
+    page_off = p.off0;
+    chunk_pos = 0;
+    chunk_idx = 0;
+    chunks = (p.total + p.chunk_size - 1) / p.chunk_size;
+    fmt = kh_fmt_t'($urandom);
+    ref_tag = $urandom;
+    for (int unsigned k = 0; k < chunks; k++) begin
+      kh_chunk_hdr_t h;
+      int unsigned   len;
+      len = (p.total - k * p.chunk_size < p.chunk_size) ? p.total - k * p.chunk_size : p.chunk_size;
+      h = '0;
+      h.tag = TagW'(c.tag);
+      h.walker = WalkerW'(c.walker);
+      h.chunk = ChunkW'(k);
+      h.last_chunk = (k == chunks - 1);
+      h.slot = SlotW'($urandom);
+      h.data_bytes = ChunkBytesW'(len);
+      h.host_bytes = ChunkBytesW'(len);
+      h.fmt = fmt;
+      h.ref_tag = ref_tag + k;
+      h.app_tag = 16'($urandom);
+      h.app_mask = 16'($urandom);
+      c.chunk_len.push_back(len);
+      c.chunk_hdr.push_back(h);
+    end
+    while (pos < p.total) begin
+      kh_seg_t s;
+      longint unsigned page_addr;
+      int unsigned n;
+      int unsigned room_page;
+      int unsigned room_chunk;
+      page_addr = p.base + longint'(page) * 8192;
+      room_page = 4096 - page_off;
+      room_chunk = c.chunk_len[chunk_idx] - chunk_pos;
+      n = room_page;
+      if (room_chunk < n) n = room_chunk;
+      if (p.total - pos < n) n = p.total - pos;
+      if (n > 1 && ($urandom % 100) < p.split_percent) n = 1 + $urandom % n;
+      s = '0;
+      s.tag = TagW'(c.tag);
+      s.walker = WalkerW'(c.walker);
+      s.pfn = PfnW'((page_addr + page_off) >> 12);
+      s.offset = PageOffW'(page_off);
+      s.len = ChunkBytesW'(n);
+      s.chunk_start = (chunk_pos == 0);
+      s.chunk_end = (n == room_chunk);
+      s.last = (n == p.total - pos);
+      if (s.chunk_start) s.hdr = c.chunk_hdr[chunk_idx];
+      c.segs.push_back(s);
+      add_bursts(c, page_addr + page_off, n, pos);
+      for (int unsigned i = 0; i < n; i++) c.data.push_back(mem_byte(page_addr + page_off + i));
+      pos += n;
+      chunk_pos += n;
+      page_off += n;
+      if (page_off == 4096) begin
+        page_off = 0;
+        page++;
+      end
+      if (chunk_pos == c.chunk_len[chunk_idx]) begin
+        chunk_pos = 0;
+        chunk_idx++;
+      end
+    end
+    begin
+      kh_seg_t m;
+      m = '0;
+      m.tag = TagW'(c.tag);
+      m.walker = WalkerW'(c.walker);
+      m.end_mark = 1'b1;
+      c.segs.push_back(m);
+    end
+    c.bursts_total = c.bursts.size();
+    c.err_inj = p.err_inj;
+    c.err_burst = $urandom % c.bursts_total;
+    c.err_pos = c.bursts[c.err_burst].stream_pos;
+    c.cancel_pending = p.do_cancel;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Testbench state
+  // --------------------------------------------------------------------------
+
+  class RBurst;
+    Cmd cmd;
+    int unsigned tag;
+    longint unsigned addr;
+    int unsigned bytes;
+    int unsigned beats;
+    int unsigned sent;
+    longint unsigned ready_at;
+    int err_beat;
+  endclass
+
+  longint unsigned cycle;
+  bit tb_reset = 1'b0;
+  logic [Cfg.num_tags-1:0] cancel_next;
+  longint unsigned base_seq;
+  longint unsigned release_cycle;
+  longint unsigned first_take;
+  longint unsigned last_progress;
+  Spec specs[$];
+  Cmd live[int unsigned];
+  Cmd walker_cmd[NumWalkers];
+  int unsigned walker_seg[NumWalkers];
+  bit walker_wait_rel[NumWalkers];
+  longint unsigned walker_end_cycle[NumWalkers];
+  int seg_owner;
+  int unsigned seg_rr;
+  RBurst rq[$];
+  RBurst r_cur;
+  RBurst tag_burst[64];
+  Cmd chunk_owner;
+  int unsigned cmds_done;
+  int unsigned cmds_started;
+
+  // Knobs
+  int unsigned lat_min;
+  int unsigned lat_max;
+  int unsigned r_gap_percent;
+  int unsigned ar_ready_percent;
+  int unsigned beat_ready_percent;
+  int unsigned evt_ready_percent;
+  int unsigned rel_ready_percent;
+  int unsigned seg_gap_percent;
+  bit beat_hold;
+
+  // Measurements
+  longint unsigned r_beats;
+  longint unsigned data_beats;
+  int unsigned released_open;
+  int unsigned max_released_open;
+  longint unsigned max_rel_wait;
+  int unsigned max_tags_out;
+  int unsigned tags_out;
+
+  function automatic void clear_model();
+    specs.delete();
+    live.delete();
+    rq.delete();
+    r_cur = null;
+    chunk_owner = null;
+    for (int w = 0; w < NumWalkers; w++) begin
+      walker_cmd[w] = null;
+      walker_wait_rel[w] = 1'b0;
+    end
+    for (int t = 0; t < 64; t++) tag_burst[t] = null;
+    seg_owner = -1;
+    released_open = 0;
+    tags_out = 0;
+  endfunction
+
+  function automatic void add_spec(longint unsigned base, int unsigned off0, int unsigned total,
+                                   int unsigned chunk_size, int unsigned split_percent, bit err_inj,
+                                   bit do_cancel);
+    Spec p;
+    p = new();
+    p.base = base;
+    p.off0 = off0;
+    p.total = total;
+    p.chunk_size = chunk_size;
+    p.split_percent = split_percent;
+    p.err_inj = err_inj;
+    p.do_cancel = do_cancel;
+    specs.push_back(p);
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic int unsigned pick_tag();
+    int unsigned t;
+    do begin
+      t = $urandom % Cfg.num_tags;
+    end while (live.exists(
+        t
+    ));
+    return t;
+  endfunction
+
+  // Finish a command when its done event arrives
+  function automatic void check_done(Cmd c);
+    if (!c.end_taken) $fatal(1, "tag %0d: host done before its end mark", c.tag);
+    if (c.bursts_back != c.bursts_issued)
+      $fatal(
+          1, "tag %0d: host done with %0d of %0d bursts back", c.tag, c.bursts_back, c.bursts_issued
+      );
+    if (!c.cancelled && !c.err_seen) begin
+      if (c.next_chunk != c.chunk_len.size() || chunk_owner == c)
+        $fatal(
+            1, "tag %0d: host done after %0d of %0d chunks", c.tag, c.next_chunk, c.chunk_len.size()
+        );
+      if (c.bursts_issued != c.bursts_total)
+        $fatal(1, "tag %0d: %0d of %0d bursts issued", c.tag, c.bursts_issued, c.bursts_total);
+    end
+    if (chunk_owner == c) $fatal(1, "tag %0d: host done inside an open chunk", c.tag);
+    if (c.err_inj && !c.err_seen && c.bursts_issued > c.err_burst)
+      $fatal(1, "tag %0d: slave error never reported", c.tag);
+    if (c.released && released_open > 0) released_open--;
+    live.delete(c.tag);
+    cancel_next[c.tag] = 1'b0;
+    cmds_done++;
+  endfunction
+
+  // Check one beat of the host stream
+  function automatic void check_beat(kh_beat_t b);
+    data_beats += (b.kind == BeatData) ? 1 : 0;
+    if (b.kind == BeatHdr) begin
+      kh_chunk_hdr_t h;
+      Cmd c;
+      h = b.data[$bits(kh_chunk_hdr_t)-1:0];
+      if (chunk_owner != null) $fatal(1, "header inside an open chunk");
+      if (b.data[BeatW-1:$bits(kh_chunk_hdr_t)] != '0) $fatal(1, "header beat has stray bits");
+      if (!live.exists(int'(h.tag))) $fatal(1, "header for unknown tag %0d", h.tag);
+      c = live[int'(h.tag)];
+      if (c.aborted) $fatal(1, "tag %0d: chunk after an aborted chunk", c.tag);
+      if (c.next_chunk >= c.chunk_len.size()) $fatal(1, "tag %0d: too many chunks", c.tag);
+      if (h !== c.chunk_hdr[c.next_chunk])
+        $fatal(1, "tag %0d chunk %0d: header mismatch", c.tag, c.next_chunk);
+      chunk_owner  = c;
+      c.chunk_pos  = 0;
+      c.chunk_base = c.stream_pos;
+    end else begin
+      Cmd c;
+      c = chunk_owner;
+      if (c == null) $fatal(1, "data beat outside a chunk");
+      if (b.kind != BeatData) $fatal(1, "unexpected beat kind %0d", b.kind);
+      if (b.err) begin
+        if (!b.last) $fatal(1, "error beat without last");
+        if (!c.cancelled && !c.err_inj) $fatal(1, "tag %0d: error beat without cause", c.tag);
+        c.aborted = 1'b1;
+        c.next_chunk++;
+        c.stream_pos = c.chunk_base + c.chunk_len[c.next_chunk-1];
+        chunk_owner  = null;
+        return;
+      end
+      if (b.bytes == 0 || b.bytes > 32) $fatal(1, "bad beat size %0d", b.bytes);
+      if (b.bytes != 32 && !b.last) $fatal(1, "short beat inside a chunk");
+      for (int unsigned i = 0; i < b.bytes; i++) begin
+        if (c.stream_pos >= c.data.size()) $fatal(1, "tag %0d: data past the end", c.tag);
+        if (c.err_inj && c.stream_pos >= c.err_pos)
+          $fatal(1, "tag %0d: data of a failed burst passed on", c.tag);
+        if (b.data[8*i+:8] !== c.data[c.stream_pos])
+          $fatal(
+              1,
+              "tag %0d chunk %0d byte %0d: got %02x expected %02x",
+              c.tag,
+              c.next_chunk,
+              c.chunk_pos,
+              b.data[8*i+:8],
+              c.data[c.stream_pos]
+          );
+        c.stream_pos++;
+        c.chunk_pos++;
+      end
+      if (c.chunk_pos > c.chunk_len[c.next_chunk]) $fatal(1, "tag %0d: chunk too long", c.tag);
+      if (b.last != (c.chunk_pos == c.chunk_len[c.next_chunk]))
+        $fatal(
+            1,
+            "tag %0d chunk %0d: last at %0d of %0d",
+            c.tag,
+            c.next_chunk,
+            c.chunk_pos,
+            c.chunk_len[c.next_chunk]
+        );
+      if (b.last) begin
+        c.next_chunk++;
+        chunk_owner = null;
+      end
+    end
+  endfunction
+
+  // Match an AR against the expected bursts
+  function automatic void check_ar(axi_ax_t ar);
+    RBurst rb;
+    Cmd found;
+    int unsigned tag;
+    tag = int'(ar.id[5:0]);
+    if (ar.id[7:6] != 2'b00) $fatal(1, "ARID code bits set");
+    if (tag_burst[tag] != null) $fatal(1, "tag %0d reused while outstanding", tag);
+    if (ar.size != 3'd5 || ar.burst != AxiBurstIncr) $fatal(1, "bad AR size or burst");
+    if (ar.len > 15) $fatal(1, "AR longer than 16 beats");
+    if ((int'(ar.addr % 512) / 32 + int'(ar.len)) >= 16) $fatal(1, "AR crosses 512 bytes");
+    found = null;
+    foreach (live[t]) begin
+      Cmd c;
+      c = live[t];
+      if (found == null && c.bursts.size() > 0 && c.bursts[0].addr == ar.addr) found = c;
+    end
+    if (found == null) $fatal(1, "AR %016x matches no expected burst", ar.addr);
+    if (found.bursts[0].beats != int'(ar.len) + 1)
+      $fatal(1, "AR %016x has %0d beats, expected %0d", ar.addr, ar.len + 1, found.bursts[0].beats);
+    if ((found.cancelled || found.err_seen) && cycle > found.stop_cycle + 50)
+      $fatal(
+          1,
+          "tag %0d: bursts still issued long after cancel at %0d (err %0d cxl %0d)",
+          found.tag,
+          found.stop_cycle,
+          found.err_seen,
+          found.cancelled
+      );
+    rb = new();
+    rb.cmd = found;
+    rb.tag = tag;
+    rb.addr = ar.addr;
+    rb.bytes = found.bursts[0].bytes;
+    rb.beats = found.bursts[0].beats;
+    rb.sent = 0;
+    rb.ready_at = cycle + lat_min + ((lat_max > lat_min) ? $urandom % (lat_max - lat_min + 1) : 0);
+    rb.err_beat = (found.err_inj && found.bursts_issued == found.err_burst) ?
+                  int'($urandom % rb.beats) : -1;
+    void'(found.bursts.pop_front());
+    found.bursts_issued++;
+    tag_burst[tag] = rb;
+    rq.push_back(rb);
+    tags_out++;
+    if (tags_out > max_tags_out) max_tags_out = tags_out;
+  endfunction
+
+  // Form one R beat
+  function automatic axi_r_t make_r(RBurst rb);
+    axi_r_t r;
+    longint unsigned word;
+    r = '0;
+    r.id = HostIdW'(rb.tag);
+    word = (rb.addr & ~64'h1f) + 32 * rb.sent;
+    for (int unsigned i = 0; i < 32; i++) begin
+      longint unsigned a;
+      a = word + i;
+      r.data[8*i+:8] = (a >= rb.addr && a < rb.addr + rb.bytes) ? mem_byte(a) : 8'($urandom);
+    end
+    r.resp = (int'(rb.sent) == rb.err_beat) ? AxiRespSlvErr : AxiRespOkay;
+    r.last = (rb.sent == rb.beats - 1);
+    return r;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Drivers and monitors
+  // --------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (!rst_n || tb_reset) begin
+      rd_rsp.r_valid <= 1'b0;
+      seg_valid <= 1'b0;
+    end else begin
+      cycle++;
+
+      // Segments taken
+      if (seg_valid && seg_ready) begin
+        Cmd c;
+        c = walker_cmd[seg_owner];
+        if (seg.end_mark) begin
+          c.end_taken = 1'b1;
+          walker_wait_rel[seg_owner] = 1'b1;
+          walker_end_cycle[seg_owner] = cycle;
+          walker_cmd[seg_owner] = null;
+        end else begin
+          walker_seg[seg_owner]++;
+        end
+        if (first_take == 0) first_take = cycle;
+        seg_owner = -1;
+        last_progress = cycle;
+      end
+
+      // Releases
+      if (rel_valid && rel_ready) begin
+        int w;
+        w = int'(rel.walker);
+        if (!walker_wait_rel[w]) $fatal(1, "release of walker %0d without end mark", w);
+        if (cycle - walker_end_cycle[w] > max_rel_wait) max_rel_wait = cycle - walker_end_cycle[w];
+        walker_wait_rel[w] = 1'b0;
+        if (live.exists(int'(rel.tag))) begin
+          live[int'(rel.tag)].released = 1'b1;
+          released_open++;
+          if (released_open > max_released_open) max_released_open = released_open;
+        end
+      end
+
+      if ($test$plusargs("trace") && rd_rsp.r_valid && rd_req.r_ready)
+        $display(
+            "[%0d] R tag %0d sent %0d/%0d last %0d",
+            cycle,
+            r_cur.tag,
+            r_cur.sent,
+            r_cur.beats,
+            rd_rsp.r.last
+        );
+      if ($test$plusargs("trace") && rd_req.ar_valid && rd_rsp.ar_ready)
+        $display("[%0d] AR %x len %0d id %0d", cycle, rd_req.ar.addr, rd_req.ar.len, rd_req.ar.id);
+      // AR taken
+      if (rd_req.ar_valid && rd_rsp.ar_ready) begin
+        check_ar(rd_req.ar);
+        last_progress = cycle;
+      end
+
+      // R beat taken
+      if (rd_rsp.r_valid && rd_req.r_ready) begin
+        r_cur.sent++;
+        r_beats++;
+        if (r_cur.sent == r_cur.beats) begin
+          r_cur.cmd.bursts_back++;
+          tag_burst[r_cur.tag] = null;
+          tags_out--;
+          begin
+            int found;
+            found = -1;
+            for (int i = 0; i < rq.size(); i++) if (found < 0 && rq[i] == r_cur) found = i;
+            if (found < 0) $fatal(1, "R burst lost from the queue");
+            rq.delete(found);
+          end
+        end
+        r_cur = null;
+        last_progress = cycle;
+      end
+
+      if ($test$plusargs("trace") && beat_valid && beat_ready)
+        $display(
+            "[%0d] BEAT kind %0d bytes %0d last %0d err %0d tag %0d",
+            cycle,
+            beat.kind,
+            beat.bytes,
+            beat.last,
+            beat.err,
+            beat.data[TagW-1+$bits(
+                kh_chunk_hdr_t
+            )-TagW:$bits(
+                kh_chunk_hdr_t
+            )-TagW]
+        );
+      if ($test$plusargs("trace") && evt_valid && evt_ready)
+        $display("[%0d] EVT kind %0d tag %0d", cycle, evt.kind, evt.tag);
+      if ($test$plusargs("trace") && seg_valid && seg_ready)
+        $display(
+            "[%0d] SEG tag %0d w %0d off %x len %0d cs %0d ce %0d end %0d",
+            cycle,
+            seg.tag,
+            seg.walker,
+            seg.offset,
+            seg.len,
+            seg.chunk_start,
+            seg.chunk_end,
+            seg.end_mark
+        );
+      // Host stream
+      if (beat_valid && beat_ready) begin
+        check_beat(beat);
+        last_progress = cycle;
+      end
+
+      // Events
+      if (evt_valid && evt_ready) begin
+        Cmd c;
+        if (!live.exists(int'(evt.tag))) $fatal(1, "event for unknown tag %0d", evt.tag);
+        c = live[int'(evt.tag)];
+        if (evt.kind == EvError) begin
+          if (!c.err_inj) $fatal(1, "tag %0d: unexpected error event", c.tag);
+          if (c.err_seen) $fatal(1, "tag %0d: second error event", c.tag);
+          if (evt.status.sc != ScDataXferError || evt.status.sct != SctGeneric)
+            $fatal(1, "tag %0d: wrong error status", c.tag);
+          c.err_seen = 1'b1;
+          c.stop_cycle = cycle;
+          // The command context cancels the tag on an error
+          cancel_next[c.tag] = 1'b1;
+        end else if (evt.kind == EvHostDone) begin
+          check_done(c);
+        end else begin
+          $fatal(1, "unexpected event kind %0d", evt.kind);
+        end
+        last_progress = cycle;
+      end
+
+      // Cancel commands on schedule
+      foreach (live[t]) begin
+        Cmd c;
+        c = live[t];
+        if (c.cancel_pending && !c.cancelled && cycle >= c.cancel_at) begin
+          c.cancelled = 1'b1;
+          c.stop_cycle = cycle;
+          cancel_next[c.tag] = 1'b1;
+        end
+      end
+
+      // A cancelled walker skips to its end mark
+      for (int w = 0; w < NumWalkers; w++) begin
+        Cmd c;
+        c = walker_cmd[w];
+        if (c != null && (c.cancelled || c.err_seen) && seg_owner != w)
+          walker_seg[w] = c.segs.size() - 1;
+      end
+
+      // Give free walkers new commands
+      for (int w = 0; w < NumWalkers; w++) begin
+        if (walker_cmd[w] == null && !walker_wait_rel[w] && specs.size() > 0) begin
+          Cmd  c;
+          Spec p;
+          p = specs.pop_front();
+          c = new();
+          c.tag = pick_tag();
+          c.walker = w;
+          build_cmd(c, p);
+          c.cancel_at   = cycle + 20 + $urandom % 1500;
+          live[c.tag]   = c;
+          walker_cmd[w] = c;
+          walker_seg[w] = 0;
+          cmds_started++;
+        end
+      end
+
+      // Present the next segment
+      if (seg_owner < 0 && !chance(seg_gap_percent)) begin
+        for (int k = 0; k < NumWalkers; k++) begin
+          int w;
+          w = (seg_rr + k) % NumWalkers;
+          if (seg_owner < 0 && walker_cmd[w] != null) begin
+            seg_owner = w;
+            seg_rr = w + 1;
+          end
+        end
+      end
+      seg_valid <= (seg_owner >= 0);
+      if (seg_owner >= 0) seg <= walker_cmd[seg_owner].segs[walker_seg[seg_owner]];
+
+      // Present the next R beat, bursts interleaved in any order
+      if (r_cur == null && !chance(r_gap_percent)) begin
+        RBurst ready_list[$];
+        ready_list.delete();
+        foreach (rq[i]) if (rq[i].ready_at <= cycle) ready_list.push_back(rq[i]);
+        if (ready_list.size() > 0) r_cur = ready_list[$urandom%ready_list.size()];
+      end
+      rd_rsp.r_valid <= (r_cur != null);
+      if (r_cur != null) rd_rsp.r <= make_r(r_cur);
+
+      cancel <= cancel_next;
+
+      // Ready signals
+      rd_rsp.ar_ready <= chance(ar_ready_percent);
+      beat_ready <= !beat_hold && chance(beat_ready_percent);
+      evt_ready <= chance(evt_ready_percent);
+      rel_ready <= chance(rel_ready_percent);
+
+      // Watchdog
+      if (cycle > MaxCycles) $fatal(1, "watchdog: cycle limit");
+      if ((live.size() > 0 || specs.size() > 0) && !beat_hold && cycle - last_progress > StallLimit)
+        $fatal(1, "watchdog: no progress for %0d cycles", StallLimit);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Phases
+  // --------------------------------------------------------------------------
+
+  task automatic wait_idle(string name);
+    longint unsigned start;
+    start = cycle;
+    while (live.size() > 0 || specs.size() > 0 || busy) begin
+      @(posedge clk);
+      if (cycle - start > 300000) $fatal(1, "%s: did not finish", name);
+    end
+    repeat (5) @(posedge clk);
+    $display("[%0d] %s: done, %0d commands so far", cycle, name, cmds_done);
+  endtask
+
+  task automatic set_knobs(int unsigned lmin, int unsigned lmax, int unsigned rgap,
+                           int unsigned ar_r, int unsigned beat_r, int unsigned evt_r,
+                           int unsigned rel_r, int unsigned seg_gap);
+    lat_min = lmin;
+    lat_max = lmax;
+    r_gap_percent = rgap;
+    ar_ready_percent = ar_r;
+    beat_ready_percent = beat_r;
+    evt_ready_percent = evt_r;
+    rel_ready_percent = rel_r;
+    seg_gap_percent = seg_gap;
+  endtask
+
+  function automatic int unsigned pick_chunk();
+    int unsigned k;
+    k = $urandom % 3;
+    return (k == 0) ? 4096 : (k == 1) ? 4104 : 4160;
+  endfunction
+
+  function automatic void random_specs(int unsigned count, int unsigned err_percent,
+                                       int unsigned cancel_percent);
+    for (int unsigned i = 0; i < count; i++) begin
+      int unsigned total;
+      int unsigned off0;
+      bit err;
+      bit cxl;
+      total = chance(30) ? 1 + $urandom % 600 : 1 + $urandom % 20000;
+      off0  = chance(50) ? ($urandom % 1024) * 4 : $urandom % 4096;
+      err   = chance(err_percent);
+      cxl   = !err && chance(cancel_percent);
+      base_seq++;
+      add_spec(base_seq << 24, off0, total, pick_chunk(), chance(30) ? 20 : 0, err, cxl);
+    end
+  endfunction
+
+  initial begin
+    clr = 1'b0;
+    pm_ctl = '0;
+    cancel = '0;
+    seg_valid = 1'b0;
+    seg = '0;
+    rd_rsp = '0;
+    beat_ready = 1'b0;
+    evt_ready = 1'b0;
+    rel_ready = 1'b0;
+    beat_hold = 1'b0;
+    cycle = 0;
+    last_progress = 0;
+    cmds_done = 0;
+    cmds_started = 0;
+    seg_rr = 0;
+    max_rel_wait = 0;
+    max_released_open = 0;
+    max_tags_out = 0;
+    cancel_next = '0;
+    base_seq = 16;
+    first_take = 1;
+    clear_model();
+    set_knobs(20, 60, 20, 70, 70, 70, 70, 20);
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // Directed cuts: dword offsets such as 0x1004, odd bytes and 512-byte edges
+    $display("[%0d] directed burst cuts", cycle);
+    add_spec(64'h1000_0000, 12'h004, 4096, 4096, 0, 0, 0);
+    add_spec(64'h1100_0000, 12'h1fc, 700, 4096, 0, 0, 0);
+    add_spec(64'h1200_0000, 12'hff8, 8320, 4160, 0, 0, 0);
+    add_spec(64'h1300_0000, 12'h001, 33, 4096, 0, 0, 0);
+    add_spec(64'h1400_0000, 12'h000, 4104 * 3, 4104, 0, 0, 0);
+    add_spec(64'h1500_0000, 12'h3e1, 9000, 4096, 60, 0, 0);
+    wait_idle("directed cuts");
+
+    // Random traffic with interleaved R, latency and backpressure everywhere
+    $display("[%0d] random traffic", cycle);
+    set_knobs(10, 600, 30, 60, 60, 50, 50, 30);
+    random_specs(120, 0, 0);
+    wait_idle("random traffic");
+
+    // Slave errors and cancels
+    $display("[%0d] errors and cancels", cycle);
+    set_knobs(10, 400, 20, 70, 70, 60, 60, 20);
+    random_specs(80, 20, 25);
+    wait_idle("errors and cancels");
+
+    // Reset in mid-traffic, then a segment in the first cycle after reset
+    $display("[%0d] reset in mid-traffic", cycle);
+    random_specs(40, 10, 10);
+    repeat (3000) @(posedge clk);
+    $display("[%0d] reset with %0d commands open", cycle, live.size());
+    @(negedge clk);
+    rst_n = 1'b0;
+    tb_reset = 1'b1;
+    cancel_next = '0;
+    cancel = '0;
+    repeat (3) @(negedge clk);
+    clear_model();
+    @(negedge clk);
+    begin
+      Cmd  c;
+      Spec p;
+      p = new();
+      p.base = 64'h7700_0000;
+      p.off0 = 16;
+      p.total = 3000;
+      p.chunk_size = 4096;
+      c = new();
+      c.tag = 5;
+      c.walker = 0;
+      build_cmd(c, p);
+      live[c.tag] = c;
+      walker_cmd[0] = c;
+      walker_seg[0] = 0;
+      seg_owner = 0;
+      seg = c.segs[0];
+      seg_valid = 1'b1;
+      rst_n = 1'b1;
+      tb_reset = 1'b0;
+      release_cycle = cycle;
+      first_take = 0;
+    end
+    wait_idle("after reset");
+    if (first_take != release_cycle + 1)
+      $fatal(
+          1, "first segment after reset taken at %0d, reset ended at %0d", first_take, release_cycle
+      );
+    set_knobs(10, 400, 20, 70, 70, 60, 60, 20);
+    random_specs(40, 10, 10);
+    wait_idle("traffic after reset");
+
+    // Stream contexts: stall the drain so walkers are released on their end marks
+    $display("[%0d] stream contexts with the drain stalled", cycle);
+    set_knobs(50, 50, 0, 100, 100, 100, 100, 0);
+    beat_hold = 1'b1;
+    max_released_open = 0;
+    for (int i = 0; i < 12; i++) add_spec(longint'(i + 200) << 24, 0, 4096, 4096, 0, 0, 0);
+    repeat (3000) @(posedge clk);
+    if (max_released_open != NumStreams)
+      $fatal(
+          1, "released %0d walkers with open commands, expected %0d", max_released_open, NumStreams
+      );
+    beat_hold = 1'b0;
+    wait_idle("stream contexts");
+
+    // Tag reserve: long commands on every stream while the drain is stalled
+    $display("[%0d] tag reserve with the drain stalled", cycle);
+    set_knobs(20, 200, 10, 90, 90, 100, 100, 0);
+    beat_hold = 1'b1;
+    max_tags_out = 0;
+    for (int i = 0; i < 8; i++) add_spec(longint'(i + 300) << 24, 4 * i, 40000, 4160, 0, 0, 0);
+    repeat (4000) @(posedge clk);
+    // Four streams hold tags, so the other four keep their two each in reserve
+    begin
+      int unsigned held;
+      int unsigned open_streams;
+      held = $countones(dut.tag_used_q);
+      open_streams = $countones(dut.active_q);
+      $display("[%0d] %0d streams open, %0d tags held while stalled", cycle, open_streams, held);
+      if (held != Cfg.rd_tags - (NumStreams - open_streams) * Cfg.rd_tags_per_walker)
+        $fatal(
+            1,
+            "%0d tags held, expected %0d",
+            held,
+            Cfg.rd_tags - (NumStreams - open_streams) * Cfg.rd_tags_per_walker
+        );
+    end
+    beat_hold = 1'b0;
+    wait_idle("tag reserve");
+
+    // Rate: 4 KiB commands on four walkers, 480 cycles of latency, no backpressure
+    $display("[%0d] rate check", cycle);
+    set_knobs(480, 480, 0, 100, 100, 100, 100, 0);
+    max_rel_wait = 0;
+    for (int i = 0; i < 240; i++) add_spec(longint'(i + 400) << 24, 0, 4096, 4096, 0, 0, 0);
+    repeat (4000) @(posedge clk);
+    begin
+      longint unsigned r0;
+      longint unsigned window;
+      real rate;
+      r0 = r_beats;
+      window = 20000;
+      repeat (window) @(posedge clk);
+      rate = real'(r_beats - r0) / real'(window);
+      $display("[%0d] rate: %0d R beats in %0d cycles (%0.3f), walker release within %0d cycles",
+               cycle, r_beats - r0, window, rate, max_rel_wait);
+      if (rate < 0.90) $fatal(1, "rate %0.3f below 0.90", rate);
+    end
+    wait_idle("rate check");
+
+    $display("[%0d] %0d commands checked", cycle, cmds_done);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
