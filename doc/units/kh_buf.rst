@@ -1,0 +1,319 @@
+kh_buf
+======
+
+kh_buf holds the 512 KiB data buffer between the host side and the flash back
+end. The buffer is 32 single-port banks of 512 rows of 256 bits, and every
+transfer moves whole 32-byte beats. Four ports share the banks: port 0 takes
+the host write stream from kh_pi, port 1 streams chunks back to kh_pi for
+kh_dmawr, and ports 2 and 3 serve writes and reads of the back-end AXI4
+slave. The unit also owns the 8 KiB metadata RAM, the slot allocator with its
+owner table, and firmware window 3.
+
+The unit is split into these modules:
+
+================  ===========================================================
+Module            Job
+================  ===========================================================
+kh_buf            top, slot operations from kh_media, events
+kh_buf_xbar       request queues, bank arbitration, banks, return FIFOs
+kh_buf_alloc      slot states, classes, caps and owner table
+kh_buf_wport      port 0, the host write stream and filled slots
+kh_buf_rport      port 1, chunk reads and the host read stream
+kh_buf_axi        back-end AXI4 slave on ports 2 and 3, firmware beats
+kh_buf_regs       firmware window, staging register and counters
+================  ===========================================================
+
+Banks and ports
+---------------
+
+A slot is 4 KiB, 128 beats. Beat ``b`` of slot ``s`` is placed in bank
+``b[4:0]`` at row ``{s, b[6:5]}``, so a stream visits the banks in turn. The
+metadata RAM is a 33rd target of 256 rows: row ``{s, h}`` holds bytes
+``32h`` to ``32h + 31`` of the 64 bytes of PI of slot ``s``.
+
+Each port has a request queue of ``Cfg.port_queue`` (4) entries. Every cycle
+each bank looks at the head request of every queue and grants one of them
+round robin. A head that loses stays at the head and asks again in the next
+cycle, so two streams that meet fall out of step after one cycle and then run
+at full rate. A bank is selected only in a cycle in which it is granted.
+
+The crossbar has three stages:
+
+=======  ==================================================================
+Stage    Work
+=======  ==================================================================
+request  queue heads (registered), arbitration per bank, pop of the winners
+bank     the granted request is registered at its bank and the RAM is
+         selected
+return   the RAM output of each read port's bank is selected and written
+         into the port's return FIFO
+=======  ==================================================================
+
+Read data therefore reaches the return FIFO exactly two cycles after its
+grant. Each read port has an 8-entry return FIFO, and a read request enters
+its queue only while the port holds a free FIFO place, so a return never
+finds the FIFO full and the banks never stall on a slow consumer.
+
+A request may also be a null request, which is granted at once without a
+bank. The back-end slave uses null requests for beats it refuses, so refused
+and served beats keep their order and their responses.
+
+The metadata RAM and every metadata path exist only when ``Cfg.pi_en`` is
+set. In the lean build metadata beats on port 0 are dropped, port 1 streams
+no metadata beats and the metadata window of the back-end slave answers
+SLVERR.
+
+Slot allocator
+--------------
+
+The 128 slots are counted in three classes with caps:
+
+=========  ===  ===========================================================
+Class      Cap  Allocated by
+=========  ===  ===========================================================
+read       96   kh_media (``SlotAllocRead``), as state MEDIA
+write      96   port 0 at each chunk header, as state HOST_FILL
+firmware   4    firmware through the window, as state FW_OWNED
+=========  ===  ===========================================================
+
+An allocation takes the lowest free slot. A read allocation with
+``has_walker`` low is granted only while the read class holds fewer than 88
+slots (cap minus ``Cfg.walker_reserve``), so a command that holds a walker can
+always get a slot. Only a FREE slot is allocated, and the owner table records
+the tag of every allocated slot, so a slot never has two owners. An
+assertion in kh_buf_alloc checks that every allocation takes a FREE slot.
+
+The states and the path that moves a slot on:
+
+===========  ==============================  ===================================
+State        Entered by                      Left by
+===========  ==============================  ===================================
+FREE         any free below                  an allocation
+HOST_FILL    port 0 at a chunk header        port 0 hand-off (MEDIA) or free
+MEDIA        hand-off, or read allocation    read: ``SlotSetReady`` (READY);
+                                             free by kh_media
+READY        ``SlotSetReady``                port 1 chunk read (HOST_DRAIN),
+                                             free by port 1 (drop) or kh_media
+HOST_DRAIN   port 1 chunk read               free by port 1
+FW_OWNED     firmware allocation             free by firmware
+===========  ==============================  ===================================
+
+A free from any other state, or from a path that does not own the state, is
+refused. A refused operation from kh_media is reported as an event (see
+Errors).
+
+Port 0: host writes
+-------------------
+
+Port 0 takes the stream ``BeatHdr``, data beats, metadata beats, with
+``last`` on the final beat. At each header it allocates a write slot; while
+the write class is full the header waits and the stream stalls. Data beat
+``k`` is written to beat ``k`` of the slot and metadata beat ``m`` to
+metadata row ``{s, m}``. kh_pi packs four PI records into each metadata beat,
+so PI is always written as whole rows and never read, modified and written.
+
+The final beat carries a chunk-end mark through the crossbar. Once that beat
+is granted at its bank, port 0 hands the slot to kh_media on ``fill_o`` (the
+slot is then MEDIA). It frees the slot instead, and hands nothing on, when
+the final beat has ``err`` set or when ``cancel_i`` of the tag is set at that
+point. A cancel in mid-chunk therefore costs the rest of the chunk's beats,
+but the slot comes back.
+
+A header with ``fw_slot`` set names its slot. Port 0 checks that the slot is
+FW_OWNED by the same tag, writes it, and neither allocates nor hands off. If
+the check fails the chunk is written nowhere and an internal-error event is
+raised for the tag.
+
+Port 1: host reads
+------------------
+
+A ``chunk_rd`` request names the slot in ``hdr.slot``. Port 1 moves the slot
+from READY to HOST_DRAIN (the owner must match the tag), then streams the
+header beat, the metadata beats when ``fmt.ms8`` is set (8 bytes per block,
+the last beat carrying the rest), and ``data_bytes / 32`` data beats with
+``last`` on the final one. The slot is freed once its last bank read is
+granted. A firmware slot is checked for FW_OWNED and is not freed.
+
+With ``hdr.drop`` set, port 1 frees the slot at once and streams nothing.
+
+Read slots and cancel
+~~~~~~~~~~~~~~~~~~~~~
+
+A read slot leaves kh_media when it is delivered to a walker on
+``rd_chunk``, and from then on only port 1 frees it. You must follow this rule
+in every unit on the host read path:
+
+* every chunk that a walker accepts on ``rd_chunk`` reaches port 1 as exactly
+  one ``chunk_rd``, with ``drop`` set if the command was cancelled before its
+  data was read;
+* port 1 ignores ``cancel_i``. Once it has accepted a chunk read it reads the
+  chunk to its end and frees the slot, and kh_pi and kh_dmawr drop the beats.
+
+A slot that was delivered and partly read when its command is cancelled is
+therefore still freed, by the read that is already under way.
+
+Back-end slave
+--------------
+
+============================  ==============================================
+Address                       Content
+============================  ==============================================
+``0x00000`` to ``0x7FFFF``    slot ``s`` at ``s * 4096``
+``0x80000`` to ``0x81FFF``    PI of slot ``s`` at ``0x80000 + s * 64``
+============================  ==============================================
+
+Each burst is checked when its address arrives and each beat when it is
+issued to the banks. A write beat is written only if the whole burst is legal,
+its strobes are all set and its slot is a read-class slot in MEDIA. A read
+beat is read only if the burst is legal and its slot is a write-class slot in
+MEDIA. Any other beat is a null request: it writes nothing, reads zero, and
+makes the response SLVERR.
+
+================================================  ===========================
+Case                                              Response
+================================================  ===========================
+burst type not INCR, size not 32 bytes,           SLVERR on every beat
+address not 32-byte aligned, burst crosses 4 KiB
+address outside the map, metadata in the lean
+build
+write strobe not all ones                         that beat not written, B
+                                                  SLVERR
+slot not in MEDIA, or of the wrong class          beat not served, SLVERR
+================================================  ===========================
+
+The B response is sent once the last beat of the burst is granted at its
+bank, so data written by the back end is in the RAM before the back end can
+report its status. The back end must receive all R beats of a slot before it
+returns the status that frees the slot, because beats are checked when they
+are issued.
+
+Slot operations from kh_media
+-----------------------------
+
+``SlotSetReady`` and ``SlotFree`` are taken when the allocator carries them
+out, so a slot is READY before kh_media can deliver it. ``SlotAllocRead`` is
+taken into a one-entry pending register and answered on ``slot_rsp`` when a
+slot is granted; set-ready and free operations pass a waiting allocation,
+because a status behind it may be what frees a slot. kh_media sends its next
+allocation only after the answer to the previous one.
+
+Firmware window
+---------------
+
+Window 3 gives firmware its own slots, access to their beats through a
+256-bit staging register, counters and the slot table. A slot or beat
+command carries the enable epoch. The epoch counts the clears from kh_pm, so a
+command written before a controller reset is refused as stale. Firmware
+beats use ports 2 and 3 when the back end leaves them idle.
+
+======  =============  ======  =======  =====================================
+Offset  Name           Access  Reset    Fields
+======  =============  ======  =======  =====================================
+0x000   EPOCH          RO      0        [7:0] enable epoch
+0x004   SLOT_OP        WO      0        [31:24] epoch, [21:20] op (1 allocate,
+                                        2 free), [18:10] owner tag for
+                                        allocate, [6:0] slot for free
+0x008   BEAT_OP        WO      0        [31:24] epoch, [20] write (1 staging
+                                        to slot, 0 slot to staging), [19]
+                                        metadata row, [13:7] slot, [6:0] beat
+                                        or metadata row
+0x00C   OP_STATUS      RO      0        [0] busy, [1] last command refused,
+                                        [2] refused as stale, [14:8] slot of
+                                        the last allocation
+0x010   CLASS_COUNT    RO      0        [7:0] read, [15:8] write,
+                                        [23:16] firmware slots in use
+0x014   ERR_STATUS     RW1C    0        [0] back-end SLVERR, [1] port check
+                                        failed, [2] kh_media operation refused
+0x018   ERR_ENABLE     RW      0        [2:0] raise ``irq_o`` for the
+                                        matching ERR_STATUS bit
+0x01C   CNT_CTRL       WO      0        [0] write 1 to clear the counters
+0x020   BANK_SEL       RO      0        data bank selects, all 32 banks
+0x024   META_SEL       RO      0        metadata RAM selects
+0x028   PAYLOAD_WR     RO      0        data beats taken on port 0
+0x02C   PAYLOAD_RD     RO      0        data beats sent on port 1
+0x040   STAGE0-7       RW      undef.   staging register, word ``n`` at
+                                        ``0x040 + 4n`` holds bits
+                                        ``[32n+31:32n]``
+0x200   SLOT_STATE     RO      0        slot ``s`` at ``0x200 + 4s``: [2:0]
+                                        state (0 FREE, 1 HOST_FILL, 2 MEDIA,
+                                        3 READY, 4 HOST_DRAIN, 5 FW_OWNED),
+                                        [5:4] class (0 read, 1 write, 2
+                                        firmware), [24:16] owner tag
+======  =============  ======  =======  =====================================
+
+A command written while OP_STATUS.busy is set is refused. A beat command on a
+slot that is not FW_OWNED, or on a metadata row in the lean build, is refused.
+An allocation over the firmware cap is refused, and firmware tries again.
+The counters are 32 bits and wrap. The buffer-activity target compares
+``BANK_SEL + META_SEL`` with two accesses (one write, one read) per payload
+beat, ``PAYLOAD_WR + PAYLOAD_RD``. Any other offset answers with an error.
+
+Errors, reset and busy
+----------------------
+
+A failed check on port 0 or port 1 (a chunk read of a slot that is not READY
+or is owned by another tag, a firmware chunk on a slot that is not FW_OWNED),
+and a refused ``SlotSetReady`` or ``SlotFree`` from kh_media, raise one
+``EvError`` event with Internal Error (SCT 0h, SC 06h) for the tag, and set
+ERR_STATUS.
+
+``rst_ni`` and ``clr_i`` return every slot to FREE and empty every queue,
+FIFO and pipeline stage. RAM contents are kept. While ``clr_i`` is high no
+port takes a transfer. ``clr_i`` also advances the enable epoch.
+``pm_ctl_i.drain`` changes nothing here, because the buffer only finishes
+transfers that other units have issued. ``busy_o`` is high while any queue,
+pipeline stage, FIFO, pending slot operation, firmware command or event holds
+work.
+
+Tests
+-----
+
+The unit testbench ``dv/unit/buf/tb_kh_buf.sv`` runs in both builds
+(``buf`` and ``buf_seed3`` in the test table). A reference model of the
+buffer keeps the expected contents of every beat and metadata row, the state
+and owner of every slot and the class counts, and every transfer is checked
+against it.
+
+=============================  =============================================
+Part                           What it checks
+=============================  =============================================
+first cycle after reset        a back-end read in the first cycle after reset
+                               is refused, window reads work, counts are 0
+write path                     port 0 chunks with and without PI, fill
+                               contents, bank and row of every beat read from
+                               the bank RAMs, back-end read in random bursts
+read path                      back-end writes in random bursts, set-ready,
+                               port 1 stream framing and data, metadata beats
+                               and byte counts, short chunks
+firmware                       allocate, staging write and read of a beat,
+                               firmware chunks on port 0 and port 1 that do
+                               not allocate or free, stale epoch, beat on a
+                               slot not owned, firmware cap
+SLVERR                         partial strobe (beat not written), wrong
+                               class, wrong state, outside the map, 4 KiB
+                               crossing, wrong size, unaligned, metadata in
+                               the lean build, data unchanged afterwards
+caps                           write cap stalls the header, full buffer,
+                               open reads stop at 88, walker reads at 96
+err, cancel, drop              slot freed and nothing handed on
+foreign chunk read             Internal Error event for the tag
+buffer activity                streaming traffic on all four ports: bank and
+                               payload counters equal the testbench's own
+                               counts, and the accesses per payload beat stay
+                               at or below 2 x 1.05
+four ports at once             16 slots through each port at the same time
+                               with no gaps on the inputs: every port keeps
+                               at least 0.9 beats per cycle (0.94 to 0.99
+                               measured) while the streams meet at the banks
+random                         all four ports and firmware at once with
+                               backpressure on every output, errors, cancels
+                               and drops; no slot handed out twice
+reset and clear                reset and clear in mid-traffic, stale epoch
+                               after clear, traffic again afterwards, busy
+                               low at the end
+=============================  =============================================
+
+The testbench also checks the fixed read latency on both read ports in every
+cycle. The measured activity is 2.02 accesses per payload beat for full
+chunks of 512-byte blocks with PI (``make test``, test ``buf``). A cycle
+watchdog stops every run.

@@ -1,0 +1,343 @@
+// Buffer slot allocator and owner table
+
+module kh_buf_alloc
+  import kh_pkg::*;
+#(
+    parameter kh_cfg_t Cfg = kh_pkg::KhCfg,
+    parameter int unsigned NumClients = 5,
+    localparam int unsigned Slots = Cfg.slots,
+    localparam int unsigned ClassCntW = $clog2(Slots + 1),
+    localparam int unsigned ClientW = $clog2(NumClients)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clr_i,
+
+    // Operations, one granted per cycle, result with the grant
+    input  logic [NumClients-1:0]            op_valid_i,
+    output logic [NumClients-1:0]            op_ready_o,
+    input  logic [NumClients-1:0][      3:0] op_code_i,
+    input  logic [NumClients-1:0][SlotW-1:0] op_slot_i,
+    input  logic [NumClients-1:0][ TagW-1:0] op_tag_i,
+    input  logic [NumClients-1:0]            op_flag_i,
+    output logic                             op_ok_o,
+    output logic [     SlotW-1:0]            op_slot_o,
+
+    // Slot state for the back-end checks and readback
+    output logic [    Slots-1:0]           be_write_ok_o,
+    output logic [    Slots-1:0]           be_read_ok_o,
+    output logic [    Slots-1:0][     2:0] state_o,
+    output logic [    Slots-1:0][     1:0] class_o,
+    output logic [    Slots-1:0][TagW-1:0] owner_o,
+    output logic [ClassCntW-1:0]           rd_count_o,
+    output logic [ClassCntW-1:0]           wr_count_o,
+    output logic [ClassCntW-1:0]           fw_count_o
+);
+
+  // Operation codes
+  localparam logic [3:0] OpAllocWr = 4'd0;
+  localparam logic [3:0] OpAllocRd = 4'd1;
+  localparam logic [3:0] OpAllocFw = 4'd2;
+  localparam logic [3:0] OpHandoff = 4'd3;
+  localparam logic [3:0] OpSetReady = 4'd4;
+  localparam logic [3:0] OpDrain = 4'd5;
+  localparam logic [3:0] OpFree = 4'd6;
+  localparam logic [3:0] OpCheckFw = 4'd7;
+
+  // Clients
+  localparam int unsigned ClientHostWr = 0;
+  localparam int unsigned ClientHostRd = 1;
+  localparam int unsigned ClientMedia = 2;
+  localparam int unsigned ClientFw = 3;
+  localparam int unsigned ClientMediaAlloc = 4;
+
+  // Slot states
+  typedef enum logic [2:0] {
+    SlotFreeSt = 3'd0,
+    SlotHostFill = 3'd1,
+    SlotMedia = 3'd2,
+    SlotReady = 3'd3,
+    SlotHostDrain = 3'd4,
+    SlotFwOwned = 3'd5
+  } slot_state_e;
+
+  // Slot classes
+  localparam logic [1:0] ClassRd = 2'd0;
+  localparam logic [1:0] ClassWr = 2'd1;
+  localparam logic [1:0] ClassFw = 2'd2;
+
+  localparam int unsigned RdOpenCap = Cfg.rd_slot_cap - Cfg.walker_reserve;
+
+  slot_state_e [Slots-1:0] state_q;
+  logic [Slots-1:0][1:0] class_q;
+  logic [Slots-1:0][TagW-1:0] owner_q;
+  logic [Slots-1:0] free_q;
+  logic [SlotW-1:0] cand_q;
+  logic cand_valid_q;
+  logic [ClassCntW-1:0] rd_count_q;
+  logic [ClassCntW-1:0] wr_count_q;
+  logic [ClassCntW-1:0] fw_count_q;
+
+  // --------------------------------------------------------------------------
+  // Client arbitration
+  // --------------------------------------------------------------------------
+
+  logic [NumClients-1:0] gnt;
+  logic [ClientW-1:0] gnt_idx;
+  logic op_valid;
+  logic [3:0] code;
+  logic [SlotW-1:0] slot;
+  logic [TagW-1:0] tag;
+  logic flag;
+  slot_state_e cur_state;
+  logic [1:0] cur_class;
+  logic [TagW-1:0] cur_owner;
+
+  kh_rr_arb #(
+      .N(NumClients)
+  ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (op_valid_i),
+      .gnt_o    (gnt),
+      .gnt_idx_o(gnt_idx),
+      .advance_i(1'b1)
+  );
+
+  assign op_ready_o = gnt & {NumClients{!clr_i}};
+  assign op_valid = (|op_valid_i) && !clr_i;
+  assign code = op_code_i[gnt_idx];
+  assign slot = op_slot_i[gnt_idx];
+  assign tag = op_tag_i[gnt_idx];
+  assign flag = op_flag_i[gnt_idx];
+  assign cur_state = state_q[slot];
+  assign cur_class = class_q[slot];
+  assign cur_owner = owner_q[slot];
+
+  // --------------------------------------------------------------------------
+  // Operation decode
+  // --------------------------------------------------------------------------
+
+  logic cand_ok;
+  logic do_alloc;
+  logic do_free;
+  logic do_move;
+  logic ok;
+  slot_state_e alloc_state;
+  logic [1:0] alloc_class;
+  slot_state_e move_state;
+  logic free_legal;
+
+  // The candidate is the lowest free slot seen a cycle ago, so it is checked
+  // against the current free map to avoid handing out a slot twice.
+  assign cand_ok = cand_valid_q && free_q[cand_q];
+
+  // Free is legal only from the states the freeing path owns
+  always_comb begin
+    free_legal = 1'b0;
+    unique case (gnt_idx)
+      ClientW'(ClientHostWr): free_legal = (cur_state == SlotHostFill);
+      ClientW'(ClientHostRd): free_legal = (cur_state == SlotHostDrain) || (cur_state == SlotReady);
+      ClientW'(ClientMedia): free_legal = (cur_state == SlotMedia) || (cur_state == SlotReady);
+      ClientW'(ClientFw): free_legal = (cur_state == SlotFwOwned);
+      default: free_legal = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    do_alloc = 1'b0;
+    do_free = 1'b0;
+    do_move = 1'b0;
+    ok = 1'b0;
+    alloc_state = SlotHostFill;
+    alloc_class = ClassWr;
+    move_state = cur_state;
+    unique case (code)
+      OpAllocWr: begin
+        ok = cand_ok && (32'(wr_count_q) < Cfg.wr_slot_cap);
+        alloc_state = SlotHostFill;
+        alloc_class = ClassWr;
+        do_alloc = ok;
+      end
+      OpAllocRd: begin
+        ok = cand_ok && (flag ? (32'(rd_count_q) < Cfg.rd_slot_cap) :
+                                (32'(rd_count_q) < RdOpenCap));
+        alloc_state = SlotMedia;
+        alloc_class = ClassRd;
+        do_alloc = ok;
+      end
+      OpAllocFw: begin
+        ok = cand_ok && (32'(fw_count_q) < Cfg.fw_slot_cap);
+        alloc_state = SlotFwOwned;
+        alloc_class = ClassFw;
+        do_alloc = ok;
+      end
+      OpHandoff: begin
+        ok = (cur_state == SlotHostFill) && (cur_owner == tag);
+        move_state = SlotMedia;
+        do_move = ok;
+      end
+      OpSetReady: begin
+        ok = (cur_state == SlotMedia) && (cur_class == ClassRd);
+        move_state = SlotReady;
+        do_move = ok;
+      end
+      OpDrain: begin
+        ok = (cur_state == SlotReady) && (cur_owner == tag);
+        move_state = SlotHostDrain;
+        do_move = ok;
+      end
+      OpCheckFw: begin
+        ok = (cur_state == SlotFwOwned) && (cur_owner == tag);
+      end
+      OpFree: begin
+        ok = free_legal;
+        do_free = ok;
+      end
+      default: ok = 1'b0;
+    endcase
+    if (!op_valid) begin
+      do_alloc = 1'b0;
+      do_free  = 1'b0;
+      do_move  = 1'b0;
+    end
+  end
+
+  assign op_ok_o = ok;
+  assign op_slot_o = ((code == OpAllocWr) || (code == OpAllocRd) || (code == OpAllocFw)) ? cand_q :
+      slot;
+
+  // --------------------------------------------------------------------------
+  // Slot table
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= '{default: SlotFreeSt};
+      class_q <= '0;
+      free_q  <= '1;
+    end else if (clr_i) begin
+      state_q <= '{default: SlotFreeSt};
+      class_q <= '0;
+      free_q  <= '1;
+    end else begin
+      if (do_alloc) begin
+        state_q[cand_q] <= alloc_state;
+        class_q[cand_q] <= alloc_class;
+        free_q[cand_q]  <= 1'b0;
+      end
+      if (do_move) begin
+        state_q[slot] <= move_state;
+      end
+      if (do_free) begin
+        state_q[slot] <= SlotFreeSt;
+        free_q[slot]  <= 1'b1;
+      end
+    end
+  end
+
+  // Record the owner
+  always_ff @(posedge clk_i) begin
+    if (do_alloc) begin
+      owner_q[cand_q] <= tag;
+    end
+  end
+
+  // Count slots per class
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_count_q <= '0;
+      wr_count_q <= '0;
+      fw_count_q <= '0;
+    end else if (clr_i) begin
+      rd_count_q <= '0;
+      wr_count_q <= '0;
+      fw_count_q <= '0;
+    end else begin
+      if (do_alloc) begin
+        unique case (alloc_class)
+          ClassRd: rd_count_q <= rd_count_q + 1'b1;
+          ClassWr: wr_count_q <= wr_count_q + 1'b1;
+          default: fw_count_q <= fw_count_q + 1'b1;
+        endcase
+      end
+      if (do_free) begin
+        unique case (cur_class)
+          ClassRd: rd_count_q <= rd_count_q - 1'b1;
+          ClassWr: wr_count_q <= wr_count_q - 1'b1;
+          default: fw_count_q <= fw_count_q - 1'b1;
+        endcase
+      end
+    end
+  end
+
+  // Find the next free slot from the registered map
+  logic [SlotW-1:0] first_free;
+
+  always_comb begin
+    first_free = '0;
+    for (int i = Slots - 1; i >= 0; i--) begin
+      if (free_q[i]) begin
+        first_free = SlotW'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_q <= '0;
+      cand_valid_q <= 1'b0;
+    end else if (clr_i) begin
+      cand_q <= '0;
+      cand_valid_q <= 1'b0;
+    end else begin
+      cand_q <= first_free;
+      cand_valid_q <= |free_q;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+
+  for (genvar s = 0; s < Slots; s++) begin : g_out
+    assign be_write_ok_o[s] = (state_q[s] == SlotMedia) && (class_q[s] == ClassRd);
+    assign be_read_ok_o[s] = (state_q[s] == SlotMedia) && (class_q[s] == ClassWr);
+    assign state_o[s] = state_q[s];
+  end
+
+  assign class_o = class_q;
+  assign owner_o = owner_q;
+  assign rd_count_o = rd_count_q;
+  assign wr_count_o = wr_count_q;
+  assign fw_count_o = fw_count_q;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Only free slots are allocated, so no slot has two owners
+  assert property (@(posedge clk_i) disable iff (!rst_ni) do_alloc |-> state_q[cand_q] == SlotFreeSt)
+  else $error("slot %0d allocated while held", cand_q);
+
+  // The free map matches the states
+  for (genvar s = 0; s < Slots; s++) begin : g_map_asrt
+    assert property (@(posedge clk_i) disable iff (!rst_ni) free_q[s] == (state_q[s] == SlotFreeSt));
+  end
+
+  // Class counts stay under the caps
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(rd_count_q) <= Cfg.rd_slot_cap);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(wr_count_q) <= Cfg.wr_slot_cap);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(fw_count_q) <= Cfg.fw_slot_cap);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(rd_count_q) + 32'(wr_count_q) + 32'(fw_count_q) + 32'($countones(
+      free_q
+  )) == Slots);
+
+  // The media allocation client only allocates read slots
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    op_valid_i[ClientMediaAlloc] |-> op_code_i[ClientMediaAlloc] == OpAllocRd);
+`endif
+
+endmodule

@@ -1,0 +1,351 @@
+// Buffer host write port
+
+module kh_buf_wport
+  import kh_pkg::*;
+#(
+    parameter kh_cfg_t Cfg = kh_pkg::KhCfg,
+    parameter type beat_t = kh_pkg::kh_beat_t,
+    parameter type fill_t = kh_pkg::kh_slot_fill_t,
+    parameter int unsigned SideW = 16,
+    localparam int unsigned TgtW = $clog2(Cfg.banks + 1),
+    localparam int unsigned RowW = $clog2(Cfg.bank_rows)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clr_i,
+
+    input logic [Cfg.num_tags-1:0] cancel_i,
+
+    // Stream from kh_pi
+    input  beat_t beat_i,
+    input  logic  beat_valid_i,
+    output logic  beat_ready_o,
+
+    // Filled slots to kh_media
+    output fill_t fill_o,
+    output logic  fill_valid_o,
+    input  logic  fill_ready_i,
+
+    // Crossbar write port
+    output logic             req_valid_o,
+    input  logic             req_ready_i,
+    output logic             req_null_o,
+    output logic [ TgtW-1:0] req_tgt_o,
+    output logic [ RowW-1:0] req_row_o,
+    output logic [BeatW-1:0] req_data_o,
+    output logic             req_evt_o,
+    output logic [SideW-1:0] req_side_o,
+    input  logic             gnt_evt_i,
+
+    // Allocator client
+    output logic             op_valid_o,
+    input  logic             op_ready_i,
+    output logic [      3:0] op_code_o,
+    output logic [SlotW-1:0] op_slot_o,
+    output logic [ TagW-1:0] op_tag_o,
+    input  logic             op_ok_i,
+    input  logic [SlotW-1:0] op_slot_i,
+
+    // Check failures and activity
+    output logic            err_valid_o,
+    input  logic            err_ready_i,
+    output logic [TagW-1:0] err_tag_o,
+    output logic            payload_o,
+    output logic            busy_o
+);
+
+  localparam logic [3:0] OpAllocWr = 4'd0;
+  localparam logic [3:0] OpHandoff = 4'd3;
+  localparam logic [3:0] OpFree = 4'd6;
+  localparam logic [3:0] OpCheckFw = 4'd7;
+  localparam int unsigned MetaTgt = Cfg.banks;
+  localparam int unsigned EndDepth = 2;
+  localparam int unsigned MetaBeatsPerSlot = MetaBytesPerSlot / BeatBytes;
+
+  typedef struct packed {
+    logic [TagW-1:0]   tag;
+    logic [ChunkW-1:0] chunk;
+    logic [SlotW-1:0]  slot;
+    logic              last_chunk;
+    logic              fw_slot;
+    logic              discard;
+    logic              err;
+  } end_t;
+
+  kh_chunk_hdr_t hdr_in;
+  assign hdr_in = kh_chunk_hdr_t'(beat_i.data[$bits(kh_chunk_hdr_t)-1:0]);
+
+  // Only the routing fields of the header matter here
+  logic unused_hdr;
+  assign unused_hdr = ^{hdr_in.walker, hdr_in.to_host, hdr_in.data_bytes, hdr_in.host_bytes,
+                        hdr_in.fmt, hdr_in.pract, hdr_in.prchk, hdr_in.ref_tag, hdr_in.app_tag,
+                        hdr_in.app_mask, hdr_in.drop};
+
+  // --------------------------------------------------------------------------
+  // Chunk start
+  // --------------------------------------------------------------------------
+
+  logic in_chunk_q;
+  logic [TagW-1:0] tag_q;
+  logic [ChunkW-1:0] chunk_q;
+  logic last_chunk_q;
+  logic fw_slot_q;
+  logic discard_q;
+  logic [SlotW-1:0] slot_q;
+  logic [7:0] data_idx_q;
+  logic [1:0] meta_idx_q;
+  logic err_valid_q;
+  logic [TagW-1:0] err_tag_q;
+  logic is_hdr;
+  logic start_op;
+  logic start_done;
+  logic start_discard;
+  logic end_op;
+
+  assign is_hdr = beat_valid_i && !in_chunk_q && (beat_i.kind == BeatHdr);
+
+  // A firmware chunk checks its named slot, any other chunk takes a write slot
+  assign start_op = is_hdr && !err_valid_q;
+  assign start_done = start_op && !end_op && op_ready_i && (hdr_in.fw_slot || op_ok_i);
+  assign start_discard = hdr_in.fw_slot && !op_ok_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+    end else if (clr_i) begin
+      err_valid_q <= 1'b0;
+    end else if (start_done && start_discard) begin
+      err_valid_q <= 1'b1;
+    end else if (err_ready_i) begin
+      err_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_done && start_discard) begin
+      err_tag_q <= hdr_in.tag;
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_tag_o   = err_tag_q;
+
+  // --------------------------------------------------------------------------
+  // Beats into the crossbar
+  // --------------------------------------------------------------------------
+
+  logic is_body;
+  logic is_last;
+  logic end_ready;
+  logic body_ok;
+  logic body_take;
+  logic in_range;
+  logic is_meta;
+
+  assign is_body   = beat_valid_i && in_chunk_q;
+  assign is_last   = is_body && beat_i.last;
+  assign is_meta   = (beat_i.kind == BeatMeta);
+  assign body_ok   = req_ready_i && (end_ready || !beat_i.last);
+  assign body_take = is_body && body_ok;
+
+  if (Cfg.pi_en) begin : g_meta
+    assign in_range = is_meta ? (32'(meta_idx_q) < MetaBeatsPerSlot) : !data_idx_q[7];
+  end else begin : g_no_meta
+    assign in_range = !is_meta && !data_idx_q[7];
+  end
+
+  assign req_valid_o = is_body && (end_ready || !beat_i.last);
+  assign req_null_o = discard_q || !in_range || (beat_i.kind == BeatHdr);
+  assign req_tgt_o = is_meta ? TgtW'(MetaTgt) : TgtW'(data_idx_q[4:0]);
+  assign req_row_o = is_meta ? RowW'({slot_q, meta_idx_q[0]}) : RowW'({slot_q, data_idx_q[6:5]});
+  assign req_data_o = beat_i.data;
+  assign req_evt_o = beat_i.last;
+  assign req_side_o = '0;
+
+  assign beat_ready_o = body_take || start_done;
+  assign payload_o = body_take && (beat_i.kind == BeatData);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_chunk_q <= 1'b0;
+      data_idx_q <= '0;
+      meta_idx_q <= '0;
+    end else if (clr_i) begin
+      in_chunk_q <= 1'b0;
+      data_idx_q <= '0;
+      meta_idx_q <= '0;
+    end else if (start_done) begin
+      in_chunk_q <= 1'b1;
+      data_idx_q <= '0;
+      meta_idx_q <= '0;
+    end else if (body_take) begin
+      in_chunk_q <= !beat_i.last;
+      if (beat_i.kind == BeatData && !data_idx_q[7]) begin
+        data_idx_q <= data_idx_q + 1'b1;
+      end
+      if (is_meta && !meta_idx_q[1]) begin
+        meta_idx_q <= meta_idx_q + 1'b1;
+      end
+    end
+  end
+
+  // Latch the chunk header
+  always_ff @(posedge clk_i) begin
+    if (start_done) begin
+      tag_q        <= hdr_in.tag;
+      chunk_q      <= hdr_in.chunk;
+      last_chunk_q <= hdr_in.last_chunk;
+      fw_slot_q    <= hdr_in.fw_slot;
+      discard_q    <= start_discard;
+      slot_q       <= hdr_in.fw_slot ? hdr_in.slot : op_slot_i;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Chunk end
+  // --------------------------------------------------------------------------
+
+  end_t end_in;
+  end_t end_head;
+  logic end_valid;
+  logic end_pop;
+  logic end_push;
+  logic [1:0] granted_q;
+  logic end_granted;
+  logic fill_in_ready;
+  logic fill_push;
+
+  assign end_in = '{
+          tag: tag_q,
+          chunk: chunk_q,
+          slot: slot_q,
+          last_chunk: last_chunk_q,
+          fw_slot: fw_slot_q,
+          discard: discard_q,
+          err: beat_i.err
+      };
+  assign end_push = is_last && body_ok;
+
+  kh_fifo #(
+      .T    (end_t),
+      .Depth(EndDepth)
+  ) u_end_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clr_i),
+      .in_valid_i (end_push),
+      .in_ready_o (end_ready),
+      .in_data_i  (end_in),
+      .out_valid_o(end_valid),
+      .out_ready_i(end_pop),
+      .out_data_o (end_head),
+      .count_o    ()
+  );
+
+  // Count final beats granted at their bank
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      granted_q <= '0;
+    end else if (clr_i) begin
+      granted_q <= '0;
+    end else if (gnt_evt_i != end_pop) begin
+      granted_q <= gnt_evt_i ? granted_q + 1'b1 : granted_q - 1'b1;
+    end
+  end
+
+  assign end_granted = end_valid && (granted_q != '0);
+
+  // Hand the slot on, or free it after an error or a cancel
+  logic end_free;
+  logic end_cancel;
+
+  assign end_cancel = cancel_i[end_head.tag];
+  assign end_free = end_head.err || end_head.discard || end_cancel;
+  assign end_op = end_granted && !end_head.fw_slot && (end_free || fill_in_ready);
+  assign fill_push = end_op && !end_free && op_ready_i && op_ok_i;
+  assign end_pop = end_granted && (end_head.fw_slot || (end_op && op_ready_i));
+
+  kh_fifo #(
+      .T    (fill_t),
+      .Depth(2)
+  ) u_fill_fifo (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clr_i(clr_i),
+      .in_valid_i(fill_push),
+      .in_ready_o(fill_in_ready),
+      .in_data_i(
+      '{
+          tag: end_head.tag,
+          chunk: end_head.chunk,
+          slot: end_head.slot,
+          last_chunk: end_head.last_chunk
+      }
+      ),
+      .out_valid_o(fill_valid_o),
+      .out_ready_i(fill_ready_i),
+      .out_data_o(fill_o),
+      .count_o()
+  );
+
+  // --------------------------------------------------------------------------
+  // Allocator requests
+  // --------------------------------------------------------------------------
+
+  // The chunk end goes first, because it frees or hands on a slot
+  always_comb begin
+    op_valid_o = 1'b0;
+    op_code_o  = OpAllocWr;
+    op_slot_o  = end_head.slot;
+    op_tag_o   = end_head.tag;
+    if (end_op) begin
+      op_valid_o = 1'b1;
+      op_code_o  = end_free ? OpFree : OpHandoff;
+    end else if (start_op) begin
+      op_valid_o = 1'b1;
+      op_code_o  = hdr_in.fw_slot ? OpCheckFw : OpAllocWr;
+      op_slot_o  = hdr_in.slot;
+      op_tag_o   = hdr_in.tag;
+    end
+  end
+
+  assign busy_o = in_chunk_q || end_valid || fill_valid_o || err_valid_q;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // The stream opens each chunk with a header and never closes on it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_valid_i && !in_chunk_q |-> beat_i.kind == BeatHdr)
+  else $error("port 0 chunk without a header");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_valid_i && beat_i.kind == BeatHdr |-> !beat_i.last);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_valid_i && in_chunk_q |-> beat_i.kind != BeatHdr);
+
+  // A final beat is granted only after it was queued
+  assert property (@(posedge clk_i) disable iff (!rst_ni) granted_q <= 2'(EndDepth));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_evt_i |-> end_valid);
+
+  // Chunk ends are never refused by the allocator
+  assert property (@(posedge clk_i) disable iff (!rst_ni) end_op && op_ready_i |-> op_ok_i)
+  else $error("port 0 chunk end refused for slot %0d", end_head.slot);
+
+  // Stream and fill handshakes
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    beat_valid_i && !beat_ready_o |=> beat_valid_i && $stable(
+      beat_i
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    fill_valid_o && !fill_ready_i |=> fill_valid_o && $stable(
+      fill_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    err_valid_o && !err_ready_i |=> err_valid_o && $stable(
+      err_tag_o
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,468 @@
+// Buffer bank crossbar
+
+module kh_buf_xbar
+  import kh_pkg::*;
+#(
+    parameter kh_cfg_t Cfg = kh_pkg::KhCfg,
+    parameter int unsigned SideW = 16,
+    parameter int unsigned RetDepth = 8,
+    localparam int unsigned NumTgt = Cfg.banks + 1,
+    localparam int unsigned TgtW = $clog2(NumTgt),
+    localparam int unsigned RowW = $clog2(Cfg.bank_rows),
+    localparam int unsigned CountW = $clog2(NumTgt + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clr_i,
+
+    // Write ports, index 0 host side and 1 back end
+    input  logic [1:0]            wr_valid_i,
+    output logic [1:0]            wr_ready_o,
+    input  logic [1:0]            wr_null_i,
+    input  logic [1:0][ TgtW-1:0] wr_tgt_i,
+    input  logic [1:0][ RowW-1:0] wr_row_i,
+    input  logic [1:0][BeatW-1:0] wr_data_i,
+    input  logic [1:0]            wr_evt_i,
+    input  logic [1:0][SideW-1:0] wr_side_i,
+    output logic [1:0]            wr_gnt_evt_o,
+    output logic [1:0][SideW-1:0] wr_gnt_side_o,
+
+    // Read ports, index 0 host side and 1 back end
+    input  logic [1:0]            rd_valid_i,
+    output logic [1:0]            rd_ready_o,
+    input  logic [1:0]            rd_null_i,
+    input  logic [1:0][ TgtW-1:0] rd_tgt_i,
+    input  logic [1:0][ RowW-1:0] rd_row_i,
+    input  logic [1:0]            rd_evt_i,
+    input  logic [1:0][SideW-1:0] rd_side_i,
+    output logic [1:0]            rd_gnt_evt_o,
+    output logic [1:0][SideW-1:0] rd_gnt_side_o,
+
+    // Read returns
+    output logic [1:0]            ret_valid_o,
+    input  logic [1:0]            ret_ready_i,
+    output logic [1:0][BeatW-1:0] ret_data_o,
+    output logic [1:0][SideW-1:0] ret_side_o,
+
+    // Activity
+    output logic [CountW-1:0] bank_sel_o,
+    output logic              meta_sel_o,
+    output logic              busy_o
+);
+
+  localparam int unsigned NumPorts = 4;
+  localparam int unsigned MetaTgt = Cfg.banks;
+  localparam int unsigned MetaRows = MaxSlots * MetaBytesPerSlot / BeatBytes;
+  localparam int unsigned MetaRowW = $clog2(MetaRows);
+  localparam int unsigned CreditW = $clog2(RetDepth + 1);
+  localparam int unsigned PortW = 2;
+
+  // Port numbering on the banks
+  localparam int unsigned PortHostWr = 0;
+  localparam int unsigned PortHostRd = 1;
+  localparam int unsigned PortBackWr = 2;
+  localparam int unsigned PortBackRd = 3;
+
+  typedef struct packed {
+    logic             null_req;
+    logic [TgtW-1:0]  tgt;
+    logic [RowW-1:0]  row;
+    logic             evt;
+    logic [SideW-1:0] side;
+    logic [BeatW-1:0] data;
+  } wreq_t;
+
+  typedef struct packed {
+    logic             null_req;
+    logic [TgtW-1:0]  tgt;
+    logic [RowW-1:0]  row;
+    logic             evt;
+    logic [SideW-1:0] side;
+  } rreq_t;
+
+  typedef struct packed {
+    logic [BeatW-1:0] data;
+    logic [SideW-1:0] side;
+  } ret_t;
+
+  // --------------------------------------------------------------------------
+  // Request queues
+  // --------------------------------------------------------------------------
+
+  wreq_t [1:0] wr_in;
+  wreq_t [1:0] wr_head;
+  logic [1:0] wr_head_valid;
+  logic [1:0] wr_pop;
+  logic [1:0] wr_fifo_ready;
+  rreq_t [1:0] rd_in;
+  rreq_t [1:0] rd_head;
+  logic [1:0] rd_head_valid;
+  logic [1:0] rd_pop;
+  logic [1:0] rd_fifo_ready;
+  logic [1:0] rd_push;
+
+  logic [1:0][CreditW-1:0] credit_q;
+  logic [1:0] ret_pop;
+
+  for (genvar i = 0; i < 2; i++) begin : g_queue
+    assign wr_in[i] = '{
+            null_req: wr_null_i[i],
+            tgt: wr_tgt_i[i],
+            row: wr_row_i[i],
+            evt: wr_evt_i[i],
+            side: wr_side_i[i],
+            data: wr_data_i[i]
+        };
+    assign rd_in[i] = '{
+            null_req: rd_null_i[i],
+            tgt: rd_tgt_i[i],
+            row: rd_row_i[i],
+            evt: rd_evt_i[i],
+            side: rd_side_i[i]
+        };
+
+    kh_fifo #(
+        .T    (wreq_t),
+        .Depth(Cfg.port_queue)
+    ) u_wr_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clr_i      (clr_i),
+        .in_valid_i (wr_valid_i[i]),
+        .in_ready_o (wr_fifo_ready[i]),
+        .in_data_i  (wr_in[i]),
+        .out_valid_o(wr_head_valid[i]),
+        .out_ready_i(wr_pop[i]),
+        .out_data_o (wr_head[i]),
+        .count_o    ()
+    );
+
+    kh_fifo #(
+        .T    (rreq_t),
+        .Depth(Cfg.port_queue)
+    ) u_rd_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clr_i      (clr_i),
+        .in_valid_i (rd_push[i]),
+        .in_ready_o (rd_fifo_ready[i]),
+        .in_data_i  (rd_in[i]),
+        .out_valid_o(rd_head_valid[i]),
+        .out_ready_i(rd_pop[i]),
+        .out_data_o (rd_head[i]),
+        .count_o    ()
+    );
+
+    // Reserve return space when a read enters its queue
+    assign wr_ready_o[i] = wr_fifo_ready[i];
+    assign rd_ready_o[i] = rd_fifo_ready[i] && (credit_q[i] != '0);
+    assign rd_push[i] = rd_valid_i[i] && rd_ready_o[i];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        credit_q[i] <= CreditW'(RetDepth);
+      end else if (clr_i) begin
+        credit_q[i] <= CreditW'(RetDepth);
+      end else if (rd_push[i] != ret_pop[i]) begin
+        credit_q[i] <= rd_push[i] ? credit_q[i] - 1'b1 : credit_q[i] + 1'b1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Bank arbitration
+  // --------------------------------------------------------------------------
+
+  logic [NumPorts-1:0] head_valid;
+  logic [NumPorts-1:0] head_null;
+  logic [NumPorts-1:0][TgtW-1:0] head_tgt;
+  logic [NumTgt-1:0][NumPorts-1:0] tgt_req;
+  logic [NumTgt-1:0][NumPorts-1:0] tgt_gnt;
+  logic [NumTgt-1:0][PortW-1:0] tgt_gnt_idx;
+  logic [NumPorts-1:0] port_gnt;
+
+  assign head_valid = {rd_head_valid[1], wr_head_valid[1], rd_head_valid[0], wr_head_valid[0]};
+  assign head_null = {
+    rd_head[1].null_req, wr_head[1].null_req, rd_head[0].null_req, wr_head[0].null_req
+  };
+  assign head_tgt = {rd_head[1].tgt, wr_head[1].tgt, rd_head[0].tgt, wr_head[0].tgt};
+
+  for (genvar t = 0; t < NumTgt; t++) begin : g_arb
+    for (genvar p = 0; p < NumPorts; p++) begin : g_req
+      assign tgt_req[t][p] = head_valid[p] && !head_null[p] && (head_tgt[p] == TgtW'(t));
+    end
+
+    kh_rr_arb #(
+        .N(NumPorts)
+    ) u_arb (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .req_i    (tgt_req[t]),
+        .gnt_o    (tgt_gnt[t]),
+        .gnt_idx_o(tgt_gnt_idx[t]),
+        .advance_i(1'b1)
+    );
+  end
+
+  // Pop a head that won its bank or needs none
+  always_comb begin
+    port_gnt = '0;
+    for (int unsigned t = 0; t < NumTgt; t++) begin
+      port_gnt |= tgt_gnt[t];
+    end
+  end
+
+  assign wr_pop[0] = wr_head_valid[0] && (wr_head[0].null_req || port_gnt[PortHostWr]);
+  assign rd_pop[0] = rd_head_valid[0] && (rd_head[0].null_req || port_gnt[PortHostRd]);
+  assign wr_pop[1] = wr_head_valid[1] && (wr_head[1].null_req || port_gnt[PortBackWr]);
+  assign rd_pop[1] = rd_head_valid[1] && (rd_head[1].null_req || port_gnt[PortBackRd]);
+
+  // Report granted requests that carry an event
+  for (genvar i = 0; i < 2; i++) begin : g_gnt_evt
+    assign wr_gnt_evt_o[i]  = wr_pop[i] && wr_head[i].evt;
+    assign wr_gnt_side_o[i] = wr_head[i].side;
+    assign rd_gnt_evt_o[i]  = rd_pop[i] && rd_head[i].evt;
+    assign rd_gnt_side_o[i] = rd_head[i].side;
+  end
+
+  // --------------------------------------------------------------------------
+  // Bank stage
+  // --------------------------------------------------------------------------
+
+  logic [NumTgt-1:0] bank_en_q;
+  logic [NumTgt-1:0] bank_we_q;
+  logic [NumTgt-1:0][RowW-1:0] bank_row_q;
+  logic [NumTgt-1:0][BeatW-1:0] bank_data_q;
+  logic [NumTgt-1:0][BeatW-1:0] bank_rdata;
+
+  for (genvar t = 0; t < NumTgt; t++) begin : g_bank
+    logic granted;
+    logic [PortW-1:0] gnt_port;
+    logic [RowW-1:0] gnt_row;
+
+    assign granted  = |tgt_req[t];
+    assign gnt_port = tgt_gnt_idx[t];
+
+    always_comb begin
+      unique case (gnt_port)
+        2'd0: gnt_row = wr_head[0].row;
+        2'd1: gnt_row = rd_head[0].row;
+        2'd2: gnt_row = wr_head[1].row;
+        default: gnt_row = rd_head[1].row;
+      endcase
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bank_en_q[t] <= 1'b0;
+      end else if (clr_i) begin
+        bank_en_q[t] <= 1'b0;
+      end else begin
+        bank_en_q[t] <= granted;
+      end
+    end
+
+    // Latch the granted request
+    always_ff @(posedge clk_i) begin
+      if (granted) begin
+        bank_we_q[t]  <= !gnt_port[0];
+        bank_row_q[t] <= gnt_row;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (granted && !gnt_port[0]) begin
+        bank_data_q[t] <= gnt_port[1] ? wr_head[1].data : wr_head[0].data;
+      end
+    end
+
+    if (t == MetaTgt && Cfg.pi_en) begin : g_meta_ram
+      kh_sram_sp #(
+          .Width(BeatW),
+          .Depth(MetaRows)
+      ) u_ram (
+          .clk_i  (clk_i),
+          .en_i   (bank_en_q[t]),
+          .we_i   (bank_we_q[t]),
+          .addr_i (bank_row_q[t][MetaRowW-1:0]),
+          .wdata_i(bank_data_q[t]),
+          .rdata_o(bank_rdata[t])
+      );
+
+      logic unused_row;
+      assign unused_row = ^bank_row_q[t][RowW-1:MetaRowW];
+    end else if (t == MetaTgt) begin : g_no_meta_ram
+      // Without PI no port addresses the metadata target
+      assign bank_rdata[t] = '0;
+
+      logic unused_meta;
+      assign unused_meta = ^{bank_we_q[t], bank_row_q[t], bank_data_q[t]};
+    end else begin : g_data_ram
+      kh_sram_sp #(
+          .Width(BeatW),
+          .Depth(Cfg.bank_rows)
+      ) u_ram (
+          .clk_i  (clk_i),
+          .en_i   (bank_en_q[t]),
+          .we_i   (bank_we_q[t]),
+          .addr_i (bank_row_q[t]),
+          .wdata_i(bank_data_q[t]),
+          .rdata_o(bank_rdata[t])
+      );
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Return path
+  // --------------------------------------------------------------------------
+
+  // The RAM output feeds only the port mux and the return FIFO input, so the
+  // FIFO register closes the path.
+  logic [1:0] stage1_valid_q;
+  logic [1:0] stage1_null_q;
+  logic [1:0][TgtW-1:0] stage1_tgt_q;
+  logic [1:0][SideW-1:0] stage1_side_q;
+  logic [1:0] stage2_valid_q;
+  logic [1:0] stage2_null_q;
+  logic [1:0][TgtW-1:0] stage2_tgt_q;
+  logic [1:0][SideW-1:0] stage2_side_q;
+  ret_t [1:0] ret_in;
+  ret_t [1:0] ret_out;
+  logic [1:0] ret_in_ready;
+  logic [1:0] ret_fifo_busy;
+
+  for (genvar i = 0; i < 2; i++) begin : g_ret
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stage1_valid_q[i] <= 1'b0;
+        stage2_valid_q[i] <= 1'b0;
+      end else if (clr_i) begin
+        stage1_valid_q[i] <= 1'b0;
+        stage2_valid_q[i] <= 1'b0;
+      end else begin
+        stage1_valid_q[i] <= rd_pop[i];
+        stage2_valid_q[i] <= stage1_valid_q[i];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rd_pop[i]) begin
+        stage1_null_q[i] <= rd_head[i].null_req;
+        stage1_tgt_q[i]  <= rd_head[i].tgt;
+        stage1_side_q[i] <= rd_head[i].side;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (stage1_valid_q[i]) begin
+        stage2_null_q[i] <= stage1_null_q[i];
+        stage2_tgt_q[i]  <= stage1_tgt_q[i];
+        stage2_side_q[i] <= stage1_side_q[i];
+      end
+    end
+
+    // Select the bank that served this port
+    assign ret_in[i].data = stage2_null_q[i] ? '0 : bank_rdata[stage2_tgt_q[i]];
+    assign ret_in[i].side = stage2_side_q[i];
+
+    kh_fifo #(
+        .T    (ret_t),
+        .Depth(RetDepth)
+    ) u_ret_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clr_i      (clr_i),
+        .in_valid_i (stage2_valid_q[i]),
+        .in_ready_o (ret_in_ready[i]),
+        .in_data_i  (ret_in[i]),
+        .out_valid_o(ret_valid_o[i]),
+        .out_ready_i(ret_ready_i[i]),
+        .out_data_o (ret_out[i]),
+        .count_o    ()
+    );
+
+    assign ret_pop[i] = ret_valid_o[i] && ret_ready_i[i];
+    assign ret_data_o[i] = ret_out[i].data;
+    assign ret_side_o[i] = ret_out[i].side;
+    assign ret_fifo_busy[i] = ret_valid_o[i];
+  end
+
+  // --------------------------------------------------------------------------
+  // Activity and busy
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    bank_sel_o = '0;
+    for (int unsigned t = 0; t < Cfg.banks; t++) begin
+      bank_sel_o += CountW'(bank_en_q[t]);
+    end
+  end
+
+  assign meta_sel_o = bank_en_q[MetaTgt];
+
+  assign busy_o = (|wr_head_valid) || (|rd_head_valid) || (|bank_en_q) || (|stage1_valid_q) ||
+      (|stage2_valid_q) || (|ret_fifo_busy);
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Reserved space is always there when data returns
+  for (genvar i = 0; i < 2; i++) begin : g_ret_asrt
+    assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+      stage2_valid_q[i] |-> ret_in_ready[i])
+    else $error("read return without reserved space on read port %0d", i);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q[i] <= CreditW'(RetDepth));
+
+    // Requests carry a target in range, and the metadata target only with PI
+    if (!Cfg.pi_en) begin : g_no_meta_asrt
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !bank_en_q[MetaTgt])
+      else $error("metadata access in a build without PI");
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_valid_i[i] && !rd_null_i[i] |-> 32'(rd_tgt_i[i]) < NumTgt);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_valid_i[i] && !wr_null_i[i] |-> 32'(wr_tgt_i[i]) < NumTgt);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_valid_i[i] && !rd_null_i[i] && rd_tgt_i[i] == TgtW'(MetaTgt)
+      |-> 32'(rd_row_i[i]) < MetaRows);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_valid_i[i] && !wr_null_i[i] && wr_tgt_i[i] == TgtW'(MetaTgt)
+      |-> 32'(wr_row_i[i]) < MetaRows);
+
+    // Input handshakes
+    assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+      wr_valid_i[i] && !wr_ready_o[i] |=> wr_valid_i[i] && $stable(
+        wr_tgt_i[i]
+    ) && $stable(
+        wr_row_i[i]
+    ) && $stable(
+        wr_data_i[i]
+    ));
+    assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+      rd_valid_i[i] && !rd_ready_o[i] |=> rd_valid_i[i] && $stable(
+        rd_tgt_i[i]
+    ) && $stable(
+        rd_row_i[i]
+    ));
+  end
+
+  // One port per bank per cycle
+  for (genvar t = 0; t < NumTgt; t++) begin : g_bank_asrt
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(tgt_gnt[t]));
+  end
+
+  // A port wins at most one bank
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port_asrt
+    logic [NumTgt-1:0] won;
+    for (genvar t = 0; t < NumTgt; t++) begin : g_won
+      assign won[t] = tgt_gnt[t][p];
+    end
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(won));
+  end
+`endif
+
+endmodule
