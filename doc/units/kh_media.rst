@@ -1,0 +1,244 @@
+kh_media
+========
+
+kh_media turns media jobs from kh_cmdctx into requests on the media request
+stream, takes the back end's statuses in any order, and moves buffer slots
+between kh_buf, the back end and the walkers. For a Read it allocates a slot
+per chunk, keeps up to ``Cfg.rd_lookahead`` (8) chunks ahead of the walker,
+and hands the ready chunks to the command's walker in chunk order. For a
+Write it turns each filled slot from kh_buf port 0 into a request and frees
+the slot on its status. Flush, Write Zeroes and Dataset Management send one
+request per command. The unit reports errors, chunk 0 of a Read and the end of
+each media phase to kh_cmdctx.
+
+================  ===========================================================
+Module            Job
+================  ===========================================================
+kh_media          job intake, allocation, fills, status intake, request stream,
+                  cancel drain
+kh_media_ctx      context state, tag map and counters
+kh_media_issue    job table and request builder
+kh_media_ops      slot operations toward kh_buf
+kh_media_out      delivery to the walkers and events
+kh_media_regs     firmware window 4
+================  ===========================================================
+
+Contexts
+--------
+
+Each accepted job takes one of 32 contexts. Reads may hold at most 24 of them
+and the other opcodes at most 24, so neither kind can keep the other out. A
+job waits on ``media_job`` while its kind has no free context. A tag map of
+512 entries gives the context of each tag for fills, statuses and walker
+binds. The static fields of the job (opcode, namespace, SLBA, NLB, format,
+flags, PI seeds, chunk count) are written into a 32-entry job table, a
+single-port RAM that only the request builder reads. The per-context counters
+are flops:
+
+===============  ============================================================
+Field            Meaning
+===============  ============================================================
+alloc_next       next read chunk to allocate
+deliver_next     next read chunk to deliver
+window           8 entries of state (empty, waiting, ready, out) and slot,
+                 indexed by chunk number modulo 8
+issued, status   requests sent and statuses taken
+pending          requests queued or being built, not yet sent
+cancel           the tag's ``cancel_i`` bit, sampled four contexts per cycle
+===============  ============================================================
+
+A context is released once its done event is sent, its error and chunk-0
+events are out, and it holds no slot and no queued request.
+
+Read chunks
+-----------
+
+A read context may allocate chunk ``alloc_next`` while that chunk exists and
+fewer than 8 chunks are between ``deliver_next`` and ``alloc_next``.
+Contexts that hold a walker (after ``walker_bind``) win over the others. A
+context without a walker asks only while the read slots that kh_media holds
+are fewer than 88 (read cap minus walker reserve). kh_buf grants such an
+allocation only below the same limit, and kh_media keeps one allocation in
+flight, so a waiting allocation is always granted once the slots delivered to
+walkers drain. On the answer the chunk's window entry records the slot and
+the chunk goes to the request builder.
+
+A status with code OK sends ``SlotSetReady``, and the entry becomes ready
+when kh_buf takes that operation. Any other code frees the slot. A chunk is
+delivered on ``rd_chunk`` when it is the command's next chunk, it is ready
+and the command holds a walker. Delivery of a later chunk waits for an
+earlier one, so the walker sees chunk order although the back end finishes
+chunks in any order. The entry is held until the walker takes the chunk.
+``EvChunk0Ready`` is sent when chunk 0 becomes ready.
+
+Writes and single requests
+--------------------------
+
+A fill from port 0 names the tag, chunk and slot. It becomes a Write request
+for that chunk, or the DSM request for a DSM command, and the slot is freed
+when its status returns. A fill whose job has not yet arrived is moved to the
+back of the 4-entry fill queue so that other fills pass it. Flush and Write
+Zeroes send their one request when the job is taken.
+
+Requests
+--------
+
+The request builder reads the job table, then computes the chunk's first
+block (``chunk * 8`` for 512-byte blocks, ``chunk`` for 4 KiB blocks) and
+adds it to the low half of SLBA, then adds the carry to the high half in the
+next stage. Each request is two beats of ``kh_media_req_t``, beat 0 first and
+``tlast`` on beat 1.
+
+==============  ================================================================
+Field           Value
+==============  ================================================================
+opcode          the NVMe opcode of the job
+tag, ns         the job's tag and namespace
+chunk           chunk index for Read and Write, 0 otherwise
+slot            Read and Write: the chunk's slot, DSM: the filled slot,
+                otherwise 0
+lba             Read and Write: SLBA + first block, otherwise SLBA
+nblocks         Read and Write: the chunk's blocks (8 or 1, fewer in the last
+                chunk), Write Zeroes and DSM: NLB + 1, Flush: 0
+flags           FUA and deallocate of the job, ``last_chunk`` on the last
+                chunk and on every one-request command, ``pi_check`` = PRACT
+ref_tag         PI types 1 and 2 on Read and Write: the job's reference tag
+                plus the chunk's first block, otherwise the job's value
+app_tag, mask   the job's values
+==============  ================================================================
+
+In the lean build the PI fields are 0 and no PI logic is built.
+
+Statuses and events
+-------------------
+
+A status is matched by its tag, and for a Read by its chunk and slot. A
+status that matches nothing is counted in the STRAY register and dropped.
+The first status that is not OK is mapped and reported once as ``EvError``:
+
+=====================  ==========  ==========
+Back-end code          SCT         SC
+=====================  ==========  ==========
+MediaOk                success
+MediaWriteFault        2h          80h
+MediaUnrecoveredRead   2h          81h
+MediaDeallocated       2h          87h
+MediaAccessDenied      2h          86h
+MediaInternal          0h          06h
+any other code         0h          06h
+=====================  ==========  ==========
+
+``EvMediaDone`` is sent once per job when every chunk has its status (one
+request for Flush, Write Zeroes and DSM). An error event of a command always
+goes out before its done event. A Read without an error or a cancel sends
+``EvChunk0Ready`` before ``EvMediaDone``. After an error or a cancel,
+``EvChunk0Ready`` may still follow the error, or not come at all, so
+kh_cmdctx must ignore it for a cancelled tag.
+
+Cancel drain
+------------
+
+While ``cancel_i`` of a tag is set kh_media allocates nothing more for it and
+sends no new request for it. A request that waits in the builder or in front
+of a held request stream is dropped before its first beat, and its slot is
+freed; once a first beat has been offered the request is sent, because a
+stream beat cannot be withdrawn. A fill for a cancelled tag is freed at once.
+The READY slots of a cancelled Read are freed, and each MEDIA slot is freed
+when its status returns. The done event follows when every request that was
+sent has its status.
+
+During a drain (``pm_ctl_i.drain``) no allocation is made and no new request
+is offered. Statuses, slot operations and events go on, and ``busy_o`` then
+only counts requests that were sent and work that is already queued.
+
+Firmware window
+---------------
+
+======  ============  ======  =====  ==========================================
+Offset  Name          Access  Reset  Fields
+======  ============  ======  =====  ==========================================
+0x000   CTX_USE       RO      0      [7:0] read contexts, [15:8] other contexts
+0x004   REQ_COUNT     RO      0      requests sent
+0x008   STS_COUNT     RO      0      statuses taken
+0x00C   ERR_COUNT     RO      0      statuses that were not OK
+0x010   STRAY         RO      0      [15:0] unmatched statuses, [31:16] fills
+                                     freed for a tag without a context
+0x014   FLAGS         RW1C    0      [0] stray status or fill, [1] media error
+0x018   IRQ_ENABLE    RW      0      [1:0] raise ``irq_o`` for the FLAGS bit
+0x01C   OUTSTANDING   RO      0      requests sent without a status
+0x020   READ_SLOTS    RO      0      read slots held by kh_media
+======  ============  ======  =====  ==========================================
+
+The counters are 32 bits (STRAY 16 bits each) and wrap. A write to a
+read-only offset, or any access to another offset, answers with an error.
+
+Reset and clear
+---------------
+
+``rst_ni`` and ``clr_i`` close every context, empty every queue and set the
+counters to 0. kh_pm pulses ``clr_i`` only after the drain, when every sent
+request has its status, so no status of an old request arrives afterwards.
+
+Limits
+------
+
+* A fill that arrives for a cancelled Write after the command's done event
+  is freed only if the tag is still cancelled. If the tag had already been
+  given to a new command, the fill would be counted for that command. This
+  needs a port 0 hand-off that is later than the completion of the command,
+  which the completion path makes far longer than the hand-off, but it is not
+  excluded by a handshake.
+* The fill queue passes a fill whose job has not arrived, but if four such
+  fills fill the queue, the fills behind them wait.
+* The cancel bit of a context is sampled four contexts per cycle, so a
+  context sees a new cancel within 8 cycles. The request stream checks
+  ``cancel_i`` directly before offering a request.
+
+Tests
+-----
+
+The unit testbench ``dv/unit/media/tb_kh_media.sv`` (``media``,
+``media_seed3`` and ``media_rate`` in the test table) runs kh_media against a
+stand-in for kh_buf that keeps every slot's state and owner and applies the
+class caps and the walker reserve, and a back-end model that returns
+statuses in any order with random latency and random error codes. A reference
+model of every command computes the expected request fields and checks the
+events.
+
+=============================  =============================================
+Part                           What it checks
+=============================  =============================================
+basic                          Read, Write, Flush, Write Zeroes and DSM;
+                               every request field, done events, counters
+lookahead and order            three long reads with status latency up to
+                               900 cycles: chunks delivered in order to the
+                               bound walker, never more than 8 ahead
+walker priority                a bound command gets the allocations ahead of
+                               an unbound one
+errors                         every back-end code and an unknown one, the
+                               first error of each command reported once and
+                               before its done event
+cancel drain                   a cancelled Write with 6 fills behind a held
+                               request stream: at most the offered request
+                               goes out, every slot comes back; a cancelled
+                               Read frees its READY slots; a Read cancelled
+                               before its job sends nothing
+random                         mixed commands with backpressure on every
+                               output, errors and cancels; no slot freed
+                               twice, none left over
+drain                          no request offered during a drain, busy low
+                               once every sent request has its status, then
+                               clear and new traffic
+reset and clear                reset and clear in mid-traffic, a window read
+                               in the first cycle after reset, traffic again
+                               afterwards, busy low at the end
+rate (``media_rate``)          back-end latency 480 to 1,920 cycles and a
+                               host side that takes one chunk per 128
+                               cycles: 128 KiB reads at QD 32 and 4 KiB reads
+                               at QD 128 keep the host side busy at least
+                               90% and 85% of 20,000 cycles
+=============================  =============================================
+
+The rate part models only kh_media and an ideal host side, so it shows that
+the chunker and the slot pool do not limit the targets. The targets
+themselves are measured at the top level. A cycle watchdog stops every run.

@@ -1,0 +1,810 @@
+// Media request and status engine
+
+module kh_media
+  import kh_pkg::*;
+#(
+    parameter kh_cfg_t Cfg = kh_pkg::KhCfg,
+    parameter type job_t = kh_pkg::kh_media_job_t,
+    parameter type bind_t = kh_pkg::kh_walker_bind_t,
+    parameter type rd_chunk_t = kh_pkg::kh_rd_chunk_t,
+    parameter type fill_t = kh_pkg::kh_slot_fill_t,
+    parameter type slot_req_t = kh_pkg::kh_slot_req_t,
+    parameter type slot_rsp_t = kh_pkg::kh_slot_rsp_t,
+    parameter type evt_t = kh_pkg::kh_evt_t,
+    parameter type rb_req_t = kh_pkg::kh_rb_req_t,
+    parameter type rb_rsp_t = kh_pkg::kh_rb_rsp_t
+) (
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  logic       clr_i,
+    output logic       busy_o,
+    input  kh_pm_ctl_t pm_ctl_i,
+
+    input logic [Cfg.num_tags-1:0] cancel_i,
+
+    // Jobs, walker binds and ready read chunks
+    input  job_t      media_job_i,
+    input  logic      media_job_valid_i,
+    output logic      media_job_ready_o,
+    input  bind_t     walker_bind_i,
+    input  logic      walker_bind_valid_i,
+    output logic      walker_bind_ready_o,
+    output rd_chunk_t rd_chunk_o,
+    output logic      rd_chunk_valid_o,
+    input  logic      rd_chunk_ready_i,
+
+    // Slots
+    input  fill_t     fill_i,
+    input  logic      fill_valid_i,
+    output logic      fill_ready_o,
+    output slot_req_t slot_req_o,
+    output logic      slot_req_valid_o,
+    input  logic      slot_req_ready_i,
+    input  slot_rsp_t slot_rsp_i,
+    input  logic      slot_rsp_valid_i,
+    output logic      slot_rsp_ready_o,
+
+    // Media streams
+    output logic [MediaW-1:0] mreq_tdata_o,
+    output logic              mreq_tlast_o,
+    output logic              mreq_tvalid_o,
+    input  logic              mreq_tready_i,
+    input  logic [MediaW-1:0] msts_tdata_i,
+    input  logic              msts_tlast_i,
+    input  logic              msts_tvalid_i,
+    output logic              msts_tready_o,
+
+    // Events
+    output evt_t evt_o,
+    output logic evt_valid_o,
+    input  logic evt_ready_i,
+
+    // Firmware window
+    input  rb_req_t rb_req_i,
+    output rb_rsp_t rb_rsp_o,
+    output logic    irq_o
+);
+
+  // Command contexts, split between reads and the other opcodes so that
+  // neither kind can starve the other of contexts
+  localparam int unsigned NumCtx = 32;
+  localparam int unsigned CtxW = $clog2(NumCtx);
+  localparam int unsigned RdCtxCap = 24;
+  localparam int unsigned OtherCtxCap = 24;
+  localparam int unsigned CtxCntW = $clog2(NumCtx + 1);
+  localparam int unsigned Win = Cfg.rd_lookahead;
+  localparam int unsigned WinW = $clog2(Win);
+  localparam int unsigned SlotCntW = $clog2(Cfg.slots + 1);
+  localparam int unsigned OpenCap = Cfg.rd_slot_cap - Cfg.walker_reserve;
+  localparam int unsigned NumTags = Cfg.num_tags;
+
+  // Context kinds
+  localparam logic [1:0] KindRead = 2'd0;
+  localparam logic [1:0] KindWrite = 2'd1;
+  localparam logic [1:0] KindDsm = 2'd2;
+  localparam logic [1:0] KindSingle = 2'd3;
+
+  // Read window entries
+  localparam logic [1:0] WinWait = 2'd1;
+  localparam logic [1:0] WinReady = 2'd2;
+
+  typedef struct packed {
+    logic [CtxW-1:0]   ctx;
+    logic [ChunkW-1:0] chunk;
+    logic [SlotW-1:0]  slot;
+  } issue_t;
+
+  // Back-end status to NVMe status
+  function automatic kh_status_t map_status(kh_media_code_e code);
+    kh_status_t st;
+    st = '0;
+    unique case (code)
+      MediaOk: st = StatusOk;
+      MediaWriteFault: begin
+        st.sct = SctMedia;
+        st.sc  = ScWriteFault;
+      end
+      MediaUnrecoveredRead: begin
+        st.sct = SctMedia;
+        st.sc  = ScUnrecoveredRead;
+      end
+      MediaDeallocated: begin
+        st.sct = SctMedia;
+        st.sc  = ScDeallocated;
+      end
+      MediaAccessDenied: begin
+        st.sct = SctMedia;
+        st.sc  = ScAccessDenied;
+      end
+      default: begin
+        st.sct = SctGeneric;
+        st.sc  = ScInternalError;
+      end
+    endcase
+    return st;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Context table
+  // --------------------------------------------------------------------------
+
+  logic [NumCtx-1:0] valid_q;
+  logic [NumCtx-1:0][TagW-1:0] tag_q;
+  logic [NumCtx-1:0][1:0] kind_q;
+  logic [NumCtx-1:0][ChunkW-1:0] chunks_q;
+  logic [NumCtx-1:0][ChunkW-1:0] alloc_next_q;
+  logic [NumCtx-1:0][ChunkW-1:0] deliver_next_q;
+  logic [NumCtx-1:0] bound_q;
+  logic [NumCtx-1:0][WalkerW-1:0] walker_q;
+  logic [NumCtx-1:0][Win-1:0][1:0] win_st_q;
+  logic [NumCtx-1:0][Win-1:0][SlotW-1:0] win_slot_q;
+  logic [NumCtx-1:0][ChunkW-1:0] issued_q;
+  logic [NumCtx-1:0][ChunkW-1:0] stat_q;
+  logic [NumCtx-1:0] cxl_q;
+  logic [NumCtx-1:0] err_pend_q;
+  logic [NumCtx-1:0][$bits(kh_status_t)-1:0] err_st_q;
+  logic [NumCtx-1:0] c0_pend_q;
+  logic [NumCtx-1:0] done_pend_q;
+  logic [NumTags-1:0] map_valid_q;
+  logic [NumTags-1:0][CtxW-1:0] map_ctx_q;
+  logic [CtxW-1:0] free_ctx_q;
+  logic free_ctx_ok_q;
+  logic [CtxCntW-1:0] rd_ctx_cnt_q;
+  logic [CtxCntW-1:0] other_ctx_cnt_q;
+  logic [SlotCntW-1:0] held_q;
+  logic [31:0] outstanding_q;
+  logic ctx_busy;
+  logic drain;
+
+  assign drain = pm_ctl_i.drain;
+
+  // --------------------------------------------------------------------------
+  // Job intake
+  // --------------------------------------------------------------------------
+
+  logic [1:0] job_kind;
+  logic job_room;
+  logic job_take;
+  logic job_issue;
+  logic issue_gnt_job;
+
+  always_comb begin
+    unique case (media_job_i.opcode)
+      OpcRead:  job_kind = KindRead;
+      OpcWrite: job_kind = KindWrite;
+      OpcDsm:   job_kind = KindDsm;
+      default:  job_kind = KindSingle;
+    endcase
+  end
+
+  assign job_room = free_ctx_ok_q && !valid_q[free_ctx_q] &&
+      ((job_kind == KindRead) ? (32'(rd_ctx_cnt_q) < RdCtxCap) :
+                                (32'(other_ctx_cnt_q) < OtherCtxCap));
+  assign job_issue = (job_kind == KindSingle);
+  assign job_take = media_job_valid_i && job_room && !clr_i && (!job_issue || issue_gnt_job);
+  assign media_job_ready_o = job_take;
+
+  // --------------------------------------------------------------------------
+  // Walker binds
+  // --------------------------------------------------------------------------
+
+  logic bind_take;
+  logic bind_hit;
+  logic [CtxW-1:0] bind_ctx;
+
+  assign bind_ctx = map_ctx_q[walker_bind_i.tag];
+  assign bind_hit = map_valid_q[walker_bind_i.tag] && (kind_q[bind_ctx] == KindRead);
+  assign bind_take = walker_bind_valid_i && !clr_i;
+  assign walker_bind_ready_o = bind_take;
+
+  // --------------------------------------------------------------------------
+  // Slot operations toward kh_buf
+  // --------------------------------------------------------------------------
+
+  // Every operation but the allocation waits in the op FIFO. Sources push in
+  // a fixed order and a source that loses waits.
+  localparam int unsigned NumOpSrc = 5;
+  localparam int unsigned SrcRsp = 0;
+  localparam int unsigned SrcSts = 1;
+  localparam int unsigned SrcDrop = 2;
+  localparam int unsigned SrcFill = 3;
+  localparam int unsigned SrcScrub = 4;
+
+  logic [NumOpSrc-1:0] op_want;
+  logic [NumOpSrc-1:0] op_gnt;
+  kh_slot_op_e [NumOpSrc-1:0] op_code;
+  logic [NumOpSrc-1:0][SlotW-1:0] op_slot;
+  logic [NumOpSrc-1:0][TagW-1:0] op_tag;
+  logic [NumOpSrc-1:0][CtxW-1:0] op_ctx;
+  logic [NumOpSrc-1:0][WinW-1:0] op_entry;
+  logic alloc_any;
+  logic [CtxW-1:0] alloc_ctx;
+  logic alloc_load;
+  logic alloc_out_q;
+  logic [CtxW-1:0] alloc_ctx_q;
+  logic rsp_take;
+  logic setready_done;
+  logic [CtxW-1:0] ready_ctx;
+  logic [WinW-1:0] ready_entry;
+  logic ops_busy;
+
+  kh_media_ops #(
+      .slot_req_t(slot_req_t),
+      .NumSrc    (NumOpSrc),
+      .CtxW      (CtxW),
+      .WinW      (WinW)
+  ) u_ops (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clr_i           (clr_i),
+      .want_i          (op_want),
+      .gnt_o           (op_gnt),
+      .code_i          (op_code),
+      .slot_i          (op_slot),
+      .tag_i           (op_tag),
+      .ctx_i           (op_ctx),
+      .entry_i         (op_entry),
+      .alloc_any_i     (alloc_any),
+      .alloc_ctx_i     (alloc_ctx),
+      .alloc_tag_i     (tag_q[alloc_ctx]),
+      .alloc_walker_i  (bound_q[alloc_ctx]),
+      .alloc_load_o    (alloc_load),
+      .alloc_out_o     (alloc_out_q),
+      .alloc_ctx_o     (alloc_ctx_q),
+      .rsp_take_i      (rsp_take),
+      .slot_req_o      (slot_req_o),
+      .slot_req_valid_o(slot_req_valid_o),
+      .slot_req_ready_i(slot_req_ready_i),
+      .ready_done_o    (setready_done),
+      .ready_ctx_o     (ready_ctx),
+      .ready_entry_o   (ready_entry),
+      .busy_o          (ops_busy)
+  );
+
+  // --------------------------------------------------------------------------
+  // Read slot allocation
+  // --------------------------------------------------------------------------
+
+  // held_q counts the slots the chunker holds, so that a command without a
+  // walker never asks for a slot the buffer would only grant inside the reserve
+  logic [NumCtx-1:0] alloc_cand;
+  logic [NumCtx-1:0] alloc_cand_bound;
+  logic [NumCtx-1:0] alloc_req;
+  logic [NumCtx-1:0] alloc_gnt;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_alloc_cand
+    logic [ChunkW-1:0] ahead;
+    assign ahead = alloc_next_q[c] - deliver_next_q[c];
+    assign alloc_cand[c] = valid_q[c] && (kind_q[c] == KindRead) && !cxl_q[c] &&
+        (alloc_next_q[c] < chunks_q[c]) && (32'(ahead) < Win) &&
+        (bound_q[c] || (32'(held_q) < OpenCap));
+    assign alloc_cand_bound[c] = alloc_cand[c] && bound_q[c];
+  end
+
+  assign alloc_req = drain ? '0 : ((|alloc_cand_bound) ? alloc_cand_bound : alloc_cand);
+  assign alloc_any = |alloc_req;
+
+  kh_rr_arb #(
+      .N(NumCtx)
+  ) u_alloc_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (alloc_req),
+      .gnt_o    (alloc_gnt),
+      .gnt_idx_o(alloc_ctx),
+      .advance_i(alloc_load)
+  );
+
+  // Answer: a slot for the next chunk, or back to the buffer after a cancel
+  logic rsp_keep;
+  logic issue_gnt_rsp;
+  logic [ChunkW-1:0] rsp_chunk;
+
+  assign rsp_keep = !cxl_q[alloc_ctx_q];
+  assign rsp_chunk = alloc_next_q[alloc_ctx_q];
+  assign op_want[SrcRsp] = slot_rsp_valid_i && alloc_out_q && !rsp_keep;
+  assign op_code[SrcRsp] = SlotFree;
+  assign op_slot[SrcRsp] = slot_rsp_i.slot;
+  assign op_tag[SrcRsp] = tag_q[alloc_ctx_q];
+  assign op_ctx[SrcRsp] = alloc_ctx_q;
+  assign op_entry[SrcRsp] = '0;
+  assign slot_rsp_ready_o = alloc_out_q && !clr_i && (rsp_keep ? issue_gnt_rsp : op_gnt[SrcRsp]);
+  assign rsp_take = slot_rsp_valid_i && slot_rsp_ready_o;
+
+  // --------------------------------------------------------------------------
+  // Filled slots
+  // --------------------------------------------------------------------------
+
+  // A fill whose job has not arrived yet goes to the back of the queue, so
+  // fills of other commands pass it.
+  fill_t fill_head;
+  logic fill_head_valid;
+  logic fill_pop;
+  logic fill_rotate;
+  logic fill_in_ready;
+  logic [CtxW-1:0] fill_ctx;
+  logic fill_hit;
+  logic fill_cxl;
+  logic fill_issue;
+  logic issue_gnt_fill;
+  logic fill_fifo_push;
+  fill_t fill_fifo_in;
+  logic [2:0] fill_count;
+
+  assign fill_ctx = map_ctx_q[fill_head.tag];
+  assign fill_hit = map_valid_q[fill_head.tag] &&
+      ((kind_q[fill_ctx] == KindWrite) || (kind_q[fill_ctx] == KindDsm));
+  assign fill_cxl = cancel_i[fill_head.tag] || (fill_hit && cxl_q[fill_ctx]);
+  assign fill_issue = fill_head_valid && fill_hit && !fill_cxl;
+  assign op_want[SrcFill] = fill_head_valid && fill_cxl;
+  assign op_code[SrcFill] = SlotFree;
+  assign op_slot[SrcFill] = fill_head.slot;
+  assign op_tag[SrcFill] = fill_head.tag;
+  assign op_ctx[SrcFill] = fill_ctx;
+  assign op_entry[SrcFill] = '0;
+  assign fill_rotate = fill_head_valid && !fill_hit && !fill_cxl && (fill_count > 3'd1) &&
+      fill_in_ready;
+  assign fill_pop = (fill_issue && issue_gnt_fill) || op_gnt[SrcFill] || fill_rotate;
+  assign fill_fifo_push = fill_rotate || (fill_valid_i && fill_in_ready);
+  assign fill_fifo_in = fill_rotate ? fill_head : fill_i;
+  assign fill_ready_o = fill_in_ready && !fill_rotate;
+
+  kh_fifo #(
+      .T    (fill_t),
+      .Depth(4)
+  ) u_fill_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clr_i),
+      .in_valid_i (fill_fifo_push),
+      .in_ready_o (fill_in_ready),
+      .in_data_i  (fill_fifo_in),
+      .out_valid_o(fill_head_valid),
+      .out_ready_i(fill_pop),
+      .out_data_o (fill_head),
+      .count_o    (fill_count)
+  );
+
+  // --------------------------------------------------------------------------
+  // Requests to build
+  // --------------------------------------------------------------------------
+
+  issue_t issue_in;
+  issue_t issue_head;
+  logic   issue_in_ready;
+  logic   issue_push;
+  logic   issue_head_valid;
+  logic   issue_head_ready;
+
+  // Allocation answers first, then fills, then single-request jobs
+  assign issue_gnt_rsp  = issue_in_ready;
+  assign issue_gnt_fill = issue_in_ready && !(rsp_keep && slot_rsp_valid_i && alloc_out_q);
+  assign issue_gnt_job  = issue_gnt_fill && !fill_issue;
+
+  always_comb begin
+    issue_push = 1'b0;
+    issue_in   = '{ctx: free_ctx_q, chunk: '0, slot: '0};
+    if (rsp_take && rsp_keep) begin
+      issue_push = 1'b1;
+      issue_in   = '{ctx: alloc_ctx_q, chunk: rsp_chunk, slot: slot_rsp_i.slot};
+    end else if (fill_issue && issue_gnt_fill) begin
+      issue_push = 1'b1;
+      issue_in   = '{ctx: fill_ctx, chunk: fill_head.chunk, slot: fill_head.slot};
+    end else if (job_take && job_issue) begin
+      issue_push = 1'b1;
+    end
+  end
+
+  kh_fifo #(
+      .T    (issue_t),
+      .Depth(4)
+  ) u_issue_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clr_i),
+      .in_valid_i (issue_push),
+      .in_ready_o (issue_in_ready),
+      .in_data_i  (issue_in),
+      .out_valid_o(issue_head_valid),
+      .out_ready_i(issue_head_ready),
+      .out_data_o (issue_head),
+      .count_o    ()
+  );
+
+  kh_media_req_t built_req;
+  logic built_valid;
+  logic built_ready;
+  logic [CtxW-1:0] built_ctx;
+  logic built_has_slot;
+  logic issue_busy;
+
+  kh_media_issue #(
+      .Cfg   (Cfg),
+      .job_t (job_t),
+      .NumCtx(NumCtx)
+  ) u_issue (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clr_i           (clr_i),
+      .job_we_i        (job_take),
+      .job_ctx_i       (free_ctx_q),
+      .job_i           (media_job_i),
+      .in_valid_i      (issue_head_valid),
+      .in_ready_o      (issue_head_ready),
+      .in_ctx_i        (issue_head.ctx),
+      .in_chunk_i      (issue_head.chunk),
+      .in_slot_i       (issue_head.slot),
+      .out_valid_o     (built_valid),
+      .out_ready_i     (built_ready),
+      .out_req_o       (built_req),
+      .out_ctx_o       (built_ctx),
+      .out_slot_valid_o(built_has_slot),
+      .busy_o          (issue_busy)
+  );
+
+  // --------------------------------------------------------------------------
+  // Request stream
+  // --------------------------------------------------------------------------
+
+  // A request is dropped before its first beat if its command was cancelled.
+  // Once the first beat is offered it is sent, because a stream beat cannot
+  // be withdrawn.
+  logic beat1_q;
+  logic offered_q;
+  logic req_drop;
+  logic req_sent;
+  logic drop_done;
+
+  assign req_drop = built_valid && !beat1_q && !offered_q &&
+      (cxl_q[built_ctx] || cancel_i[built_req.tag[TagW-1:0]]);
+  assign op_want[SrcDrop] = req_drop && built_has_slot;
+  assign op_code[SrcDrop] = SlotFree;
+  assign op_slot[SrcDrop] = built_req.slot[SlotW-1:0];
+  assign op_tag[SrcDrop] = built_req.tag[TagW-1:0];
+  assign op_ctx[SrcDrop] = built_ctx;
+  assign op_entry[SrcDrop] = built_req.chunk[WinW-1:0];
+  assign drop_done = req_drop && (!built_has_slot || op_gnt[SrcDrop]);
+
+  assign mreq_tvalid_o = built_valid && !req_drop && (beat1_q || offered_q || !drain);
+  assign mreq_tdata_o = beat1_q ? built_req[2*MediaW-1:MediaW] : built_req[MediaW-1:0];
+  assign mreq_tlast_o = beat1_q;
+  assign req_sent = mreq_tvalid_o && mreq_tready_i && !beat1_q;
+  assign built_ready = (mreq_tvalid_o && mreq_tready_i && beat1_q) || drop_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat1_q   <= 1'b0;
+      offered_q <= 1'b0;
+    end else if (clr_i) begin
+      beat1_q   <= 1'b0;
+      offered_q <= 1'b0;
+    end else begin
+      if (mreq_tvalid_o && mreq_tready_i) beat1_q <= !beat1_q;
+      offered_q <= mreq_tvalid_o && !mreq_tready_i && !beat1_q;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Status intake
+  // --------------------------------------------------------------------------
+
+  kh_media_sts_t sts_head;
+  logic sts_head_valid;
+  logic sts_pop;
+  logic sts_in_ready;
+  logic [TagW-1:0] sts_tag;
+  logic [CtxW-1:0] sts_ctx;
+  logic sts_hit;
+  logic sts_read;
+  logic [WinW-1:0] sts_entry;
+  logic sts_ok;
+  logic sts_need_op;
+  logic sts_set_ready;
+  logic sts_take;
+  logic sts_stray;
+
+  kh_fifo #(
+      .T    (kh_media_sts_t),
+      .Depth(4)
+  ) u_sts_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clr_i),
+      .in_valid_i (msts_tvalid_i),
+      .in_ready_o (sts_in_ready),
+      .in_data_i  (kh_media_sts_t'(msts_tdata_i)),
+      .out_valid_o(sts_head_valid),
+      .out_ready_i(sts_pop),
+      .out_data_o (sts_head),
+      .count_o    ()
+  );
+
+  assign msts_tready_o = sts_in_ready;
+
+  // Only the window index of the chunk number is needed to find the entry
+  logic unused_sts_fields;
+  assign unused_sts_fields = ^{sts_head.rsvd, sts_head.chunk[ChunkW-1:WinW],
+                               sts_head.slot[7:SlotW]};
+
+  assign sts_tag = sts_head.tag[TagW-1:0];
+  assign sts_ctx = map_ctx_q[sts_tag];
+  assign sts_read = (kind_q[sts_ctx] == KindRead);
+  assign sts_entry = sts_head.chunk[WinW-1:0];
+  assign sts_hit = (sts_head.tag[15:TagW] == '0) && map_valid_q[sts_tag] &&
+      (issued_q[sts_ctx] != stat_q[sts_ctx]) &&
+      (!sts_read || ((win_st_q[sts_ctx][sts_entry] == WinWait) &&
+                     (win_slot_q[sts_ctx][sts_entry] == sts_head.slot[SlotW-1:0])));
+  assign sts_ok = (sts_head.code == MediaOk);
+  assign sts_need_op = sts_hit && (kind_q[sts_ctx] != KindSingle);
+  assign sts_set_ready = sts_read && sts_ok && !cxl_q[sts_ctx];
+  assign op_want[SrcSts] = sts_head_valid && sts_need_op;
+  assign op_code[SrcSts] = sts_set_ready ? SlotSetReady : SlotFree;
+  assign op_slot[SrcSts] = sts_head.slot[SlotW-1:0];
+  assign op_tag[SrcSts] = sts_tag;
+  assign op_ctx[SrcSts] = sts_ctx;
+  assign op_entry[SrcSts] = sts_entry;
+  assign sts_pop = sts_head_valid && (!sts_need_op || op_gnt[SrcSts]);
+  assign sts_take = sts_pop && sts_hit;
+  assign sts_stray = sts_pop && !sts_hit;
+
+  // --------------------------------------------------------------------------
+  // Cancel drain of READY slots
+  // --------------------------------------------------------------------------
+
+  logic [NumCtx-1:0] scrub_cand;
+  logic [  CtxW-1:0] scrub_ctx;
+  logic [  WinW-1:0] scrub_entry;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_scrub_cand
+    logic [Win-1:0] ready_bits;
+    for (genvar e = 0; e < Win; e++) begin : g_bits
+      assign ready_bits[e] = (win_st_q[c][e] == WinReady);
+    end
+    assign scrub_cand[c] = valid_q[c] && cxl_q[c] && (|ready_bits);
+  end
+
+  always_comb begin
+    scrub_ctx   = '0;
+    scrub_entry = '0;
+    for (int c = NumCtx - 1; c >= 0; c--) begin
+      if (scrub_cand[c]) scrub_ctx = CtxW'(c);
+    end
+    for (int e = Win - 1; e >= 0; e--) begin
+      if (win_st_q[scrub_ctx][e] == WinReady) scrub_entry = WinW'(e);
+    end
+  end
+
+  assign op_want[SrcScrub]  = |scrub_cand;
+  assign op_code[SrcScrub]  = SlotFree;
+  assign op_slot[SrcScrub]  = win_slot_q[scrub_ctx][scrub_entry];
+  assign op_tag[SrcScrub]   = tag_q[scrub_ctx];
+  assign op_ctx[SrcScrub]   = scrub_ctx;
+  assign op_entry[SrcScrub] = scrub_entry;
+
+  // --------------------------------------------------------------------------
+  // Delivery to the walkers and events
+  // --------------------------------------------------------------------------
+
+  logic dlv_load;
+  logic [CtxW-1:0] dlv_ctx;
+  logic dlv_done;
+  logic [CtxW-1:0] dlv_ctx_q;
+  logic dlv_any;
+  logic evt_load;
+  logic [CtxW-1:0] evt_ctx;
+  logic evt_is_err;
+  logic evt_is_c0;
+  logic [NumCtx-1:0] evt_cand;
+
+  assign evt_cand = err_pend_q | c0_pend_q | done_pend_q;
+
+  kh_media_out #(
+      .rd_chunk_t(rd_chunk_t),
+      .evt_t     (evt_t),
+      .NumCtx    (NumCtx),
+      .Win       (Win)
+  ) u_out (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clr_i           (clr_i),
+      .valid_i         (valid_q),
+      .bound_i         (bound_q),
+      .cxl_i           (cxl_q),
+      .deliver_next_i  (deliver_next_q),
+      .chunks_i        (chunks_q),
+      .win_st_i        (win_st_q),
+      .win_slot_i      (win_slot_q),
+      .walker_i        (walker_q),
+      .tag_i           (tag_q),
+      .err_pend_i      (err_pend_q),
+      .c0_pend_i       (c0_pend_q),
+      .done_pend_i     (done_pend_q),
+      .err_st_i        (err_st_q),
+      .rd_chunk_o      (rd_chunk_o),
+      .rd_chunk_valid_o(rd_chunk_valid_o),
+      .rd_chunk_ready_i(rd_chunk_ready_i),
+      .dlv_load_o      (dlv_load),
+      .dlv_ctx_o       (dlv_ctx),
+      .dlv_done_o      (dlv_done),
+      .dlv_done_ctx_o  (dlv_ctx_q),
+      .dlv_any_o       (dlv_any),
+      .evt_o           (evt_o),
+      .evt_valid_o     (evt_valid_o),
+      .evt_ready_i     (evt_ready_i),
+      .evt_load_o      (evt_load),
+      .evt_ctx_o       (evt_ctx),
+      .evt_is_err_o    (evt_is_err),
+      .evt_is_c0_o     (evt_is_c0)
+  );
+
+  // Update the contexts
+  logic drop_read;
+
+  assign drop_read = drop_done && (kind_q[built_ctx] == KindRead);
+
+  kh_media_ctx #(
+      .Cfg   (Cfg),
+      .NumCtx(NumCtx)
+  ) u_ctx (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clr_i          (clr_i),
+      .cancel_i       (cancel_i),
+      .job_open_i     (job_take),
+      .job_tag_i      (media_job_i.tag),
+      .job_kind_i     (job_kind),
+      .job_chunks_i   (media_job_i.num_chunks),
+      .job_single_i   (job_issue),
+      .bind_i         (bind_take && bind_hit),
+      .bind_ctx_i     (bind_ctx),
+      .bind_walker_i  (walker_bind_i.walker),
+      .alloc_out_i    (alloc_out_q),
+      .alloc_ctx_i    (alloc_ctx_q),
+      .rsp_i          (rsp_take && rsp_keep),
+      .rsp_slot_i     (slot_rsp_i.slot),
+      .fill_i         (fill_issue && issue_gnt_fill && !(rsp_take && rsp_keep)),
+      .fill_ctx_i     (fill_ctx),
+      .built_ctx_i    (built_ctx),
+      .sent_i         (req_sent),
+      .drop_i         (drop_done),
+      .drop_read_i    (drop_read),
+      .drop_entry_i   (built_req.chunk[WinW-1:0]),
+      .sts_i          (sts_take),
+      .sts_ctx_i      (sts_ctx),
+      .sts_free_i     (sts_read && !sts_set_ready),
+      .sts_entry_i    (sts_entry),
+      .sts_err_i      (!sts_ok),
+      .sts_status_i   (map_status(sts_head.code)),
+      .ready_i        (setready_done),
+      .ready_ctx_i    (ready_ctx),
+      .ready_entry_i  (ready_entry),
+      .scrub_i        (op_gnt[SrcScrub]),
+      .scrub_ctx_i    (scrub_ctx),
+      .scrub_entry_i  (scrub_entry),
+      .dlv_load_i     (dlv_load),
+      .dlv_ctx_i      (dlv_ctx),
+      .dlv_done_i     (dlv_done),
+      .dlv_done_ctx_i (dlv_ctx_q),
+      .evt_load_i     (evt_load),
+      .evt_ctx_i      (evt_ctx),
+      .evt_is_err_i   (evt_is_err),
+      .evt_is_c0_i    (evt_is_c0),
+      .valid_o        (valid_q),
+      .tag_o          (tag_q),
+      .kind_o         (kind_q),
+      .chunks_o       (chunks_q),
+      .alloc_next_o   (alloc_next_q),
+      .deliver_next_o (deliver_next_q),
+      .bound_o        (bound_q),
+      .walker_o       (walker_q),
+      .win_st_o       (win_st_q),
+      .win_slot_o     (win_slot_q),
+      .issued_o       (issued_q),
+      .stat_o         (stat_q),
+      .cxl_o          (cxl_q),
+      .err_pend_o     (err_pend_q),
+      .err_st_o       (err_st_q),
+      .c0_pend_o      (c0_pend_q),
+      .done_pend_o    (done_pend_q),
+      .map_valid_o    (map_valid_q),
+      .map_ctx_o      (map_ctx_q),
+      .free_ctx_o     (free_ctx_q),
+      .free_ok_o      (free_ctx_ok_q),
+      .rd_ctx_cnt_o   (rd_ctx_cnt_q),
+      .other_ctx_cnt_o(other_ctx_cnt_q),
+      .held_o         (held_q),
+      .outstanding_o  (outstanding_q),
+      .busy_o         (ctx_busy)
+  );
+
+  // --------------------------------------------------------------------------
+  // Firmware window and busy
+  // --------------------------------------------------------------------------
+
+  kh_media_regs #(
+      .rb_req_t(rb_req_t),
+      .rb_rsp_t(rb_rsp_t),
+      .CtxCntW (CtxCntW),
+      .SlotCntW(SlotCntW)
+  ) u_regs (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clr_i        (clr_i),
+      .rb_req_i     (rb_req_i),
+      .rb_rsp_o     (rb_rsp_o),
+      .irq_o        (irq_o),
+      .rd_ctx_i     (rd_ctx_cnt_q),
+      .other_ctx_i  (other_ctx_cnt_q),
+      .read_slots_i (held_q),
+      .outstanding_i(outstanding_q),
+      .req_issued_i (req_sent),
+      .sts_taken_i  (sts_take),
+      .sts_error_i  (sts_take && !sts_ok),
+      .stray_sts_i  (sts_stray),
+      .stray_other_i(fill_head_valid && !fill_hit && fill_cxl && op_gnt[SrcFill])
+  );
+
+  // Work that moves on without new input keeps the clock on. During a drain
+  // only issued requests and queued slot operations count.
+  logic busy_q;
+  logic work;
+
+  assign work = (outstanding_q != '0) || ops_busy || evt_valid_o || (|evt_cand) ||
+      rd_chunk_valid_o || sts_head_valid || (|scrub_cand) ||
+      ctx_busy || rb_rsp_o.rvalid ||
+      (!drain && (issue_head_valid || issue_busy || (|alloc_req) || dlv_any ||
+                  fill_head_valid));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= work;
+    end
+  end
+
+  assign busy_o = busy_q || work;
+
+  logic unused_sts;
+  assign unused_sts = msts_tlast_i ^ (^pm_ctl_i.stop_fetch) ^ pm_ctl_i.flr ^ pm_ctl_i.quiesced ^
+      (^alloc_gnt);
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // One allocation outstanding, answered for a live context
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slot_rsp_valid_i |-> alloc_out_q && valid_q[alloc_ctx_q])
+  else $error("slot answer without an allocation");
+
+  // Stream and channel handshakes
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    mreq_tvalid_o && !mreq_tready_i |=> mreq_tvalid_o && $stable(
+      mreq_tdata_o
+  ) && $stable(
+      mreq_tlast_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    slot_req_valid_o && !slot_req_ready_i |=> slot_req_valid_o && $stable(
+      slot_req_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    rd_chunk_valid_o && !rd_chunk_ready_i |=> rd_chunk_valid_o && $stable(
+      rd_chunk_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    evt_valid_o && !evt_ready_i |=> evt_valid_o && $stable(
+      evt_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    media_job_valid_i && !media_job_ready_o |=> media_job_valid_i && $stable(
+      media_job_i
+  ));
+
+  // Status beats are single
+  assert property (@(posedge clk_i) disable iff (!rst_ni) msts_tvalid_i |-> msts_tlast_i);
+`endif
+
+endmodule

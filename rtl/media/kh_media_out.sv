@@ -1,0 +1,192 @@
+// Media chunk delivery and events
+
+module kh_media_out
+  import kh_pkg::*;
+#(
+    parameter type rd_chunk_t = kh_pkg::kh_rd_chunk_t,
+    parameter type evt_t = kh_pkg::kh_evt_t,
+    parameter int unsigned NumCtx = 32,
+    parameter int unsigned Win = 8,
+    localparam int unsigned CtxW = $clog2(NumCtx),
+    localparam int unsigned WinW = $clog2(Win)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clr_i,
+
+    // Context state
+    input logic [NumCtx-1:0]                                    valid_i,
+    input logic [NumCtx-1:0]                                    bound_i,
+    input logic [NumCtx-1:0]                                    cxl_i,
+    input logic [NumCtx-1:0][            ChunkW-1:0]            deliver_next_i,
+    input logic [NumCtx-1:0][            ChunkW-1:0]            chunks_i,
+    input logic [NumCtx-1:0][               Win-1:0][      1:0] win_st_i,
+    input logic [NumCtx-1:0][               Win-1:0][SlotW-1:0] win_slot_i,
+    input logic [NumCtx-1:0][           WalkerW-1:0]            walker_i,
+    input logic [NumCtx-1:0][              TagW-1:0]            tag_i,
+    input logic [NumCtx-1:0]                                    err_pend_i,
+    input logic [NumCtx-1:0]                                    c0_pend_i,
+    input logic [NumCtx-1:0]                                    done_pend_i,
+    input logic [NumCtx-1:0][$bits(kh_status_t)-1:0]            err_st_i,
+
+    // Ready chunks to the walkers
+    output rd_chunk_t            rd_chunk_o,
+    output logic                 rd_chunk_valid_o,
+    input  logic                 rd_chunk_ready_i,
+    output logic                 dlv_load_o,
+    output logic      [CtxW-1:0] dlv_ctx_o,
+    output logic                 dlv_done_o,
+    output logic      [CtxW-1:0] dlv_done_ctx_o,
+    output logic                 dlv_any_o,
+
+    // Events to kh_cmdctx
+    output evt_t            evt_o,
+    output logic            evt_valid_o,
+    input  logic            evt_ready_i,
+    output logic            evt_load_o,
+    output logic [CtxW-1:0] evt_ctx_o,
+    output logic            evt_is_err_o,
+    output logic            evt_is_c0_o
+);
+
+  localparam logic [1:0] WinReady = 2'd2;
+
+  // Delivery to the walkers, in chunk order
+  // --------------------------------------------------------------------------
+
+  logic [NumCtx-1:0] dlv_cand;
+  logic [NumCtx-1:0] dlv_gnt;
+  logic [CtxW-1:0] dlv_ctx;
+  logic dlv_load;
+  logic dlv_done;
+  logic dlv_valid_q;
+  logic [CtxW-1:0] dlv_ctx_q;
+  rd_chunk_t dlv_q;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_dlv_cand
+    assign dlv_cand[c] = valid_i[c] && bound_i[c] && !cxl_i[c] &&
+        (deliver_next_i[c] < chunks_i[c]) &&
+        (win_st_i[c][deliver_next_i[c][WinW-1:0]] == WinReady);
+  end
+
+  kh_rr_arb #(
+      .N(NumCtx)
+  ) u_dlv_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (dlv_cand),
+      .gnt_o    (dlv_gnt),
+      .gnt_idx_o(dlv_ctx),
+      .advance_i(dlv_load)
+  );
+
+  // Load only into an empty register, so the next pick sees the updated
+  // window. The entry stays held until the walker takes the chunk.
+  assign dlv_load = !dlv_valid_q && (|dlv_cand) && !clr_i;
+  assign dlv_done = dlv_valid_q && rd_chunk_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dlv_valid_q <= 1'b0;
+    end else if (clr_i) begin
+      dlv_valid_q <= 1'b0;
+    end else if (dlv_load) begin
+      dlv_valid_q <= 1'b1;
+    end else if (rd_chunk_ready_i) begin
+      dlv_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dlv_load) begin
+      dlv_ctx_q <= dlv_ctx;
+      dlv_q.walker <= walker_i[dlv_ctx];
+      dlv_q.tag <= tag_i[dlv_ctx];
+      dlv_q.chunk <= deliver_next_i[dlv_ctx];
+      dlv_q.slot <= win_slot_i[dlv_ctx][deliver_next_i[dlv_ctx][WinW-1:0]];
+      dlv_q.last_chunk <= (deliver_next_i[dlv_ctx] == chunks_i[dlv_ctx] - 16'd1);
+    end
+  end
+
+  assign rd_chunk_o = dlv_q;
+  assign rd_chunk_valid_o = dlv_valid_q;
+
+  // --------------------------------------------------------------------------
+  // Events
+  // --------------------------------------------------------------------------
+
+  logic [NumCtx-1:0] evt_cand;
+  logic [NumCtx-1:0] evt_gnt;
+  logic [CtxW-1:0] evt_ctx;
+  logic evt_load;
+  logic evt_valid_q;
+  evt_t evt_q;
+  logic evt_is_err;
+  logic evt_is_c0;
+
+  assign evt_cand   = err_pend_i | c0_pend_i | done_pend_i;
+  assign evt_load   = (!evt_valid_q || evt_ready_i) && (|evt_cand) && !clr_i;
+  assign evt_is_err = err_pend_i[evt_ctx];
+  assign evt_is_c0  = !evt_is_err && c0_pend_i[evt_ctx];
+
+  kh_rr_arb #(
+      .N(NumCtx)
+  ) u_evt_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (evt_cand),
+      .gnt_o    (evt_gnt),
+      .gnt_idx_o(evt_ctx),
+      .advance_i(evt_load)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_valid_q <= 1'b0;
+    end else if (clr_i) begin
+      evt_valid_q <= 1'b0;
+    end else if (evt_load) begin
+      evt_valid_q <= 1'b1;
+    end else if (evt_ready_i) begin
+      evt_valid_q <= 1'b0;
+    end
+  end
+
+  // Errors go out ahead of the done event of the same command
+  always_ff @(posedge clk_i) begin
+    if (evt_load) begin
+      evt_q.tag <= tag_i[evt_ctx];
+      evt_q.kind <= evt_is_err ? EvError : (evt_is_c0 ? EvChunk0Ready : EvMediaDone);
+      evt_q.status <= evt_is_err ? kh_status_t'(err_st_i[evt_ctx]) : StatusOk;
+    end
+  end
+
+  assign evt_o = evt_q;
+  assign evt_valid_o = evt_valid_q;
+
+  assign dlv_load_o = dlv_load;
+  assign dlv_ctx_o = dlv_ctx;
+  assign dlv_done_o = dlv_done;
+  assign dlv_done_ctx_o = dlv_ctx_q;
+  assign dlv_any_o = |dlv_cand;
+  assign evt_load_o = evt_load;
+  assign evt_ctx_o = evt_ctx;
+  assign evt_is_err_o = evt_is_err;
+  assign evt_is_c0_o = evt_is_c0;
+
+  logic unused_gnt;
+  assign unused_gnt = ^{dlv_gnt, evt_gnt};
+
+`ifndef SYNTHESIS
+  // Outputs hold until taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    rd_chunk_valid_o && !rd_chunk_ready_i |=> rd_chunk_valid_o && $stable(
+      rd_chunk_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    evt_valid_o && !evt_ready_i |=> evt_valid_o && $stable(
+      evt_o
+  ));
+`endif
+
+endmodule
