@@ -1,0 +1,955 @@
+// kh_cpl testbench
+
+module tb_cpl;
+  import kh_pkg::*;
+
+  localparam kh_cfg_t Cfg = kh_pkg::KhCfg;
+  localparam int NumQ = Cfg.num_queues;
+  localparam int NumCq = 8;
+  localparam int NumSq = 12;
+  localparam int MaxEntries = 512;
+  localparam int Watchdog = 600000;
+  localparam int StallLimit = 30000;
+  localparam logic [PfnW-1:0] BasePfn = 52'h4000;
+
+  // Window offsets
+  localparam logic [11:0] RegStatus = 12'h000;
+  localparam logic [11:0] RegEvent = 12'h004;
+  localparam logic [11:0] RegEventPop = 12'h008;
+  localparam logic [11:0] RegResume = 12'h00c;
+  localparam logic [11:0] RegHaltBase = 12'h020;
+  localparam logic [11:0] RegPendingBase = 12'h400;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic clr = 1'b0;
+  logic busy;
+  kh_pm_ctl_t pm_ctl;
+  kh_qcfg_t cq_cfg;
+  logic cq_cfg_valid;
+  logic cq_cfg_ready;
+  kh_cpl_req_t cpl_req;
+  logic cpl_req_valid;
+  logic cpl_req_ready;
+  logic [NumQ-1:0] cq_room;
+  logic [QidW-1:0] cq_rd_qid;
+  logic [QptrW-1:0] cq_rd_head;
+  logic [QptrW-1:0] cq_rd_tail;
+  kh_ptr_wr_t cq_tail_wr;
+  logic [QidW-1:0] sqhd_qid;
+  logic [QptrW-1:0] sqhd;
+  logic [StampW-1:0] tb_now;
+  axi_wr_req_t axi_req;
+  axi_wr_rsp_t axi_rsp;
+  kh_tag_ret_t tag_ret;
+  logic tag_ret_valid;
+  logic tag_ret_ready;
+  kh_tag_ret_t sq_ret;
+  logic sq_ret_valid;
+  logic sq_ret_ready;
+  kh_cq_post_t cq_post;
+  logic cq_post_valid;
+  logic cq_post_ready;
+  kh_irq_evt_t irq_evt;
+  logic irq_evt_valid;
+  logic irq_evt_ready;
+  kh_rb_req_t rb_req;
+  kh_rb_rsp_t rb_rsp;
+  logic irq;
+
+  kh_cpl #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .clr_i          (clr),
+      .busy_o         (busy),
+      .pm_ctl_i       (pm_ctl),
+      .cq_cfg_i       (cq_cfg),
+      .cq_cfg_valid_i (cq_cfg_valid),
+      .cq_cfg_ready_o (cq_cfg_ready),
+      .cpl_req_i      (cpl_req),
+      .cpl_req_valid_i(cpl_req_valid),
+      .cpl_req_ready_o(cpl_req_ready),
+      .cq_room_i      (cq_room),
+      .cq_rd_qid_o    (cq_rd_qid),
+      .cq_rd_head_i   (cq_rd_head),
+      .cq_rd_tail_i   (cq_rd_tail),
+      .cq_tail_wr_o   (cq_tail_wr),
+      .sqhd_qid_o     (sqhd_qid),
+      .sqhd_i         (sqhd),
+      .tb_now_i       (tb_now),
+      .axi_wr_req_o   (axi_req),
+      .axi_wr_rsp_i   (axi_rsp),
+      .tag_ret_o      (tag_ret),
+      .tag_ret_valid_o(tag_ret_valid),
+      .tag_ret_ready_i(tag_ret_ready),
+      .sq_ret_o       (sq_ret),
+      .sq_ret_valid_o (sq_ret_valid),
+      .sq_ret_ready_i (sq_ret_ready),
+      .cq_post_o      (cq_post),
+      .cq_post_valid_o(cq_post_valid),
+      .cq_post_ready_i(cq_post_ready),
+      .irq_evt_o      (irq_evt),
+      .irq_evt_valid_o(irq_evt_valid),
+      .irq_evt_ready_i(irq_evt_ready),
+      .rb_req_i       (rb_req),
+      .rb_rsp_o       (rb_rsp),
+      .irq_o          (irq)
+  );
+
+  always #1 clk = ~clk;
+
+  // --------------------------------------------------------------------------
+  // Reference state
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    int tag;
+    int sqid;
+    int cid;
+    kh_status_t status;
+    logic [31:0] dw0;
+    int sqhd_low;
+  } cpl_t;
+
+  typedef struct {
+    int cq;
+    int first;
+    int count;
+    int beats;
+    int beat;
+    int stamp;
+    int tags[$];
+    int sqids[$];
+    longint ready_at;
+  } burst_t;
+
+  // CQ configuration and pointer file
+  int cq_size[NumQ];
+  int cq_tail[NumQ];
+  int cq_head[NumQ];
+  bit cq_on[NumQ];
+  int cq_vector[NumQ];
+  bit cq_ien[NumQ];
+  int sq_cq[NumSq];
+  int sqhd_val[NumSq];
+
+  // Host memory per CQ slot
+  kh_cqe_t mem[NumQ][MaxEntries];
+  bit written[NumQ][MaxEntries];
+  bit released[NumQ][MaxEntries];
+  int host_head[NumQ];
+  bit host_phase[NumQ];
+  int consumed[NumQ];
+  int late_doorbell[NumQ];
+  int write_pos[NumQ];
+  bit write_phase[NumQ];
+
+  // Completion expectations
+  cpl_t pending[NumQ][$];
+  int granted[NumQ];
+  int posts_expected[$];
+  int posts_count_expected[$];
+  int posts_seen[$];
+  int posts_count_seen[$];
+  bit halted[NumQ];
+  longint halt_at[NumQ];
+  int evt_expect[$];
+
+  // Bus
+  burst_t aw_list[$];
+  burst_t b_wait[NumQ][$];
+  int exp_ret_tag[$];
+  int exp_ret_sqid[$];
+  int exp_sq_tag[$];
+  int exp_sq_sqid[$];
+  int exp_irq_vector[$];
+  int exp_irq_count[$];
+  int exp_irq_stamp[$];
+
+  // Tags
+  bit tag_busy[Cfg.num_tags];
+  int tags_in_use;
+
+  // Controls and statistics
+  bit traffic_on;
+  bit sending;
+  int to_send;
+  bit slverr_on;
+  bit hold_host;
+  bit drive_now;
+  longint cycle;
+  longint last_progress;
+  int entries_written;
+  int bursts_done;
+  int merged_bursts;
+  int max_burst;
+  int err_count;
+  int dropped;
+  int irq_events;
+  int tb_div;
+  bit aw_hold;
+  bit drain_seen;
+  int overflow_seen;
+
+  function automatic bit got_phase(kh_cqe_t e);
+    return e.phase;
+  endfunction
+
+  function automatic kh_cqe_t expected_cqe(cpl_t c, bit phase, int sqhd_seen);
+    kh_cqe_t e;
+    e = '0;
+    e.status = c.status;
+    e.phase = phase;
+    e.cid = 16'(c.cid);
+    e.sqid = 16'(c.sqid);
+    e.sqhd = 16'(sqhd_seen);
+    e.dw0 = c.dw0;
+    return e;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Pointer file model
+  // --------------------------------------------------------------------------
+
+  assign cq_rd_head = QptrW'(cq_head[cq_rd_qid]);
+  assign cq_rd_tail = QptrW'(cq_tail[cq_rd_qid]);
+  assign sqhd = QptrW'(sqhd_val[sqhd_qid]);
+
+  always @(posedge clk) begin
+    if (rst_n && cq_tail_wr.valid) begin
+      int c;
+      int n;
+      int free;
+      c = int'(cq_tail_wr.qid);
+      n = (int'(cq_tail_wr.ptr) - cq_tail[c] + cq_size[c]) % cq_size[c];
+      if (n == 0) n = cq_size[c];
+      free = (cq_head[c] - cq_tail[c] - 1 + cq_size[c]) % cq_size[c];
+      if (!cq_on[c]) $fatal(1, "tb_cpl: tail write for CQ %0d that is not created", c);
+      if (n > free) $fatal(1, "tb_cpl: CQ %0d reserves %0d with %0d free", c, n, free);
+      if (n > Cfg.cpl_merge || n > pending[c].size() - granted[c]) begin
+        $fatal(1, "tb_cpl: CQ %0d reserves %0d entries, %0d waiting", c, n,
+               pending[c].size() - granted[c]);
+      end
+      if (cq_tail[c] + n > cq_size[c]) $fatal(1, "tb_cpl: CQ %0d burst wraps", c);
+      if ((cq_tail[c] % 256) + n > 256) $fatal(1, "tb_cpl: CQ %0d burst crosses 4 KiB", c);
+      if (halted[c] && cycle > halt_at[c] + 2) $fatal(1, "tb_cpl: halted CQ %0d granted", c);
+      if (pm_ctl.drain && drain_seen) $fatal(1, "tb_cpl: grant during drain");
+      granted[c] += n;
+      cq_tail[c] = int'(cq_tail_wr.ptr);
+      posts_expected.push_back(c);
+      posts_count_expected.push_back(n);
+    end
+    for (int c = 0; c < NumQ; c++) begin
+      cq_room[c] <= cq_on[c] && ((cq_tail[c] + 1) % cq_size[c] != cq_head[c]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Completion source
+  // --------------------------------------------------------------------------
+
+  always @(negedge clk) begin
+    for (int s = 0; s < NumSq; s++) begin
+      if ($urandom_range(15) == 0) sqhd_val[s]++;
+    end
+    if (cycle % tb_div == 0) tb_now <= tb_now + 1'b1;
+    if (!cpl_req_valid && sending && to_send > 0 && $urandom_range(3) != 0) begin
+      int tag;
+      int s;
+      tag = -1;
+      for (int k = 0; k < 8; k++) begin
+        int t;
+        t = $urandom_range(Cfg.num_tags - 1);
+        if (!tag_busy[t]) begin
+          tag = t;
+          break;
+        end
+      end
+      s = $urandom_range(NumSq - 1);
+      if (tag >= 0 && cq_on[sq_cq[s]]) begin
+        cpl_req.tag = TagW'(tag);
+        cpl_req.sqid = QidW'(s);
+        cpl_req.cqid = QidW'(sq_cq[s]);
+        cpl_req.cid = CidW'($urandom);
+        cpl_req.status = kh_status_t'($urandom);
+        cpl_req.dw0 = $urandom;
+        cpl_req_valid = 1'b1;
+        tag_busy[tag] = 1'b1;
+        tags_in_use++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && cpl_req_valid && cpl_req_ready) begin
+      if (pm_ctl.drain) begin
+        tag_busy[cpl_req.tag] = 1'b0;
+        tags_in_use--;
+        dropped++;
+      end else begin
+        cpl_t c;
+        c.tag = int'(cpl_req.tag);
+        c.sqid = int'(cpl_req.sqid);
+        c.cid = int'(cpl_req.cid);
+        c.status = cpl_req.status;
+        c.dw0 = cpl_req.dw0;
+        c.sqhd_low = sqhd_val[c.sqid];
+        pending[int'(cpl_req.cqid)].push_back(c);
+      end
+      to_send--;
+      cpl_req_valid <= 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Host memory: AW, W and B
+  // --------------------------------------------------------------------------
+
+  logic   aw_ready_r;
+  logic   w_ready_r;
+  logic   b_valid_r;
+  axi_b_t b_r;
+
+  always_comb begin
+    axi_rsp = '0;
+    axi_rsp.aw_ready = aw_ready_r;
+    axi_rsp.w_ready = w_ready_r;
+    axi_rsp.b_valid = b_valid_r;
+    axi_rsp.b = b_r;
+  end
+
+  always @(negedge clk) begin
+    aw_ready_r <= traffic_on && !aw_hold && ($urandom_range(9) < 7);
+    w_ready_r  <= traffic_on && (aw_list.size() != 0) && ($urandom_range(9) < 7);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && axi_req.aw_valid && aw_ready_r) begin
+      burst_t b;
+      longint page;
+      int off;
+      page = longint'(axi_req.aw.addr[HaddrW-1:PageOffW]) - longint'(BasePfn);
+      b.cq = int'(page / 8);
+      off = int'(page % 8) * 256 + int'(axi_req.aw.addr[PageOffW-1:4]);
+      b.first = off;
+      b.beats = int'(axi_req.aw.len) + 1;
+      b.beat = 0;
+      b.count = 0;
+      b.stamp = int'(tb_now);
+      b.ready_at = 0;
+      if (b.cq < 0 || b.cq >= NumCq || !cq_on[b.cq])
+        $fatal(1, "tb_cpl: AW for unknown CQ %0d", b.cq);
+      if (axi_req.aw.id != HostIdW'({1'b1, 7'(b.cq)}))
+        $fatal(1, "tb_cpl: CQ %0d AWID %h", b.cq, axi_req.aw.id);
+      if (axi_req.aw.addr[4:0] != 0 || axi_req.aw.size != 3'd5 || axi_req.aw.burst != AxiBurstIncr) begin
+        $fatal(1, "tb_cpl: malformed AW %p", axi_req.aw);
+      end
+      if ((off % 256) + 2 * b.beats > 256) $fatal(1, "tb_cpl: AW crosses 4 KiB");
+      aw_list.push_back(b);
+    end
+  end
+
+  // Take W beats and check every entry
+  always @(posedge clk) begin
+    if (rst_n && axi_req.w_valid && w_ready_r) begin
+      int c;
+      c = aw_list[0].cq;
+      for (int half = 0; half < 2; half++) begin
+        logic [15:0] st;
+        st = axi_req.w.strb[16*half+:16];
+        if (st != 16'h0000 && st != 16'hffff) $fatal(1, "tb_cpl: partial entry strobe %h", st);
+        if (st == 16'hffff) begin
+          int slot;
+          kh_cqe_t got;
+          kh_cqe_t want;
+          cpl_t e;
+          slot = aw_list[0].first - (aw_list[0].first % 2) + 2 * aw_list[0].beat + half;
+          if (slot >= cq_size[c]) $fatal(1, "tb_cpl: CQ %0d write past the queue end", c);
+          if (!released[c][slot])
+            $fatal(1, "tb_cpl: CQ %0d slot %0d overwritten before the host released it", c, slot);
+          if (slot != write_pos[c])
+            $fatal(1, "tb_cpl: CQ %0d entry at slot %0d, expected %0d", c, slot, write_pos[c]);
+          if (got_phase(axi_req.w.data[128*half+:128]) != write_phase[c])
+            $fatal(1, "tb_cpl: CQ %0d slot %0d phase wrong", c, slot);
+          write_pos[c] = (write_pos[c] + 1) % cq_size[c];
+          if (write_pos[c] == 0) write_phase[c] = !write_phase[c];
+          if (pending[c].size() == 0) $fatal(1, "tb_cpl: CQ %0d entry without a completion", c);
+          e = pending[c].pop_front();
+          granted[c]--;
+          got = axi_req.w.data[128*half+:128];
+          if (int'(got.sqhd) < e.sqhd_low || int'(got.sqhd) > sqhd_val[e.sqid]) begin
+            $fatal(1, "tb_cpl: CQ %0d SQHD %0d outside %0d..%0d", c, got.sqhd, e.sqhd_low,
+                   sqhd_val[e.sqid]);
+          end
+          want = expected_cqe(e, got.phase, int'(got.sqhd));
+          if (got != want)
+            $fatal(1, "tb_cpl: CQ %0d slot %0d entry %h, expected %h", c, slot, got, want);
+          mem[c][slot] = got;
+          written[c][slot] = 1'b1;
+          released[c][slot] = 1'b0;
+          aw_list[0].tags.push_back(e.tag);
+          aw_list[0].sqids.push_back(e.sqid);
+          aw_list[0].count++;
+          entries_written++;
+          last_progress = cycle;
+        end
+      end
+      aw_list[0].beat++;
+      if (axi_req.w.last != (aw_list[0].beat == aw_list[0].beats))
+        $fatal(1, "tb_cpl: WLAST misplaced");
+      if (axi_req.w.last) begin
+        burst_t b;
+        b = aw_list.pop_front();
+        b.ready_at = cycle + $urandom_range(4, 80);
+        if (b.count > max_burst) max_burst = b.count;
+        if (b.count > 1) merged_bursts++;
+        b_wait[b.cq].push_back(b);
+      end
+    end
+  end
+
+  // Answer B per AWID in order, IDs in any order
+  always @(negedge clk) begin
+    if (!traffic_on) begin
+      b_valid_r <= 1'b0;
+    end else if (!b_valid_r && $urandom_range(2) == 0) begin
+      int cands[$];
+      cands.delete();
+      for (int c = 0; c < NumCq; c++) begin
+        if (b_wait[c].size() != 0 && b_wait[c][0].ready_at <= cycle) cands.push_back(c);
+      end
+      if (cands.size() != 0) begin
+        int c;
+        c = cands[$urandom_range(cands.size()-1)];
+        b_r.id <= HostIdW'({1'b1, 7'(c)});
+        b_r.resp <= (slverr_on && $urandom_range(29) == 0) ? AxiRespSlvErr : AxiRespOkay;
+        b_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && b_valid_r && axi_req.b_ready) begin
+      int c;
+      burst_t b;
+      c = int'(b_r.id[6:0]);
+      b = b_wait[c].pop_front();
+      foreach (b.tags[i]) begin
+        exp_ret_tag.push_back(b.tags[i]);
+        exp_ret_sqid.push_back(b.sqids[i]);
+        exp_sq_tag.push_back(b.tags[i]);
+        exp_sq_sqid.push_back(b.sqids[i]);
+      end
+      if (b_r.resp != AxiRespOkay) begin
+        halted[c]  = 1'b1;
+        halt_at[c] = cycle;
+        evt_expect.push_back(c);
+        err_count++;
+      end else if (cq_ien[c]) begin
+        exp_irq_vector.push_back(cq_vector[c]);
+        exp_irq_count.push_back(b.count);
+        exp_irq_stamp.push_back(b.stamp);
+      end
+      bursts_done++;
+      b_valid_r <= 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Host consumer: reads entries by phase, rings the head doorbell
+  // --------------------------------------------------------------------------
+
+  always @(negedge clk) begin
+    if (traffic_on && !hold_host) begin
+      for (int c = 0; c < NumCq; c++) begin
+        if (cq_on[c] && written[c][host_head[c]] && $urandom_range(3) == 0) begin
+          int h;
+          h = host_head[c];
+          if (mem[c][h].phase != host_phase[c]) begin
+            $fatal(1, "tb_cpl: CQ %0d slot %0d phase %0d, host expects %0d", c, h, mem[c][h].phase,
+                   host_phase[c]);
+          end
+          written[c][h] = 1'b0;
+          host_head[c]  = (h + 1) % cq_size[c];
+          if (host_head[c] == 0) host_phase[c] = !host_phase[c];
+          consumed[c]++;
+        end
+        // Ring the doorbell now and then, late on some queues
+        if (cq_head[c] != host_head[c] && $urandom_range(late_doorbell[c]) == 0) begin
+          while (cq_head[c] != host_head[c]) begin
+            released[c][cq_head[c]] = 1'b1;
+            cq_head[c] = (cq_head[c] + 1) % cq_size[c];
+          end
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Returns, postings and interrupt events
+  // --------------------------------------------------------------------------
+
+  always @(negedge clk) begin
+    tag_ret_ready <= $urandom_range(9) < 6;
+    sq_ret_ready  <= $urandom_range(9) < 6;
+    cq_post_ready <= $urandom_range(9) < 5;
+    irq_evt_ready <= $urandom_range(9) < 5;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && tag_ret_valid && tag_ret_ready) begin
+      if (exp_ret_tag.size() == 0) $fatal(1, "tb_cpl: tag return not expected");
+      if (int'(tag_ret.tag) != exp_ret_tag[0] || int'(tag_ret.sqid) != exp_ret_sqid[0]) begin
+        $fatal(1, "tb_cpl: tag return %0d/%0d, expected %0d/%0d", tag_ret.tag, tag_ret.sqid,
+               exp_ret_tag[0], exp_ret_sqid[0]);
+      end
+      void'(exp_ret_tag.pop_front());
+      void'(exp_ret_sqid.pop_front());
+      tag_busy[tag_ret.tag] = 1'b0;
+      tags_in_use--;
+    end
+    if (rst_n && sq_ret_valid && sq_ret_ready) begin
+      if (exp_sq_tag.size() == 0) $fatal(1, "tb_cpl: SQ return not expected");
+      if (int'(sq_ret.tag) != exp_sq_tag[0] || int'(sq_ret.sqid) != exp_sq_sqid[0]) begin
+        $fatal(1, "tb_cpl: SQ return %0d/%0d, expected %0d/%0d", sq_ret.tag, sq_ret.sqid,
+               exp_sq_tag[0], exp_sq_sqid[0]);
+      end
+      void'(exp_sq_tag.pop_front());
+      void'(exp_sq_sqid.pop_front());
+    end
+    if (rst_n && cq_post_valid && cq_post_ready) begin
+      posts_seen.push_back(int'(cq_post.cqid));
+      posts_count_seen.push_back(int'(cq_post.count));
+    end
+    if (rst_n && irq_evt_valid && irq_evt_ready) begin
+      if (exp_irq_vector.size() == 0) $fatal(1, "tb_cpl: interrupt event not expected");
+      if (int'(irq_evt.vector) != exp_irq_vector[0] || int'(irq_evt.count) != exp_irq_count[0] ||
+          int'(irq_evt.stamp) != exp_irq_stamp[0]) begin
+        $fatal(1, "tb_cpl: interrupt event %0d/%0d/%0d, expected %0d/%0d/%0d", irq_evt.vector,
+               irq_evt.count, irq_evt.stamp, exp_irq_vector[0], exp_irq_count[0], exp_irq_stamp[0]);
+      end
+      void'(exp_irq_vector.pop_front());
+      void'(exp_irq_count.pop_front());
+      void'(exp_irq_stamp.pop_front());
+      irq_events++;
+    end
+  end
+
+  // Match postings with tail writes half a cycle later, since both can show
+  // in the same cycle
+  always @(negedge clk) begin
+    while (posts_seen.size() != 0) begin
+      if (posts_expected.size() == 0) $fatal(1, "tb_cpl: CQ posting not expected");
+      if (posts_seen[0] != posts_expected[0] || posts_count_seen[0] != posts_count_expected[0]) begin
+        $fatal(1, "tb_cpl: CQ posting %0d/%0d, expected %0d/%0d", posts_seen[0],
+               posts_count_seen[0], posts_expected[0], posts_count_expected[0]);
+      end
+      void'(posts_expected.pop_front());
+      void'(posts_count_expected.pop_front());
+      void'(posts_seen.pop_front());
+      void'(posts_count_seen.pop_front());
+    end
+  end
+
+  // The tail write of a grant made just before the drain shows one cycle late
+  always @(posedge clk) begin
+    drain_seen <= pm_ctl.drain;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) $fatal(1, "tb_cpl: watchdog at cycle %0d", cycle);
+  end
+
+  // --------------------------------------------------------------------------
+  // Firmware window and configuration
+  // --------------------------------------------------------------------------
+
+  task automatic rb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                           output logic [31:0] rdata, output logic err);
+    if (!drive_now) @(negedge clk);
+    drive_now = 1'b0;
+    rb_req.valid = 1'b1;
+    rb_req.write = write;
+    rb_req.addr = addr;
+    rb_req.wdata = wdata;
+    rb_req.wstrb = 4'hf;
+    @(posedge clk);
+    while (!rb_rsp.ready) @(posedge clk);
+    @(negedge clk);
+    rb_req.valid = 1'b0;
+    while (!rb_rsp.rvalid) @(negedge clk);
+    rdata = rb_rsp.rdata;
+    err   = rb_rsp.err;
+  endtask
+
+  task automatic rb_write(input logic [11:0] addr, input logic [31:0] wdata);
+    logic [31:0] rdata;
+    logic err;
+    rb_access(1'b1, addr, wdata, rdata, err);
+    if (err) $fatal(1, "tb_cpl: window write %h refused", addr);
+  endtask
+
+  task automatic rb_read(input logic [11:0] addr, output logic [31:0] rdata);
+    logic err;
+    rb_access(1'b0, addr, '0, rdata, err);
+    if (err) $fatal(1, "tb_cpl: window read %h refused", addr);
+  endtask
+
+  task automatic create_cq(int c, int entries, int vector, bit ien, int late);
+    cq_size[c] = entries;
+    cq_tail[c] = 0;
+    cq_head[c] = 0;
+    cq_vector[c] = vector;
+    cq_ien[c] = ien;
+    cq_on[c] = 1'b1;
+    host_head[c] = 0;
+    host_phase[c] = 1'b1;
+    write_pos[c] = 0;
+    write_phase[c] = 1'b1;
+    late_doorbell[c] = late;
+    for (int s = 0; s < MaxEntries; s++) begin
+      written[c][s]  = 1'b0;
+      released[c][s] = 1'b1;
+    end
+    if (!drive_now) @(negedge clk);
+    drive_now = 1'b0;
+    cq_cfg = '0;
+    cq_cfg.create = 1'b1;
+    cq_cfg.qid = QidW'(c);
+    cq_cfg.base_pfn = BasePfn + PfnW'(8 * c);
+    cq_cfg.qsize = QptrW'(entries - 1);
+    cq_cfg.vector = VecW'(vector);
+    cq_cfg.ien = ien;
+    cq_cfg_valid = 1'b1;
+    @(posedge clk);
+    while (!cq_cfg_ready) @(posedge clk);
+    @(negedge clk);
+    cq_cfg_valid = 1'b0;
+  endtask
+
+  task automatic model_clear();
+    aw_list.delete();
+    posts_expected.delete();
+    posts_count_expected.delete();
+    posts_seen.delete();
+    posts_count_seen.delete();
+    evt_expect.delete();
+    exp_ret_tag.delete();
+    exp_ret_sqid.delete();
+    exp_sq_tag.delete();
+    exp_sq_sqid.delete();
+    exp_irq_vector.delete();
+    exp_irq_count.delete();
+    exp_irq_stamp.delete();
+    for (int c = 0; c < NumQ; c++) begin
+      pending[c].delete();
+      b_wait[c].delete();
+      granted[c] = 0;
+      halted[c]  = 1'b0;
+      cq_on[c]   = 1'b0;
+      cq_size[c] = 2;
+      cq_tail[c] = 0;
+      cq_head[c] = 0;
+    end
+    for (int t = 0; t < Cfg.num_tags; t++) tag_busy[t] = 1'b0;
+    tags_in_use = 0;
+    cpl_req_valid = 1'b0;
+    b_valid_r = 1'b0;
+  endtask
+
+  function automatic bit take_event(int c);
+    foreach (evt_expect[i]) begin
+      if (evt_expect[i] == c) begin
+        evt_expect.delete(i);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Serve halt events as firmware would, then resume the CQ
+  task automatic serve_events();
+    logic [31:0] d;
+    int c;
+    rb_read(RegStatus, d);
+    if (d[1]) begin
+      // Lost events: scan the halt registers and resume every halted CQ
+      $display("tb_cpl: cycle %0d event queue overflow, scanning halt bits", cycle);
+      overflow_seen++;
+      rb_read(RegHaltBase, d);
+      for (int q = 0; q < NumCq; q++) begin
+        if (d[q] != halted[q]) $fatal(1, "tb_cpl: halt bit of CQ %0d is %0d", q, d[q]);
+        if (d[q]) begin
+          while (take_event(
+              q
+          )) begin
+          end
+          rb_write(RegResume, 32'(q));
+          halted[q] = 1'b0;
+        end
+      end
+      rb_write(RegStatus, 32'h2);
+      forever begin
+        rb_read(RegEvent, d);
+        if (!d[31]) break;
+        void'(take_event(int'(d[7:0])));
+        rb_write(RegEventPop, 32'd0);
+      end
+      return;
+    end
+    if (!d[0]) return;
+    rb_read(RegEvent, d);
+    c = int'(d[7:0]);
+    if (!d[31] || !take_event(c)) $fatal(1, "tb_cpl: event %h not expected", d);
+    rb_write(RegEventPop, 32'd0);
+    rb_read(RegHaltBase + 12'(4 * (c / 32)), d);
+    if (d[c%32] != halted[c]) $fatal(1, "tb_cpl: CQ %0d halt bit %0d", c, d[c%32]);
+
+    // A second failed burst of a CQ that was resumed meanwhile needs nothing
+    if (!halted[c]) return;
+    repeat ($urandom_range(10, 100)) @(negedge clk);
+    rb_write(RegResume, 32'(c));
+    halted[c] = 1'b0;
+    $display("tb_cpl: cycle %0d CQ %0d resumed after a write error", cycle, c);
+  endtask
+
+  function automatic bit all_posted();
+    if (to_send > 0 || cpl_req_valid) return 1'b0;
+    for (int c = 0; c < NumCq; c++) begin
+      if (pending[c].size() != 0 || b_wait[c].size() != 0) return 1'b0;
+    end
+    return exp_ret_tag.size() == 0 && exp_sq_tag.size() == 0 && exp_irq_vector.size() == 0 &&
+        posts_expected.size() == 0 && aw_list.size() == 0;
+  endfunction
+
+  task automatic run_until_posted(string what);
+    last_progress = cycle;
+    while (!all_posted()) begin
+      if (irq) serve_events();
+      else @(negedge clk);
+      if (cycle - last_progress > StallLimit) $fatal(1, "tb_cpl: %s stalled", what);
+    end
+  endtask
+
+  task automatic reset_all();
+    @(negedge clk);
+    traffic_on = 1'b0;
+    sending = 1'b0;
+    rst_n = 1'b0;
+    model_clear();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    drive_now = 1'b1;
+  endtask
+
+  task automatic setup_queues(int seed_shift);
+    for (int c = 0; c < NumCq; c++) begin
+      int sizes[6] = '{2, 4, 16, 64, 300, 512};
+      create_cq(c, sizes[(c+seed_shift)%6], 1 + c, (c % 4) != 3, (c % 3 == 0) ? 200 : 3);
+    end
+    for (int s = 0; s < NumSq; s++) sq_cq[s] = s % NumCq;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Phases
+  // --------------------------------------------------------------------------
+
+  // Merging after a full CQ: one entry to the wrap, then eight and three
+  // Model counterexample cpl_posted_tail_room: a CQ of 3 entries that the host
+  // does not release. A is granted slot 0 and its AW is held. B and C retire
+  // meanwhile, and D after A's write response. B takes slot 1, and C and D
+  // wait for the host.
+  task automatic merge_reserved_tail();
+    logic [31:0] d;
+    $display("tb_cpl: case cpl_merge_reserved_tail");
+    create_cq(0, 3, 2, 1'b1, 0);
+    for (int s = 0; s < NumSq; s++) sq_cq[s] = 0;
+    hold_host = 1'b1;
+    aw_hold = 1'b1;
+    traffic_on = 1'b1;
+    to_send = 1;
+    sending = 1'b1;
+    while (cq_tail[0] != 1) @(negedge clk);
+    to_send = 2;
+    while (to_send != 0 || cpl_req_valid) @(negedge clk);
+    repeat (30) @(negedge clk);
+    aw_hold = 1'b0;
+    while (bursts_done == 0 || b_wait[0].size() != 0 || aw_list.size() != 0) @(negedge clk);
+    to_send = 1;
+    while (to_send != 0 || cpl_req_valid) @(negedge clk);
+    repeat (50) @(negedge clk);
+    if (cq_tail[0] != 2) $fatal(1, "tb_cpl: reserved tail %0d, expected 2", cq_tail[0]);
+    rb_read(RegPendingBase, d);
+    if (d != 32'd2) $fatal(1, "tb_cpl: %0d entries pending, expected 2 (C and D)", d);
+    host_consume_all(0);
+    hold_host = 1'b0;
+    run_until_posted("reserved tail case");
+  endtask
+
+  task automatic directed_merge();
+    logic [31:0] d;
+    int exp[$];
+    $display("tb_cpl: directed merge across the wrap");
+    create_cq(0, 16, 5, 1'b1, 0);
+    for (int s = 0; s < NumSq; s++) sq_cq[s] = 0;
+    hold_host = 1'b1;
+    traffic_on = 1'b1;
+    to_send = 15;
+    sending = 1'b1;
+    while (host_head[0] != 0 || !written[0][14] || b_wait[0].size() != 0) @(negedge clk);
+    to_send = 12;
+    while (to_send != 0 || cpl_req_valid) @(negedge clk);
+    repeat (20) @(negedge clk);
+    rb_read(RegPendingBase, d);
+    if (d != 32'd12) $fatal(1, "tb_cpl: %0d entries pending, expected 12", d);
+    exp = '{0, 8, 11};
+    host_consume_all(0);
+    for (int i = 0; i < 3; i++) begin
+      @(posedge clk);
+      while (!(cq_tail_wr.valid && cq_tail_wr.qid == 0)) @(posedge clk);
+      if (int'(cq_tail_wr.ptr) != exp[i]) begin
+        $fatal(1, "tb_cpl: burst %0d moved the tail to %0d, expected %0d", i, cq_tail_wr.ptr,
+               exp[i]);
+      end
+    end
+    hold_host = 1'b0;
+    run_until_posted("directed merge");
+  endtask
+
+  // Read every written entry and ring the head doorbell once
+  task automatic host_consume_all(int c);
+    @(negedge clk);
+    while (written[c][host_head[c]]) begin
+      int h;
+      h = host_head[c];
+      if (mem[c][h].phase != host_phase[c]) $fatal(1, "tb_cpl: CQ %0d slot %0d phase wrong", c, h);
+      written[c][h] = 1'b0;
+      host_head[c]  = (h + 1) % cq_size[c];
+      if (host_head[c] == 0) host_phase[c] = !host_phase[c];
+      consumed[c]++;
+    end
+    while (cq_head[c] != host_head[c]) begin
+      released[c][cq_head[c]] = 1'b1;
+      cq_head[c] = (cq_head[c] + 1) % cq_size[c];
+    end
+  endtask
+
+  task automatic random_traffic(int count, int seed_shift);
+    $display("tb_cpl: random traffic, %0d completions", count);
+    setup_queues(seed_shift);
+    traffic_on = 1'b1;
+    hold_host = 1'b0;
+    to_send = count;
+    sending = 1'b1;
+    run_until_posted("random traffic");
+  endtask
+
+  int   tb_seed;
+  logic unmapped_err;
+
+  initial begin
+    logic [31:0] d;
+    // Pick the random stream, fixed unless +tb_seed is given
+    tb_seed = 23;
+    void'($value$plusargs("tb_seed=%d", tb_seed));
+    $display("tb_cpl: random seed %0d", tb_seed);
+    void'($urandom(tb_seed));
+    pm_ctl = '0;
+    cq_cfg = '0;
+    cq_cfg_valid = 1'b0;
+    cpl_req = '0;
+    cpl_req_valid = 1'b0;
+    rb_req = '0;
+    tb_now = '0;
+    tb_div = 7;
+    cycle = 0;
+    drive_now = 1'b0;
+    traffic_on = 1'b0;
+    sending = 1'b0;
+    to_send = 0;
+    hold_host = 1'b0;
+    slverr_on = 1'b0;
+    for (int s = 0; s < NumSq; s++) sqhd_val[s] = 100 * s;
+    model_clear();
+
+    // Start with an edge on the reset so no flop waits for the clock
+    #0.2 rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    drive_now = 1'b1;
+
+    // Window access in the first cycle after reset
+    rb_read(RegStatus, d);
+    if (d != 0) $fatal(1, "tb_cpl: STATUS reset value %h", d);
+    rb_access(1'b0, 12'hff0, '0, d, unmapped_err);
+    if (!unmapped_err) $fatal(1, "tb_cpl: unmapped window address answered without error");
+
+    merge_reserved_tail();
+    if ($test$plusargs("case_only")) begin
+      $display("TEST PASSED");
+      $finish;
+    end
+    directed_merge();
+
+    // Random traffic with write errors and late head doorbells
+    slverr_on = 1'b1;
+    random_traffic(3000, 0);
+    $display("tb_cpl: %0d entries in %0d bursts (%0d merged, longest %0d), %0d errors",
+             entries_written, bursts_done, merged_bursts, max_burst, err_count);
+
+    // Reset in mid-traffic, then traffic again with the configuration in the
+    // first cycle after reset
+    to_send = 100000;
+    repeat ($urandom_range(300, 1500)) @(negedge clk);
+    $display("tb_cpl: reset in mid-traffic at cycle %0d", cycle);
+    reset_all();
+    random_traffic(3000, 2);
+
+    // Drain in mid-traffic: completions are taken and dropped, bursts finish
+    to_send = 100000;
+    repeat ($urandom_range(300, 900)) @(negedge clk);
+    $display("tb_cpl: drain at cycle %0d", cycle);
+    pm_ctl.drain = 1'b1;
+    pm_ctl.stop_fetch = 1'b1;
+    begin
+      longint start;
+      start = cycle;
+      while (busy || aw_list.size() != 0) begin
+        if (irq) serve_events();
+        else @(negedge clk);
+        if (cycle - start > 5000) $fatal(1, "tb_cpl: busy stays high in drain");
+      end
+    end
+    if (dropped == 0) $fatal(1, "tb_cpl: no completion dropped in the drain");
+    sending = 1'b0;
+    traffic_on = 1'b0;
+    @(negedge clk);
+    clr = 1'b1;
+    @(negedge clk);
+    clr = 1'b0;
+    pm_ctl = '0;
+    model_clear();
+    repeat (3) @(negedge clk);
+    if (busy) $fatal(1, "tb_cpl: busy after clear");
+
+    // Traffic after the clear
+    slverr_on = 1'b0;
+    random_traffic(2000, 4);
+    repeat (20) @(negedge clk);
+    if (busy) $fatal(1, "tb_cpl: busy while idle");
+
+    $display(
+        "tb_cpl: %0d entries in %0d bursts (%0d merged, longest %0d), %0d errors, %0d interrupt events, %0d dropped, %0d overflows",
+        entries_written, bursts_done, merged_bursts, max_burst, err_count, irq_events, dropped,
+        overflow_seen);
+    if (err_count == 0 || merged_bursts == 0 || max_burst != Cfg.cpl_merge) begin
+      $fatal(1, "tb_cpl: traffic did not reach errors or full merges");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
