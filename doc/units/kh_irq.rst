@@ -1,0 +1,149 @@
+kh_irq
+======
+
+kh_irq holds the MSI-X table and pending bits of the 129 vectors, counts the
+completion entries that kh_cpl reports per vector, and sends an MSI-X message
+when a vector reaches its aggregation threshold or its aggregation time runs
+out. It follows the Interrupt Coalescing and Interrupt Vector Configuration
+features of the NVM Express base specification, with the time counted in
+ticks of the 1 µs time base from kh_pm.
+
+Aggregation
+-----------
+
+Each event on ``irq_evt_i`` names a vector, the number of entries in one
+completion burst and the time-base stamp of that burst's AW. It passes two
+register stages. The first computes the event's deadline, stamp + TIME - 1.
+The second checks whether that deadline has passed and updates the vector:
+
+* the admin vector 0, a vector with coalescing disabled, and any vector while
+  THR is 0 fire at once;
+* otherwise the entries are added to the vector's count, and the vector
+  fires when the count exceeds THR (THR is 0's based, so THR = 7 fires at
+  eight entries);
+* the first event after a message arms the vector's timer with the deadline
+  of that event, and a later event with an earlier deadline moves the
+  deadline forward, so the timer runs from the AW of the oldest unsignalled
+  entry and the wait for the B response counts against the time;
+* an armed vector fires on the first step of the time base at or after its
+  deadline, and an event whose deadline has already passed fires at once.
+
+The deadline is one step before stamp + TIME because the stamp is the time
+base rounded down at the AW. A message sent at that step leaves less than
+TIME after the AW, even behind the messages of every other vector. Events of
+one vector can come from several CQs, whose write responses are not ordered
+with each other, which is why a later event can carry an earlier stamp.
+
+A fire clears the count and the timer. Deadlines are compared modulo
+2\ :sup:`16`, which is why TIME is limited to 15 bits (32,767 µs).
+
+The unit does not sample ``tb_tick_i``. The tick wakes the unit, but the
+gated clock starts only in the following cycle, so the pulse itself can fall
+between two edges the unit receives. The unit compares ``tb_now_i`` with the
+value it saw in its previous cycle instead, and a change is a step of the
+time base. Armed timers alone do not keep ``busy_o`` high.
+
+Messages and masking
+--------------------
+
+A fired vector whose message cannot be sent because it is masked (its vector
+control mask bit, ``msix_func_mask_i`` or ``msix_enable_i`` low) sets its
+pending bit instead. A fired vector that is not masked waits for the message
+engine, and a vector that waits and becomes masked moves to its pending bit.
+Every vector that waits, or is pending and no longer masked, requests the
+message engine, and ``kh_rr_arb`` picks one of them per cycle from a
+registered vector. Picking a vector clears its wait and pending bits, and the
+vector is left out of the next pick because the registered vector still shows
+it. The engine reads the table entry, checks the mask again (a vector masked
+in between goes back to its pending bit) and queues the message in a
+four-entry queue in front of ``msix_msg_o``. A pick is made only while that
+queue can take every message in flight. A fire that finds its vector still
+waiting joins the waiting message, so a vector never has more than one
+message waiting. The engine can send one message per cycle, so all 129
+vectors fit well inside one 1 µs step.
+
+MSI-X table and PBA
+-------------------
+
+The table is reached from BAR0 through ``msix_req_i`` with 64-bit accesses and
+byte strobes. Every request, read or write, is answered with exactly one
+``msix_rsp_o.rvalid``, in order, and a write answers with zero data. One
+request is served at a time.
+
+==============  ========  ===========  ==============================================
+Offset          Access    Reset        Fields
+==============  ========  ===========  ==============================================
+16v + 0         RW        0            message address, bits [1:0] read as zero
+16v + 8         RW        see fields   [31:0] message data (reset 0), [32] mask bit
+                                       (reset 1), [63:33] reserved, read as zero
+PBA 8w          RO        0            bit v mod 64 of qword w = v / 64: vector v
+                                       is pending
+==============  ========  ===========  ==============================================
+
+Entries 129 and above read as zero and ignore writes, as do PBA writes. The
+address and data are kept in a single-port RAM of 129 x 94 bits
+(``kh_sram_sp``), so a write of part of an entry reads the entry, merges the
+written bytes and writes it back. A valid bit per entry makes an entry that
+was never written since an FLR read as zero. The message engine has the RAM
+port first.
+
+Reset and clear
+---------------
+
+``rst_ni`` clears everything. A controller reset clear (``clr_i`` without
+``pm_ctl_i.flr``) clears counts, timers, pending bits and waiting messages
+and keeps the table and the mask bits. An FLR clear (``clr_i`` with
+``pm_ctl_i.flr``) also empties the table and sets every mask bit. The window
+settings are kept over both clears. The unit raises no firmware interrupt, so
+``irq_o`` is tied low.
+
+Firmware registers
+------------------
+
+Window 6. Every register is 32 bits. An unmapped offset, or a write to a
+read-only register, answers with ``err``.
+
+=============  ===========  ======  ============  ===============================================
+Offset         Name         Access  Reset         Fields
+=============  ===========  ======  ============  ===============================================
+000h           COALESCE     RW      0000_0000h    [7:0] THR, entries 0's based; [30:16] TIME,
+                                                  in ticks of the time base (1 µs); TIME is
+                                                  written only when bytes 2 and 3 are both
+                                                  strobed
+004h           MSG_COUNT    RO      0000_0000h    messages sent since reset
+010h to 020h   CD0..4       RW      0000_0000h    bit v mod 32 of word v / 32: coalescing
+                                                  disabled for vector v
+=============  ===========  ======  ============  ===============================================
+
+Tests
+-----
+
+The testbench is ``dv/unit/irq/tb_irq.sv``. It takes ``+tb_seed=N`` to pick
+another random stream.
+
+==========  =========================================================================
+Test        What it checks
+==========  =========================================================================
+``irq``     table reads and writes with random byte strobes against a model,
+            entries beyond 128, PBA reads and ignored PBA writes; thresholds of 8, 1
+            and 4 entries with vectors 0 and 7 never aggregated, at most one message
+            per fire and per eight entries at threshold 8, every entry up to a
+            vector's last fire signalled, and each message's address and data
+            taken from the table; aggregation times of 4 ticks and 0, with stamps
+            that lag the time base by up to two ticks and arrive out of order,
+            every entry signalled within the step before stamp + TIME plus the
+            pipeline and one message slot per active vector, which the test's
+            40-cycle step keeps ahead of stamp + TIME; single events with TIME = 5
+            and stamps 0 to 5 steps old, each signalled at exactly the step
+            stamp + 4, or at once when that step has passed; vector mask,
+            function mask and
+            MSI-X disable with pending bits set and one message each on unmask;
+            MSG_COUNT; controller reset clear keeping the table and FLR clear
+            emptying it; reset in mid-traffic; ``busy_o`` low while only timers
+            run. Random backpressure on the message port, a cycle watchdog
+==========  =========================================================================
+
+The random timer phases check only that no entry waits too long. The exact
+step of a timer is checked by the single events, and the threshold phases,
+which run with TIME = 32,000, would show a timer that fires early as extra
+messages.

@@ -1,0 +1,663 @@
+// kh_irq testbench
+
+module tb_irq;
+  import kh_pkg::*;
+
+  localparam kh_cfg_t Cfg = kh_pkg::KhCfg;
+  localparam int NumV = Cfg.vectors;
+  localparam int TickCycles = 40;
+  localparam int Watchdog = 400000;
+
+  // Window offsets
+  localparam logic [11:0] RegCoalesce = 12'h000;
+  localparam logic [11:0] RegMsgCount = 12'h004;
+  localparam logic [11:0] RegCdBase = 12'h010;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic clr = 1'b0;
+  logic busy;
+  kh_pm_ctl_t pm_ctl;
+  kh_irq_evt_t evt;
+  logic evt_valid;
+  logic evt_ready;
+  logic [StampW-1:0] tb_now;
+  logic tb_tick;
+  kh_msix_req_t mreq;
+  kh_msix_rsp_t mrsp;
+  logic msix_enable;
+  logic func_mask;
+  kh_msix_msg_t msg;
+  logic msg_valid;
+  logic msg_ready;
+  kh_rb_req_t rb_req;
+  kh_rb_rsp_t rb_rsp;
+  logic irq;
+
+  kh_irq #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .clr_i           (clr),
+      .busy_o          (busy),
+      .pm_ctl_i        (pm_ctl),
+      .irq_evt_i       (evt),
+      .irq_evt_valid_i (evt_valid),
+      .irq_evt_ready_o (evt_ready),
+      .tb_now_i        (tb_now),
+      .tb_tick_i       (tb_tick),
+      .msix_req_i      (mreq),
+      .msix_rsp_o      (mrsp),
+      .msix_enable_i   (msix_enable),
+      .msix_func_mask_i(func_mask),
+      .msix_msg_o      (msg),
+      .msix_valid_o    (msg_valid),
+      .msix_ready_i    (msg_ready),
+      .rb_req_i        (rb_req),
+      .rb_rsp_o        (rb_rsp),
+      .irq_o           (irq)
+  );
+
+  always #1 clk = ~clk;
+
+  // --------------------------------------------------------------------------
+  // Reference state
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    longint accepted;
+    int stamp;
+  } evt_rec_t;
+
+  // Table
+  logic [63:0] tbl_addr[NumV];
+  logic [31:0] tbl_data[NumV];
+  bit tbl_mask[NumV];
+
+  // Aggregation model without timers
+  int thr;
+  int time_ticks;
+  bit cd[NumV];
+  int count[NumV];
+  int msgs_expected[NumV];
+  int msgs_seen[NumV];
+  int entries[NumV];
+  int events_sent[NumV];
+  evt_rec_t uncovered[NumV][$];
+
+  // Time base and controls
+  longint cycle;
+  longint tick_cycle[longint];
+  int ticks;
+  bit ticking;
+  bit check_deadline;
+  bit send_on;
+  int to_send;
+  int vec_low;
+  int vec_high;
+  int msg_ready_pct;
+  int max_wait;
+  int total_msgs;
+  int merged;
+
+  // --------------------------------------------------------------------------
+  // Time base
+  // --------------------------------------------------------------------------
+
+  always @(negedge clk) begin
+    tb_tick <= 1'b0;
+    if (ticking && cycle % TickCycles == 0) begin
+      tb_now  <= tb_now + 1'b1;
+      tb_tick <= 1'b1;
+      tick_cycle[longint'(tb_now)+1] = cycle;
+      ticks++;
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) $fatal(1, "tb_irq: watchdog at cycle %0d", cycle);
+  end
+
+  // --------------------------------------------------------------------------
+  // Events
+  // --------------------------------------------------------------------------
+
+  always @(negedge clk) begin
+    if (!evt_valid && send_on && to_send > 0 && $urandom_range(3) == 0) begin
+      int v;
+      int lag;
+      v = $urandom_range(vec_low, vec_high);
+      lag = $urandom_range(0, 2);
+      evt.vector = VecW'(v);
+      evt.count = 4'($urandom_range(1, 8));
+      evt.stamp = (int'(tb_now) >= lag) ? tb_now - StampW'(lag) : tb_now;
+      evt_valid = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && evt_valid && evt_ready) begin
+      int v;
+      evt_rec_t r;
+      v = int'(evt.vector);
+      r.accepted = cycle;
+      r.stamp = int'(evt.stamp);
+      uncovered[v].push_back(r);
+      entries[v] += int'(evt.count);
+      events_sent[v]++;
+      // Model without timers: fire at the threshold, never for vector 0 or a
+      // vector with coalescing disabled
+      count[v] += int'(evt.count);
+      if (v == 0 || cd[v] || count[v] > thr) begin
+        msgs_expected[v]++;
+        count[v] = 0;
+      end
+      to_send--;
+      evt_valid <= 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Messages
+  // --------------------------------------------------------------------------
+
+  always @(negedge clk) begin
+    msg_ready <= $urandom_range(99) < msg_ready_pct;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && msg_valid && msg_ready) begin
+      int v;
+      v = int'(msg.vector);
+      if (v >= NumV) $fatal(1, "tb_irq: message for vector %0d", v);
+      if (tbl_mask[v] || func_mask || !msix_enable)
+        $fatal(1, "tb_irq: message for masked vector %0d", v);
+      if (msg.addr != tbl_addr[v] || msg.data != tbl_data[v]) begin
+        $fatal(1, "tb_irq: vector %0d message %h/%h, table has %h/%h", v, msg.addr, msg.data,
+               tbl_addr[v], tbl_data[v]);
+      end
+      msgs_seen[v]++;
+      total_msgs++;
+      // The message covers the events that could have reached it
+      while (uncovered[v].size() != 0 && uncovered[v][0].accepted <= cycle - 5) begin
+        void'(uncovered[v].pop_front());
+      end
+    end
+  end
+
+  // No entry waits past the aggregation time
+  always @(posedge clk) begin
+    if (check_deadline) begin
+      for (int v = 0; v < NumV; v++) begin
+        if (uncovered[v].size() != 0) begin
+          longint due;
+          longint key;
+          key = longint'(uncovered[v][0].stamp + time_ticks - 1);
+          if (time_ticks == 0) begin
+            if (cycle - uncovered[v][0].accepted > max_wait) begin
+              max_wait = int'(cycle - uncovered[v][0].accepted);
+            end
+            if (cycle > uncovered[v][0].accepted + 12 + (vec_high - vec_low + 1)) begin
+              $fatal(1, "tb_irq: vector %0d entry waits with aggregation time 0", v);
+            end
+          end else if (tick_cycle.exists(key)) begin
+            // Allow the pipeline and one message slot per vector in the test
+            due = (tick_cycle[key] > uncovered[v][0].accepted) ? tick_cycle[key] :
+                                                                 uncovered[v][0].accepted;
+            if (cycle - due > max_wait) max_wait = int'(cycle - due);
+            due = due + 12 + (vec_high - vec_low + 1);
+            if (cycle > due) begin
+              $fatal(1, "tb_irq: vector %0d entry of stamp %0d still waits at cycle %0d", v,
+                     uncovered[v][0].stamp, cycle);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Table access and window
+  // --------------------------------------------------------------------------
+
+  task automatic msix_access(input bit write, input bit pba, input logic [11:0] addr,
+                             input logic [63:0] wdata, input logic [7:0] wstrb,
+                             output logic [63:0] rdata);
+    @(negedge clk);
+    mreq.valid = 1'b1;
+    mreq.write = write;
+    mreq.pba   = pba;
+    mreq.addr  = addr;
+    mreq.wdata = wdata;
+    mreq.wstrb = write ? wstrb : 8'h00;
+    @(posedge clk);
+    while (!mrsp.ready) @(posedge clk);
+    @(negedge clk);
+    mreq.valid = 1'b0;
+    while (!mrsp.rvalid) @(negedge clk);
+    rdata = mrsp.rdata;
+  endtask
+
+  // Write part of an entry and keep the model
+  task automatic tbl_write(int v, bit qword, logic [63:0] wdata, logic [7:0] wstrb);
+    logic [63:0] d;
+    msix_access(1'b1, 1'b0, 12'(16 * v + 8 * qword), wdata, wstrb, d);
+    if (v >= NumV) return;
+    for (int b = 0; b < 8; b++) begin
+      if (wstrb[b]) begin
+        if (!qword) begin
+          tbl_addr[v][8*b+:8] = wdata[8*b+:8];
+        end else if (b < 4) begin
+          tbl_data[v][8*b+:8] = wdata[8*b+:8];
+        end else if (b == 4) begin
+          tbl_mask[v] = wdata[32];
+        end
+      end
+    end
+    tbl_addr[v][1:0] = 2'b00;
+  endtask
+
+  task automatic tbl_check(int v);
+    logic [63:0] d;
+    logic [63:0] want;
+    msix_access(1'b0, 1'b0, 12'(16 * v), '0, '0, d);
+    want = (v < NumV) ? tbl_addr[v] : '0;
+    if (d != want) $fatal(1, "tb_irq: entry %0d address %h, expected %h", v, d, want);
+    msix_access(1'b0, 1'b0, 12'(16 * v + 8), '0, '0, d);
+    want = (v < NumV) ? {31'd0, tbl_mask[v], tbl_data[v]} : '0;
+    if (d != want) $fatal(1, "tb_irq: entry %0d data and control %h, expected %h", v, d, want);
+  endtask
+
+  task automatic pba_bit(int v, output bit pending);
+    logic [63:0] d;
+    msix_access(1'b0, 1'b1, 12'(8 * (v / 64)), '0, '0, d);
+    pending = d[v%64];
+  endtask
+
+  task automatic rb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                           output logic [31:0] rdata, output logic err);
+    @(negedge clk);
+    rb_req.valid = 1'b1;
+    rb_req.write = write;
+    rb_req.addr  = addr;
+    rb_req.wdata = wdata;
+    rb_req.wstrb = 4'hf;
+    @(posedge clk);
+    while (!rb_rsp.ready) @(posedge clk);
+    @(negedge clk);
+    rb_req.valid = 1'b0;
+    while (!rb_rsp.rvalid) @(negedge clk);
+    rdata = rb_rsp.rdata;
+    err   = rb_rsp.err;
+  endtask
+
+  task automatic rb_write(input logic [11:0] addr, input logic [31:0] wdata);
+    logic [31:0] d;
+    logic err;
+    rb_access(1'b1, addr, wdata, d, err);
+    if (err) $fatal(1, "tb_irq: window write %h refused", addr);
+  endtask
+
+  task automatic set_coalesce(int threshold, int time_value);
+    thr = threshold;
+    time_ticks = time_value;
+    rb_write(RegCoalesce, {1'b0, 15'(time_value), 8'd0, 8'(threshold)});
+  endtask
+
+  task automatic set_cd(int v, bit value);
+    logic [31:0] d;
+    logic err;
+    cd[v] = value;
+    d = '0;
+    for (int b = 0; b < 32 && 32 * (v / 32) + b < NumV; b++) d[b] = cd[32*(v/32)+b];
+    rb_write(RegCdBase + 12'(4 * (v / 32)), d);
+  endtask
+
+  // Start a phase from a controller reset clear, which keeps the table and
+  // the settings but drops counts, timers and pending bits
+  task automatic model_clear_counts();
+    @(negedge clk);
+    clr = 1'b1;
+    @(negedge clk);
+    clr = 1'b0;
+    for (int v = 0; v < NumV; v++) begin
+      count[v] = 0;
+      msgs_expected[v] = 0;
+      msgs_seen[v] = 0;
+      entries[v] = 0;
+      events_sent[v] = 0;
+      uncovered[v].delete();
+    end
+  endtask
+
+  task automatic fill_table();
+    for (int v = 0; v < NumV; v++) begin
+      tbl_write(v, 1'b0, {32'hfee0_0000 + 32'(v), $urandom}, 8'hff);
+      tbl_write(v, 1'b1, {32'd0, $urandom}, 8'hff);
+    end
+  endtask
+
+  task automatic wait_quiet();
+    longint start;
+    start = cycle;
+    while (to_send > 0 || evt_valid || busy) begin
+      @(negedge clk);
+      if (cycle - start > 50000) $fatal(1, "tb_irq: traffic stalled");
+    end
+    repeat (5) @(negedge clk);
+  endtask
+
+  task automatic reset_all();
+    @(negedge clk);
+    rst_n = 1'b0;
+    evt_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    for (int v = 0; v < NumV; v++) begin
+      tbl_addr[v] = '0;
+      tbl_data[v] = '0;
+      tbl_mask[v] = 1'b1;
+      cd[v] = 1'b0;
+    end
+    thr = 0;
+    time_ticks = 0;
+    model_clear_counts();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Phases
+  // --------------------------------------------------------------------------
+
+  task automatic table_phase();
+    logic [63:0] d;
+    $display("tb_irq: table and PBA access");
+    for (int v = 0; v < NumV; v += 17) tbl_check(v);
+    fill_table();
+    for (int i = 0; i < 300; i++) begin
+      int v;
+      v = $urandom_range(NumV + 2);
+      tbl_write(v, 1'($urandom), {$urandom, $urandom}, 8'($urandom));
+      tbl_check($urandom_range(NumV + 2));
+    end
+    for (int v = 0; v < NumV; v++) tbl_check(v);
+    for (int w = 0; w < 4; w++) begin
+      msix_access(1'b0, 1'b1, 12'(8 * w), '0, '0, d);
+      if (d != 0) $fatal(1, "tb_irq: PBA word %0d is %h at rest", w, d);
+    end
+    // Writes to the PBA are ignored
+    msix_access(1'b1, 1'b1, 12'd0, '1, 8'hff, d);
+    msix_access(1'b0, 1'b1, 12'd0, '0, '0, d);
+    if (d != 0) $fatal(1, "tb_irq: PBA took a write");
+  endtask
+
+  // Unmask every vector with a known table
+  task automatic open_all();
+    for (int v = 0; v < NumV; v++) begin
+      tbl_write(v, 1'b0, {32'hfee0_0000 + 32'(v), 32'(v) << 4}, 8'hff);
+      tbl_write(v, 1'b1, {32'd0, 32'h4000 + 32'(v)}, 8'hff);
+    end
+  endtask
+
+  task automatic threshold_phase(int threshold, int count_events);
+    $display("tb_irq: threshold %0d entries, %0d events", threshold + 1, count_events);
+    model_clear_counts();
+    merged = 0;
+    set_coalesce(threshold, 32000);
+    set_cd(7, 1'b1);
+    set_cd(100, 1'b1);
+    vec_low  = 0;
+    vec_high = 12;
+    to_send  = count_events;
+    send_on  = 1'b1;
+    wait_quiet();
+    send_on = 1'b0;
+    // A fire that finds its message still waiting joins it, so a vector sends
+    // at most one message per fire and every entry up to its last fire is
+    // signalled
+    for (int v = 0; v < NumV; v++) begin
+      if (msgs_seen[v] > msgs_expected[v] || (msgs_expected[v] != 0 && msgs_seen[v] == 0)) begin
+        $fatal(1, "tb_irq: vector %0d sent %0d messages for %0d fires", v, msgs_seen[v],
+               msgs_expected[v]);
+      end
+      if (v != 0 && !cd[v] && threshold == 7 && msgs_seen[v] > entries[v] / 8) begin
+        $fatal(1, "tb_irq: vector %0d sent %0d messages for %0d entries", v, msgs_seen[v],
+               entries[v]);
+      end
+      if (count[v] == 0 && uncovered[v].size() != 0) begin
+        $fatal(1, "tb_irq: vector %0d has entries past its last fire unsignalled", v);
+      end
+      merged += msgs_expected[v] - msgs_seen[v];
+    end
+    if (uncovered[0].size() != 0 || uncovered[7].size() != 0) begin
+      $fatal(1, "tb_irq: an entry of a vector without aggregation was not signalled");
+    end
+    $display("tb_irq: %0d fires joined a waiting message", merged);
+    set_cd(7, 1'b0);
+    set_cd(100, 1'b0);
+  endtask
+
+  task automatic timer_phase(int time_value, int count_events);
+    $display("tb_irq: aggregation time %0d ticks, %0d events", time_value, count_events);
+    model_clear_counts();
+    set_coalesce(255, time_value);
+    vec_low = 1;
+    vec_high = 20;
+    max_wait = 0;
+    check_deadline = 1'b1;
+    to_send = count_events;
+    send_on = 1'b1;
+    wait_quiet();
+    // Armed timers do not keep the unit busy: wait for them by time
+    repeat ((time_value + 3) * TickCycles) @(negedge clk);
+    send_on = 1'b0;
+    for (int v = 1; v <= 20; v++) begin
+      if (uncovered[v].size() != 0) $fatal(1, "tb_irq: vector %0d entries never signalled", v);
+    end
+    check_deadline = 1'b0;
+    $display("tb_irq: longest wait past a deadline tick or an event %0d cycles", max_wait);
+  endtask
+
+  // Send one event by hand and return the cycle of its message
+  task automatic one_event(int v, int count_entries, int lag, output longint msg_cycle);
+    int msgs_before;
+    msgs_before = msgs_seen[v];
+    @(negedge clk);
+    evt.vector = VecW'(v);
+    evt.count  = 4'(count_entries);
+    evt.stamp  = tb_now - StampW'(lag);
+    evt_valid  = 1'b1;
+    while (msgs_seen[v] == msgs_before) @(negedge clk);
+    msg_cycle = cycle;
+  endtask
+
+  // Timer from the stamp: with TIME = 5 an entry whose AW was stamped at step
+  // s is signalled at step s + 4, so a stamp two steps old waits two steps
+  task automatic timer_exact_phase();
+    longint sent;
+    longint got;
+    int stamp;
+    $display("tb_irq: timer from the stamp");
+    model_clear_counts();
+    set_coalesce(255, 5);
+    for (int lag = 0; lag <= 5; lag++) begin
+      // Start just after a step so the stamp and the send share one step
+      while (tb_tick !== 1'b1) @(negedge clk);
+      repeat (2) @(negedge clk);
+      stamp = int'(tb_now) - lag;
+      sent  = cycle;
+      one_event(9, 1, lag, got);
+      if (lag >= 4) begin
+        // The deadline has passed already, so the message leaves at once
+        if (got - sent > 12)
+          $fatal(1, "tb_irq: late event for lag %0d waited %0d cycles", lag, got - sent);
+      end else begin
+        if (!tick_cycle.exists(longint'(stamp + 4))) $fatal(1, "tb_irq: no step %0d", stamp + 4);
+        if (got < tick_cycle[longint'(stamp+4)] || got > tick_cycle[longint'(stamp+4)] + 12) begin
+          $fatal(1, "tb_irq: stamp %0d lag %0d message at cycle %0d, step %0d at cycle %0d", stamp,
+                 lag, got, stamp + 4, tick_cycle[longint'(stamp+4)]);
+        end
+      end
+    end
+  endtask
+
+  task automatic mask_phase();
+    bit pending;
+    logic [31:0] d;
+    logic err;
+    $display("tb_irq: masking and pending bits");
+    model_clear_counts();
+    set_coalesce(0, 32000);
+
+    // Vector control mask
+    tbl_write(5, 1'b1, {31'd0, 1'b1, tbl_data[5]}, 8'hf0);
+    vec_low  = 5;
+    vec_high = 5;
+    to_send  = 3;
+    send_on  = 1'b1;
+    wait_quiet();
+    if (msgs_seen[5] != 0) $fatal(1, "tb_irq: masked vector sent");
+    pba_bit(5, pending);
+    if (!pending) $fatal(1, "tb_irq: masked vector has no pending bit");
+    tbl_write(5, 1'b1, {32'd0, tbl_data[5]}, 8'hf0);
+    wait_quiet();
+    if (msgs_seen[5] != 1) $fatal(1, "tb_irq: unmasked vector sent %0d messages", msgs_seen[5]);
+    pba_bit(5, pending);
+    if (pending) $fatal(1, "tb_irq: pending bit stays after the message");
+
+    // Function mask, then MSI-X disabled
+    for (int pass = 0; pass < 2; pass++) begin
+      model_clear_counts();
+      if (pass == 0) func_mask = 1'b1;
+      else msix_enable = 1'b0;
+      vec_low  = 60;
+      vec_high = 70;
+      to_send  = 40;
+      wait_quiet();
+      for (int v = 60; v <= 70; v++) begin
+        pba_bit(v, pending);
+        if (pending != (events_sent[v] != 0))
+          $fatal(1, "tb_irq: vector %0d pending bit %0d", v, pending);
+        if (msgs_seen[v] != 0) $fatal(1, "tb_irq: message while the function is masked");
+      end
+      func_mask   = 1'b0;
+      msix_enable = 1'b1;
+      repeat (2 * TickCycles) @(negedge clk);
+      wait_quiet();
+      for (int v = 60; v <= 70; v++) begin
+        if (msgs_seen[v] != (events_sent[v] != 0)) begin
+          $fatal(1, "tb_irq: vector %0d sent %0d after unmask", v, msgs_seen[v]);
+        end
+      end
+    end
+    send_on = 1'b0;
+    rb_access(1'b0, RegMsgCount, '0, d, err);
+    if (err || int'(d) != total_msgs)
+      $fatal(1, "tb_irq: message count %0d, expected %0d", d, total_msgs);
+  endtask
+
+  int tb_seed;
+
+  initial begin
+    logic [63:0] d;
+    // Pick the random stream, fixed unless +tb_seed is given
+    tb_seed = 31;
+    void'($value$plusargs("tb_seed=%d", tb_seed));
+    $display("tb_irq: random seed %0d", tb_seed);
+    void'($urandom(tb_seed));
+    pm_ctl = '0;
+    evt = '0;
+    evt_valid = 1'b0;
+    tb_now = 16'd5;
+    tb_tick = 1'b0;
+    mreq = '0;
+    rb_req = '0;
+    msix_enable = 1'b1;
+    func_mask = 1'b0;
+    cycle = 0;
+    ticking = 1'b1;
+    check_deadline = 1'b0;
+    send_on = 1'b0;
+    to_send = 0;
+    msg_ready_pct = 70;
+    total_msgs = 0;
+
+    #0.2 rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    reset_all();
+
+    table_phase();
+    open_all();
+    threshold_phase(7, 3000);
+    threshold_phase(0, 500);
+    threshold_phase(3, 1500);
+    msg_ready_pct = 95;
+    timer_phase(4, 1500);
+    timer_phase(0, 300);
+    msg_ready_pct = 70;
+    timer_exact_phase();
+    mask_phase();
+
+    // Controller reset clear keeps the table, FLR clear empties it
+    $display("tb_irq: controller reset and FLR clears");
+    to_send  = 200;
+    vec_low  = 0;
+    vec_high = 30;
+    set_coalesce(7, 10);
+    send_on = 1'b1;
+    repeat (300) @(negedge clk);
+    send_on = 1'b0;
+    @(negedge clk);
+    evt_valid = 1'b0;
+    clr = 1'b1;
+    @(negedge clk);
+    clr = 1'b0;
+    @(negedge clk);
+    if (busy) $fatal(1, "tb_irq: busy after clear");
+    for (int v = 0; v < NumV; v += 9) tbl_check(v);
+    @(negedge clk);
+    clr = 1'b1;
+    pm_ctl.flr = 1'b1;
+    @(negedge clk);
+    clr = 1'b0;
+    pm_ctl.flr = 1'b0;
+    for (int v = 0; v < NumV; v++) begin
+      tbl_addr[v] = '0;
+      tbl_data[v] = '0;
+      tbl_mask[v] = 1'b1;
+    end
+    for (int v = 0; v < NumV; v += 5) tbl_check(v);
+
+    // Reset in mid-traffic, then a table access in the first cycle after it
+    $display("tb_irq: reset in mid-traffic");
+    open_all();
+    model_clear_counts();
+    to_send  = 500;
+    vec_low  = 0;
+    vec_high = 40;
+    send_on  = 1'b1;
+    repeat (200) @(negedge clk);
+    reset_all();
+    send_on = 1'b0;
+    to_send = 0;
+    tbl_check(3);
+    open_all();
+    threshold_phase(7, 1000);
+
+    // Idle: armed timers and pending bits of masked vectors keep nothing busy
+    set_coalesce(200, 30000);
+    vec_low  = 1;
+    vec_high = 3;
+    to_send  = 3;
+    send_on  = 1'b1;
+    wait_quiet();
+    repeat (10) @(negedge clk);
+    if (busy) $fatal(1, "tb_irq: busy while only timers run");
+
+    $display("tb_irq: %0d messages over %0d ticks", total_msgs, ticks);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
