@@ -1,0 +1,64 @@
+# Khanka-NVMe
+
+BUILD_DIR ?= build
+PYTHON ?= python3
+TOP ?= kh_nvme
+FLIST ?= rtl/kh_nvme.f
+TESTS ?=
+
+# Single unit: make lint-unit UNIT=buf (TOP defaults to kh_<unit>)
+UNIT ?=
+UNIT_TOP = $(if $(filter kh_nvme,$(TOP)),kh_$(UNIT),$(TOP))
+UNIT_SOURCES = rtl/kh_pkg.sv -F rtl/common/kh_common.f $(sort $(wildcard rtl/$(UNIT)/*.sv))
+
+.PHONY: lint test elab model mutants synth pnr lint-unit elab-unit design-files unit-files
+
+# Check the top-level files
+design-files:
+	@for f in rtl/kh_nvme.sv $(FLIST); do \
+	  if [ ! -f $$f ]; then echo "error: $$f is missing"; exit 1; fi; \
+	done
+
+unit-files:
+	@if [ -z "$(UNIT)" ]; then echo "error: set UNIT, for example UNIT=buf"; exit 1; fi
+	@if [ -z "$(wildcard rtl/$(UNIT)/*.sv)" ]; then echo "error: no files in rtl/$(UNIT)"; exit 1; fi
+
+lint: design-files
+	bash rtl/lint/lint.sh $(TOP) -F $(FLIST)
+
+lint-unit: unit-files
+	bash rtl/lint/lint.sh $(UNIT_TOP) $(UNIT_SOURCES)
+
+test:
+	$(PYTHON) dv/run_tests.py --build-dir $(BUILD_DIR) $(TESTS)
+
+# Run both builds, then fail if either failed
+elab: design-files
+	@status=0; \
+	$(PYTHON) syn/elab_check.py --top $(TOP) --label default --out $(BUILD_DIR)/elab/default \
+	  -- -F $(FLIST) || status=1; \
+	$(PYTHON) syn/elab_check.py --top $(TOP) --label lean --out $(BUILD_DIR)/elab/lean \
+	  -- -DKH_LEAN_BUILD -F $(FLIST) || status=1; \
+	exit $$status
+
+elab-unit: unit-files
+	@status=0; \
+	$(PYTHON) syn/elab_check.py --top $(UNIT_TOP) --label default \
+	  --out $(BUILD_DIR)/elab/$(UNIT_TOP)/default -- $(UNIT_SOURCES) || status=1; \
+	$(PYTHON) syn/elab_check.py --top $(UNIT_TOP) --label lean \
+	  --out $(BUILD_DIR)/elab/$(UNIT_TOP)/lean -- -DKH_LEAN_BUILD $(UNIT_SOURCES) || status=1; \
+	exit $$status
+
+model:
+	BUILD_DIR=$(BUILD_DIR) bash model/run_models.sh
+
+mutants:
+	BUILD_DIR=$(BUILD_DIR) PYTHON=$(PYTHON) bash dv/mutants/run.sh
+
+# Synthesize and time each top (KH_BUILD=lean for the lean build)
+synth:
+	BUILD_DIR=$(BUILD_DIR) KH_BUILD=$(KH_BUILD) NUM_CORES=$(NUM_CORES) bash syn/synth.sh $(SYNTH_TOPS)
+
+# Place and route one top
+pnr:
+	BUILD_DIR=$(BUILD_DIR) KH_BUILD=$(KH_BUILD) NUM_CORES=$(NUM_CORES) bash syn/pnr.sh $(PNR_TOP)

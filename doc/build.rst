@@ -1,0 +1,229 @@
+Building and checking
+=====================
+
+The design is checked by a handful of make targets that call Verilator,
+slang and Yosys. Verilator 5.052, slang and Yosys with its ``read_slang``
+frontend must be on your ``PATH``. The scripts also need make, a C++
+compiler, Perl and Python 3 with its standard library only. If ``ccache`` is
+installed, the test runner uses it for the Verilator builds.
+
+Targets
+-------
+
+=================  ==========================================================
+Target             What it does
+=================  ==========================================================
+``make lint``      Verilator ``--lint-only -Wall`` and slang on
+                   ``rtl/kh_nvme.f`` with top ``kh_nvme``, in both builds
+``make test``      builds and runs every test in ``dv/tests.txt``
+``make elab``      reads the whole design into Yosys in both builds and
+                   looks for latches, loops, undriven and multiply driven nets
+``make mutants``   runs the planted faults of the enabled units
+``make model``     runs the Murphi models (not part of CI)
+``make synth``     not yet available, so it prints that and fails
+=================  ==========================================================
+
+Every target writes below ``BUILD_DIR``, which is ``build`` unless you set it,
+so you can keep your own folder (``make test BUILD_DIR=build/mine``). A
+target that cannot run its check fails: a missing file, a missing tool, a
+report line that cannot be found or a time-out is never a pass.
+
+CI runs ``.ci/run``, which installs the Debian packages it needs, checks that
+Verilator, slang and Yosys are present, and then runs ``make lint``,
+``make test``, ``make elab`` and ``make mutants`` with an empty home folder.
+
+The two builds
+--------------
+
+Two configurations ship: the default build and the lean build, in which
+protection information and SGL are left out. The lean build is selected by
+the macro ``KH_LEAN_BUILD``, which makes ``kh_pkg::KhCfg`` the lean
+configuration. ``make lint`` and ``make elab`` always cover both builds. A
+test names the builds it runs in.
+
+Lint
+----
+
+``rtl/lint/lint.sh`` runs four passes: Verilator and slang, each in the
+default and the lean build. Verilator fails on any warning of ``-Wall``, and
+slang runs with ``-Wextra -Werror``. Waivers are kept in two files, each with
+its reason on the line above it:
+
+============================  ===============================================
+File                          Waivers
+============================  ===============================================
+``rtl/lint/verilator.vlt``    ``UNUSEDPARAM`` in ``kh_pkg.sv`` (constants
+                              that one unit or build leaves unused),
+                              ``SYNCASYNCNET`` on ``rst_ni`` (named in
+                              ``disable iff``, which Verilator counts as a
+                              synchronous use) and ``PINCONNECTEMPTY`` (an
+                              output left open on purpose, as in
+                              ``.count_o()``)
+``rtl/lint/slang.f``          ``-Wno-useless-cast`` (width casts written for
+                              every parameter value) and
+                              ``-Wno-case-redundant-default`` (the default
+                              arm of a ``unique case`` gives safe values)
+============================  ===============================================
+
+To lint one unit on its own, give its folder under ``rtl/``::
+
+    make lint-unit UNIT=buf
+    make lint-unit UNIT=cmdctx TOP=kh_cmdctx_ctx
+
+The unit is read with the package and ``rtl/common/kh_common.f``, and the top
+is ``kh_<unit>`` unless you set ``TOP``.
+
+Elaboration
+-----------
+
+``syn/elab.tcl`` reads the design with ``read_slang`` and ``-DSYNTHESIS``,
+together with the blackboxes in ``syn/asap7_stubs.sv`` for the ASAP7 RAM
+macros and clock-gate cell. It runs ``hierarchy``, ``proc`` and ``flatten``,
+writes the netlist as JSON, and runs ``scc`` and ``check -assert``.
+``syn/elab_check.py`` then judges the Yosys log and the netlist. It fails on:
+
+* a latch anywhere but in ``kh_clk_gate``;
+* a combinational loop, found by ``scc`` or by ``check``;
+* a net without a driver, which ``read_slang`` ties to ``x``;
+* a bit with more than one driver;
+* a missing report line of ``scc`` or ``check``, or a Yosys error.
+
+Note that an incomplete assignment in ``always_comb`` does not show up as a
+latch after ``read_slang``, but as a loop, so it is still caught. To check
+one unit, run ``make elab-unit UNIT=buf`` (``TOP`` works as for lint). The
+log and netlist are kept in ``BUILD_DIR/elab``.
+
+Tests
+-----
+
+``dv/run_tests.py`` builds and runs the tests listed in ``dv/tests.txt``. A
+build is shared by every test with the same sources and options. Tests run in
+parallel, four at a time unless you set ``KH_TEST_JOBS``, and each Verilator
+build uses two jobs unless you set ``KH_BUILD_JOBS``. You can name tests or
+patterns, either on the command line or through ``TESTS``::
+
+    make test TESTS='common_*'
+    python3 dv/run_tests.py --build lean 'buf_*'
+
+Each test prints a progress line when it ends. The last line reads exactly
+``N passed, N failed``, and the line before it gives the count of known
+issues. The target fails if any test fails that is not a known issue.
+
+Writing a test
+~~~~~~~~~~~~~~
+
+A SystemVerilog testbench must:
+
+* check its results against a reference model or an independent
+  computation, never against the design;
+* stop with ``$fatal`` on the first mismatch;
+* have a cycle watchdog that calls ``$fatal`` when the test runs too long;
+* print ``TEST PASSED`` on a line of its own at the end, and nothing else
+  that reads so.
+
+Tests are built with ``--binary --timing --assert -Wno-fatal
+-x-assign unique -x-initial unique --timescale 1ns/1ps`` and run with
+``+verilator+rand+reset+2 +verilator+seed+N``, so every flop without a reset
+starts from a random value that the seed fixes. Random stimulus must draw on
+``$urandom`` so that the seed decides it. A C++ harness must call
+``Verilated::commandArgs`` so that the same options reach it.
+
+A test that exits with a nonzero status, exits without ``TEST PASSED``, runs
+past its time-out, or cannot be built counts as failed.
+
+Registering a test
+~~~~~~~~~~~~~~~~~~
+
+Add one line to ``dv/tests.txt``. The columns are separated by spaces:
+
+===========  ================================================================
+Column       Contents
+===========  ================================================================
+name         letters, digits and underscores, unique in the table
+kind         ``sv`` (testbench built with ``--binary``) or ``cpp`` (C++
+             harness built with ``--cc --exe --build``)
+builds       ``default``, ``lean`` or ``default,lean``
+top          top module of the build
+sources      comma-separated files, folders or ``.f`` lists, from the
+             repository root
+options      any number of further columns, as in the list below
+===========  ================================================================
+
+A folder stands for its ``*_pkg.sv`` files followed by its other ``.sv`` and
+``.cpp`` files in name order. A ``.f`` list is read with ``-F``, so its paths
+are relative to the list. The options are:
+
+* ``+define+X``, ``+incdir+D``, ``-DX``, ``-GP=V`` and ``-ID``, which go to
+  the Verilator build;
+* ``build:ARG`` for any other Verilator argument, one per column;
+* ``+plusarg`` and ``run:ARG``, which go to the run;
+* ``timeout=S``, the wall-clock limit of the run in seconds (300 if not
+  given);
+* ``seed=N``, the value of ``+verilator+seed`` (1 if not given).
+
+``{root}`` in an argument stands for the repository root, which a C++ harness
+can use in ``-CFLAGS``. For example::
+
+    buf_slots  sv  default,lean  tb_kh_buf  rtl/kh_pkg.sv,rtl/common,rtl/buf,dv/unit/buf/tb_kh_buf.sv  timeout=120
+
+Known issues
+~~~~~~~~~~~~
+
+A test that is known to fail is listed in ``doc/known_issues.rst``, in the
+simple table whose first column is the test name and whose second is the
+reason. Write ``name[default]`` or ``name[lean]`` to list one build only. The
+runner still builds and runs these tests, reports them as known issues and
+does not fail on them. When one of them passes, the runner says so, and you
+should remove its row. A name in that table that is not a registered test is
+reported as a note, because the table also lists missed targets and missing
+features.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/table.tsv`` holds deliberate test faults: each
+row is a one-line change to a unit's RTL, the test that must catch it, and an
+optional waiver. The faults are applied only to copies of ``rtl/`` in
+``BUILD_DIR/mutants``, never to the design.
+
+Rows are drawn by ``dv/mutants/draw.py`` when a unit's tests first pass::
+
+    python3 dv/mutants/draw.py --unit buf --count 3 --test buf_slots
+
+The script lists the candidate lines of ``rtl/<unit>/*.sv`` outside
+assertions, resets, declarations and generate constructs, and splits them
+into control lines (conditions in ``always`` blocks and assignments to
+state, valid and ready signals) and the rest. It draws half of the rows from
+each with ``shuf``, whose random source is generated from the unit name, and
+picks each line's fault with ``shuf`` from the operators that fit the line:
+
+* ``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped;
+* ``+ 1`` and ``- 1`` swapped;
+* ``<`` to ``<=``, ``>`` to ``>=`` and ``>=`` to ``>``;
+* ``1'b1`` and ``1'b0`` swapped;
+* an ``if`` condition inverted;
+* the second term of an ``&`` or ``|`` dropped.
+
+The script only adds rows. A row leaves the table only if it does not build
+or its line is gone.
+
+``make mutants`` runs the rows of the units listed in
+``dv/mutants/units.txt``. It first runs each named test on an unchanged copy,
+which must pass. It then copies ``rtl/`` for each row, checks that the line
+still holds the old text, replaces it and runs the test. The result is one of
+the following:
+
+=================  ==========================================================
+Result             Meaning
+=================  ==========================================================
+killed             the test failed, by a check, an assertion or its watchdog
+survived           the test passed
+not a kill         the copy did not build, the run timed out or crashed, or
+                   the old text was not found
+=================  ==========================================================
+
+A survivor or a non-kill fails the target unless its row carries a waiver
+with a reason, and at most two rows may carry one. A survivor needs a new
+test, or a proof that the fault does not change the design's behaviour.
+While ``dv/mutants/units.txt`` lists no unit, ``make mutants`` says that no
+unit is enabled yet and passes.

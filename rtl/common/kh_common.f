@@ -1,0 +1,9 @@
+// Common library
+kh_fifo.sv
+kh_skid.sv
+kh_rr_arb.sv
+kh_sram_sp.sv
+kh_clk_gate.sv
+kh_rst_sync.sv
+kh_axi_rd_mux.sv
+kh_axi_wr_mux.sv

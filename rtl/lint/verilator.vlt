@@ -1,0 +1,11 @@
+`verilator_config
+
+// Package constants serve every unit and both builds, so a constant that one
+// build or one unit leaves unused is not a defect
+lint_off -rule UNUSEDPARAM -file "*/kh_pkg.sv"
+
+// Assertions name rst_ni in disable iff, which Verilator counts as a synchronous use
+lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni'*"
+
+// An output left open on purpose is written as an empty connection, as in .count_o()
+lint_off -rule PINCONNECTEMPTY

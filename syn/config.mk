@@ -1,0 +1,51 @@
+# Khanka-NVMe OpenROAD flow configuration
+
+# Select the top and the build
+DESIGN_TOP ?= kh_nvme
+KH_BUILD ?= default
+KH_SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+KH_RTL_DIR ?= $(abspath $(KH_SYN_DIR)/../rtl)
+
+ifeq ($(filter default lean,$(KH_BUILD)),)
+  $(error KH_BUILD must be default or lean, not '$(KH_BUILD)')
+endif
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(DESIGN_TOP)
+export DESIGN_NICKNAME = $(DESIGN_TOP)_$(KH_BUILD)
+
+# Read the design files from the top-level list
+export VERILOG_FILES := $(shell $(KH_SYN_DIR)/flist.sh $(KH_RTL_DIR)/kh_nvme.f)
+ifeq ($(strip $(VERILOG_FILES)),)
+  $(error no design files found through $(KH_RTL_DIR)/kh_nvme.f)
+endif
+export SDC_FILE = $(KH_SYN_DIR)/kh_nvme.sdc
+
+# Set the build macros
+export VERILOG_DEFINES = -DSYNTHESIS
+ifeq ($(KH_BUILD),lean)
+  export VERILOG_DEFINES += -DKH_LEAN_BUILD
+endif
+
+# Synthesize with slang and keep adders out of ABC
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# List the RAM macros that kh_sram_sp can pick
+KH_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 \
+            fakeram7_256x32 fakeram7_256x34 fakeram7_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(KH_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(KH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Time at the slow and the fast corner
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2

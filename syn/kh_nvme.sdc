@@ -1,0 +1,34 @@
+# Khanka-NVMe timing constraints
+
+# The ASAP7 libraries are in picoseconds and femtofarads.
+set clk_period 2083
+set clk_port clk_i
+
+# Clock at 480 MHz
+create_clock -name clk -period $clk_period [get_ports $clk_port]
+
+# Port budget as a fraction of the period
+set io_max_fraction 0.40
+set io_min 0
+set io_max [expr {$io_max_fraction * $clk_period}]
+
+# Input delays on every port but the clock
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -clock clk -max $io_max $data_inputs
+set_input_delay -clock clk -min $io_min $data_inputs
+
+# Output delays on every port
+set_output_delay -clock clk -max $io_max [all_outputs]
+set_output_delay -clock clk -min $io_min [all_outputs]
+
+# Port drive and load
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 4.0 [all_outputs]
+
+# At the top, rst_ni clears the reset synchronizer at once and is released
+# through it, and in scan mode the tester holds it steady, so no path from
+# the port is timed. A unit on its own gets its reset from that synchronizer
+# as a timed input.
+if {[current_design] eq "kh_nvme"} {
+  set_false_path -from [get_ports rst_ni]
+}
