@@ -1,0 +1,301 @@
+Verification
+============
+
+The top-level testbench is a C++ Verilator harness around ``kh_nvme``. It plays the host, the PCIe controller,
+the flash back end and the firmware, and it takes every expected value from a C++ transaction-level model that is
+written from ``doc/interface.rst`` and the NVM Express specifications, never from the RTL. The unit testbenches in
+``dv/unit/`` are described in the unit documents. This page covers the top level.
+
+Harness
+-------
+
+Each part of the harness works on plain C++ structures of pins. ``dv/top/tests/top_main.cpp`` copies them to and
+from the Verilated model, so every model can also be tested on its own.
+
+===================  ==================================  ===============================================================
+Part                 Files                               What it does
+===================  ==================================  ===============================================================
+host driver          ``dv/top/bench/driver.*``           builds the admin and I/O queues in host memory, PRP entries,
+                                                         PRP lists (chained, with a nonzero first offset) and SGLs
+                                                         (data blocks, bit buckets, chained segments); writes SQ
+                                                         entries, rings doorbells, takes completions by phase tag,
+                                                         frees SQ slots by SQHD and rings CQ head doorbells after a
+                                                         set delay and in batches
+BAR0 master          ``dv/top/bench/ports.*``            AXI4 master with bursts, strobes and W skew after AW
+host memory          ``dv/top/bench/host_mem.*``         AXI4 slave on the 256-bit master: out of order by ID,
+                                                         interleaved read data, random latency (480 cycles nominal),
+                                                         random AR, AW, W and R backpressure, SLVERR by address range
+                                                         or by chance, and the AXI rule checks listed below
+back end             ``dv/top/bench/backend.*``          takes two-beat media requests, waits 1 to 4 µs, moves slot
+                                                         data and PI records through the buffer slave at 32 B per cycle
+                                                         each way, keeps the media store, returns one status per
+                                                         request, injects media errors by LBA or by chance
+firmware responder   ``dv/top/bench/firmware.*``         APB4 master that acknowledges enable, shutdown and reset
+                                                         events, serves the admin mailbox (queue create and delete
+                                                         by the kh_regs queue operations, Identify through a
+                                                         firmware slot and a host transfer, Set Features, Abort,
+                                                         Asynchronous Event Requests held until a doorbell event),
+                                                         completes by tag and pops halt events
+MSI-X sink           ``dv/top/bench/irq_check.h``        counts messages per vector and checks them against the
+                                                         entries they report
+serial stand-in      ``dv/top/bench/fake_nvme.*``        a slow controller that takes one command at a time and keeps
+                                                         the rules, used by ``dv_selftest`` and by ``+fake`` to check a
+                                                         test or the harness without the RTL
+reference model      ``dv/top/model/kh_tlm.*``           entry checks, PRP and SGL walks, chunking, PI insert, strip
+                                                         and check (bit-serial CRC-16 T10-DIF), expected host bytes,
+                                                         media blocks, media requests and completion status
+===================  ==================================  ===============================================================
+
+The host memory model checks every burst it sees: INCR with 32-byte beats, at most 16 beats, no 4 KiB crossing,
+no 512-byte crossing for data reads, AxCACHE and AxPROT zero, WLAST on the last beat only, no strobe below the
+start address, valid held and payload stable until the handshake, and no new AR or AW while
+``bus_master_en_i`` is low. The back end checks the reserved bits of each request, TLAST on the second beat, at
+most 8 chunks of one Read in flight, and OKAY on every buffer access. While ``rst_ni`` is low the bench checks that
+every ready and valid output is low.
+
+Invariants
+----------
+
+The four invariants are checked in every top-level test by the driver (``Driver::host_read``,
+``host_write``, ``host_b``, ``consume`` and ``media_request``).
+
+=====================================  ==========================================================================
+Invariant                              How it is observed
+=====================================  ==========================================================================
+each fetched entry completes exactly   every SQ fetch read must cover rung entries that were not yet fetched; a
+once, with its queue, head pointer     completion must name an outstanding (SQ, CID) that was fetched, on the CQ
+and command ID                         of that SQ, with SQHD between the entry's own slot + 1 and the tail rung;
+                                       SQHD may only pass fetched slots; at the end nothing fetched is left
+no completion before the data B        each data write burst is matched to its command by address; the completion
+                                       entry of a command is refused while any of its data bursts lacks its B, or
+                                       when its AW is not later than the last data B
+no buffer slot owned by two commands   two media requests in flight that name one slot are refused; two commands
+                                       holding one tag are refused; write data read from a slot is compared with
+                                       the model, block by block, and read data with the host bytes
+no completion overwrites an entry the  each CQ slot is marked posted when written and released only by an accepted
+host has not released                  head doorbell; a write to a posted slot is refused; entries must arrive in
+                                       slot order with the phase of their pass
+=====================================  ==========================================================================
+
+Running the tests
+-----------------
+
+Every top-level test is one line in ``dv/tests.txt``. All lines of one build share one Verilator build of
+``kh_nvme``, and the test is picked with ``+test=NAME``. Lean lines add ``-DKH_LEAN_BUILD`` to the C++ build as
+well, because the Verilog define does not reach the harness. For example::
+
+    make test TESTS='top_io_basic*'
+    python3 dv/run_tests.py --build default 'top_*'
+
+To check a test itself, run its binary with ``+fake``, which puts the serial stand-in in place of ``kh_nvme``.
+The stand-in does no firmware windows, resets, power states, PI or CID conflict detection, and it is slow, so the
+long tests run into their watchdogs with it.
+
+Each test prints the step it runs, a progress line every 50,000 cycles, a ``MEASURE`` line for every figure it
+measures, and ends with ``TEST PASSED`` or ``TEST FAILED``. A test fails on the first 20 errors it prints, on a
+watchdog (no completion for 200,000 cycles while commands are outstanding, a step not done within its cycle limit, or 6,000,000 cycles in all) and on any check listed above.
+``dv_selftest`` checks the models on their own: the CRC against its published check value (D0DBh for the nine
+ASCII digits 1 to 9), the walk cases in ``dv/tests/cases/tlm_walk_cases.txt``, the entry checks, PI and layouts
+against hand-computed values, and the host memory and back-end models against small masters and slaves, including
+violations that are provoked on purpose and must be reported.
+
+Test plan
+---------
+
+The status is the result of the last run of the named test. A failing test is listed in
+``doc/known_issues.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 14 16
+
+   * - Test
+     - What it checks
+     - Covers
+     - Status
+   * - ``dv_selftest``
+     - models against hand-computed cases and provoked violations
+     - harness
+     - passing
+   * - ``top_first_cycle``
+     - BAR0 and APB accesses in the first cycle after each of three resets, reset values, outputs low in reset and
+       idle, clock enables low when idle
+     - reset rules
+     - failing (known issue)
+   * - ``top_registers``
+     - CAP, VS, CC, AQA, ASQ and ACQ, unlisted registers, BAR0 INCR and FIXED bursts with strobes per 32-bit
+       half, the MSI-X table with its masks after reset, entry 129 and the PBA, reset values, read back, strobes,
+       read-only and unmapped offsets of windows 2, 5 and 6
+     - register rules
+     - failing (known issue)
+   * - ``top_enable``
+     - enable, admin queue, Identify with a firmware transfer, Set Features, unknown admin opcode, delete and
+       create of an I/O queue pair
+     - first steps
+     - failing (known issue)
+   * - ``top_io_basic``
+     - Read, Write, Flush, Write Zeroes and Dataset Management by phase tag, write then read back, every entry
+       check in its order
+     - commands
+     - failing (known issue)
+   * - ``top_queue_wrap``
+     - SQ of 5 and CQ of 3 entries wrapping many times, admin ring of 4
+     - queue rules
+     - failing (known issue)
+   * - ``top_cq_full_late``
+     - CQ of 4 entries full while its head doorbells come 3,000 cycles late, a second queue pair unblocked
+     - DR-6, R2-3
+     - failing (known issue)
+   * - ``top_bad_doorbell``
+     - doorbells of missing queues, values not below the size, heads outside the posted range; the queues still
+       work
+     - doorbell errors
+     - failing (known issue)
+   * - ``top_random_prp``
+     - random Reads and Writes up to 150 KiB through PRP1, PRP2, lists and chained lists with nonzero offsets,
+       512 B and 4 KiB formats, random latency
+     - PRP, DR-2, R2-5
+     - failing (known issue)
+   * - ``top_host_ooo``
+     - all five commands with out-of-order and interleaved host data, random latency and backpressure on every
+       channel, W after AW on BAR0, ``bus_master_en_i`` low for 600 of every 7,000 cycles
+     - AXI rules
+     - failing (known issue)
+   * - ``top_media_errors``
+     - media codes 01h to 04h and an unknown code mapped to NVMe status, then clean traffic with no slot lost
+     - media errors, R2-2
+     - failing (known issue)
+   * - ``top_prp_list_error``
+     - SLVERR on the PRP list entry of page 20 of 128 KiB Reads and Writes, then heavy traffic
+     - DR-8
+     - failing (known issue)
+   * - ``top_write_fill_slots``
+     - 512 KiB Writes that need more than the write-class slots, with slow media
+     - DR-3
+     - failing (known issue)
+   * - ``top_qd512``
+     - 512 commands in flight over 64 queues under weighted round robin
+     - 512 in flight
+     - failing (known issue)
+   * - ``top_sgl``
+     - SGL data blocks, bit buckets on Reads and chained segments (default build)
+     - SGL
+     - failing (known issue)
+   * - ``top_pi``
+     - 512+8 type 1 with PI straddling 4 KiB pages, PRACT 0 and 1, 4096+8 type 2, bad guard on a Write with the
+       failing chunk kept from media (default build)
+     - PI, DR-8
+     - failing (known issue)
+   * - ``top_abort``
+     - Abort of a 512 KiB Read at six points of its life through the abort registers, the Read completing with
+       success or Command Abort Requested, and an Abort of a CID not in flight reporting "not aborted"
+     - DR-7
+     - failing (known issue)
+   * - ``top_disable``
+     - CC.EN to 0 with 400 commands submitted, CSTS.RDY falling after every burst and request ends, AQA kept,
+       enable again and traffic
+     - CC.EN drain
+     - failing (known issue)
+   * - ``top_flr``
+     - FLR in mid-traffic, ``flr_done_o`` handshake, BAR0 and APB access in the first cycle after it, BAR0 and
+       MSI-X table cleared, bring-up again
+     - FLR
+     - failing (known issue)
+   * - ``top_quiesce``
+     - quiesce with traffic and an Asynchronous Event Request held by firmware, doorbells recorded while quiesced,
+       resume
+     - DR-9
+     - failing (known issue)
+   * - ``top_reset_mid``
+     - ``rst_ni`` in mid-traffic, first access after it, bring-up again
+     - reset rules
+     - failing (known issue)
+   * - ``top_perf_seq``
+     - sequential payload target
+     - targets
+     - failing (known issue)
+   * - ``top_perf_rand``
+     - random read payload target
+     - targets
+     - failing (known issue)
+   * - ``top_idle_power``
+     - clock-enable fall and doorbell-to-request targets
+     - targets
+     - failing (known issue)
+   * - ``top_msix_agg``
+     - aggregation threshold 8 and the aggregation time, then the function mask set for a third of the time with
+       every entry still signalled after it clears
+     - DR-5, DR-13
+     - failing (known issue)
+   * - ``top_bank_ratio``
+     - bank accesses against the payload minimum, on 512-byte blocks and, in the default build, on 512+8 blocks
+       with PI
+     - DR-11, DR-14
+     - failing (known issue)
+
+Every top-level test except ``top_sgl`` and ``top_pi`` also runs in the lean build as ``top_NAME_lean``.
+
+Targets
+-------
+
+Every figure is printed on a ``MEASURE`` line by the test named here, and the test fails when the figure misses
+its target. You run each of them with ``make test TESTS=NAME``, for example ``make test TESTS=top_perf_seq``.
+
+==========================  ==================  ==================================================================
+Target                      Test                What is measured
+==========================  ==================  ==================================================================
+90% sequential payload      ``top_perf_seq``    128 KiB commands, QD 32 over 4 queues, host latency 480 cycles,
+                                                back end 1 to 4 µs, random AR, AW (90%), W (95%) and R (95%)
+                                                readiness; after 10,000 cycles of warm-up, payload beats over the
+                                                20,000 window cycles less those in which the host model held the
+                                                channel back (W ready low by its draw for Reads, a due R beat
+                                                withheld by its draw for Writes)
+85% random read payload     ``top_perf_rand``   4 KiB Reads, QD 128 over 16 queues, same measure on W
+bank accesses at 1.05x      ``top_bank_ratio``  BANK_SEL + META_SEL from the kh_buf window against two accesses
+                                                per payload beat, 2 x (PAYLOAD_WR + PAYLOAD_RD)
+clock enables low in 32     ``top_idle_power``  cycles from the B of the last completion entry to the cycle in
+                                                which every ``pm_clk_en_o`` bit is low, over 30 single commands,
+                                                with firmware answering its interrupt only
+doorbell to request in 4    ``top_idle_power``  cycles from the W handshake of an SQ tail doorbell to the rise of
+                                                ``pm_clk_en_o[0]``, the kh_sqarb clock-enable request, counted
+                                                only when that bit was low at the doorbell
+MSI-X at threshold 8        ``top_msix_agg``    per vector, messages at most one per eight entries; every entry
+                                                reported within the aggregation time from the AW of its burst
+==========================  ==================  ==================================================================
+
+The last run of the default build measured the figures below. A target that shows no figure was not reached
+by its test, for the reason given in ``doc/known_issues.rst``.
+
+==========================================  ==============  ==========================
+Figure                                      Target          Measured by
+==========================================  ==============  ==========================
+sequential Read payload (host W), 85.1%     at least 90%    ``top_perf_seq``
+sequential Write payload (host R), 85.3%    at least 90%    ``top_perf_seq``
+bank selects, 512-byte blocks, 1.000x       at most 1.05x   ``top_bank_ratio``
+clock enables low, worst 15 cycles          32 cycles       ``top_idle_power``
+doorbell to ``pm_clk_en_o[0]``, worst 1     4 cycles        ``top_idle_power``
+==========================================  ==============  ==========================
+
+Note that the doorbell measure sees the clock-enable request, not the arbiter's registered request vector inside
+kh_sqarb, which is not visible at the ports.
+
+Choices where the specification is silent
+-----------------------------------------
+
+The model and the harness make these choices. Each is a question for the specification.
+
+* No escape values are generated by the driver (the model follows the escape rule of doc/units/kh_pi.rst).
+* "PRINFO not allowed by the namespace format" is read as in doc/units/kh_cmdctx.rst: a PRCHK bit on a
+  namespace without PI is refused with Invalid Field, PRACT alone is ignored there, and the lean build refuses
+  any PRINFO bit.
+* The entry checks are reported in the order of ``doc/interface.rst``, and a Flush with NSID FFFFFFFFh is refused
+  with Invalid Namespace or Format, as that document says.
+* MDTS limits Read and Write by their host stream bytes (metadata included when it is carried) and does not limit
+  Write Zeroes or Dataset Management.
+* Flush and Write Zeroes and Dataset Management requests carry the last flag. The LBA and block count of a Dataset Management request are not checked.
+* A bit bucket in a Write is completed with SGL Descriptor Type Invalid, and a data block with a nonzero subtype
+  likewise. SGL descriptors that describe more than the transfer are allowed.
+* With 8 bytes of metadata and PI type 0, the metadata is kept in the slot metadata like a PI record.
+* DNR is checked on entry-check failures (set) and on success (clear) only.
+* The back end writes Write Zeroes blocks as zeros, with the guard of the zeros, the application tag and the seeded
+  reference tag when the request carries the PI flag.

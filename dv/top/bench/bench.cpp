@@ -1,0 +1,152 @@
+// Top-level testbench around kh_nvme
+
+#include "bench.h"
+
+namespace kh {
+
+Bench::Bench(DutPort& dut_port, uint64_t seed, bool lean_build)
+    : dut(dut_port),
+      rng(seed),
+      model(CtrlConfig{}),
+      host(rng),
+      backend(rng, model.config()),
+      bar(rng),
+      msix(rng),
+      driver(rng, host, backend, bar, model),
+      fw(apb, driver, host, model),
+      lean(lean_build) {
+  model.config().lean = lean_build;
+
+  // Wire the observers
+  host.on_read = [this](uint64_t c, uint8_t id, uint64_t a, unsigned n, bool e) { driver.host_read(c, id, a, n, e); };
+  host.on_aw = [this](uint64_t c, const WriteBurst& b) { driver.host_aw(c, b); };
+  host.on_write = [this](uint64_t c, const WriteBurst& b) { driver.host_write(c, b); };
+  host.on_b = [this](uint64_t c, const WriteBurst& b) { driver.host_b(c, b); };
+  backend.on_request = [this](uint64_t c, const MediaRequest& r) { driver.media_request(c, r); };
+  backend.on_status = [this](uint64_t c, const MediaRequest& r, uint8_t code) { driver.media_status(c, r, code); };
+  backend.on_slot_read = [this](uint64_t c, const MediaRequest& r, const std::vector<uint8_t>& d) {
+    driver.media_slot_read(c, r, d);
+  };
+  bar.on_w = [this](uint64_t c, uint16_t address, uint32_t value) {
+    driver.bar_w(c, address, value);
+    if (address >= 0x1000 && address < 0x1000 + 8 * 129 && !(address & 4)) {
+      last_sq_doorbell_w = c;
+      sq_doorbell_armed = (clk_en_prev & 1) == 0;
+    }
+  };
+  driver.on_entry_visible = [this](uint16_t cq, const Driver::IrqEntry& e) {
+    irq.entry(cq, e.aw_cycle, e.b_cycle);
+    last_entry_b = e.b_cycle;
+  };
+  msix.on_message = [this](const MsixMessage& m) { irq.message(m.cycle, m.address, m.data); };
+}
+
+void Bench::phase(const std::string& text) {
+  phase_ = text;
+  std::printf("[%10llu] %s\n", (unsigned long long)cycle, text.c_str());
+  std::fflush(stdout);
+}
+
+void Bench::step() {
+  if (bme_period) pins.ctrl.bus_master_en = cycle % bme_period >= bme_low;
+  if (mask_period) pins.msix.func_mask = cycle % mask_period < mask_high;
+
+  // Drive
+  host.drive(pins.host);
+  backend.drive(pins.media, pins.buf);
+  bar.drive(pins.bar);
+  apb.drive(pins.apb);
+  msix.drive(pins.msix);
+  dut.low(pins);
+
+  // Every ready and valid output stays low while the logic is in reset
+  if (!pins.ctrl.rst_n) {
+    const HostPins& h = pins.host;
+    const BarPins& r = pins.bar;
+    const BufPins& f = pins.buf;
+    const std::pair<const char*, bool> outputs[] = {
+        {"m_host_awvalid_o", h.awvalid}, {"m_host_wvalid_o", h.wvalid},   {"m_host_bready_o", h.bready},
+        {"m_host_arvalid_o", h.arvalid}, {"m_host_rready_o", h.rready},   {"s_bar_awready_o", r.awready},
+        {"s_bar_wready_o", r.wready},    {"s_bar_bvalid_o", r.bvalid},    {"s_bar_arready_o", r.arready},
+        {"s_bar_rvalid_o", r.rvalid},    {"m_mreq_tvalid_o", pins.media.req_valid},
+        {"s_msts_tready_o", pins.media.sts_ready}, {"s_buf_awready_o", f.awready}, {"s_buf_wready_o", f.wready},
+        {"s_buf_bvalid_o", f.bvalid},    {"s_buf_arready_o", f.arready},  {"s_buf_rvalid_o", f.rvalid},
+        {"apb_pready_o", pins.apb.pready}, {"msix_valid_o", pins.msix.valid}};
+    std::string high;
+    for (const auto& o : outputs) {
+      if (o.second) high += std::string(high.empty() ? "" : ", ") + o.first;
+    }
+    if (!high.empty() && !reset_output_reported) {
+      Checker::get().fail(cycle, "high while rst_ni is low: " + high);
+      reset_output_reported = true;
+    }
+  }
+
+  // Sample the handshakes of this edge
+  if (pins.ctrl.rst_n) {
+    host.sample(cycle, pins.host, pins.ctrl.bus_master_en);
+    backend.sample(cycle, pins.media, pins.buf);
+    bar.sample(cycle, pins.bar);
+    apb.sample(cycle, pins.apb);
+    msix.sample(cycle, pins.msix);
+  }
+
+  // Clock enables: doorbell to the kh_sqarb request, and all low after the last completion
+  const uint16_t clk_en = pins.ctrl.clk_en;
+  if (sq_doorbell_armed && (clk_en & 1)) {
+    doorbell_latency.push_back(cycle - last_sq_doorbell_w);
+    sq_doorbell_armed = false;
+  }
+  if (clk_en == 0 && clk_en_prev != 0) clk_en_all_low = cycle;
+  clk_en_prev = clk_en;
+
+  dut.high();
+  if (pins.ctrl.rst_n) {
+    driver.step(cycle);
+    if (fw_polling) fw.step(cycle, pins.apb.fw_irq);
+    irq.step(cycle);
+  }
+  ++cycle;
+
+  if (progress_every && cycle % progress_every == 0) {
+    std::printf("[%10llu] %s: %llu submitted, %llu completed, %zu outstanding, %llu media requests\n",
+                (unsigned long long)cycle, phase_.c_str(), (unsigned long long)driver.stats.submitted,
+                (unsigned long long)driver.stats.completed, driver.outstanding(),
+                (unsigned long long)backend.requests);
+    std::fflush(stdout);
+  }
+  if (cycle == watchdog) Checker::get().fail(cycle, format("watchdog: %llu cycles in %s", (unsigned long long)cycle,
+                                                           phase_.c_str()));
+}
+
+bool Bench::run_until(const std::function<bool()>& done, uint64_t limit, const char* what) {
+  const uint64_t end = cycle + limit;
+  while (!done()) {
+    if (cycle >= end || cycle >= watchdog) {
+      Checker::get().fail(cycle, format("watchdog: %s not reached within %llu cycles", what, (unsigned long long)limit));
+      return false;
+    }
+    if (Checker::get().failures() > 20) return false;
+    step();
+  }
+  return true;
+}
+
+void Bench::run(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles && Checker::get().failures() <= 20; ++i) step();
+}
+
+void Bench::reset(unsigned cycles) {
+  pins.ctrl.rst_n = false;
+  reset_output_reported = false;
+  host.reset();
+  backend.reset();
+  bar.reset();
+  apb.reset();
+  msix.reset();
+  fw.reset();
+  for (unsigned i = 0; i < cycles; ++i) step();
+  pins.ctrl.rst_n = true;
+}
+
+}  // namespace kh

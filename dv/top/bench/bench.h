@@ -1,0 +1,79 @@
+// Top-level testbench around kh_nvme
+#pragma once
+
+#include <functional>
+#include <memory>
+#include <string>
+
+#include "backend.h"
+#include "bench_core.h"
+#include "driver.h"
+#include "firmware.h"
+#include "host_mem.h"
+#include "irq_check.h"
+#include "kh_tlm.h"
+#include "ports.h"
+
+namespace kh {
+
+// The design under test, one clock edge at a time
+class DutPort {
+ public:
+  virtual ~DutPort() = default;
+  // Apply inputs, evaluate with the clock low and read the outputs
+  virtual void low(Pins& pins) = 0;
+  // Raise the clock
+  virtual void high() = 0;
+};
+
+constexpr unsigned NumGated = 10;
+
+class Bench {
+ public:
+  Bench(DutPort& dut, uint64_t seed, bool lean);
+
+  DutPort& dut;
+  Rng rng;
+  Pins pins;
+  Model model;
+  HostMemory host;
+  Backend backend;
+  BarMaster bar;
+  ApbMaster apb;
+  MsixSink msix;
+  Driver driver;
+  Firmware fw;
+  IrqCheck irq;
+  uint64_t cycle = 0;
+  uint64_t watchdog = 6000000;
+  uint64_t progress_every = 50000;
+  bool lean;
+  bool fw_polling = true;
+  bool reset_output_reported = false;
+  // Drop bus_master_en_i, or set the MSI-X function mask, for low cycles out of every period (0 = never)
+  uint64_t bme_period = 0, bme_low = 0;
+  uint64_t mask_period = 0, mask_high = 0;
+
+  // Clock-enable fall after the last completion
+  uint64_t last_entry_b = 0;
+  uint64_t clk_en_all_low = 0;
+  uint16_t clk_en_prev = 0;
+  // Doorbell to kh_sqarb clock-enable rise
+  uint64_t last_sq_doorbell_w = 0;
+  bool sq_doorbell_armed = false;
+  std::vector<uint64_t> doorbell_latency;
+
+  void step();
+  bool run_until(const std::function<bool()>& done, uint64_t limit, const char* what);
+  void run(uint64_t cycles);
+  void reset(unsigned cycles = 8);
+  // Name the step being run, for the progress lines
+  void phase(const std::string& text);
+  // Keep going until the failure limit; every failure is still reported at the end
+  bool ok() const { return Checker::get().failures() < 20; }
+
+ private:
+  std::string phase_;
+};
+
+}  // namespace kh

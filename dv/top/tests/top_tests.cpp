@@ -1,0 +1,1344 @@
+// kh_nvme tests
+
+#include "top_tests.h"
+
+#include <algorithm>
+#include <cstring>
+
+namespace kh {
+namespace {
+
+constexpr uint32_t CcEnable = 1;
+constexpr uint32_t CcQueueSizes = (6u << 16) | (4u << 20);
+constexpr uint32_t CcWrr = 1u << 11;
+constexpr uint32_t CapMqesCqr = 0x0001FFFF;  // MQES FFFFh, CQR
+constexpr uint32_t MsixAddressBase = 0xFEE00000;
+constexpr uint32_t MsixDataBase = 0x4000;
+constexpr unsigned CyclesPerMicrosecond = 480;
+
+// Blocking accesses
+uint32_t bar_read(Bench& b, uint16_t address) {
+  uint32_t value = 0;
+  bool done = false;
+  b.bar.read32(address, [&](uint64_t, uint32_t v) {
+    value = v;
+    done = true;
+  });
+  b.run_until([&] { return done; }, 20000, "BAR0 read");
+  return value;
+}
+
+void bar_write(Bench& b, uint16_t address, uint32_t value) {
+  bool done = false;
+  b.bar.write32(address, value, [&](uint64_t) { done = true; });
+  b.run_until([&] { return done; }, 20000, "BAR0 write");
+}
+
+void bar_write64(Bench& b, uint16_t address, uint64_t value) {
+  bool done = false;
+  b.bar.write64(address, value, [&](uint64_t) { done = true; });
+  b.run_until([&] { return done; }, 20000, "BAR0 write");
+}
+
+// APB access, returning the data and the error flag
+uint32_t apb_access(Bench& b, bool write, uint16_t address, uint32_t value, uint8_t strobe, bool* error) {
+  uint32_t data = 0;
+  bool done = false;
+  auto finish = [&](uint64_t, uint32_t v, bool e) {
+    data = v;
+    *error = e;
+    done = true;
+  };
+  if (write) {
+    b.apb.write_strobed(address, value, strobe, finish);
+  } else {
+    b.apb.read(address, finish);
+  }
+  b.run_until([&] { return done; }, 20000, "APB access");
+  return data;
+}
+
+struct QueueSpec {
+  uint16_t id;
+  uint16_t sq_size;
+  uint16_t cq_size;
+  uint16_t vector;
+  uint8_t priority;
+};
+
+struct Setup {
+  uint16_t admin_size = 32;
+  std::vector<QueueSpec> queues{{1, 64, 64, 1, 2}};
+  bool wrr = false;
+  std::array<NsFormat, 8> ns{};
+  Setup() {
+    ns[0] = {true, 512, 0, 0, 1u << 22};
+    ns[1] = {true, 4096, 0, 0, 1u << 19};
+  }
+};
+
+// Admin command through SQ 0; returns the completion
+bool admin(Bench& b, uint8_t opcode, uint32_t nsid, uint32_t cdw10, uint32_t cdw11, uint64_t prp1, Status expected,
+           Completion* out = nullptr, uint64_t limit = 400000) {
+  Pending p;
+  p.admin = true;
+  p.command.opcode = opcode;
+  p.command.cid = b.driver.next_cid();
+  std::memset(p.sqe.data(), 0, 64);
+  p.sqe[0] = opcode;
+  for (int i = 0; i < 4; ++i) {
+    p.sqe[4 + i] = uint8_t(nsid >> (8 * i));
+    p.sqe[40 + i] = uint8_t(cdw10 >> (8 * i));
+    p.sqe[44 + i] = uint8_t(cdw11 >> (8 * i));
+  }
+  for (int i = 0; i < 8; ++i) p.sqe[24 + i] = uint8_t(prp1 >> (8 * i));
+  if (opcode == AdmIdentify) p.owned.push_back({prp1, 4096 - (prp1 & 0xFFF)});
+  bool done = false;
+  Completion got;
+  p.done = [&](const Completion& c) {
+    got = c;
+    done = true;
+  };
+  if (!b.driver.submit(0, std::move(p))) {
+    Checker::get().fail(b.cycle, "admin SQ full");
+    return false;
+  }
+  if (!b.run_until([&] { return done; }, limit, "admin completion")) return false;
+  if (got.status != expected) {
+    Checker::get().fail(b.cycle, format("admin opcode %02x: status %s, expected %s", opcode, got.status.text().c_str(),
+                                        expected.text().c_str()));
+    return false;
+  }
+  if (out) *out = got;
+  return true;
+}
+
+void program_vector(Bench& b, uint16_t vector, bool coalesce) {
+  const uint16_t entry = uint16_t(RegMsixTable + 16 * vector);
+  bar_write(b, entry, MsixAddressBase + 0x10 * vector);
+  bar_write(b, uint16_t(entry + 4), 0);
+  bar_write(b, uint16_t(entry + 8), MsixDataBase + vector);
+  bar_write(b, uint16_t(entry + 12), 0);
+  IrqCheck::Vector& v = b.irq.vectors[vector];
+  v.address = MsixAddressBase + 0x10 * vector;
+  v.data = MsixDataBase + vector;
+  v.coalesce = coalesce && vector != 0;
+}
+
+bool create_queue(Bench& b, const QueueSpec& q) {
+  b.driver.define_queue(q.id, q.sq_size, q.cq_size, q.id, q.vector);
+  const QueueState& state = b.driver.queue(q.id);
+  const uint32_t cq10 = (uint32_t(q.cq_size - 1) << 16) | q.id;
+  const uint32_t cq11 = (uint32_t(q.vector) << 16) | 2 | 1;
+  if (!admin(b, AdmCreateCq, 0, cq10, cq11, state.cq_base, st::Success)) return false;
+  const uint32_t sq10 = (uint32_t(q.sq_size - 1) << 16) | q.id;
+  const uint32_t sq11 = (uint32_t(q.id) << 16) | (uint32_t(q.priority & 3) << 1) | 1;
+  if (!admin(b, AdmCreateSq, 0, sq10, sq11, state.sq_base, st::Success)) return false;
+  b.irq.cq_vector[q.id] = q.vector;
+  return true;
+}
+
+// Reset, first access, namespaces, MSI-X table, admin queue, enable, I/O queues
+bool bring_up(Bench& b, const Setup& s) {
+  b.phase("reset and first access");
+  b.reset();
+  const uint32_t vs = bar_read(b, RegVs);
+  if (vs != 0x00010400) Checker::get().fail(b.cycle, format("VS %08x, expected 00010400", vs));
+  const uint32_t cap = bar_read(b, RegCap);
+  if ((cap & 0x0001FFFF) != CapMqesCqr) Checker::get().fail(b.cycle, format("CAP low %08x", cap));
+
+  b.phase("namespaces");
+  b.model.config().ns = s.ns;
+  if (b.lean) {
+    for (auto& f : b.model.config().ns) {
+      if (f.meta_bytes) f.valid = false;
+    }
+  }
+  if (!b.fw.set_namespaces()) {
+    Checker::get().fail(b.cycle, "firmware: the window 1 namespace registers are not specified yet (doc/units)");
+    return false;
+  }
+
+  b.phase("MSI-X table and admin queue");
+  program_vector(b, 0, false);
+  for (const QueueSpec& q : s.queues) program_vector(b, q.vector, true);
+  b.driver.define_queue(0, s.admin_size, s.admin_size, 0, 0);
+  b.irq.cq_vector[0] = 0;
+  const QueueState& admin_queue = b.driver.queue(0);
+  bar_write(b, RegAqa, (uint32_t(s.admin_size - 1) << 16) | (s.admin_size - 1u));
+  bar_write64(b, RegAsq, admin_queue.sq_base);
+  bar_write64(b, RegAcq, admin_queue.cq_base);
+
+  b.phase("enable");
+  bar_write(b, RegCc, CcEnable | CcQueueSizes | (s.wrr ? CcWrr : 0));
+  uint32_t csts = 0;
+  for (int i = 0; i < 400 && !(csts & 3); ++i) {
+    b.run(64);
+    csts = bar_read(b, RegCsts);
+  }
+  if (!(csts & 1) || (csts & 2)) {
+    Checker::get().fail(b.cycle, format("CSTS %08x after enable", csts));
+    return false;
+  }
+
+  b.phase("I/O queues");
+  for (const QueueSpec& q : s.queues) {
+    if (!create_queue(b, q)) return false;
+  }
+  return true;
+}
+
+// Traffic of random commands
+struct Traffic {
+  std::vector<uint16_t> queues{1};
+  unsigned depth = 8;
+  uint64_t commands = 100;
+  unsigned read = 50, write = 50, flush = 0, zeroes = 0, dsm = 0;
+  uint32_t min_blocks = 1;
+  uint32_t max_blocks = 16;
+  uint32_t nsid = 1;
+  bool sequential = false;
+  uint64_t lba_base = 0;
+  uint64_t lba_span = 1u << 16;
+  std::vector<PtrMode> modes{PtrMode::Prp, PtrMode::PrpOffset, PtrMode::PrpChain};
+  uint8_t prinfo = 0;
+  uint64_t limit = 3000000;
+  bool stop_on_full = false;
+};
+
+bool make_command(Bench& b, const Traffic& t, uint64_t& next_lba, Pending& p) {
+  const NsFormat& f = b.model.config().ns[t.nsid - 1];
+  const unsigned total = t.read + t.write + t.flush + t.zeroes + t.dsm;
+  unsigned pick = b.rng.below(total);
+  uint8_t opcode = OpRead;
+  if (pick < t.read) opcode = OpRead;
+  else if ((pick -= t.read) < t.write) opcode = OpWrite;
+  else if ((pick -= t.write) < t.flush) opcode = OpFlush;
+  else if ((pick -= t.flush) < t.zeroes) opcode = OpWriteZeroes;
+  else opcode = OpDsm;
+
+  Command& c = p.command;
+  c.opcode = opcode;
+  c.cid = b.driver.next_cid();
+  c.nsid = t.nsid;
+  const uint32_t blocks = b.rng.range(t.min_blocks, t.max_blocks);
+  c.nlb = uint16_t(blocks - 1);
+  bool placed = false;
+  for (int attempt = 0; attempt < 16 && !placed; ++attempt) {
+    c.slba = t.sequential ? next_lba : t.lba_base + b.rng.below(uint32_t(t.lba_span - blocks));
+    placed = b.driver.lba_free(uint8_t(t.nsid - 1), c.slba, blocks);
+  }
+  if (!placed) return false;
+  if (t.sequential) next_lba = t.lba_base + ((next_lba - t.lba_base + blocks) % (t.lba_span - t.max_blocks));
+  if (f.has_pi()) {
+    c.prinfo = t.prinfo;
+    c.ilbrt = uint32_t(c.slba);
+    c.apptag = uint16_t(b.rng.below(0xFFFE));
+    c.appmask = 0xFFFF;
+    if (opcode == OpRead && !(c.prinfo & Pract)) c.prinfo &= uint8_t(~PrchkApp);
+  }
+  if (opcode == OpRead) {
+    // Blocks never written carry application tag 0
+    c.apptag = 0;
+  }
+  if (opcode == OpDsm) c.dsm_nr = uint8_t(b.rng.below(8));
+  if (opcode == OpWriteZeroes) c.deac = b.rng.chance(0.3);
+  c.fua = (opcode == OpRead || opcode == OpWrite) && b.rng.chance(0.1);
+  if (opcode == OpRead || opcode == OpWrite || opcode == OpDsm) {
+    const PtrMode mode = t.modes[b.rng.below(uint32_t(t.modes.size()))];
+    b.driver.build_pointer(p, b.model.stream_bytes(c), mode, opcode == OpRead);
+    if (opcode != OpRead) b.driver.fill_write_stream(p);
+  }
+  return true;
+}
+
+bool run_traffic(Bench& b, const Traffic& t) {
+  uint64_t submitted = 0;
+  uint64_t next_lba = t.lba_base;
+  const uint64_t start = b.cycle;
+  // A run with commands outstanding and no completion for this long has hung
+  constexpr uint64_t Stall = 200000;
+  uint64_t last_done = b.driver.stats.completed;
+  uint64_t last_change = b.cycle;
+  auto stalled = [&] {
+    if (b.driver.stats.completed != last_done) {
+      last_done = b.driver.stats.completed;
+      last_change = b.cycle;
+    }
+    if (b.driver.outstanding() && b.cycle - last_change > Stall) {
+      Checker::get().fail(b.cycle, format("watchdog: no completion for %llu cycles with %zu commands outstanding",
+                                          (unsigned long long)Stall, b.driver.outstanding()));
+      return true;
+    }
+    return false;
+  };
+  while (submitted < t.commands && b.ok()) {
+    if (stalled()) return false;
+    for (uint16_t q : t.queues) {
+      while (submitted < t.commands && b.driver.outstanding(q) < t.depth && !b.driver.sq_full(q)) {
+        Pending p;
+        if (!make_command(b, t, next_lba, p)) break;
+        b.driver.submit(q, std::move(p), false);
+        ++submitted;
+      }
+      b.driver.ring_sq(q);
+    }
+    b.step();
+    if (b.cycle - start > t.limit) {
+      Checker::get().fail(b.cycle, "watchdog: traffic did not finish");
+      return false;
+    }
+  }
+  return b.run_until([&] { return b.driver.outstanding() == 0 || stalled(); }, t.limit, "all commands complete") &&
+         b.driver.outstanding() == 0;
+}
+
+void finish(Bench& b, bool idle = true) {
+  b.phase("drain and final checks");
+  b.run(4000);
+  b.driver.final_check(b.cycle, idle);
+  b.irq.final_check(b.cycle, false);
+  if (!b.host.idle()) Checker::get().fail(b.cycle, "host memory model still has open bursts");
+  if (!b.backend.idle()) Checker::get().fail(b.cycle, "back end still has requests in flight");
+  std::printf("[%10llu] %llu submitted, %llu completed, %llu CQ entries, %llu media requests, %llu host bursts\n",
+              (unsigned long long)b.cycle, (unsigned long long)b.driver.stats.submitted,
+              (unsigned long long)b.driver.stats.completed, (unsigned long long)b.driver.stats.cq_entries,
+              (unsigned long long)b.backend.requests,
+              (unsigned long long)(b.host.read_bursts + b.host.write_bursts));
+}
+
+// Tests
+
+void test_first_cycle(Bench& b) {
+  b.fw_polling = false;
+  for (int round = 0; round < 3; ++round) {
+    b.phase(format("reset %d, BAR0 and APB access in the first cycle after it", round));
+    b.reset(3 + round);
+    bool vs_done = false, apb_done = false;
+    uint32_t vs = 0, arb = 0;
+    bool apb_error = true;
+    b.bar.read32(RegVs, [&](uint64_t, uint32_t v) {
+      vs = v;
+      vs_done = true;
+    });
+    b.apb.read(fwreg::SqArb, [&](uint64_t, uint32_t v, bool e) {
+      arb = v;
+      apb_error = e;
+      apb_done = true;
+    });
+    b.run_until([&] { return vs_done && apb_done; }, 2000, "first accesses");
+    if (vs != 0x00010400) Checker::get().fail(b.cycle, format("VS %08x after reset", vs));
+    if (apb_error || arb != 0x7) Checker::get().fail(b.cycle, format("kh_sqarb ARB %08x (error %d) after reset", arb,
+                                                                     apb_error));
+    const uint32_t cc = bar_read(b, RegCc);
+    const uint32_t csts = bar_read(b, RegCsts);
+    if (cc != 0 || (csts & 1)) Checker::get().fail(b.cycle, format("CC %08x CSTS %08x after reset", cc, csts));
+    bar_write(b, RegAqa, 0x001F001F);
+    const uint32_t aqa = bar_read(b, RegAqa);
+    if (aqa != 0x001F001F) Checker::get().fail(b.cycle, format("AQA %08x after write", aqa));
+    if (b.pins.host.arvalid || b.pins.host.awvalid || b.pins.media.req_valid || b.pins.msix.valid)
+      Checker::get().fail(b.cycle, "an output is valid while idle after reset");
+  }
+  b.run(200);
+  if (b.pins.ctrl.clk_en != 0) Checker::get().fail(b.cycle, format("pm_clk_en_o %03x while idle", b.pins.ctrl.clk_en));
+}
+
+// Register behaviour that needs no firmware
+void test_registers(Bench& b) {
+  Checker& check = Checker::get();
+  b.fw_polling = false;
+  b.reset();
+  b.phase("BAR0 controller registers");
+  const uint32_t cap_low = bar_read(b, RegCap);
+  const uint32_t cap_high = bar_read(b, RegCap + 4);
+  if (cap_low != 0x1403FFFF) check.fail(b.cycle, format("CAP[31:0] %08x, expected 1403FFFFh", cap_low));
+  if (cap_high != 0x00000020) check.fail(b.cycle, format("CAP[63:32] %08x, expected 00000020h", cap_high));
+  if (bar_read(b, RegVs) != 0x00010400) check.fail(b.cycle, "VS");
+  if (bar_read(b, 0x000C) || bar_read(b, 0x0010)) check.fail(b.cycle, "INTMS or INTMC not zero");
+  for (uint16_t unlisted : {uint16_t(0x0020), uint16_t(0x0038), uint16_t(0x0E00), uint16_t(0x0FFC)}) {
+    if (bar_read(b, unlisted)) check.fail(b.cycle, format("unlisted register %04x does not read zero", unlisted));
+  }
+  bar_write(b, RegCc, CcQueueSizes | (1u << 11));
+  const uint32_t cc = bar_read(b, RegCc);
+  if (cc != (CcQueueSizes | (1u << 11))) check.fail(b.cycle, format("CC %08x after write", cc));
+  if (bar_read(b, RegCsts) & 1) check.fail(b.cycle, "CSTS.RDY while disabled");
+  bar_write(b, RegAqa, 0x0ABC0123);
+  if (bar_read(b, RegAqa) != 0x0ABC0123) check.fail(b.cycle, "AQA read back");
+  bar_write64(b, RegAsq, 0x0000001234567000ull);
+  bar_write64(b, RegAcq, 0x0000004321ABC000ull);
+  if (bar_read(b, RegAsq) != 0x34567000 || bar_read(b, RegAsq + 4) != 0x12) check.fail(b.cycle, "ASQ read back");
+  if (bar_read(b, RegAcq) != 0x21ABC000 || bar_read(b, RegAcq + 4) != 0x43) check.fail(b.cycle, "ACQ read back");
+
+  b.phase("BAR0 bursts and strobes");
+  BarOp burst;
+  burst.address = RegAsq;
+  burst.data = {0x0000000000555000ull, 0x0000000000777000ull};
+  burst.strobe = {0xFF, 0x0F};
+  bool done = false;
+  burst.done = [&](uint64_t, const std::vector<uint64_t>&) { done = true; };
+  b.bar.push(burst);
+  b.run_until([&] { return done; }, 20000, "burst write");
+  if (bar_read(b, RegAsq) != 0x00555000 || bar_read(b, RegAsq + 4) != 0) check.fail(b.cycle, "ASQ after burst");
+  if (bar_read(b, RegAcq) != 0x00777000 || bar_read(b, RegAcq + 4) != 0x43)
+    check.fail(b.cycle, "ACQ after a burst beat with the upper half unstrobed");
+  BarOp fixed;
+  fixed.address = RegAqa & ~7;
+  fixed.fixed = true;
+  fixed.data = {0x0001000200000000ull, 0x0003000400000000ull};
+  fixed.strobe = {0xF0, 0xF0};
+  done = false;
+  fixed.done = [&](uint64_t, const std::vector<uint64_t>&) { done = true; };
+  b.bar.push(fixed);
+  b.run_until([&] { return done; }, 20000, "FIXED burst write");
+  if (bar_read(b, RegAqa) != 0x00030004) check.fail(b.cycle, "AQA after a FIXED burst: the last beat wins");
+
+  b.phase("MSI-X table and PBA");
+  for (uint16_t v : {uint16_t(0), uint16_t(1), uint16_t(64), uint16_t(128)}) {
+    const uint16_t entry = uint16_t(RegMsixTable + 16 * v);
+    if (bar_read(b, uint16_t(entry + 12)) != 1) check.fail(b.cycle, format("vector %u is not masked after reset", v));
+    bar_write(b, entry, 0xFEE01003u + v);
+    bar_write(b, uint16_t(entry + 4), 0x1);
+    bar_write(b, uint16_t(entry + 8), 0xA5000000u + v);
+    bar_write(b, uint16_t(entry + 12), 0);
+    if (bar_read(b, entry) != ((0xFEE01003u + v) & ~3u)) check.fail(b.cycle, format("vector %u address", v));
+    if (bar_read(b, uint16_t(entry + 4)) != 1) check.fail(b.cycle, format("vector %u upper address", v));
+    if (bar_read(b, uint16_t(entry + 8)) != 0xA5000000u + v) check.fail(b.cycle, format("vector %u data", v));
+    if (bar_read(b, uint16_t(entry + 12)) != 0) check.fail(b.cycle, format("vector %u mask not cleared", v));
+  }
+  bar_write(b, uint16_t(RegMsixTable + 16 * 129 + 8), 0x1234);
+  if (bar_read(b, uint16_t(RegMsixTable + 16 * 129 + 8))) check.fail(b.cycle, "entry 129 does not read zero");
+  bar_write(b, RegMsixPba, 0xFFFFFFFF);
+  for (uint16_t w = 0; w < 5; ++w) {
+    if (bar_read(b, uint16_t(RegMsixPba + 4 * w))) check.fail(b.cycle, format("PBA word %u not zero", w));
+  }
+  if (b.pins.msix.valid) check.fail(b.cycle, "MSI-X message with no completion");
+
+  b.phase("firmware windows 2, 5 and 6");
+  bool error = false;
+  struct Reg {
+    uint16_t address;
+    uint32_t reset;
+  };
+  for (const Reg& r : {Reg{fwreg::SqCtrl, 0}, Reg{fwreg::SqArb, 7}, Reg{fwreg::SqStatus, 0}, Reg{fwreg::SqEvent, 0},
+                       Reg{0x2020, 0}, Reg{fwreg::sq_inflight(128), 0}, Reg{fwreg::CplStatus, 0},
+                       Reg{fwreg::CplEvent, 0}, Reg{0x5030, 0}, Reg{0x5400 + 4 * 77, 0}, Reg{fwreg::IrqCoalesce, 0},
+                       Reg{fwreg::IrqMsgCount, 0}, Reg{fwreg::irq_cd(4), 0}}) {
+    const uint32_t value = apb_access(b, false, r.address, 0, 0, &error);
+    if (error || value != r.reset)
+      check.fail(b.cycle, format("APB %04x reads %08x (error %d), expected %08x", r.address, value, error, r.reset));
+  }
+  apb_access(b, true, fwreg::SqArb, 0x07030102, 0xF, &error);
+  if (error || apb_access(b, false, fwreg::SqArb, 0, 0, &error) != 0x07030102) check.fail(b.cycle, "ARB read back");
+  apb_access(b, true, fwreg::IrqCoalesce, 0x7FFF0007, 0xF, &error);
+  if (apb_access(b, false, fwreg::IrqCoalesce, 0, 0, &error) != 0x7FFF0007) check.fail(b.cycle, "COALESCE read back");
+  apb_access(b, true, fwreg::IrqCoalesce, 0x00640009, 0x5, &error);
+  if (apb_access(b, false, fwreg::IrqCoalesce, 0, 0, &error) != 0x7FFF0009)
+    check.fail(b.cycle, "COALESCE TIME changed without bytes 2 and 3 both strobed");
+  apb_access(b, true, fwreg::irq_cd(2), 0x80000001, 0xF, &error);
+  if (apb_access(b, false, fwreg::irq_cd(2), 0, 0, &error) != 0x80000001) check.fail(b.cycle, "CD2 read back");
+  for (uint16_t ro : {fwreg::SqEvent, fwreg::IrqMsgCount, fwreg::CplEvent}) {
+    apb_access(b, true, ro, 1, 0xF, &error);
+    if (!error) check.fail(b.cycle, format("APB write to read-only %04x without PSLVERR", ro));
+  }
+  for (uint16_t unmapped : {uint16_t(0x2100), uint16_t(0x5100), uint16_t(0x6008), uint16_t(0x6FFC)}) {
+    apb_access(b, false, unmapped, 0, 0, &error);
+    if (!error) check.fail(b.cycle, format("APB read of unmapped %04x without PSLVERR", unmapped));
+  }
+  if (b.pins.apb.fw_irq) check.fail(b.cycle, "fw_irq_o high with no event");
+  b.run(200);
+  if (b.pins.ctrl.clk_en != 0) check.fail(b.cycle, format("pm_clk_en_o %03x while idle", b.pins.ctrl.clk_en));
+}
+
+void test_enable(Bench& b) {
+  Setup s;
+  if (!bring_up(b, s)) return;
+  b.phase("Identify and Set Features");
+  const uint64_t page = b.driver.alloc_page();
+  if (admin(b, AdmIdentify, 0, 1, 0, page, st::Success)) {
+    std::vector<uint8_t> got(4096);
+    b.host.read(page, 4096, got.data());
+    if (got != b.fw.identify_data) Checker::get().fail(b.cycle, "Identify data in host memory differs from the slot");
+  }
+  Completion c;
+  admin(b, AdmSetFeatures, 0, 0x07, 0x007F007F, 0, st::Success, &c);
+  admin(b, 0xFF, 0, 0, 0, 0, st::InvalidOpcode);
+  b.phase("delete and create the I/O queue pair");
+  admin(b, AdmDeleteSq, 0, 1, 0, 0, st::Success);
+  admin(b, AdmDeleteCq, 0, 1, 0, 0, st::Success);
+  create_queue(b, s.queues[0]);
+  Traffic t;
+  t.commands = 20;
+  run_traffic(b, t);
+  finish(b);
+}
+
+void test_io_basic(Bench& b) {
+  Setup s;
+  if (!bring_up(b, s)) return;
+  b.phase("one command of each kind");
+  Traffic one;
+  one.depth = 1;
+  one.modes = {PtrMode::Prp};
+  for (unsigned kind = 0; kind < 5 && b.ok(); ++kind) {
+    one.read = kind == 0;
+    one.write = kind == 1;
+    one.flush = kind == 2;
+    one.zeroes = kind == 3;
+    one.dsm = kind == 4;
+    one.commands = 4;
+    run_traffic(b, one);
+  }
+
+  b.phase("write, then read the same blocks back");
+  for (int i = 0; i < 8 && b.ok(); ++i) {
+    Pending w;
+    w.command.opcode = OpWrite;
+    w.command.nsid = 1;
+    w.command.slba = 1000 + 64 * i;
+    w.command.nlb = uint16_t(8 * i + 7);
+    w.command.cid = b.driver.next_cid();
+    b.driver.build_pointer(w, b.model.stream_bytes(w.command), PtrMode::PrpOffset, false);
+    b.driver.fill_write_stream(w);
+    b.driver.submit(1, std::move(w));
+    b.run_until([&] { return b.driver.outstanding() == 0; }, 200000, "write");
+    Pending r;
+    r.command.opcode = OpRead;
+    r.command.nsid = 1;
+    r.command.slba = 1000 + 64 * i;
+    r.command.nlb = uint16_t(8 * i + 7);
+    r.command.cid = b.driver.next_cid();
+    b.driver.build_pointer(r, b.model.stream_bytes(r.command), PtrMode::PrpChain, true);
+    b.driver.submit(1, std::move(r));
+    b.run_until([&] { return b.driver.outstanding() == 0; }, 200000, "read back");
+  }
+
+  b.phase("entry checks");
+  auto bad = [&](auto edit) {
+    Pending p;
+    p.command.opcode = OpRead;
+    p.command.nsid = 1;
+    p.command.nlb = 7;
+    p.command.cid = b.driver.next_cid();
+    b.driver.build_pointer(p, 4096, PtrMode::Prp, true);
+    edit(p.command);
+    b.driver.submit(1, std::move(p));
+  };
+  bad([](Command& c) { c.opcode = 0x7E; });
+  bad([](Command& c) { c.fuse = 1; });
+  bad([](Command& c) { c.nsid = 0; });
+  bad([](Command& c) { c.nsid = 7; });
+  bad([](Command& c) { c.prinfo = Pract; });
+  bad([](Command& c) { c.nlb = 2000; });
+  bad([](Command& c) { c.slba = (1u << 22) - 4; });
+  bad([](Command& c) { c.dptr1 |= 2; });
+  bad([](Command& c) { c.psdt = 3; });
+  b.run_until([&] { return b.driver.outstanding() == 0; }, 200000, "entry check failures");
+
+  b.phase("entry checks that fail together, reported in the order of the specification");
+  bad([](Command& c) {
+    c.nlb = 2000;
+    c.slba = (1u << 22) - 100;
+  });
+  bad([](Command& c) {
+    c.slba = (1u << 22) - 4;
+    c.dptr1 |= 2;
+  });
+  b.run_until([&] { return b.driver.outstanding() == 0; }, 200000, "combined entry check failures");
+  for (int which = 0; which < 2 && b.ok(); ++which) {
+    Pending first;
+    first.command.opcode = OpRead;
+    first.command.nsid = 1;
+    first.command.slba = 7000;
+    first.command.nlb = 1023;
+    first.command.cid = b.driver.next_cid();
+    const uint16_t cid = first.command.cid;
+    b.driver.build_pointer(first, b.model.stream_bytes(first.command), PtrMode::Prp, true);
+    b.driver.submit(1, std::move(first), false);
+    Pending second;
+    second.cid_conflict = true;
+    second.command.opcode = OpRead;
+    second.command.nsid = 1;
+    second.command.nlb = 7;
+    second.command.cid = cid;
+    b.driver.build_pointer(second, 4096, PtrMode::Prp, true);
+    if (which == 0) second.command.dptr1 |= 2;
+    if (which == 1) second.command.slba = (1u << 22) - 4;
+    b.driver.submit(1, std::move(second));
+    b.run_until([&] { return b.driver.outstanding() == 0; }, 400000, "CID conflict");
+  }
+
+  b.phase("Flush with NSID FFFFFFFFh, refused");
+  Pending flush;
+  flush.command.opcode = OpFlush;
+  flush.command.nsid = 0xFFFFFFFF;
+  flush.command.cid = b.driver.next_cid();
+  b.driver.submit(1, std::move(flush));
+  b.run_until([&] { return b.driver.outstanding() == 0; }, 200000, "broadcast Flush");
+  finish(b);
+}
+
+void test_queue_wrap(Bench& b) {
+  Setup s;
+  s.admin_size = 4;
+  s.queues = {{1, 5, 3, 1, 2}};
+  if (!bring_up(b, s)) return;
+  b.phase("both rings wrap many times");
+  Traffic t;
+  t.depth = 4;
+  t.commands = 120;
+  t.max_blocks = 8;
+  run_traffic(b, t);
+  for (int i = 0; i < 6 && b.ok(); ++i) admin(b, AdmSetFeatures, 0, 0x07, 0x007F007F, 0, st::Success);
+  finish(b);
+}
+
+void test_cq_full_late(Bench& b) {
+  Setup s;
+  s.queues = {{1, 64, 4, 1, 2}, {2, 16, 16, 2, 2}};
+  if (!bring_up(b, s)) return;
+  b.phase("CQ 1 of 4 entries full while its head doorbells come 3000 cycles late");
+  b.driver.cq_doorbell_delay = 3000;
+  b.driver.cq_doorbell_batch = 2;
+  Traffic t;
+  t.queues = {1, 2};
+  t.depth = 24;
+  t.commands = 160;
+  t.max_blocks = 4;
+  run_traffic(b, t);
+  finish(b);
+}
+
+void test_bad_doorbell(Bench& b) {
+  Setup s;
+  s.queues = {{1, 16, 16, 1, 2}};
+  if (!bring_up(b, s)) return;
+  b.phase("invalid doorbell registers and values, with an Asynchronous Event Request held");
+  bool aer_done = false;
+  Completion aer_completion;
+  Pending aer;
+  aer.admin = true;
+  aer.command.cid = b.driver.next_cid();
+  aer.command.opcode = AdmAer;
+  aer.sqe.fill(0);
+  aer.sqe[0] = AdmAer;
+  aer.done = [&](const Completion& c) {
+    aer_completion = c;
+    aer_done = true;
+  };
+  b.driver.submit(0, std::move(aer));
+  b.run(2000);
+  bar_write(b, sq_doorbell(77), 3);    // queue does not exist
+  bar_write(b, cq_doorbell(77), 3);
+  bar_write(b, sq_doorbell(1), 16);    // not below the size
+  bar_write(b, cq_doorbell(1), 40);
+  bar_write(b, cq_doorbell(1), 5);     // nothing posted
+  bar_write(b, sq_doorbell(128), 1);
+  b.run_until([&] { return b.fw.doorbell_events >= 6 && aer_done; }, 40000, "doorbell events and the AER");
+  // Queue and kind of each refused write, as the firmware window reports them
+  const uint32_t expected[6][3] = {{77, 1, 0}, {77, 0, 1}, {1, 2, 0}, {1, 0, 2}, {1, 0, 2}, {128, 1, 0}};
+  for (size_t i = 0; i < 6 && i < b.fw.doorbell_event_log.size(); ++i) {
+    const uint32_t e = b.fw.doorbell_event_log[i];
+    if ((e & 0xFF) != expected[i][0] || ((e >> 8) & 3) != expected[i][1] || ((e >> 10) & 3) != expected[i][2])
+      Checker::get().fail(b.cycle, format("doorbell event %zu is %08x, expected queue %u SQ kind %u CQ kind %u", i, e,
+                                          expected[i][0], expected[i][1], expected[i][2]));
+  }
+  if (aer_done && (aer_completion.status != st::Success || (aer_completion.dw0 & 7) != 0 ||
+                   ((aer_completion.dw0 >> 16) & 0xFF) != 0x01))
+    Checker::get().fail(b.cycle, format("AER completion dw0 %08x status %s", aer_completion.dw0,
+                                        aer_completion.status.text().c_str()));
+  b.phase("the queues still work");
+  Traffic t;
+  t.commands = 40;
+  run_traffic(b, t);
+  finish(b);
+}
+
+void test_random_prp(Bench& b) {
+  Setup s;
+  s.queues = {{1, 64, 64, 1, 2}, {2, 64, 64, 2, 2}, {3, 32, 32, 3, 2}, {4, 128, 128, 4, 2}};
+  if (!bring_up(b, s)) return;
+  b.phase("random Reads and Writes, PRP1, PRP2, lists and chained lists");
+  b.host.config.read_latency_min = 200;
+  b.host.config.read_latency_max = 900;
+  Traffic t;
+  t.queues = {1, 2, 3, 4};
+  t.depth = 12;
+  t.commands = 400;
+  t.max_blocks = 300;
+  t.nsid = 1;
+  run_traffic(b, t);
+  t.nsid = 2;
+  t.max_blocks = 40;
+  t.commands = 200;
+  run_traffic(b, t);
+  finish(b);
+}
+
+void test_host_ooo(Bench& b) {
+  Setup s;
+  s.queues = {{1, 64, 64, 1, 2}, {2, 64, 64, 2, 2}};
+  if (!bring_up(b, s)) return;
+  b.phase("host memory out of order, interleaved, random latency and backpressure");
+  HostMemConfig& h = b.host.config;
+  h.interleave = true;
+  h.read_latency_min = 50;
+  h.read_latency_max = 2000;
+  h.write_latency_min = 20;
+  h.write_latency_max = 1500;
+  h.ar_ready = 0.6;
+  h.aw_ready = 0.6;
+  h.w_ready = 0.7;
+  h.r_stall = 0.3;
+  b.backend.config.req_ready = 0.5;
+  b.backend.config.sts_valid = 0.5;
+  b.msix.ready = 0.3;
+  b.bar.aw_w_skew = 0.5;
+  b.bme_period = 7000;
+  b.bme_low = 600;
+  Traffic t;
+  t.queues = {1, 2};
+  t.depth = 16;
+  t.commands = 400;
+  t.max_blocks = 64;
+  t.read = 40;
+  t.write = 40;
+  t.flush = 5;
+  t.zeroes = 10;
+  t.dsm = 5;
+  run_traffic(b, t);
+  b.bme_period = 0;
+  b.pins.ctrl.bus_master_en = true;
+  finish(b);
+}
+
+void test_media_errors(Bench& b) {
+  Setup s;
+  if (!bring_up(b, s)) return;
+  b.phase("media errors of every code");
+  const uint8_t codes[] = {0x01, 0x02, 0x03, 0x04, 0x3F};
+  for (int i = 0; i < 5; ++i) b.backend.errors.push_back({0xFF, 0, uint64_t(5000 + 1000 * i), uint64_t(5000 + 1000 * i), codes[i]});
+  Traffic t;
+  t.commands = 300;
+  t.max_blocks = 64;
+  t.lba_base = 4800;
+  t.lba_span = 5200;
+  t.zeroes = 10;
+  run_traffic(b, t);
+  b.backend.errors.clear();
+  b.phase("clean traffic afterwards, no slot lost");
+  Traffic clean;
+  clean.commands = 100;
+  clean.max_blocks = 256;
+  clean.depth = 16;
+  run_traffic(b, clean);
+  finish(b);
+}
+
+void test_prp_list_error(Bench& b) {
+  Setup s;
+  if (!bring_up(b, s)) return;
+  b.phase("SLVERR on a PRP list fetch in mid-transfer");
+  for (int i = 0; i < 16 && b.ok(); ++i) {
+    Pending p;
+    p.command.opcode = i & 1 ? OpWrite : OpRead;
+    p.command.nsid = 1;
+    p.command.slba = 64 * i;
+    p.command.nlb = 255;  // 128 KiB, 32 list entries
+    p.command.cid = b.driver.next_cid();
+    b.driver.build_pointer(p, b.model.stream_bytes(p.command), i & 2 ? PtrMode::PrpChain : PtrMode::PrpOffset,
+                           p.command.opcode == OpRead);
+    if (p.command.opcode == OpWrite) b.driver.fill_write_stream(p);
+    // Fault the list entry of page 20
+    const Walk walk = walk_prp(b.host, p.command.dptr1, p.command.dptr2, b.model.stream_bytes(p.command));
+    const auto entry = walk.list_reads.at(19);
+    b.host.errors.push_back({entry.first, 8, true, false});
+    b.driver.submit(1, std::move(p));
+    b.run_until([&] { return b.driver.outstanding() == 0; }, 400000, "faulted command");
+    b.host.errors.clear();
+  }
+  b.phase("clean traffic afterwards, no slot or walker lost");
+  Traffic t;
+  t.commands = 200;
+  t.depth = 32;
+  t.max_blocks = 1024;
+  run_traffic(b, t);
+  finish(b);
+}
+
+void test_write_fill_slots(Bench& b) {
+  Setup s;
+  s.queues = {{1, 64, 64, 1, 2}, {2, 64, 64, 2, 2}};
+  if (!bring_up(b, s)) return;
+  b.phase("512 KiB Writes that need every write-class slot, media slowed");
+  b.backend.config.latency_min = 4 * CyclesPerMicrosecond;
+  b.backend.config.latency_max = 4 * CyclesPerMicrosecond;
+  Traffic t;
+  t.queues = {1, 2};
+  t.depth = 3;
+  t.commands = 12;
+  t.read = 20;
+  t.write = 80;
+  t.min_blocks = 1024;
+  t.max_blocks = 1024;
+  t.modes = {PtrMode::Prp, PtrMode::PrpChain};
+  run_traffic(b, t);
+  finish(b);
+}
+
+void test_qd512(Bench& b) {
+  Setup s;
+  s.queues.clear();
+  for (uint16_t q = 1; q <= 64; ++q) s.queues.push_back({q, 16, 16, uint16_t(1 + q % 16), uint8_t(q % 4)});
+  s.wrr = true;
+  if (!bring_up(b, s)) return;
+  b.fw.set_arbitration(true, 3, 1, 3, 7);
+  b.phase("512 in flight over 64 queues with weighted round robin");
+  Traffic t;
+  for (uint16_t q = 1; q <= 64; ++q) t.queues.push_back(q);
+  t.depth = 8;
+  t.commands = 3000;
+  t.max_blocks = 8;
+  t.read = 70;
+  t.write = 30;
+  run_traffic(b, t);
+  finish(b);
+}
+
+void test_sgl(Bench& b) {
+  Setup s;
+  if (!bring_up(b, s)) return;
+  b.phase("SGL data blocks, bit buckets, chained segments");
+  Traffic t;
+  t.commands = 300;
+  t.max_blocks = 64;
+  t.modes = {PtrMode::Sgl, PtrMode::SglBucket};
+  t.dsm = 5;
+  run_traffic(b, t);
+  finish(b);
+}
+
+void test_pi(Bench& b) {
+  Setup s;
+  s.ns[2] = {true, 512, 8, 1, 1u << 20};
+  s.ns[3] = {true, 4096, 8, 2, 1u << 18};
+  if (!bring_up(b, s)) return;
+  b.phase("512+8 type 1, PRACT 0, PI straddling 4 KiB pages");
+  Traffic t;
+  t.nsid = 3;
+  t.commands = 150;
+  t.max_blocks = 40;
+  t.prinfo = PrchkGuard | PrchkApp | PrchkRef;
+  run_traffic(b, t);
+  b.phase("PRACT 1, insert and strip");
+  t.prinfo = Pract | PrchkGuard | PrchkRef;
+  run_traffic(b, t);
+  t.nsid = 4;
+  run_traffic(b, t);
+  b.phase("bad guard on a Write: the failing chunk never reaches media");
+  for (int i = 0; i < 4 && b.ok(); ++i) {
+    Pending p;
+    p.command.opcode = OpWrite;
+    p.command.nsid = 3;
+    p.command.slba = 50000 + 64 * i;
+    p.command.nlb = 31;
+    p.command.prinfo = PrchkGuard;
+    p.command.ilbrt = uint32_t(p.command.slba);
+    p.command.cid = b.driver.next_cid();
+    b.driver.build_pointer(p, b.model.stream_bytes(p.command), PtrMode::PrpOffset, false);
+    b.driver.fill_write_stream(p, true, 9 + 5 * i);
+    b.driver.submit(1, std::move(p));
+    b.run_until([&] { return b.driver.outstanding() == 0; }, 300000, "guard error");
+  }
+  finish(b);
+}
+
+// Abort by SQID and CID through the firmware window
+void test_abort(Bench& b) {
+  Setup s;
+  if (!bring_up(b, s)) return;
+  for (int i = 0; i < 6 && b.ok(); ++i) {
+    b.phase(format("abort %d of a long Read in flight", i));
+    Pending p;
+    p.command.opcode = OpRead;
+    p.command.nsid = 1;
+    p.command.slba = 20000 + 2048 * i;
+    p.command.nlb = 1023;
+    p.command.cid = b.driver.next_cid();
+    p.also_allowed.push_back(st::AbortRequested);
+    const uint16_t cid = p.command.cid;
+    b.driver.build_pointer(p, b.model.stream_bytes(p.command), PtrMode::PrpChain, true);
+    b.driver.submit(1, std::move(p));
+    b.run(200 + 3000 * i);
+    Completion c;
+    admin(b, AdmAbort, 0, 1u | (uint32_t(cid) << 16), 0, 0, st::Success, &c);
+    b.run_until([&] { return b.driver.outstanding() == 0; }, 600000, "aborted Read");
+  }
+  b.phase("abort of a CID that is not in flight reports not aborted");
+  Completion c;
+  if (admin(b, AdmAbort, 0, 1u | (0xBEEFu << 16), 0, 0, st::Success, &c) && !(c.dw0 & 1))
+    Checker::get().fail(b.cycle, "Abort of an unknown CID reported aborted");
+  finish(b);
+}
+
+// Controller disable with commands in flight
+void test_disable(Bench& b) {
+  Setup s;
+  s.queues = {{1, 256, 256, 1, 2}, {2, 256, 256, 2, 2}};
+  if (!bring_up(b, s)) return;
+  b.phase("CC.EN to 0 with commands in flight");
+  for (uint16_t q = 1; q <= 2; ++q) {
+    for (int i = 0; i < 200; ++i) {
+      Pending p;
+      Traffic t;
+      uint64_t lba = 0;
+      t.max_blocks = 64;
+      if (make_command(b, t, lba, p)) b.driver.submit(q, std::move(p), false);
+    }
+    b.driver.ring_sq(q);
+  }
+  b.run(3000);
+  bar_write(b, RegCc, CcQueueSizes);
+  uint32_t csts = 1;
+  for (int i = 0; i < 2000 && (csts & 1); ++i) {
+    b.run(64);
+    csts = bar_read(b, RegCsts);
+  }
+  if (csts & 1) Checker::get().fail(b.cycle, "CSTS.RDY did not fall");
+  b.run(2000);
+  if (!b.host.idle()) Checker::get().fail(b.cycle, "host bursts still open after CSTS.RDY fell");
+  if (!b.backend.idle()) Checker::get().fail(b.cycle, "media requests still open after CSTS.RDY fell");
+  b.driver.discard_all(true);
+  const uint32_t aqa = bar_read(b, RegAqa);
+  if (aqa != ((uint32_t(s.admin_size - 1) << 16) | (s.admin_size - 1u)))
+    Checker::get().fail(b.cycle, format("AQA %08x not kept over the disable", aqa));
+
+  b.phase("enable again and run traffic");
+  bar_write(b, RegCc, CcEnable | CcQueueSizes);
+  csts = 0;
+  for (int i = 0; i < 400 && !(csts & 1); ++i) {
+    b.run(64);
+    csts = bar_read(b, RegCsts);
+  }
+  for (const QueueSpec& q : s.queues) create_queue(b, q);
+  Traffic t;
+  t.queues = {1, 2};
+  t.commands = 200;
+  t.depth = 32;
+  run_traffic(b, t);
+  finish(b);
+}
+
+void test_flr(Bench& b) {
+  Setup s;
+  if (!bring_up(b, s)) return;
+  b.phase("FLR with commands in flight");
+  Traffic t;
+  t.commands = 0;
+  for (int i = 0; i < 40; ++i) {
+    Pending p;
+    uint64_t lba = 0;
+    if (make_command(b, t, lba, p)) b.driver.submit(1, std::move(p), false);
+  }
+  b.driver.ring_sq(1);
+  b.run(2500);
+  b.pins.ctrl.flr_req = true;
+  b.run_until([&] { return b.pins.ctrl.flr_done; }, 400000, "flr_done_o");
+  b.pins.ctrl.flr_req = false;
+  b.phase("BAR0 and APB access in the first cycle after the FLR ends");
+  bool vs_done = false, apb_done = false;
+  uint32_t vs = 0;
+  b.bar.read32(RegVs, [&](uint64_t, uint32_t v) {
+    vs = v;
+    vs_done = true;
+  });
+  b.apb.read(fwreg::SqArb, [&](uint64_t, uint32_t, bool e) {
+    if (e) Checker::get().fail(b.cycle, "PSLVERR on the first APB access after the FLR");
+    apb_done = true;
+  });
+  b.run_until([&] { return vs_done && apb_done; }, 2000, "first accesses after the FLR");
+  if (vs != 0x00010400) Checker::get().fail(b.cycle, format("VS %08x after the FLR", vs));
+  if (b.pins.ctrl.flr_done) Checker::get().fail(b.cycle, "flr_done_o still high after flr_req_i fell");
+  b.driver.discard_all(false);
+  const uint32_t aqa = bar_read(b, RegAqa);
+  const uint32_t cc = bar_read(b, RegCc);
+  const uint32_t vector_data = bar_read(b, uint16_t(RegMsixTable + 16 + 8));
+  if (aqa || cc || vector_data)
+    Checker::get().fail(b.cycle, format("after FLR: AQA %08x CC %08x MSI-X data %08x, expected zeros", aqa, cc,
+                                        vector_data));
+  b.phase("bring up again after the FLR");
+  b.irq.vectors.clear();
+  b.irq.cq_vector.clear();
+  if (!bring_up(b, s)) return;
+  Traffic again;
+  again.commands = 100;
+  run_traffic(b, again);
+  finish(b);
+}
+
+void test_quiesce(Bench& b) {
+  Setup s;
+  if (!bring_up(b, s)) return;
+  b.phase("quiesce with traffic and an Asynchronous Event Request held by firmware");
+  Pending aer;
+  aer.admin = true;
+  aer.any_status = true;
+  aer.command.cid = b.driver.next_cid();
+  aer.command.opcode = AdmAer;
+  aer.sqe.fill(0);
+  aer.sqe[0] = AdmAer;
+  b.driver.submit(0, std::move(aer));
+  Traffic t;
+  t.commands = 60;
+  t.depth = 16;
+  uint64_t lba = 0;
+  for (int i = 0; i < 30; ++i) {
+    Pending p;
+    if (make_command(b, t, lba, p)) b.driver.submit(1, std::move(p), false);
+  }
+  b.driver.ring_sq(1);
+  b.run(1500);
+  b.pins.ctrl.quiesce_req = true;
+  b.run_until([&] { return b.pins.ctrl.quiesce_ack; }, 600000, "pm_quiesce_ack_o");
+  if (b.driver.fetched_outstanding() > 0)
+    Checker::get().fail(b.cycle, format("quiesce acknowledged with %zu fetched commands outstanding",
+                                        b.driver.fetched_outstanding()));
+  b.phase("doorbells recorded while quiesced");
+  for (int i = 0; i < 10; ++i) {
+    Pending p;
+    if (make_command(b, t, lba, p)) b.driver.submit(1, std::move(p), false);
+  }
+  b.driver.ring_sq(1);
+  b.run(3000);
+  if (b.host.read_bursts && b.pins.host.arvalid) Checker::get().fail(b.cycle, "fetch while quiesced");
+  b.pins.ctrl.quiesce_req = false;
+  b.run_until([&] { return b.driver.outstanding() <= 1; }, 400000, "resume after quiesce");
+  finish(b, false);
+}
+
+void test_reset_mid(Bench& b) {
+  Setup s;
+  if (!bring_up(b, s)) return;
+  b.phase("rst_ni in mid-traffic");
+  Traffic t;
+  t.commands = 0;
+  uint64_t lba = 0;
+  for (int i = 0; i < 40; ++i) {
+    Pending p;
+    if (make_command(b, t, lba, p)) b.driver.submit(1, std::move(p), false);
+  }
+  b.driver.ring_sq(1);
+  b.run(3000);
+  b.driver.discard_all(false);
+  b.irq.vectors.clear();
+  b.irq.cq_vector.clear();
+  b.phase("bring up again, first access in the first cycle after reset");
+  if (!bring_up(b, s)) return;
+  Traffic again;
+  again.commands = 100;
+  run_traffic(b, again);
+  finish(b);
+}
+
+// Measurements
+
+void set_perf_host(Bench& b) {
+  HostMemConfig& h = b.host.config;
+  h.read_latency_min = h.read_latency_max = CyclesPerMicrosecond;
+  h.write_latency_min = h.write_latency_max = CyclesPerMicrosecond;
+  h.interleave = true;
+  h.ar_ready = 0.9;
+  h.aw_ready = 0.9;
+  h.w_ready = 0.95;
+  h.r_stall = 0.05;
+  b.backend.config.latency_min = CyclesPerMicrosecond;
+  b.backend.config.latency_max = 4 * CyclesPerMicrosecond;
+  b.driver.check_data = true;
+  b.progress_every = 20000;
+}
+
+void test_perf_seq(Bench& b) {
+  Setup s;
+  s.queues = {{1, 64, 64, 1, 2}, {2, 64, 64, 2, 2}, {3, 64, 64, 3, 2}, {4, 64, 64, 4, 2}};
+  if (!bring_up(b, s)) return;
+  set_perf_host(b);
+  for (int pass = 0; pass < 2 && b.ok(); ++pass) {
+    const bool reads = pass == 0;
+    b.phase(reads ? "128 KiB sequential Reads, QD 32 over 4 queues" : "128 KiB sequential Writes, QD 32 over 4 queues");
+    Traffic t;
+    t.queues = {1, 2, 3, 4};
+    t.depth = 8;
+    t.read = reads ? 100 : 0;
+    t.write = reads ? 0 : 100;
+    t.min_blocks = t.max_blocks = 256;
+    t.sequential = true;
+    t.lba_span = 1u << 21;
+    t.modes = {PtrMode::Prp};
+    t.commands = ~0ull;
+    // Keep the queues full while the window runs
+    uint64_t next_lba = 0;
+    const uint64_t warm_end = b.cycle + 10000;
+    bool measured = false;
+    while (b.ok() && !measured) {
+      for (uint16_t q : t.queues) {
+        while (b.driver.outstanding(q) < t.depth && !b.driver.sq_full(q)) {
+          Pending p;
+          if (!make_command(b, t, next_lba, p)) break;
+          b.driver.submit(q, std::move(p), false);
+        }
+        b.driver.ring_sq(q);
+      }
+      b.step();
+      if (b.cycle >= warm_end) {
+        b.host.start_window();
+        for (int i = 0; i < 20000 && b.ok(); ++i) {
+          for (uint16_t q : t.queues) {
+            while (b.driver.outstanding(q) < t.depth && !b.driver.sq_full(q)) {
+              Pending p;
+              if (!make_command(b, t, next_lba, p)) break;
+              b.driver.submit(q, std::move(p), false);
+            }
+            b.driver.ring_sq(q);
+          }
+          b.step();
+        }
+        b.host.stop_window();
+        measured = true;
+      }
+    }
+    const uint64_t held = reads ? b.host.w_held() : b.host.r_held();
+    const uint64_t beats = reads ? b.host.w_beats() : b.host.r_beats();
+    const uint64_t open = b.host.window_cycles() - held;
+    const double share = open ? double(beats) / double(open) : 0.0;
+    std::printf("[%10llu] MEASURE sequential %s: %llu payload beats over %llu cycles not held back, %.1f%%, target 90%%\n",
+                (unsigned long long)b.cycle, reads ? "Read (host W)" : "Write (host R)", (unsigned long long)beats,
+                (unsigned long long)open, 100.0 * share);
+    if (share < 0.90) Checker::get().fail(b.cycle, format("sequential payload %.1f%% below 90%%", 100 * share));
+    b.run_until([&] { return b.driver.outstanding() == 0; }, 2000000, "drain");
+  }
+  finish(b);
+}
+
+void test_perf_rand(Bench& b) {
+  Setup s;
+  s.queues.clear();
+  for (uint16_t q = 1; q <= 16; ++q) s.queues.push_back({q, 32, 32, q, 2});
+  if (!bring_up(b, s)) return;
+  set_perf_host(b);
+  b.phase("4 KiB random Reads, QD 128 over 16 queues");
+  Traffic t;
+  for (uint16_t q = 1; q <= 16; ++q) t.queues.push_back(q);
+  t.depth = 8;
+  t.read = 100;
+  t.write = 0;
+  t.nsid = 2;
+  t.min_blocks = t.max_blocks = 1;
+  t.lba_span = 1u << 19;
+  t.modes = {PtrMode::Prp};
+  uint64_t next_lba = 0;
+  const uint64_t warm_end = b.cycle + 10000;
+  bool window = false;
+  uint64_t window_end = 0;
+  while (b.ok()) {
+    for (uint16_t q : t.queues) {
+      while (b.driver.outstanding(q) < t.depth && !b.driver.sq_full(q)) {
+        Pending p;
+        if (!make_command(b, t, next_lba, p)) break;
+        b.driver.submit(q, std::move(p), false);
+      }
+      b.driver.ring_sq(q);
+    }
+    b.step();
+    if (!window && b.cycle >= warm_end) {
+      b.host.start_window();
+      window = true;
+      window_end = b.cycle + 20000;
+    }
+    if (window && b.cycle >= window_end) break;
+  }
+  b.host.stop_window();
+  const uint64_t open = b.host.window_cycles() - b.host.w_held();
+  const double share = open ? double(b.host.w_beats()) / double(open) : 0.0;
+  std::printf("[%10llu] MEASURE random 4 KiB Read (host W): %llu payload beats over %llu cycles not held back, %.1f%%, "
+              "target 85%%\n",
+              (unsigned long long)b.cycle, (unsigned long long)b.host.w_beats(), (unsigned long long)open,
+              100.0 * share);
+  if (share < 0.85) Checker::get().fail(b.cycle, format("random read payload %.1f%% below 85%%", 100 * share));
+  b.run_until([&] { return b.driver.outstanding() == 0; }, 2000000, "drain");
+  finish(b);
+}
+
+void test_idle_power(Bench& b) {
+  Setup s;
+  if (!bring_up(b, s)) return;
+  b.phase("single commands with idle gaps: doorbell to request, clock-enable fall");
+  // Firmware answers its interrupt only, because a window access wakes the unit behind it
+  b.fw.poll_interval = 1u << 30;
+  uint64_t worst_fall = 0;
+  unsigned falls = 0;
+  for (int i = 0; i < 30 && b.ok(); ++i) {
+    Traffic t;
+    t.commands = 1;
+    t.depth = 1;
+    t.max_blocks = 8;
+    run_traffic(b, t);
+    b.run(600);
+    if (b.pins.ctrl.clk_en != 0) {
+      Checker::get().fail(b.cycle, format("pm_clk_en_o %03x 600 cycles after the last completion",
+                                          b.pins.ctrl.clk_en));
+      continue;
+    }
+    const uint64_t fall = b.clk_en_all_low > b.last_entry_b ? b.clk_en_all_low - b.last_entry_b : 0;
+    worst_fall = std::max(worst_fall, fall);
+    ++falls;
+  }
+  std::printf("[%10llu] MEASURE clock-enable fall: worst %llu cycles from the last completion B over %u commands, "
+              "target 32\n",
+              (unsigned long long)b.cycle, (unsigned long long)worst_fall, falls);
+  if (worst_fall > 32) Checker::get().fail(b.cycle, format("clock enables fell %llu cycles after the last B",
+                                                           (unsigned long long)worst_fall));
+  uint64_t worst = 0;
+  for (uint64_t l : b.doorbell_latency) worst = std::max(worst, l);
+  std::printf("[%10llu] MEASURE doorbell W handshake to pm_clk_en_o[0] rise: worst %llu cycles over %zu doorbells, "
+              "target 4\n",
+              (unsigned long long)b.cycle, (unsigned long long)worst, b.doorbell_latency.size());
+  if (b.doorbell_latency.empty()) Checker::get().fail(b.cycle, "no doorbell found kh_sqarb gated, nothing measured");
+  if (worst > 4) Checker::get().fail(b.cycle, format("doorbell to request %llu cycles", (unsigned long long)worst));
+  finish(b);
+}
+
+void test_msix_agg(Bench& b) {
+  Setup s;
+  s.queues = {{1, 128, 128, 1, 2}, {2, 128, 128, 2, 2}};
+  if (!bring_up(b, s)) return;
+  b.phase("aggregation threshold 8, time 100 ticks");
+  b.fw.set_coalescing(7, 100);
+  b.irq.threshold = 8;
+  b.irq.time_cycles = 100 * CyclesPerMicrosecond;
+  b.irq.enforce_time = true;
+  Traffic t;
+  t.queues = {1, 2};
+  t.depth = 32;
+  t.commands = 800;
+  t.max_blocks = 8;
+  run_traffic(b, t);
+  b.phase("function mask set for part of the traffic, pending messages after it clears");
+  b.irq.enforce_time = false;
+  b.mask_period = 30000;
+  b.mask_high = 10000;
+  t.commands = 400;
+  run_traffic(b, t);
+  b.mask_period = 0;
+  b.pins.msix.func_mask = false;
+  b.run(100 * CyclesPerMicrosecond + 2000);
+  for (const auto& entry : b.irq.vectors) {
+    std::printf("[%10llu] MEASURE MSI-X vector %u: %llu entries, %llu messages, longest wait %llu cycles\n",
+                (unsigned long long)b.cycle, entry.first, (unsigned long long)entry.second.entries,
+                (unsigned long long)entry.second.messages, (unsigned long long)entry.second.max_wait);
+  }
+  b.irq.final_check(b.cycle, true);
+  finish(b);
+}
+
+void test_bank_ratio(Bench& b) {
+  Setup s;
+  s.ns[2] = {true, 512, 8, 1, 1u << 20};
+  if (!bring_up(b, s)) return;
+  b.phase("bank accesses against the payload minimum");
+  uint64_t base_selects = 0, base_payload = 0;
+  bool ready = false;
+  if (!b.fw.read_bank_counters([&](uint64_t selects, uint64_t payload) {
+        base_selects = selects;
+        base_payload = payload;
+        ready = true;
+      })) {
+    Checker::get().fail(b.cycle, "firmware: the window 3 bank counters are not specified yet (doc/units)");
+    return;
+  }
+  b.run_until([&] { return ready; }, 10000, "bank counters");
+  Traffic t;
+  t.commands = 200;
+  t.min_blocks = 64;
+  t.max_blocks = 256;
+  run_traffic(b, t);
+  ready = false;
+  uint64_t selects = 0, payload = 0;
+  b.fw.read_bank_counters([&](uint64_t s2, uint64_t p2) {
+    selects = s2 - base_selects;
+    payload = p2 - base_payload;
+    ready = true;
+  });
+  b.run_until([&] { return ready; }, 10000, "bank counters");
+  const double ratio = payload ? double(selects) / double(payload) : 0.0;
+  std::printf("[%10llu] MEASURE bank selects %llu against a payload minimum of %llu: %.3fx, target 1.05x\n",
+              (unsigned long long)b.cycle, (unsigned long long)selects, (unsigned long long)payload, ratio);
+  if (payload == 0 || ratio > 1.05) Checker::get().fail(b.cycle, format("bank access ratio %.3f", ratio));
+  if (!b.lean) {
+    b.phase("the same on 512+8 blocks with PI");
+    ready = false;
+    b.fw.read_bank_counters([&](uint64_t s1, uint64_t p1) {
+      base_selects = s1;
+      base_payload = p1;
+      ready = true;
+    });
+    b.run_until([&] { return ready; }, 10000, "bank counters");
+    Traffic pi = t;
+    pi.nsid = 3;
+    pi.prinfo = PrchkGuard;
+    run_traffic(b, pi);
+    ready = false;
+    b.fw.read_bank_counters([&](uint64_t s2, uint64_t p2) {
+      selects = s2 - base_selects;
+      payload = p2 - base_payload;
+      ready = true;
+    });
+    b.run_until([&] { return ready; }, 10000, "bank counters");
+    const double pi_ratio = payload ? double(selects) / double(payload) : 0.0;
+    std::printf("[%10llu] MEASURE bank selects %llu against a payload minimum of %llu with PI: %.3fx, target 1.05x\n",
+                (unsigned long long)b.cycle, (unsigned long long)selects, (unsigned long long)payload, pi_ratio);
+    if (payload == 0 || pi_ratio > 1.05) Checker::get().fail(b.cycle, format("bank access ratio with PI %.3f", pi_ratio));
+  }
+  finish(b);
+}
+
+const TopTest tests[] = {
+    {"first_cycle", test_first_cycle},
+    {"registers", test_registers},
+    {"enable", test_enable},
+    {"io_basic", test_io_basic},
+    {"queue_wrap", test_queue_wrap},
+    {"cq_full_late", test_cq_full_late},
+    {"bad_doorbell", test_bad_doorbell},
+    {"random_prp", test_random_prp},
+    {"host_ooo", test_host_ooo},
+    {"media_errors", test_media_errors},
+    {"prp_list_error", test_prp_list_error},
+    {"write_fill_slots", test_write_fill_slots},
+    {"qd512", test_qd512},
+    {"sgl", test_sgl},
+    {"pi", test_pi},
+    {"abort", test_abort},
+    {"disable", test_disable},
+    {"flr", test_flr},
+    {"quiesce", test_quiesce},
+    {"reset_mid", test_reset_mid},
+    {"perf_seq", test_perf_seq},
+    {"perf_rand", test_perf_rand},
+    {"idle_power", test_idle_power},
+    {"msix_agg", test_msix_agg},
+    {"bank_ratio", test_bank_ratio},
+};
+
+}  // namespace
+
+const TopTest* find_test(const std::string& name) {
+  for (const TopTest& t : tests) {
+    if (name == t.name) return &t;
+  }
+  return nullptr;
+}
+
+void list_tests() {
+  for (const TopTest& t : tests) std::printf("  %s\n", t.name);
+}
+
+}  // namespace kh
