@@ -1,0 +1,150 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and who had only the requirements and
+the plan. They worked concrete cases through it (operations meeting on the same state, full queues, errors and resets
+in mid-operation) and recomputed its budgets. A second review of the plan added the cases R2-1 to R2-5. Each row gives
+the failing case, its severity, the fix now in the design, and the test or run that covers it. A row whose cover is
+"none yet" has no test that shows the fix, and is listed in doc/known_issues.rst.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 8 26 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - CQ 5 is full when tag 17 retires. Its completion is staged by tag and the tag goes back to the pool. The next
+       entry gets tag 17, fails a check, and overwrites the staging entry and its list link, so one completion is
+       lost and another is doubled.
+     - high
+     - The tag and the per-SQ count return on the B response of the entry's burst.
+     - @DR1@
+   * - DR-2
+     - A 4 KiB Read's walker hands over its only segment, marked last, before any AW is issued. The burst count is
+       zero, so the host phase reports done and the completion is written before the data.
+     - high
+     - A burst is counted when its segment is accepted. The host phase is done when the last-marked segment is
+       accepted and the count is zero.
+     - @DR2@
+   * - DR-3
+     - The write class is at its cap, the drain stops and the walkers take all 64 read tags. The drain enters walker
+       A's chunk and frees one tag, which walker B takes. A cannot issue the burst that the drain waits for.
+     - high
+     - Each walker keeps 2 read tags of its own.
+     - @DR3@
+   * - DR-4
+     - Firmware fills slot F for Set Features data, but port 0 allocates and fills a new slot and hands it to media,
+       which has no job for it. For Identify, port 1 frees F while firmware still owns it.
+     - high
+     - Firmware slots are FW_OWNED. A transfer names its slot, port 0 neither allocates nor hands off, port 1 does
+       not free, and the end is reported to the mailbox.
+     - @DR4@
+   * - DR-5
+     - Two bursts of one CQ carry different AWIDs and the second B returns first. The MSI-X goes out while the
+       earlier entries may not be visible, and they then wait past the aggregation time.
+     - medium
+     - All bursts of one CQ carry one AWID.
+     - @DR5@
+   * - DR-6
+     - The completion arbiter grants CQ 2 for 8 entries, and in the next cycle the registered room vector still shows
+       room, so it grants 8 more against a stale tail. The SQ arbiter can fetch the same entries twice the same way.
+     - high
+     - The grant reserves the CQ tail at once and room is judged against the reserved tail. The fetch grant sets the
+       fetch-in-flight bit, which masks the SQ in the next cycle.
+     - @DR6@
+   * - DR-7
+     - An abort finds tag T in the CID table, but T retires and is reused before the cancel bit is set, so an
+       unrelated command is aborted.
+     - high
+     - The cancel stage compares SQID and CID in the context and reports "not aborted" on a mismatch.
+     - @DR7@
+   * - DR-8
+     - A PRP list fetch returns SLVERR in mid-Read. The walker stops without its last segment, so the command never
+       retires and its slots and walker are lost. A guard error on a Write leaves its slot in HOST_FILL.
+     - high
+     - The cancel drain: the walker emits an end mark, port 0 frees the chunk being filled, media frees READY slots
+       and allocates no more, and each phase is done when everything issued has its response.
+     - @DR8@
+   * - DR-9
+     - Quiesce waits for every tag, but the host keeps an Asynchronous Event Request with firmware, so the
+       acknowledge never comes.
+     - high
+     - Quiesce waits only for work that hardware owns.
+     - @DR9@
+   * - DR-10
+     - CC.EN falls while firmware fills slot 7 for Identify on admin tag A. After re-enable slot 7 belongs to a Read
+       and firmware's stale staging write lands in it, and the stale transfer completes a new admin command twice.
+     - high
+     - The drain waits for firmware's acknowledge, and window operations carry the enable epoch, so stale ones are
+       refused.
+     - @DR10@
+   * - DR-11
+     - Two single-port banks of the reorder RAM each take one write and one drain read per cycle, so collisions cap
+       both at about 0.83 beats per cycle.
+     - high
+     - Four single-port banks selected by beat[1:0], with a write queue per bank.
+     - @DR11@
+   * - DR-12
+     - 32 write bursts cover 16 KiB against a 15.9 KB bandwidth-delay product, and one AWID per command makes every
+       burst wait for the slowest earlier one, so sequential reads fall to about 70%.
+     - medium
+     - 64 write bursts, each with its own AWID, mapped to the command's tracker.
+     - @DR12@
+   * - DR-13
+     - The aggregation timer starts at the B response, about 480 cycles after the entry was written, so a timer
+       message comes later than the aggregation time.
+     - medium
+     - Each interrupt event carries the time stamp of its AW, and the timer is armed from the oldest unsignalled
+       entry's stamp.
+     - @DR13@
+   * - DR-14
+     - PI records written one at a time, or read, modified and written, take bank accesses to 1.054 times the payload
+       minimum on 512-byte sectors with PI.
+     - medium
+     - PI records are gathered per chunk and written as whole 32-byte rows.
+     - @DR14@
+   * - DR-15
+     - No back-end latency was given, so the read lookahead and the read slot pool could not be checked.
+     - low
+     - Back-end latency is uniform between 1 and 4 us. A lookahead of 8 chunks on 4 walker commands covers 4,096
+       cycles, and 88 usable read slots cover about 23 us.
+     - @DR15@
+   * - R2-1
+     - All I/O tags are in use and a completed fetch of eight Reads from SQ 5 waits in its fetch slot. SQ 5's earlier
+       commands finish, its count reaches zero, and firmware completes Delete SQ 5. The Reads are dispatched later and
+       write memory that the host has reused.
+     - high
+     - The per-SQ count rises by the number of entries at fetch grant, and I/O entries may pass an admin entry that
+       waits for a tag.
+     - @R21@
+   * - R2-2
+     - A cancelled Write's filled slot waits in MEDIA behind a backpressured request stream, and is never issued or
+       freed. A Read cancelled between the two page segments of a chunk leaves a partly read slot. Slots leak until
+       writes hang.
+     - high
+     - On cancel, media frees MEDIA slots whose request was not issued, and port 1 frees a slot delivered to the
+       walker, read or not, when the end mark arrives.
+     - @R22@
+   * - R2-3
+     - SQ 1 has 1,024 entries and CQ 1 has 64. The host is late with CQ 1's head doorbell, and 504 finished commands of
+       SQ 1 hold every I/O tag while staged, so all other queues stop.
+     - high
+     - An I/O fetch is granted only for as many entries as its CQ has free places, less the commands already fetched
+       for that CQ and not yet posted.
+     - @R23@
+   * - R2-4
+     - A walker released only when its end mark has passed the data takes about 624 cycles per 4 KiB Write, so four
+       walkers give one command every 156 cycles against the required 128.
+     - high
+     - kh_dmard keeps eight stream contexts and releases the walker when its end mark is queued.
+     - @R24@
+   * - R2-5
+     - A Write with PRP1 = 1004h gives a 512-byte burst that touches 17 bus words, but each reorder tag holds 16
+       beats, so the 17th beat overwrites another.
+     - high
+     - Host read bursts are also cut at 512-byte address boundaries.
+     - @R25@

@@ -1,0 +1,1088 @@
+Khanka-NVMe interface specification
+===================================
+
+Khanka-NVMe is the NVMe command and data path of a PCIe Gen5 x4 SSD controller. On the host side it connects to
+the application interface of a PCIe controller: a 64-bit AXI4 slave for BAR0, a 256-bit AXI4 master for host memory
+and a message-write port for MSI-X. On the flash side it connects to the back end: a 128-bit AXI4-Stream pair for
+media requests and status, and a 256-bit AXI4 slave through which the flash channel DMA reads and writes the data
+buffer. Firmware reaches the block over APB4.
+
+This document specifies what you see at these ports and registers. It is written so that you can build a testbench
+and a reference model from it without reading the RTL. Queue entry layouts, doorbells, phase tags, PRP and SGL
+follow the NVM Express Base Specification (revision 2.0) and the NVM Command Set Specification; this document gives
+only the choices and limits of this block.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk_i``, nominally 480 MHz (2.083 ns), which is the PCIe controller's application
+clock. ``rst_ni`` is an active-low asynchronous reset. It is released to the logic through a two-flop synchronizer,
+so the block accepts transfers from the second rising edge after ``rst_ni`` rises. While the logic is in reset,
+every ready and valid output is low, so no port accepts or offers a transfer. An access that arrives in the first
+cycle after the synchronized reset ends is handled normally.
+
+Ports
+-----
+
+Every AXI4 and AXI4-Stream port follows the AMBA AXI and ACE Protocol Specification and the AMBA 4 AXI4-Stream
+Protocol Specification: a transfer takes place in a cycle in which valid and ready are both high, valid never waits
+for ready, and the payload is stable while valid is high and ready is low.
+
+Clock, reset and control
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+==================== ========= ===== ==============================================================================
+Port                 Direction Width Meaning
+==================== ========= ===== ==============================================================================
+``clk_i``            in        1     Clock.
+``rst_ni``           in        1     Asynchronous reset, active low.
+``bus_master_en_i``  in        1     PCI Bus Master Enable. While low, no new AR or AW is issued on the host master.
+``flr_req_i``        in        1     Function-level reset request, a level held until ``flr_done_o`` is high.
+``flr_done_o``       out       1     High from the end of the FLR until ``flr_req_i`` falls.
+``fw_irq_o``         out       1     Firmware interrupt, a level (see the firmware windows).
+``pm_quiesce_req_i`` in        1     Quiesce request, a level.
+``pm_quiesce_ack_o`` out       1     High while the block is quiesced.
+``pm_clk_en_o``      out       10    Clock-enable request of each gated unit (order below).
+``dft_test_en_i``    in        1     Test enable: forces every clock gate open and bypasses the reset synchronizer.
+==================== ========= ===== ==============================================================================
+
+The bits of ``pm_clk_en_o`` are, from bit 0: kh_sqarb, kh_cmdctx, kh_ptrwalk, kh_dmard, kh_dmawr, kh_buf, kh_pi,
+kh_media, kh_cpl and kh_irq.
+
+BAR0 AXI4 slave
+~~~~~~~~~~~~~~~
+
+The signals are ``s_bar_aw*``, ``s_bar_w*``, ``s_bar_b*``, ``s_bar_ar*`` and ``s_bar_r*`` with IDs of 8 bits,
+addresses of 16 bits and 64-bit data. The slave accepts INCR, FIXED and WRAP bursts of any length with any byte strobes,
+and every response is OKAY. Each 64-bit beat covers two 32-bit registers, and each 32-bit half is written only if
+one of its strobes is set (a doorbell takes its value from the whole 32-bit word). Writes take effect in the order
+in which their beats are accepted. A read that is accepted after the B response of a write returns a value that
+includes that write.
+
+Host memory AXI4 master
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The signals are ``m_host_aw*``, ``m_host_w*``, ``m_host_b*``, ``m_host_ar*`` and ``m_host_r*`` with IDs of 8 bits,
+64-bit addresses and 256-bit data. Every burst is INCR with AxSIZE of 32 bytes, AxCACHE 0000b and AxPROT 000b, is
+at most 512 bytes (16 beats) and never crosses a 4 KiB boundary or, for data reads, a 512-byte boundary. Partial
+first and last beats of a write use WSTRB. The block keeps ``m_host_rready_o`` and ``m_host_bready_o`` high except
+for short stalls, because every read client reserves room for its burst before the AR is issued.
+
+The upper ID bits name the client, and the host may answer different IDs in any order and may interleave read data
+between IDs.
+
+============== ============ =================================== =============================================
+Channel        ID bits 7:6  Client                              Low ID bits
+============== ============ =================================== =============================================
+AR             00           data reads (host to buffer)         burst tag, 0 to 63
+AR             01           submission queue fetch              fetch slot, 0 to 15
+AR             10           PRP list and SGL segment reads      walker and group
+AW             0x           data writes (buffer to host)        burst index, 0 to 63
+AW             1x           completion entries                  CQ identifier modulo 128 in bits 6:0
+============== ============ =================================== =============================================
+
+All completion bursts of one CQ carry the same AWID, so their B responses return in order. Data writes use one
+AWID per outstanding burst, and their B responses may return in any order.
+
+MSI-X message port
+~~~~~~~~~~~~~~~~~~
+
+==================== ========= ===== =========================================================
+Port                 Direction Width Meaning
+==================== ========= ===== =========================================================
+``msix_valid_o``     out       1     A message write is offered.
+``msix_addr_o``      out       64    Message address from the vector's table entry.
+``msix_data_o``      out       32    Message data from the vector's table entry.
+``msix_ready_i``     in        1     The PCIe controller takes the message.
+``msix_enable_i``    in        1     MSI-X Enable of the function's MSI-X capability.
+``msix_func_mask_i`` in        1     Function Mask of the function's MSI-X capability.
+==================== ========= ===== =========================================================
+
+The message port is not ordered with the host master's write channel. The block therefore sends a vector's message
+only after the B responses of all completion entries that the message reports.
+
+Media request and status streams
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The request stream ``m_mreq_t*`` and the status stream ``s_msts_t*`` carry 128-bit TDATA with TLAST. A request is
+two beats with TLAST on the second, and a status is one beat with TLAST set. Their layouts are given in
+`Media interface`_.
+
+Buffer AXI4 slave
+~~~~~~~~~~~~~~~~~
+
+The signals are ``s_buf_aw*``, ``s_buf_w*``, ``s_buf_b*``, ``s_buf_ar*`` and ``s_buf_r*`` with IDs of 6 bits,
+addresses of 20 bits and 256-bit data. The address map and error rules are given in `Data buffer`_.
+
+APB4 slave
+~~~~~~~~~~
+
+The signals are ``apb_paddr_i`` (16 bits), ``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``, ``apb_pwdata_i``
+(32 bits), ``apb_pstrb_i``, ``apb_pprot_i``, ``apb_pready_o``, ``apb_prdata_o`` and ``apb_pslverr_o``, as in the
+AMBA APB Protocol Specification. The slave may extend a transfer with wait states. Registers are 32 bits wide and
+word aligned. PSLVERR is returned for an unmapped address.
+
+Controller registers (BAR0)
+---------------------------
+
+The controller registers follow the NVM Express Base Specification, section 3.1. Registers that are not listed read
+as zero and ignore writes.
+
+======== ============ ====== ===================================================================================
+Offset   Register     Access Contents
+======== ============ ====== ===================================================================================
+0000h    CAP          RO     MQES = FFFFh, CQR = 1, AMS = weighted round robin with urgent class, TO = 20
+                             (10 s), DSTRD = 0, CSS = NVM command set, MPSMIN = MPSMAX = 0 (4 KiB pages).
+0008h    VS           RO     0001_0400h (1.4).
+000Ch    INTMS        RO     Zero. The block signals interrupts only by MSI-X.
+0010h    INTMC        RO     Zero.
+0014h    CC           RW     EN, CSS, MPS, AMS, SHN, IOSQES and IOCQES.
+001Ch    CSTS         RO     RDY, CFS and SHST.
+0024h    AQA          RW     ASQS and ACQS.
+0028h    ASQ          RW     Admin SQ base address, 4 KiB aligned.
+0030h    ACQ          RW     Admin CQ base address, 4 KiB aligned.
+1000h    SQyTDBL      WO     Submission queue y tail doorbell at 1000h + 8y, y = 0 to 128.
+1004h    CQyHDBL      WO     Completion queue y head doorbell at 1004h + 8y, y = 0 to 128.
+2000h    MSI-X table  RW     129 entries of 16 bytes: message address, message data, vector control.
+3000h    MSI-X PBA    RO     Pending bits of vectors 0 to 128.
+======== ============ ====== ===================================================================================
+
+Only physically contiguous queues are supported (CAP.CQR is set). Queue base addresses must be 4 KiB aligned, and
+the memory page size is 4 KiB.
+
+Doorbells and their errors
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An SQ tail doorbell wakes only the submission arbiter. Its request rises within 4 cycles of the doorbell's W
+handshake. A doorbell write is refused, with no effect on the queue, when:
+
+* the queue does not exist (invalid doorbell register), or
+* an SQ tail or a CQ head is not less than the queue's number of entries, or a CQ head does not lie between the
+  current head and the CQ tail, counted in queue order and wrapping at the end of the queue (invalid doorbell value).
+  The CQ tail is the tail of the entries reserved for posting, so it may include entries whose write is still in
+  flight.
+
+A refused write is queued as an event for firmware, which reports it to the host through an Asynchronous Event
+Request. Two doorbell writes to the same register take effect in the order in which they are accepted, and the last
+one wins.
+
+Enable, disable and shutdown
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When CC.EN goes from 0 to 1, the block checks CC.CSS, CC.MPS, CC.AMS and that AQA.ASQS and AQA.ACQS are not zero,
+and raises an enable event to firmware.
+Firmware accepts, which sets CSTS.RDY and starts fetching from the admin SQ, or refuses, which sets CSTS.CFS.
+
+When CC.EN goes from 1 to 0, the block drains. It stops fetching and every issue point, lets every issued host burst
+and media request finish, discards completions that have not yet been posted, raises a reset event to firmware and
+waits for its acknowledge. It then clears the I/O queues, tags, buffer slots and the admin mailbox, and CSTS.RDY
+falls. AQA, ASQ, ACQ, the MSI-X table and the firmware settings are kept.
+
+When the host writes a nonzero CC.SHN, CSTS.SHST becomes 01b and firmware is told. Firmware writes the shutdown
+complete bit in its window when it has finished, and CSTS.SHST becomes 10b.
+
+A function-level reset drains the same way and then clears every BAR0 register, the MSI-X table and the PBA as well.
+After it, every MSI-X vector control mask bit reads 1, as the PCI Express Base Specification requires.
+Firmware-window settings are kept.
+
+Commands
+--------
+
+Supported commands
+~~~~~~~~~~~~~~~~~~
+
+Read, Write, Flush, Write Zeroes and Dataset Management run in hardware. Every other I/O opcode is completed with
+Invalid Command Opcode. Every admin command is fetched by hardware and handed to firmware through the admin mailbox,
+and firmware completes it.
+
+The block holds up to 512 commands in flight, of which 8 tags are kept for admin commands. It fetches up to 8 entries
+per read from one SQ, with up to 16 fetches outstanding and at most one per SQ.
+
+Entry checks
+~~~~~~~~~~~~
+
+An I/O entry that fails a check is completed at once with the status below and Do Not Retry set, and moves no data.
+When several checks fail, the first in this table is reported.
+
+================================================================= ============================================
+Check                                                             Status (SCT/SC)
+================================================================= ============================================
+opcode not one of Read, Write, Flush, Write Zeroes, DSM           0h/01h Invalid Command Opcode
+FUSE not zero, or PSDT reserved, or PSDT SGL in the lean build    0h/02h Invalid Field in Command
+NSID zero, not a valid namespace, or FFFFFFFFh                    0h/0Bh Invalid Namespace or Format
+PRINFO not allowed by the namespace format                        0h/02h Invalid Field in Command
+PRP1 offset not a multiple of 4                                   0h/13h PRP Offset Invalid
+CID already in flight on the same SQ                              0h/03h Command ID Conflict
+SLBA + NLB beyond the namespace size                              0h/80h LBA Out of Range
+transfer larger than MDTS                                         0h/02h Invalid Field in Command
+================================================================= ============================================
+
+The block does not support a Flush of every namespace, so a Flush with NSID FFFFFFFFh is refused like any other
+command with that NSID.
+
+Errors found while a command runs are reported with these codes:
+
+===================================================================== ==========================================
+Event                                                                 Status (SCT/SC)
+===================================================================== ==========================================
+PRP entry after PRP1 with a nonzero offset                            0h/13h PRP Offset Invalid
+SLVERR on a data read, data write, PRP list or SGL segment read       0h/04h Data Transfer Error
+SGL descriptor type not supported                                     0h/11h SGL Descriptor Type Invalid
+SGL descriptors shorter than the transfer                             0h/0Fh Data SGL Length Invalid
+invalid SGL segment descriptor                                        0h/0Dh Invalid SGL Segment Descriptor
+guard, application tag or reference tag mismatch                      2h/82h, 2h/83h or 2h/84h
+media status not OK                                                   see `Media interface`_
+abort by firmware                                                     0h/07h Command Abort Requested
+===================================================================== ==========================================
+
+The first error found for a command is the one reported. After an error, the command's data movement stops, every
+transfer already issued finishes, and then the command completes. The host memory that an erroneous command writes
+is undefined within the command's own data buffer and untouched elsewhere.
+
+Data pointers and formats
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+PRP1 may have any dword-aligned offset. PRP2 is the second page or a PRP list pointer as the NVMe rules say, and a
+PRP list pointer may itself have a nonzero offset. Chained PRP lists are supported. In the default build, SGL data
+block, bit bucket, segment and last segment descriptors are supported, and bit buckets are allowed only for reads.
+
+Namespaces use 512-byte or 4096-byte logical blocks with 0 or 8 bytes of metadata, carried in the host buffer as an
+extended LBA. With 8 bytes of metadata, PI types 0 to 3 are supported, with the PI in the last 8 bytes of the
+metadata. When PRACT is set and the metadata is the 8-byte PI, the host buffer holds data only and the block inserts
+the PI on writes and strips it on reads. The guard is the CRC-16 of T10-DIF (polynomial 8BB7h, initial value 0),
+computed over the block's data.
+
+The maximum data transfer size is a firmware register, 512 KiB by default.
+
+Completions
+~~~~~~~~~~~
+
+The completion entry follows the NVM Express Base Specification, section 4.2.4. SQHD is the SQ head at the time the
+entry is formed, so it is at least the head after the command's own entry. Entries of one CQ are written in the order
+in which their slots are reserved, and up to 8 consecutive entries are written in one burst. The order of completions
+between CQs, and the order of completions within a CQ relative to the order of submission, are free.
+
+A completion is written only after every data write of its command has its B response. No completion overwrites an
+entry that the host has not released by a CQ head doorbell, so a full CQ waits for the host. A full CQ never blocks
+the other CQs, and I/O fetch from an SQ is limited to the free entries of its CQ, after subtracting commands already
+fetched for that CQ and not yet posted.
+
+Interrupts
+~~~~~~~~~~
+
+Each CQ with interrupts enabled signals its vector. A vector's message is sent after the B responses of the entries
+it reports, when the number of unsignalled entries reaches the vector's aggregation threshold, or when the oldest
+unsignalled entry has waited the vector's aggregation time, counted from the AW of its burst. The admin vector, and
+every vector whose coalescing is disabled, signals every completion burst. A vector that is masked, by its vector
+control bit, by ``msix_func_mask_i`` or while ``msix_enable_i`` is low, sets its pending bit instead, and its message
+is sent when it is unmasked.
+
+Media interface
+---------------
+
+A request is two 128-bit beats, and bit 0 of the first beat is bit 0 of the descriptor.
+
+========= ======= ====================================================================================
+Bits      Field   Meaning
+========= ======= ====================================================================================
+7:0       opcode  NVMe opcode: 02h Read, 01h Write, 00h Flush, 08h Write Zeroes, 09h Dataset Management.
+8         fua     Force Unit Access.
+9         dealloc Deallocate (Write Zeroes).
+10        last    This is the command's last chunk.
+11        pi      The namespace carries PI (Write Zeroes must write PI seeded below).
+15:12     -       Zero.
+31:16     tag     Command tag (0 to 511).
+47:32     chunk   Chunk index within the command.
+55:48     slot    Buffer slot of the chunk (Read, Write, Dataset Management).
+63:56     ns      Namespace index (0 to 7).
+127:64    lba     First LBA of the chunk, or of the range for Flush and Write Zeroes.
+159:128   nblocks Number of logical blocks (not 0's based).
+191:160   reftag  Reference tag of the first block (Write Zeroes with PI).
+207:192   apptag  Application tag (Write Zeroes with PI).
+223:208   appmask Application tag mask.
+255:224   -       Zero.
+========= ======= ====================================================================================
+
+A chunk is 4 KiB of buffer data of one command and always a whole number of blocks. Chunk k of a Read or Write
+starts at LBA SLBA + 8k for 512-byte blocks and SLBA + k for 4096-byte blocks. Flush and Write Zeroes send one
+request for the whole command, and Dataset Management one request that names the slot holding the range list.
+
+A status is one beat: tag in bits 15:0, chunk in bits 31:16, slot in bits 39:32 and the back-end status code in bits
+47:40. The back end returns exactly one status per request, in any order. The codes map to NVMe status as follows.
+
+============ =============================== ===================================
+Code         Meaning                         NVMe status (SCT/SC)
+============ =============================== ===================================
+00h          success                         0h/00h
+01h          write fault                     2h/80h Write Fault
+02h          unrecovered read error          2h/81h Unrecovered Read Error
+03h          deallocated or unwritten block  2h/87h Deallocated or Unwritten Block
+04h          access denied                   2h/86h Access Denied
+other        internal error                  0h/06h Internal Error
+============ =============================== ===================================
+
+For a Write, the slot holds the chunk's data when the request is sent, and the back end reads it through the buffer
+slave before it returns the status. For a Read, the back end writes the slot through the buffer slave and then
+returns the status. The block keeps up to 8 chunks of one Read in flight.
+
+Data buffer
+-----------
+
+The buffer holds 128 slots of 4 KiB of data, and 64 bytes of metadata per slot. The back end sees it at the
+following addresses.
+
+================= ==================================================================
+Address           Contents
+================= ==================================================================
+00000h to 7FFFFh  Slot s data at s x 1000h.
+80000h to 81FFFh  Slot s metadata at 80000h + s x 40h: the PI records of its blocks, 8 bytes each, in block order.
+================= ==================================================================
+
+The slave accepts INCR bursts of 32-byte beats that do not cross 4 KiB. It answers SLVERR, and writes nothing or
+returns zero data, for a beat with a partial write strobe, for a slot that is not waiting for the back end (a write
+slot whose request was sent, or a read slot whose request was sent and whose status has not returned), and for an
+address outside the map. Reads and writes of different slots are independent. Two accesses to the same slot from
+the back end take effect in the order in which their beats are accepted.
+
+Firmware windows
+----------------
+
+The APB address space is divided into eight windows of 4 KiB, selected by address bits 15:12. Window 0 is served by
+the register unit itself, and windows 1 to 7 are forwarded to the units named below. Register offsets in the tables
+are relative to the window base. The C header ``sw/kh_nvme_regs.h`` gives the same map as macros.
+
+====== ============ ========== ===========================================================================
+Window Address      Unit       Contents
+====== ============ ========== ===========================================================================
+0      0000h        kh_regs    Controller events and acknowledges, queue create and delete, doorbell error
+                               events.
+1      1000h        kh_cmdctx  Admin mailbox, completion posting by tag, abort, firmware transfers,
+                               namespaces, MDTS.
+2      2000h        kh_sqarb   Arbitration settings, per-SQ command counts, fetch error events.
+3      3000h        kh_buf     Firmware slots, the 256-bit staging register, bank-access counters.
+4      4000h        kh_media   Media unit status.
+5      5000h        kh_cpl     Completion unit status and CQ error events.
+6      6000h        kh_irq     Interrupt aggregation settings.
+7      7000h        kh_pm      Power management: quiesce, reset acknowledge, time-base prescaler.
+====== ============ ========== ===========================================================================
+
+Tag and slot operations from firmware carry the enable epoch in which they were issued, and stale ones are refused,
+so that firmware never touches a tag or slot that a clear has given away.
+
+Every register is 32 bits wide and word aligned. Every APB transfer has at least one wait state. An access to
+windows 8 to 15, or to an offset that its window does not list, ends with PSLVERR. Reads of write-only registers
+return zero. A write to a read-only register is ignored, and some windows also answer it with PSLVERR, as each
+subsection says. Write whole words unless the subsection describes partial strobes for that register.
+
+If a controller reset or FLR clear reaches a unit of windows 1 to 6 while its answer is outstanding, the transfer
+ends with PSLVERR and zero data, and you must repeat it after the clear. Window 7 is never cleared. In the tables,
+"kept" means that the value survives every clear, FLR included, and is reset only by ``rst_ni``.
+
+``fw_irq_o`` is high while a bit of FW_IRQ_STATUS (window 0) is set and enabled in FW_IRQ_ENABLE. Bits 9 to 15 of
+FW_IRQ_STATUS follow the interrupt level of windows 1 to 7, and each is cleared at its own window. Window 6 never
+raises its level.
+
+Window 0: controller
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 9 12 53
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 000h
+     - ID
+     - RO
+     - 4B48_0100h
+     - 31:16 "KH", 15:8 major version 1, 7:0 minor version 0.
+   * - 004h
+     - FW_IRQ_STATUS
+     - RW1C
+     - 0
+     - 0 enable event, 1 shutdown event, 2 doorbell event queue not empty (RO), 3 doorbell event dropped,
+       15:9 interrupt level of window 7 to 1, at bit 8 + w (RO).
+   * - 008h
+     - FW_IRQ_ENABLE
+     - RW, kept
+     - 0
+     - Enables of FW_IRQ_STATUS bits 0 to 3 and 9 to 15. Bits 4 to 8 read 0.
+   * - 00Ch
+     - CTRL_ACK
+     - WO
+     - n/a
+     - 0 accept enable, 1 refuse enable, 2 shutdown complete.
+   * - 010h
+     - CTRL_STATUS
+     - RO
+     - 0
+     - 2:0 state (0 off, 1 waiting for acknowledge, 2 sending admin queues, 3 ready, 4 refused, 5 draining),
+       7:4 check bits, 8 CC.EN, 9 CSTS.RDY, 10 CSTS.CFS, 12:11 CSTS.SHST.
+   * - 014h
+     - CC
+     - RO
+     - 0
+     - Copy of BAR0 CC.
+   * - 020h
+     - QOP_QID
+     - RW, kept
+     - 0
+     - 7:0 queue identifier.
+   * - 024h
+     - QOP_BASE_LO
+     - RW, kept
+     - 0
+     - 31:12 base address bits 31:12. Bits 11:0 read 0.
+   * - 028h
+     - QOP_BASE_HI
+     - RW, kept
+     - 0
+     - 31:0 base address bits 63:32.
+   * - 02Ch
+     - QOP_SIZE
+     - RW, kept
+     - 0
+     - 15:0 queue size, 0's based.
+   * - 030h
+     - QOP_ATTR
+     - RW, kept
+     - 0
+     - 7:0 CQ of an SQ, 15:8 interrupt vector of a CQ, 16 interrupts enabled (CQ), 18:17 SQ priority
+       (0 urgent, 1 high, 2 medium, 3 low).
+   * - 034h
+     - QOP_CMD
+     - WO
+     - n/a
+     - 2:0 command: 1 create SQ, 2 delete SQ, 3 create CQ, 4 delete CQ.
+   * - 038h
+     - QOP_STATUS
+     - RO
+     - 0
+     - 0 BUSY, 1 ERR.
+   * - 040h
+     - DB_EVT
+     - RO
+     - 0
+     - 31 valid, 11:10 CQ head kind, 9:8 SQ tail kind, 7:0 qid of the oldest event. Kinds are 0 none,
+       1 invalid doorbell register, 2 invalid doorbell value. Zero while the queue is empty.
+   * - 044h
+     - DB_EVT_VALUE
+     - RO
+     - 0
+     - 31:16 CQ head written, 15:0 SQ tail written, of the oldest event. Zero while the queue is empty.
+   * - 048h
+     - DB_EVT_POP
+     - WO
+     - n/a
+     - Any write removes the oldest event.
+   * - 04Ch
+     - DB_EVT_COUNT
+     - RO
+     - 0
+     - 3:0 events queued, 0 to 8.
+   * - 050h
+     - PTR_QID
+     - RW, kept
+     - 0
+     - 7:0 queue shown by PTR_SQ to PTR_EN.
+   * - 054h
+     - PTR_SQ
+     - RO
+     - 0
+     - 31:16 SQ head, 15:0 SQ tail.
+   * - 058h
+     - PTR_CQ
+     - RO
+     - 0
+     - 31:16 reserved CQ tail, 15:0 CQ head.
+   * - 05Ch
+     - PTR_SIZE
+     - RO
+     - 0
+     - 31:16 CQ size, 15:0 SQ size, both 0's based.
+   * - 060h
+     - PTR_EN
+     - RO
+     - 0
+     - 1 CQ enabled, 0 SQ enabled.
+
+Writes to read-only registers are ignored without an error. Strobed bytes are merged into the RW registers, and
+CTRL_ACK and QOP_CMD act only when byte 0 is strobed.
+
+When the host sets CC.EN, the enable event is raised and CTRL_STATUS shows the check bits: bit 4 CC.CSS is not the
+NVM command set, bit 5 CC.MPS is not 4 KiB, bit 6 CC.AMS is neither round robin nor weighted round robin with
+urgent class, and bit 7 AQA.ASQS or AQA.ACQS is zero. You answer in CTRL_ACK. A refusal, or an acceptance while a
+check bit is set, sets CSTS.CFS. An acceptance without check bits creates the admin queue pair, and CSTS.RDY rises
+once both queues are created. When a shutdown event has been handled, write the shutdown complete bit, and
+CSTS.SHST becomes 10b.
+
+To create or delete a queue, fill QOP_QID, QOP_BASE_LO, QOP_BASE_HI, QOP_SIZE and QOP_ATTR and then write QOP_CMD.
+QOP_STATUS.BUSY stays set until the SQ or CQ unit has taken the configuration. Every QOP_CMD write updates ERR. The
+command is refused, with ERR set and nothing sent, while BUSY is set or the admin queues are being created, for an
+unknown command, for qid 0 or above 128, and for an SQ create whose CQ is 0 or above 128. Base, size and the other
+attributes are not checked, so firmware must check them.
+
+Every refused doorbell beat becomes one event, so a 64-bit beat that fails in both halves gives one event with both
+kinds set. An event that finds the 8-entry queue full is dropped and sets FW_IRQ_STATUS bit 3. Every clear empties
+the event queue and clears QOP_STATUS and FW_IRQ_STATUS bits 0, 1 and 3.
+
+Window 1: command context
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 16 9 10 52
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 000h
+     - MBOX_STATUS
+     - RO
+     - 0
+     - 0 mailbox not empty, 1 transfer event pending, 15:8 entries in the mailbox, 23:16 transfer events queued.
+   * - 004h
+     - MBOX_HEAD
+     - RO
+     - 0
+     - 31 valid, 23:16 SQID, 8:0 tag of the oldest admin entry. SQID and tag are meaningful only while valid
+       is set.
+   * - 008h
+     - MBOX_POP
+     - WO
+     - n/a
+     - Any write takes the oldest entry, and firmware then holds its tag.
+   * - 00Ch
+     - EPOCH
+     - RO
+     - 0
+     - 7:0 enable epoch, incremented by every clear.
+   * - 010h
+     - CPL_TAG
+     - RW, kept
+     - 0
+     - 8:0 tag of the completion.
+   * - 014h
+     - CPL_DW0
+     - RW, kept
+     - 0
+     - 31:0 DW0 of the completion.
+   * - 018h
+     - CPL_STATUS
+     - RW, kept
+     - 0
+     - 7:0 SC, 10:8 SCT, 12:11 CRD, 13 M, 14 DNR.
+   * - 01Ch
+     - CPL_GO
+     - WO
+     - n/a
+     - 7:0 epoch. Posts the completion of CPL_TAG.
+   * - 020h
+     - XFER_CTRL
+     - RW, kept
+     - 0
+     - 8:0 tag, 22:16 firmware slot, 24 direction (1 slot to host, 0 host to slot).
+   * - 024h
+     - XFER_LEN
+     - RW, kept
+     - 0
+     - 12:0 bytes, 1 to 4096.
+   * - 028h
+     - XFER_GO
+     - WO
+     - n/a
+     - 7:0 epoch. Starts the transfer of XFER_CTRL.
+   * - 02Ch
+     - XFER_EVT
+     - RO
+     - 0
+     - 31 valid, 30:16 status of the oldest ended transfer (same layout as CPL_STATUS), 8:0 tag.
+   * - 030h
+     - XFER_EVT_POP
+     - WO
+     - n/a
+     - Any write removes the oldest transfer event.
+   * - 034h
+     - ABORT_ID
+     - RW, kept
+     - 0
+     - 31:16 CID, 7:0 SQID of the command to abort.
+   * - 038h
+     - ABORT_GO
+     - WO
+     - n/a
+     - 7:0 epoch. Starts the abort of ABORT_ID.
+   * - 03Ch
+     - ABORT_RESULT
+     - RO
+     - 0
+     - 0 done, 1 busy, 2 not aborted, 5:4 reason (0 aborted, 1 CID not found, 2 mismatch or not in flight,
+       3 earlier error), 24:16 tag found.
+   * - 040h
+     - OP_STATUS
+     - RW1C
+     - 0
+     - Refused operations: 0 stale completion, 1 stale transfer, 2 stale abort, 3 bad completion, 4 bad
+       transfer, 5 pop of an empty mailbox, 6 refused namespace format, 7 abort while busy.
+   * - 044h
+     - IRQ_EN
+     - RW, kept
+     - 3h
+     - 0 mailbox not empty, 1 transfer event pending.
+   * - 048h
+     - MDTS
+     - RW, kept
+     - 7h
+     - 3:0 log2 of the transfer limit in 4 KiB pages (7h is 512 KiB).
+   * - 04Ch
+     - ADM_STATE
+     - RO
+     - 0
+     - 7:0 admin tags held by firmware, 15:8 admin tags with a transfer running, one bit per admin tag.
+   * - 080h + 10h x n
+     - NS_SIZE_LO(n)
+     - RW, kept
+     - 0
+     - 31:0 size of namespace n in logical blocks, bits 31:0. Namespace n has NSID n + 1, n = 0 to 7.
+   * - 084h + 10h x n
+     - NS_SIZE_HI(n)
+     - RW, kept
+     - 0
+     - 31:0 size bits 63:32.
+   * - 088h + 10h x n
+     - NS_FMT(n)
+     - RW, kept
+     - 0
+     - 0 valid, 1 PI first, 3:2 PI type (0 to 3), 4 8 bytes of metadata, 5 4096-byte logical blocks.
+   * - 100h + 4h x w
+     - MBOX_ENTRY(w)
+     - RO
+     - 0
+     - Word w (0 to 15) of the oldest admin entry, 0 while the mailbox is empty.
+
+Strobed bytes are merged into CPL_TAG, CPL_DW0, CPL_STATUS, XFER_LEN, NS_SIZE_LO and NS_SIZE_HI. XFER_CTRL and
+ABORT_ID are written per field by the strobes of their bytes, and IRQ_EN, MDTS and NS_FMT only when byte 0 is
+strobed. A write to MBOX_ENTRY answers PSLVERR, and writes to the other read-only registers are ignored.
+
+You handle an admin command as follows. Read MBOX_HEAD and the 16 words of MBOX_ENTRY, and write MBOX_POP. To move
+data, write XFER_CTRL and XFER_LEN and then XFER_GO with the value read from EPOCH. The transfer runs against the
+command's own PRP or SGL data pointers, and its end appears in XFER_EVT with success or the first error. Finally
+write CPL_TAG, CPL_DW0 and CPL_STATUS, and then CPL_GO with the epoch. The completion takes the SQID, CQID and CID
+of the command.
+
+A CPL_GO or XFER_GO write is refused, and its OP_STATUS bit set, when its epoch is not the current one or when its
+tag is not an admin tag held by firmware. A completion is also refused while a transfer of its tag runs, and a
+transfer is refused while another transfer of its tag runs or when its length is outside 1 to 4096. A CPL_GO or
+XFER_GO write that is accepted while the previous completion or transfer has not yet been taken by the unit holds
+the APB transfer with wait states until it is taken. An ABORT_GO write is refused when its epoch is not the current
+one or while an abort is busy. An abort result reports "not aborted" for reasons 1 to 3. With reason 3 the command
+is still cancelled but completes with its earlier error.
+
+A write that sets the valid bit of NS_FMT is refused when it gives a PI type without metadata, and in the build
+without PI also when it gives metadata. A refused format keeps the old one and sets OP_STATUS bit 6. The checks of
+incoming commands read the namespace table and MDTS directly, so change them only while no command uses the
+namespace. A clear empties the mailbox, releases every held admin tag, clears OP_STATUS and ABORT_RESULT and
+increments EPOCH.
+
+Window 2: submission arbiter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 16 9 11 51
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 000h
+     - CTRL
+     - RW, kept
+     - 0
+     - 0 WRR: 0 round robin, 1 weighted round robin with urgent class.
+   * - 004h
+     - ARB
+     - RW, kept
+     - 0000_0007h
+     - 2:0 AB, 15:8 LPW, 23:16 MPW, 31:24 HPW, as in the NVMe Arbitration feature (weights 0's based,
+       AB = 7 for no burst limit).
+   * - 008h
+     - STATUS
+     - RO, W1C
+     - 0
+     - 0 EVT, a halt event is queued. 1 OVF, an event was lost (write 1 to clear).
+   * - 00Ch
+     - EVENT
+     - RO
+     - 0
+     - 31 valid, 7:0 SQ id of the oldest halt event.
+   * - 010h
+     - EVENT_POP
+     - WO
+     - n/a
+     - Any write removes the oldest event.
+   * - 014h
+     - RESUME
+     - WO
+     - n/a
+     - 7:0 SQ id whose halt is cleared. The SQ fetches the same entries again.
+   * - 020h + 4h x i
+     - HALT(i)
+     - RO
+     - 0
+     - Bit q mod 32 of word i = q / 32 is set while SQ q is halted, i = 0 to 4.
+   * - 400h + 4h x q
+     - INFLIGHT(q)
+     - RO
+     - 0
+     - 9:0 entries of SQ q fetched and not yet completed, q = 0 to 128.
+
+A write to EVENT, HALT or INFLIGHT answers PSLVERR. CTRL acts only when byte 0 is strobed, ARB is written per byte,
+and the OVF clear ignores the strobes. An SQ is halted when a read of its entries returns an error response. Its
+id is queued as an event (four deep), and the window interrupt level is high while an event is queued or OVF is
+set. Read INFLIGHT to know when every command of an SQ has completed before you complete a Delete I/O Submission
+Queue command. A clear empties the events and clears OVF, HALT and INFLIGHT.
+
+Window 3: data buffer
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 14 9 10 54
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 000h
+     - EPOCH
+     - RO
+     - 0
+     - 7:0 enable epoch, incremented by every clear.
+   * - 004h
+     - SLOT_OP
+     - WO
+     - n/a
+     - 31:24 epoch, 21:20 operation (1 allocate, 2 free), 18:10 owner tag of an allocation, 6:0 slot to free.
+   * - 008h
+     - BEAT_OP
+     - WO
+     - n/a
+     - 31:24 epoch, 20 direction (1 staging to slot, 0 slot to staging), 19 metadata row, 13:7 slot,
+       6:0 beat (0 to 127) or metadata row (0 or 1).
+   * - 00Ch
+     - OP_STATUS
+     - RO
+     - 0
+     - 0 busy, 1 last command refused, 2 last command refused as stale, 14:8 slot of the last allocation.
+   * - 010h
+     - CLASS_COUNT
+     - RO
+     - 0
+     - Slots in use: 7:0 read, 15:8 write, 23:16 firmware.
+   * - 014h
+     - ERR_STATUS
+     - RW1C
+     - 0
+     - 0 back-end SLVERR, 1 port check failed, 2 media unit slot operation refused.
+   * - 018h
+     - ERR_ENABLE
+     - RW, kept
+     - 0
+     - 2:0 raise the window interrupt level for the matching ERR_STATUS bit.
+   * - 01Ch
+     - CNT_CTRL
+     - WO
+     - n/a
+     - 0 write 1 to clear the four counters.
+   * - 020h
+     - BANK_SEL
+     - RO
+     - 0
+     - Data bank selects, summed over the 32 banks.
+   * - 024h
+     - META_SEL
+     - RO
+     - 0
+     - Metadata RAM selects.
+   * - 028h
+     - PAYLOAD_WR
+     - RO
+     - 0
+     - Data beats taken from the host side (port 0).
+   * - 02Ch
+     - PAYLOAD_RD
+     - RO
+     - 0
+     - Data beats sent to the host side (port 1).
+   * - 040h + 4h x n
+     - STAGE(n)
+     - RW, kept
+     - undefined
+     - Word n (0 to 7) of the 256-bit staging register, bits 32n + 31 to 32n.
+   * - 200h + 4h x s
+     - SLOT_STATE(s)
+     - RO
+     - 0
+     - Slot s (0 to 127): 2:0 state (0 FREE, 1 HOST_FILL, 2 MEDIA, 3 READY, 4 HOST_DRAIN, 5 FW_OWNED),
+       5:4 class (0 read, 1 write, 2 firmware), 24:16 owner tag.
+
+Writes to read-only registers are ignored without an error. STAGE is written per strobed byte, and every other
+write ignores the strobes. A STAGE write is ignored while OP_STATUS.busy is set, and a slot-to-staging beat command
+replaces all eight words when it ends.
+
+A slot or beat command runs while OP_STATUS.busy is set, and a command written during that time is refused. A
+command is also refused when its epoch is stale, for an unknown operation, for a beat command on a slot that is not
+FW_OWNED, for a metadata row in the build without PI, and for an allocation beyond the 4 firmware slots. Poll
+OP_STATUS until busy is clear, and then check bits 1 and 2. A successful allocation gives its slot in bits 14:8.
+
+The counters are 32 bits and wrap. The buffer-activity figure compares BANK_SEL + META_SEL with
+PAYLOAD_WR + PAYLOAD_RD, since every payload beat needs one write and one read. A clear frees every slot, clears
+OP_STATUS, ERR_STATUS and the counters and increments EPOCH. RAM contents and the staging register are kept.
+
+Window 4: media
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 9 8 59
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 000h
+     - CTX_USE
+     - RO
+     - 0
+     - 7:0 Read contexts open, 15:8 other contexts open.
+   * - 004h
+     - REQ_COUNT
+     - RO
+     - 0
+     - Requests sent.
+   * - 008h
+     - STS_COUNT
+     - RO
+     - 0
+     - Statuses taken.
+   * - 00Ch
+     - ERR_COUNT
+     - RO
+     - 0
+     - Statuses with a code other than success.
+   * - 010h
+     - STRAY
+     - RO
+     - 0
+     - 15:0 statuses that matched no request, 31:16 fills freed for a tag without a context.
+   * - 014h
+     - FLAGS
+     - RW1C
+     - 0
+     - 0 stray status or fill, 1 media error.
+   * - 018h
+     - IRQ_ENABLE
+     - RW, kept
+     - 0
+     - 1:0 raise the window interrupt level for the matching FLAGS bit.
+   * - 01Ch
+     - OUTSTANDING
+     - RO
+     - 0
+     - Requests sent without a status.
+   * - 020h
+     - READ_SLOTS
+     - RO
+     - 0
+     - Read slots held by the media unit.
+
+A write to any register other than FLAGS and IRQ_ENABLE answers PSLVERR, and write strobes are ignored. The counters
+are 32 bits (STRAY 16 bits each) and wrap. A clear sets the counters and FLAGS to zero.
+
+Window 5: completions
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 16 9 11 51
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 000h
+     - STATUS
+     - RO, W1C
+     - 0
+     - 0 EVT, a halt event is queued. 1 OVF, an event was lost (write 1 to clear).
+   * - 004h
+     - EVENT
+     - RO
+     - 0
+     - 31 valid, 7:0 CQ id of the oldest halt event.
+   * - 008h
+     - EVENT_POP
+     - WO
+     - n/a
+     - Any write removes the oldest event.
+   * - 00Ch
+     - RESUME
+     - WO
+     - n/a
+     - 7:0 CQ id whose halt is cleared.
+   * - 020h + 4h x i
+     - HALT(i)
+     - RO
+     - 0
+     - Bit q mod 32 of word i = q / 32 is set while CQ q is halted, i = 0 to 4.
+   * - 400h + 4h x q
+     - PENDING(q)
+     - RO
+     - 0
+     - 9:0 completions of CQ q waiting to be written, q = 0 to 128.
+
+A write to EVENT, HALT or PENDING answers PSLVERR, and write strobes are ignored. A CQ is halted when a completion
+write to it receives an error response. Its id is queued as an event (four deep), and the window interrupt level
+is high while an event is queued or OVF is set. An event can name a CQ that is no longer halted when a second write
+failed before you resumed it. A clear empties the events and clears OVF, HALT and PENDING.
+
+Window 6: interrupts
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 13 9 8 57
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 000h
+     - COALESCE
+     - RW, kept
+     - 0
+     - 7:0 THR, aggregation threshold in entries, 0's based. 30:16 TIME, aggregation time in ticks of the
+       time base (1 µs at the reset prescaler).
+   * - 004h
+     - MSG_COUNT
+     - RO
+     - 0
+     - MSI-X messages sent since reset, 32 bits, wrapping. Not cleared by a clear.
+   * - 010h + 4h x i
+     - CD(i)
+     - RW, kept
+     - 0
+     - Bit v mod 32 of word i = v / 32 disables aggregation for vector v, i = 0 to 4. Bits above vector 128
+       read 0.
+
+A write to MSG_COUNT answers PSLVERR. THR is written only when byte 0 is strobed and TIME only when bytes 2 and 3
+are both strobed. CD ignores the strobes. A THR of 0 sends a message for every completion burst. Vector 0 and every
+vector with its CD bit set are never aggregated.
+
+Window 7: power management
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 9 8 61
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 000h
+     - PM_STATUS
+     - RO
+     - 0
+     - 0 quiescing (request high, not yet acknowledged), 1 quiesced, 2 draining, 3 reset event pending,
+       4 reason controller reset, 5 reason FLR, 10:8 drain state (0 idle, 1 wait, 2 acknowledge, 3 clear,
+       4 done, 5 release).
+   * - 004h
+     - PM_CTRL
+     - RW
+     - 0
+     - 0 QUIESCE, firmware quiesce request.
+   * - 008h
+     - RESET_ACK
+     - WO
+     - n/a
+     - 0 write 1 to acknowledge the reset event. Ignored outside the acknowledge state.
+   * - 00Ch
+     - TB_PRESCALE
+     - RW
+     - 479
+     - 15:0 prescaler. The time-base tick is this value + 1 cycles.
+   * - 010h
+     - TB_NOW
+     - RO
+     - 0
+     - 15:0 time-base tick counter.
+   * - 014h
+     - UNIT_BUSY
+     - RO
+     - 0
+     - 9:0 busy level of each gated unit.
+   * - 018h
+     - UNIT_CLK_EN
+     - RO
+     - 0
+     - 9:0 clock-enable request of each gated unit, as on ``pm_clk_en_o``.
+   * - 01Ch
+     - UNIT_WAKE
+     - RO
+     - 0
+     - 9:0 wake level of each gated unit.
+
+The unit bits of UNIT_BUSY, UNIT_CLK_EN and UNIT_WAKE are in the order of ``pm_clk_en_o``. Writes to read-only
+registers are ignored without an error, and strobed bytes are merged into PM_CTRL and TB_PRESCALE.
+
+The firmware quiesce request (PM_CTRL bit 0) acts like ``pm_quiesce_req_i``. During a controller reset or FLR
+drain, PM_STATUS bit 3 is set and the window interrupt level is high once every unit is idle. Write 1 to RESET_ACK
+to let the clear proceed.
+
+Power management
+----------------
+
+Every unit except the register unit and the power unit has its own clock gate, whose enable request is visible on
+``pm_clk_en_o``. A request is high while its unit has work or a neighbour offers it a transfer, and falls at most 4
+cycles after both end, so every request is low within 32 cycles of the last completion. ``dft_test_en_i`` forces every
+gate open.
+
+A quiesce request stops fetching, waits until every command that hardware owns has completed and every unit is idle,
+and then raises ``pm_quiesce_ack_o``. Admin commands held by firmware, such as an outstanding Asynchronous Event
+Request, do not hold it off. Doorbells are still recorded while quiesced, and fetching resumes when the request
+falls.
+
+Requests that meet
+------------------
+
+=============================================================== ==============================================
+Requests                                                        Outcome
+=============================================================== ==============================================
+two BAR0 writes to one register                                 applied in order of acceptance, last wins
+BAR0 read and write to one register, not ordered by a B         order free
+SQ tail doorbell while that SQ is being fetched                 the new tail is used by the next fetch
+CQ head doorbell while entries of that CQ are being posted      room is judged against the reserved tail
+two commands writing one host address                           order free
+two commands reading one host address                           both read it, order free
+a command's data and its completion entry                       the entry is written after the data's B
+completions of different CQs                                    order free
+completions of one CQ                                           in order of slot reservation
+an MSI-X message and the entries it reports                     the message follows their B responses
+back-end accesses to two slots                                  independent
+back-end access and host-side access to one slot                cannot meet: a slot belongs to one side at a time
+firmware staging access and a port access to one bank           both complete, order free
+abort of a command that completes at the same time              either aborted or not aborted, never another tag
+=============================================================== ==============================================
