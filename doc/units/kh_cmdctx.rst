@@ -234,8 +234,8 @@ Offset  Name             Access  Reset              Fields
 080h    NS_SIZE_LO(n)    RW      0                  size of namespace n in blocks, bits [31:0];
         + 10h x n                                   n = 0 to 7 for NSID n + 1
 084h    NS_SIZE_HI(n)    RW      0                  bits [63:32]
-088h    NS_FMT(n)        RW      0                  [0] valid, [1] 4 KiB blocks, [2] 8 bytes of metadata,
-                                                    [4:3] PI type, [5] PI first
+088h    NS_FMT(n)        RW      0                  [0] valid, [1] PI first, [3:2] PI type, [4] 8 bytes
+                                                    of metadata, [5] 4 KiB blocks
 100h    MBOX_ENTRY(w)    RO      -                  word w (0 to 15) of the head entry; 0 when empty
         + 4h x w
 ======  ===============  ======  =================  ==========================================================

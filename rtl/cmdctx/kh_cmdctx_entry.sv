@@ -484,8 +484,9 @@ module kh_cmdctx_entry
   assign s3_ins = s3_valid_q && !s3_fail && s3x_q.free;
 
   // The commit waits for room in every queue, so its enable does not depend on
-  // the compares of this stage
-  assign s3_go = fail_ready_i && media_ready_i && walk_ready_i && mbox_ready_i;
+  // the compares of this stage. During a drain every I/O entry fails, and the
+  // walk queue only empties at the clear, so its room is not awaited then.
+  assign s3_go = fail_ready_i && mbox_ready_i && (drain || (media_ready_i && walk_ready_i));
 
   // Hold the CID port for an insert that the early checks allow
   assign s3_early_fail = s3_q.adm ? s3x_q.dup :

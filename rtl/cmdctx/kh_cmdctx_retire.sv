@@ -118,6 +118,7 @@ module kh_cmdctx_retire
   logic [NumTags-1:0] host_done_q, host_done_d;
   logic [NumTags-1:0] media_done_q, media_done_d;
   logic [NumTags-1:0] walk_pend_q, walk_pend_d;
+  logic [NumTags-1:0] c0_pend_q, c0_pend_d;
   logic [NumTags-1:0] err_seen_q, err_seen_d;
   logic [NumTags-1:0] cancel_q, cancel_d;
   logic [NumTags-1:0] retire_req_q;
@@ -136,10 +137,14 @@ module kh_cmdctx_retire
   logic                         ev_adm;
   logic         [  AdmIdxW-1:0] ev_aidx;
   logic                         ev_err_wr;
-  logic                         ev_c0_issue;
+  logic                         ev_c0_mark;
   logic                         ev_xd_push;
 
   // Chunk 0 jobs
+  logic         [  NumTags-1:0] c0_cand;
+  logic         [  NumTags-1:0] c0_gnt;
+  logic         [     TagW-1:0] c0_idx;
+  logic                         c0_issue;
   logic                         c0_rd_q;
   logic         [     TagW-1:0] c0_tag_q;
   logic                         c0_valid_q;
@@ -237,10 +242,10 @@ module kh_cmdctx_retire
   assign ev_aidx = AdmIdxW'(ev_q.tag);
 
   always_comb begin
-    ev_done     = 1'b1;
-    ev_err_wr   = 1'b0;
-    ev_c0_issue = 1'b0;
-    ev_xd_push  = 1'b0;
+    ev_done    = 1'b1;
+    ev_err_wr  = 1'b0;
+    ev_c0_mark = 1'b0;
+    ev_xd_push = 1'b0;
     if (ev_valid_q) begin
       case (ev_q.kind)
         EvHostDone, EvFwXferDone: begin
@@ -250,10 +255,7 @@ module kh_cmdctx_retire
           end
         end
         EvChunk0Ready: begin
-          if (!ev_adm && walk_pend_q[ev_q.tag] && !cancel_q[ev_q.tag] && !pm_ctl_i.drain) begin
-            ev_done     = !c0_rd_q && !c0_valid_q && !jram_wr_i;
-            ev_c0_issue = ev_done;
-          end
+          ev_c0_mark = !ev_adm && walk_pend_q[ev_q.tag] && !cancel_q[ev_q.tag] && !pm_ctl_i.drain;
         end
         EvError: begin
           if (!ev_adm && inflight_q[ev_q.tag] && !err_seen_q[ev_q.tag]) begin
@@ -297,6 +299,24 @@ module kh_cmdctx_retire
       .count_o    (ret_count)
   );
 
+  // Issue Read walk jobs whose chunk 0 is ready
+  // The chunk 0 event only marks the tag, so that a Read waiting for a walker
+  // never holds the event stage. Events that free the walkers arrive through it.
+  assign c0_cand = c0_pend_q & walk_pend_q & ~cancel_q;
+  assign c0_issue = (|c0_cand) && !c0_rd_q && !c0_valid_q && !jram_wr_i && !pm_ctl_i.drain &&
+      !clr_i;
+
+  kh_rr_arb #(
+      .N(NumTags)
+  ) u_c0_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (c0_cand),
+      .gnt_o    (c0_gnt),
+      .gnt_idx_o(c0_idx),
+      .advance_i(c0_issue)
+  );
+
   // Update per-tag state
   // A Read that is cancelled or drained before its walk job was sent has no
   // host phase, so its host phase is marked done once its media phase is.
@@ -307,6 +327,7 @@ module kh_cmdctx_retire
     host_done_d  = host_done_q | imply;
     media_done_d = media_done_q;
     walk_pend_d  = walk_pend_q & ~imply;
+    c0_pend_d    = c0_pend_q & ~imply;
     err_seen_d   = err_seen_q;
     cancel_d     = cancel_q;
     xbusy_d      = xbusy_q;
@@ -314,7 +335,8 @@ module kh_cmdctx_retire
 
     // New command
     if (st_commit_i) begin
-      cancel_d[st_tag_i] = 1'b0;
+      cancel_d[st_tag_i]  = 1'b0;
+      c0_pend_d[st_tag_i] = 1'b0;
       if (st_io_i) begin
         inflight_d[st_tag_i]  = 1'b1;
         host_done_d[st_tag_i] = st_no_host_i;
@@ -338,11 +360,12 @@ module kh_cmdctx_retire
           end
         end
         EvChunk0Ready: begin
-          if (!ev_adm && walk_pend_q[ev_q.tag]) begin
+          if (ev_c0_mark) begin
+            c0_pend_d[ev_q.tag] = 1'b1;
+          end else if (!ev_adm && walk_pend_q[ev_q.tag]) begin
             walk_pend_d[ev_q.tag] = 1'b0;
-            if (!ev_c0_issue) begin
-              host_done_d[ev_q.tag] = 1'b1;
-            end
+            c0_pend_d[ev_q.tag]   = 1'b0;
+            host_done_d[ev_q.tag] = 1'b1;
           end
         end
         EvError: begin
@@ -358,6 +381,12 @@ module kh_cmdctx_retire
         end
         default: ;
       endcase
+    end
+
+    // Chunk 0 issue
+    if (c0_issue) begin
+      walk_pend_d[c0_idx] = 1'b0;
+      c0_pend_d[c0_idx]   = 1'b0;
     end
 
     // Abort
@@ -379,6 +408,7 @@ module kh_cmdctx_retire
       host_done_d[ret_idx]  = 1'b0;
       media_done_d[ret_idx] = 1'b0;
       walk_pend_d[ret_idx]  = 1'b0;
+      c0_pend_d[ret_idx]    = 1'b0;
       err_seen_d[ret_idx]   = 1'b0;
     end
   end
@@ -392,6 +422,7 @@ module kh_cmdctx_retire
       host_done_q  <= '0;
       media_done_q <= '0;
       walk_pend_q  <= '0;
+      c0_pend_q    <= '0;
       err_seen_q   <= '0;
       cancel_q     <= '0;
       retire_req_q <= '0;
@@ -402,6 +433,7 @@ module kh_cmdctx_retire
       host_done_q  <= '0;
       media_done_q <= '0;
       walk_pend_q  <= '0;
+      c0_pend_q    <= '0;
       err_seen_q   <= '0;
       cancel_q     <= '0;
       retire_req_q <= '0;
@@ -412,6 +444,7 @@ module kh_cmdctx_retire
       host_done_q  <= host_done_d;
       media_done_q <= media_done_d;
       walk_pend_q  <= walk_pend_d;
+      c0_pend_q    <= c0_pend_d;
       err_seen_q   <= err_seen_d;
       cancel_q     <= cancel_d;
       retire_req_q <= inflight_d & host_done_d & media_done_d;
@@ -488,9 +521,9 @@ module kh_cmdctx_retire
       .Depth(NumTags)
   ) u_job_ram (
       .clk_i  (clk_i),
-      .en_i   (jram_wr_i || ev_c0_issue),
+      .en_i   (jram_wr_i || c0_issue),
       .we_i   (jram_wr_i),
-      .addr_i (jram_wr_i ? jram_job_i.tag : ev_q.tag),
+      .addr_i (jram_wr_i ? jram_job_i.tag : c0_idx),
       .wdata_i(jram_wjob),
       .rdata_o(jram_rdata)
   );
@@ -505,7 +538,7 @@ module kh_cmdctx_retire
       c0_rd_q    <= 1'b0;
       c0_valid_q <= 1'b0;
     end else begin
-      c0_rd_q <= ev_c0_issue;
+      c0_rd_q <= c0_issue;
       if (c0_rd_q) begin
         c0_valid_q <= 1'b1;
       end else if (c0_ready_i) begin
@@ -515,8 +548,8 @@ module kh_cmdctx_retire
   end
 
   always_ff @(posedge clk_i) begin
-    if (ev_c0_issue) begin
-      c0_tag_q <= ev_q.tag;
+    if (c0_issue) begin
+      c0_tag_q <= c0_idx;
     end
     if (c0_rd_q) begin
       c0_job_q <= '{
@@ -625,7 +658,8 @@ module kh_cmdctx_retire
   // Sink fields that are fixed for a Read
   logic unused_fields;
   assign unused_fields = ^{pm_ctl_i.stop_fetch, pm_ctl_i.flr, pm_ctl_i.quiesced, jram_job_i.to_host,
-                           jram_job_i.fw_slot, jram_job_i.slot, ret_gnt, ret_count, cfifo_count};
+                           jram_job_i.fw_slot, jram_job_i.slot, ret_gnt, ret_count, cfifo_count,
+                           c0_gnt};
 
   // During a drain kh_ptrwalk takes no walk job, and the phases of commands in
   // flight are the work of the units that hold them, so only work that moves
@@ -667,6 +701,9 @@ module kh_cmdctx_retire
   // A Read waiting on chunk 0 has no host phase done yet
   assert property (@(posedge clk_i) disable iff (!rst_ni) (walk_pend_q & host_done_q) == '0);
 
+  // Only a Read waiting for its walk job has chunk 0 marked
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (c0_pend_q & ~walk_pend_q) == '0);
+
   // A new command starts on a tag that is idle
   assert property (@(posedge clk_i) disable iff (!rst_ni) st_commit_i |-> !inflight_q[st_tag_i]);
 
@@ -675,7 +712,7 @@ module kh_cmdctx_retire
     xs_valid_i |-> (32'(xs_tag_i) < AdmTags) && !xbusy_q[AdmIdxW'(xs_tag_i)]);
 
   // The job RAM is never read and written in one cycle
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(jram_wr_i && ev_c0_issue));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(jram_wr_i && c0_issue));
 `endif
 
 endmodule

@@ -8,7 +8,7 @@ module tb_kh_cmdctx;
   localparam int AdmTags = Cfg.admin_tags;
   localparam int IoTags = NumTags - AdmTags;
   localparam int NumNs = Cfg.namespaces;
-  localparam int Watchdog = 400000;
+  localparam int Watchdog = 1500000;
 
   // Command classes of the model
   localparam int ClsRead = 0;
@@ -590,6 +590,7 @@ module tb_kh_cmdctx;
 
   // Drive inputs between clock edges
   always @(negedge clk_i) begin
+    bit was_taken;
     if (!rst_ni || !drivers_on || clearing) begin
       sqe_valid_i <= 1'b0;
       evt_valid_i <= '0;
@@ -599,24 +600,26 @@ module tb_kh_cmdctx;
       ret_taken = 1'b0;
     end else begin
       // Entries
+      was_taken = sqe_taken;
       if (sqe_taken) begin
         sqe_valid_i <= 1'b0;
         sqe_taken = 1'b0;
         void'(sq_q.pop_front());
       end
-      if ((!sqe_valid_i || sqe_taken) && sq_q.size() > 0 && $urandom_range(99) >= sqe_gap_pct) begin
+      if ((!sqe_valid_i || was_taken) && sq_q.size() > 0 && $urandom_range(99) >= sqe_gap_pct) begin
         sqe_valid_i <= 1'b1;
         sqe_i <= sq_q[0].e;
       end
 
       // Events
       for (int s = 0; s < NumEvtSrc; s++) begin
+        was_taken = ev_taken[s];
         if (ev_taken[s]) begin
           evt_valid_i[s] <= 1'b0;
           ev_taken[s] = 1'b0;
           void'(evq[s].pop_front());
         end
-        if ((!evt_valid_i[s] || ev_taken[s]) && evq[s].size() > 0 && $urandom_range(
+        if ((!evt_valid_i[s] || was_taken) && evq[s].size() > 0 && $urandom_range(
                 99
             ) >= ev_gap_pct) begin
           evt_valid_i[s] <= 1'b1;
@@ -625,12 +628,13 @@ module tb_kh_cmdctx;
       end
 
       // Tag returns
+      was_taken = ret_taken;
       if (ret_taken) begin
         tag_ret_valid_i <= 1'b0;
         ret_taken = 1'b0;
         void'(ret_q.pop_front());
       end
-      if ((!tag_ret_valid_i || ret_taken) && ret_q.size() > 0 && ret_q[0].due <= cycle) begin
+      if ((!tag_ret_valid_i || was_taken) && ret_q.size() > 0 && ret_q[0].due <= cycle) begin
         tag_ret_valid_i <= 1'b1;
         tag_ret_i.tag   <= TagW'(ret_q[0].tag);
         tag_ret_i.sqid  <= QidW'(ret_q[0].sqid);
@@ -1666,6 +1670,37 @@ module tb_kh_cmdctx;
     wait_idle();
     if (m.stat_dup < 2) fail("duplicate CID cases not seen");
 
+    // Back-to-back entries in one CID set fill its four ways, then duplicates
+    $display("checks: one CID set filled back to back");
+    begin
+      Cmd same [$];
+      Cmd d;
+      int base;
+      sqe_gap_pct = 0;
+      base = $urandom_range(0, 255);
+      for (int i = 0; i < 6; i++) begin
+        d = m.good_cmd(ClsFlush, 60);
+        d.f.cid = 16'((base ^ (i * 16'h0101)) | (i << 8));
+        d.f.cid = {d.f.cid[15:8], 8'(base) ^ d.f.cid[15:8]};
+        d.hold = 1'b1;
+        m.finish_cmd(d);
+        same.push_back(d);
+        send(d);
+      end
+      wait_sent();
+      foreach (same[i]) begin
+        d = m.good_cmd(ClsWrite, 60);
+        d.f.cid = same[i].f.cid;
+        m.finish_cmd(d);
+        send(d);
+      end
+      wait_sent();
+      wait_cycles(20);
+      foreach (same[i]) same[i].hold = 1'b0;
+      wait_idle();
+      sqe_gap_pct = 30;
+    end
+
     $display("checks: random fields");
     for (int i = 0; i < 1500; i++) begin
       send(m.fuzz_cmd());
@@ -1890,7 +1925,7 @@ module tb_kh_cmdctx;
     m.err_pct = 0;
 
     $display("abort: hit on a held command");
-    c = m.good_cmd(ClsWrite, 11);
+    c = m.dcmd(ClsWrite, 11, 1, 0, 3);
     c.hold = 1'b1;
     c.err_where = 0;
     send(c);
@@ -1917,7 +1952,7 @@ module tb_kh_cmdctx;
     if (reason != 1) fail("abort of a completed command did not miss");
 
     $display("abort: earlier error wins");
-    c = m.good_cmd(ClsWrite, 13);
+    c = m.dcmd(ClsWrite, 13, 1, 0, 3);
     c.hold = 1'b1;
     c.err_where = 3;
     c.err_count = 1;
@@ -1990,7 +2025,7 @@ module tb_kh_cmdctx;
     if (reuse_seen < 30) fail("tag reuse race not reached");
 
     // Reuse the tag at each cycle around the abort's context read
-    $display("abort: tag reused at each cycle around the context read");
+    $display("abort: tag reused at each cycle around the context read, cycle %0d", cycle);
     for (int k = 0; k < 5; k++) begin
       Cmd filler [$];
       int reason;
@@ -2002,7 +2037,17 @@ module tb_kh_cmdctx;
         filler.push_back(d);
         send(d);
       end
+      wait_sent();
+      // Pick a CID whose set has a free way, so the abort finds the command
       c = m.good_cmd(ClsFlush, 126);
+      while (m.set_count.exists(
+          m.cid_set(126, int'(c.f.cid))
+      ) && m.set_count[m.cid_set(
+          126, int'(c.f.cid)
+      )] >= 4) begin
+        c.f.cid = CidW'(m.fresh_cid(126));
+      end
+      m.finish_cmd(c);
       c.hold = 1'b1;
       c.err_where = 0;
       send(c);
