@@ -165,9 +165,12 @@ per-tag flops in one cycle.
 * EvHostDone and EvMediaDone set the phase bits of a tag in flight.
 * EvError sets the cancel bit and, if the tag has no error yet, writes the
   status into the error RAM. The first error wins.
-* EvChunk0Ready of a Read reads the Read job RAM and sends the walk job, unless
+* EvChunk0Ready of a Read marks the tag as ready for its walk job, unless
   the command is cancelled or a drain runs, in which case its host phase is
-  done at once.
+  done at once. A round-robin arbiter over the marked tags reads the Read job
+  RAM and sends one walk job at a time. The event itself never waits for the
+  walk job, because the walkers that the job needs are freed by events that
+  arrive through the same register.
 * A Read that is cancelled or drained before chunk 0 is ready has no host
   phase, so its host phase is marked done once its media phase is done.
 
@@ -277,7 +280,8 @@ held by firmware, in the mailbox or popped, do not keep it high.
 
 During a drain (``pm_ctl_i.drain``) no entry is taken and no Read walk job is
 sent. An I/O entry that reaches S3 during the drain is completed with Command
-Aborted due to SQ Deletion, which kh_cpl discards. Commands already
+Aborted due to SQ Deletion, which kh_cpl discards. It does not wait for room in
+the walk and media job queues, which may stay full until the clear. Commands already
 dispatched finish, and their phases still report done. Because kh_ptrwalk
 starts no walker during a drain, a walk job still queued here stays offered
 until the clear. In a drain ``busy_o`` therefore counts only work that moves

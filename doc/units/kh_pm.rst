@@ -16,6 +16,11 @@ the last active cycle and then falls. With ``IdleHold`` = 4 this is
 
 ``clk_en_o[u](t) = OR of active(u) over cycles t-1 to t-4, or clear(t), or dft_test_en_i(t-1)``.
 
+Every request is high while ``rst_ni`` is low, so each unit takes the reset with
+its clock running, as it takes a clear. The requests fall in the first cycle
+after reset unless their unit is active. Note that the top level masks ready
+outputs with the request, so a unit must keep its own readies low in reset.
+
 Because the request is registered, a unit woken by a transfer offered in cycle t
 has its clock from cycle t+1. The top level masks the unit's ready with its
 enable, so the transfer waits for that cycle. ``dft_test_en_i`` forces every

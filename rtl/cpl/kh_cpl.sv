@@ -750,7 +750,7 @@ module kh_cpl
       unique case (rb_req_i.addr)
         RegStatus: rb_rdata = {30'd0, evt_overflow_q, evt_valid};
         RegEvent: begin
-          rb_rdata = {evt_valid, 23'd0, evt_cqid};
+          rb_rdata = {evt_valid, 23'd0, evt_valid ? evt_cqid : '0};
           rb_err   = rb_req_i.write;
         end
         RegEventPop, RegResume: rb_rdata = '0;

@@ -106,6 +106,10 @@ module kh_pm
   // Hold each enable for IdleHold cycles after the last busy or wake
   // The enable is registered, so it follows activity one cycle late and
   // stays up through the IdleHold cycles after activity ends.
+  // Every enable is high during reset, so each unit takes the reset with its
+  // clock running, as it takes a clear. Assertions that a unit started before
+  // the reset are then ended by it. The enables fall in the first cycle after
+  // reset unless the unit is active.
   for (genvar u = 0; u < NumGated; u++) begin : g_unit
     logic active;
     logic [HoldW-1:0] hold_q;
@@ -115,7 +119,7 @@ module kh_pm
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         hold_q <= '0;
-        clk_en_q[u] <= 1'b0;
+        clk_en_q[u] <= 1'b1;
       end else begin
         if (active) begin
           hold_q <= HoldW'(IdleHold - 1);

@@ -745,7 +745,7 @@ module kh_sqarb
         RegArb: rb_rdata = {hpw_q, mpw_q, lpw_q, 5'd0, burst_q};
         RegStatus: rb_rdata = {30'd0, evt_overflow_q, evt_valid};
         RegEvent: begin
-          rb_rdata = {evt_valid, 23'd0, evt_qid};
+          rb_rdata = {evt_valid, 23'd0, evt_valid ? evt_qid : '0};
           rb_err   = rb_req_i.write;
         end
         RegEventPop, RegResume: rb_rdata = '0;

@@ -694,6 +694,7 @@ module tb_cpl;
       rb_write(RegStatus, 32'h2);
       forever begin
         rb_read(RegEvent, d);
+        if (!d[31] && d != '0) $fatal(1, "tb_cpl: EVENT %h while the queue is empty", d);
         if (!d[31]) break;
         void'(take_event(int'(d[7:0])));
         rb_write(RegEventPop, 32'd0);

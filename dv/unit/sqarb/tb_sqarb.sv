@@ -569,6 +569,7 @@ module tb_sqarb;
       rb_write(RegStatus, 32'h2);
       forever begin
         rb_read(RegEvent, d);
+        if (!d[31] && d != '0) $fatal(1, "tb_sqarb: EVENT %h while the queue is empty", d);
         if (!d[31]) break;
         rb_write(RegEventPop, 32'd0);
       end
@@ -783,6 +784,8 @@ module tb_sqarb;
     if (d != 32'h0000_0007) $fatal(1, "tb_sqarb: ARB reset value %h", d);
     rb_access(1'b0, 12'hff0, '0, d, unmapped_err);
     if (!unmapped_err) $fatal(1, "tb_sqarb: unmapped window address answered without error");
+    rb_read(RegEvent, d);
+    if (d != '0) $fatal(1, "tb_sqarb: EVENT %h after reset", d);
 
     grant_masks_stale_ready();
     if ($test$plusargs("case_only")) begin
