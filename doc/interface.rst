@@ -68,6 +68,10 @@ at most 512 bytes (16 beats) and never crosses a 4 KiB boundary or, for data rea
 first and last beats of a write use WSTRB. The block keeps ``m_host_rready_o`` and ``m_host_bready_o`` high except
 for short stalls, because every read client reserves room for its burst before the AR is issued.
 
+An AR or AW is first presented only in a cycle that follows a cycle in which ``bus_master_en_i`` was high. One
+that is already presented when the enable falls stays valid until it is taken, as AXI requires, and its data and
+responses complete normally.
+
 The upper ID bits name the client, and the host may answer different IDs in any order and may interleave read data
 between IDs.
 
@@ -141,8 +145,8 @@ Offset   Register     Access Contents
 0024h    AQA          RW     ASQS and ACQS.
 0028h    ASQ          RW     Admin SQ base address, 4 KiB aligned.
 0030h    ACQ          RW     Admin CQ base address, 4 KiB aligned.
-1000h    SQyTDBL      WO     Submission queue y tail doorbell at 1000h + 8y, y = 0 to 128.
-1004h    CQyHDBL      WO     Completion queue y head doorbell at 1004h + 8y, y = 0 to 128.
+1000h    SQyTDBL      WO     Submission queue y tail doorbell at 1000h + 8y, y = 0 to 128. Reads as zero.
+1004h    CQyHDBL      WO     Completion queue y head doorbell at 1004h + 8y, y = 0 to 128. Reads as zero.
 2000h    MSI-X table  RW     129 entries of 16 bytes: message address, message data, vector control.
 3000h    MSI-X PBA    RO     Pending bits of vectors 0 to 128.
 ======== ============ ====== ===================================================================================

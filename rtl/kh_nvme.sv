@@ -920,37 +920,50 @@ module kh_nvme
 
   // --------------------------------------------------------------------------
   // Ready masking: a gated unit accepts nothing in a cycle before an edge it
-  // does not receive
+  // does not receive, and nothing while the logic is in reset
   // --------------------------------------------------------------------------
 
+  logic alive_q;
+  logic [NumGated-1:0] port_en;
 
-  assign sq_cfg_ready = sq_cfg_ready_raw & clk_en[UnitSqarb];
-  assign cq_post_ready = cq_post_ready_raw & clk_en[UnitSqarb];
-  assign sq_ret_ready = sq_ret_ready_raw & clk_en[UnitSqarb];
-  assign sqe_ready = sqe_ready_raw & clk_en[UnitCmdctx];
-  assign evt_ready = evt_ready_raw & {NumEvtSrc{clk_en[UnitCmdctx]}};
-  assign tag_ret_ready = tag_ret_ready_raw & clk_en[UnitCmdctx];
-  assign walk_job_ready = walk_job_ready_raw & clk_en[UnitPtrwalk];
-  assign rd_chunk_ready = rd_chunk_ready_raw & clk_en[UnitPtrwalk];
-  assign rel_rd_ready = rel_rd_ready_raw & clk_en[UnitPtrwalk];
-  assign rel_wr_ready = rel_wr_ready_raw & clk_en[UnitPtrwalk];
-  assign seg_rd_ready = seg_rd_ready_raw & clk_en[UnitDmard];
-  assign dmard_beat_ready = dmard_beat_ready_raw & clk_en[UnitPi];
-  assign p1_beat_ready = p1_beat_ready_raw & clk_en[UnitPi];
-  assign p0_beat_ready = p0_beat_ready_raw & clk_en[UnitBuf];
-  assign chunk_rd_ready = chunk_rd_ready_raw & clk_en[UnitBuf];
-  assign slot_req_ready = slot_req_ready_raw & clk_en[UnitBuf];
-  assign seg_wr_ready = seg_wr_ready_raw & clk_en[UnitDmawr];
-  assign dmawr_beat_ready = dmawr_beat_ready_raw & clk_en[UnitDmawr];
-  assign media_job_ready = media_job_ready_raw & clk_en[UnitMedia];
-  assign walker_bind_ready = walker_bind_ready_raw & clk_en[UnitMedia];
-  assign slot_fill_ready = slot_fill_ready_raw & clk_en[UnitMedia];
-  assign slot_rsp_ready = slot_rsp_ready_raw & clk_en[UnitMedia];
-  assign cq_cfg_ready = cq_cfg_ready_raw & clk_en[UnitCpl];
-  assign cpl_req_ready = cpl_req_ready_raw & clk_en[UnitCpl];
-  assign irq_evt_ready = irq_evt_ready_raw & clk_en[UnitIrq];
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
 
-  assign s_msts_tready_o = msts_tready_raw & clk_en[UnitMedia];
+  assign port_en = clk_en & {NumGated{alive_q}};
+
+
+  assign sq_cfg_ready = sq_cfg_ready_raw & port_en[UnitSqarb];
+  assign cq_post_ready = cq_post_ready_raw & port_en[UnitSqarb];
+  assign sq_ret_ready = sq_ret_ready_raw & port_en[UnitSqarb];
+  assign sqe_ready = sqe_ready_raw & port_en[UnitCmdctx];
+  assign evt_ready = evt_ready_raw & {NumEvtSrc{port_en[UnitCmdctx]}};
+  assign tag_ret_ready = tag_ret_ready_raw & port_en[UnitCmdctx];
+  assign walk_job_ready = walk_job_ready_raw & port_en[UnitPtrwalk];
+  assign rd_chunk_ready = rd_chunk_ready_raw & port_en[UnitPtrwalk];
+  assign rel_rd_ready = rel_rd_ready_raw & port_en[UnitPtrwalk];
+  assign rel_wr_ready = rel_wr_ready_raw & port_en[UnitPtrwalk];
+  assign seg_rd_ready = seg_rd_ready_raw & port_en[UnitDmard];
+  assign dmard_beat_ready = dmard_beat_ready_raw & port_en[UnitPi];
+  assign p1_beat_ready = p1_beat_ready_raw & port_en[UnitPi];
+  assign p0_beat_ready = p0_beat_ready_raw & port_en[UnitBuf];
+  assign chunk_rd_ready = chunk_rd_ready_raw & port_en[UnitBuf];
+  assign slot_req_ready = slot_req_ready_raw & port_en[UnitBuf];
+  assign seg_wr_ready = seg_wr_ready_raw & port_en[UnitDmawr];
+  assign dmawr_beat_ready = dmawr_beat_ready_raw & port_en[UnitDmawr];
+  assign media_job_ready = media_job_ready_raw & port_en[UnitMedia];
+  assign walker_bind_ready = walker_bind_ready_raw & port_en[UnitMedia];
+  assign slot_fill_ready = slot_fill_ready_raw & port_en[UnitMedia];
+  assign slot_rsp_ready = slot_rsp_ready_raw & port_en[UnitMedia];
+  assign cq_cfg_ready = cq_cfg_ready_raw & port_en[UnitCpl];
+  assign cpl_req_ready = cpl_req_ready_raw & port_en[UnitCpl];
+  assign irq_evt_ready = irq_evt_ready_raw & port_en[UnitIrq];
+
+  assign s_msts_tready_o = msts_tready_raw & port_en[UnitMedia];
 
   // Host R and B toward a gated client
   localparam kh_unit_e RdClientUnit[3] = '{UnitDmard, UnitSqarb, UnitPtrwalk};
@@ -959,14 +972,14 @@ module kh_nvme
   for (genvar c = 0; c < 3; c++) begin : g_rd_client_mask
     always_comb begin
       rd_client_req[c] = rd_client_raw[c];
-      rd_client_req[c].r_ready = rd_client_raw[c].r_ready & clk_en[RdClientUnit[c]];
+      rd_client_req[c].r_ready = rd_client_raw[c].r_ready & port_en[RdClientUnit[c]];
     end
   end
 
   for (genvar c = 0; c < 2; c++) begin : g_wr_client_mask
     always_comb begin
       wr_client_req[c] = wr_client_raw[c];
-      wr_client_req[c].b_ready = wr_client_raw[c].b_ready & clk_en[WrClientUnit[c]];
+      wr_client_req[c].b_ready = wr_client_raw[c].b_ready & port_en[WrClientUnit[c]];
     end
   end
 
@@ -980,21 +993,21 @@ module kh_nvme
     end else begin : g_gated
       always_comb begin
         win_rsp[w] = win_rsp_raw[w];
-        win_rsp[w].ready = win_rsp_raw[w].ready & clk_en[WinUnit[w]];
+        win_rsp[w].ready = win_rsp_raw[w].ready & port_en[WinUnit[w]];
       end
     end
   end
 
   always_comb begin
     msix_tbl_rsp = msix_tbl_rsp_raw;
-    msix_tbl_rsp.ready = msix_tbl_rsp_raw.ready & clk_en[UnitIrq];
+    msix_tbl_rsp.ready = msix_tbl_rsp_raw.ready & port_en[UnitIrq];
   end
 
   always_comb begin
     bs_rsp = bs_rsp_raw;
-    bs_rsp.aw_ready = bs_rsp_raw.aw_ready & clk_en[UnitBuf];
-    bs_rsp.w_ready = bs_rsp_raw.w_ready & clk_en[UnitBuf];
-    bs_rsp.ar_ready = bs_rsp_raw.ar_ready & clk_en[UnitBuf];
+    bs_rsp.aw_ready = bs_rsp_raw.aw_ready & port_en[UnitBuf];
+    bs_rsp.w_ready = bs_rsp_raw.w_ready & port_en[UnitBuf];
+    bs_rsp.ar_ready = bs_rsp_raw.ar_ready & port_en[UnitBuf];
   end
 
   // --------------------------------------------------------------------------

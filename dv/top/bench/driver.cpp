@@ -824,8 +824,15 @@ void Driver::discard_all(bool keep_admin_config) {
     if (it->first != 0 || !keep_admin_config) {
       it = queues_.erase(it);
     } else {
+      // The controller keeps ASQ and ACQ, so the admin rings stay where they are
       QueueState& q = it->second;
+      const uint64_t sq_base = q.sq_base;
+      const uint64_t cq_base = q.cq_base;
       define_queue(0, q.sq_size, q.cq_size, 0, 0);
+      q.sq_base = sq_base;
+      q.cq_base = cq_base;
+      std::vector<uint8_t> zero(16u * q.cq_size, 0);
+      host_.write_bytes(q.cq_base, zero.data(), zero.size());
       ++it;
     }
   }

@@ -315,8 +315,9 @@ bool Firmware::set_namespaces() {
     const NsFormat& f = model_.config().ns[n];
     apb_.write(fwreg::ns_size_lo(n), uint32_t(f.size_blocks));
     apb_.write(fwreg::ns_size_hi(n), uint32_t(f.size_blocks >> 32));
-    const uint32_t format_bits = uint32_t(f.valid) | (uint32_t(f.lba_bytes == 4096) << 1) |
-                                 (uint32_t(f.meta_bytes == 8) << 2) | (uint32_t(f.pi_type & 3) << 3);
+    // NS_FMT: 0 valid, 1 PI first, 3:2 PI type, 4 eight bytes of metadata, 5 4096-byte blocks
+    const uint32_t format_bits = uint32_t(f.valid) | (uint32_t(f.pi_type & 3) << 2) |
+                                 (uint32_t(f.meta_bytes == 8) << 4) | (uint32_t(f.lba_bytes == 4096) << 5);
     apb_.write(fwreg::ns_fmt(n), format_bits);
     apb_.read(fwreg::CtxOpStatus, [n, format_bits](uint64_t c, uint32_t value, bool) {
       if (value & 0x40)

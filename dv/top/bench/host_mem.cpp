@@ -199,7 +199,9 @@ void HostMemory::sample(uint64_t cycle, const HostPins& pins, bool bus_master_en
   }
 
   // AR
-  if (pins.arvalid && ar_hold_.fresh() && !bus_master_en)
+  // An AR or AW first presented in this cycle was issued at the edge before it, so the enable of the
+  // previous cycle decides
+  if (pins.arvalid && ar_hold_.fresh() && !bme_prev_)
     check.fail(cycle, format("host AR id %02x issued while bus master enable is low", pins.arid));
   ar_hold_.sample(cycle, pins.arvalid, pins.arready, {pins.arid, pins.araddr, pins.arlen});
   if (pins.arvalid && pins.arready) {
@@ -227,7 +229,7 @@ void HostMemory::sample(uint64_t cycle, const HostPins& pins, bool bus_master_en
   }
 
   // AW
-  if (pins.awvalid && aw_hold_.fresh() && !bus_master_en)
+  if (pins.awvalid && aw_hold_.fresh() && !bme_prev_)
     check.fail(cycle, format("host AW id %02x issued while bus master enable is low", pins.awid));
   aw_hold_.sample(cycle, pins.awvalid, pins.awready, {pins.awid, pins.awaddr, pins.awlen});
   if (pins.awvalid && pins.awready) {
@@ -296,6 +298,7 @@ void HostMemory::sample(uint64_t cycle, const HostPins& pins, bool bus_master_en
     b_valid_ = false;
     if (on_b) on_b(cycle, done);
   }
+  bme_prev_ = bus_master_en;
 }
 
 }  // namespace kh

@@ -137,6 +137,7 @@ class HostMemory : public HostView {
   };
   HoldCheck<ArPayload> ar_hold_{"host AR"};
   HoldCheck<ArPayload> aw_hold_{"host AW"};
+  bool bme_prev_ = false;
   HoldCheck<WPayload> w_hold_{"host W"};
 
   bool attribute_reported_[2] = {false, false};

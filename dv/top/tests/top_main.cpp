@@ -16,7 +16,13 @@ namespace kh {
 // Pins to and from the Verilated top
 class VerilatedDut : public DutPort {
  public:
-  explicit VerilatedDut(VerilatedContext* context) : top(new Vkh_nvme(context)) {}
+  // Settle with rst_ni high, so that the reset of the first cycle is an edge,
+  // as an asynchronous reset is on a chip
+  explicit VerilatedDut(VerilatedContext* context) : top(new Vkh_nvme(context)) {
+    top->clk_i = 0;
+    top->rst_ni = 1;
+    top->eval();
+  }
   ~VerilatedDut() override { top->final(); }
 
   void low(Pins& p) override {
