@@ -275,7 +275,8 @@ random traffic                 doorbells, pointer writes from the units, firmwar
                                backpressure
 shutdown                       SHST 01b and 10b, fetch enable
 disable and drain              drain handshake, queues cleared, ASQ kept
-clear aborts                   a clear while a window answer and an MSI-X read are outstanding
+clear aborts                   a clear while a window answer and an MSI-X read are outstanding,
+                               and a kh_pm window answer that arrives after a clear
 clears under traffic           10 drain and FLR clears with back-to-back host accesses
 enable during drain            CC.EN written back to 1 before ``drain_done_i``
 FLR under traffic              BAR registers back to reset values

@@ -2004,6 +2004,21 @@ module tb_kh_regs;
     join
     bar_wait();
     wait_state(StOff, 500);
+
+    // kh_pm is not cleared, so its late answer still ends the transfer
+    enable_ctrl(15, 15, 1);
+    drain_auto = 0;
+    bar_wr32(16'h0014, m_cc & ~32'h1);
+    bar_wait();
+    wait_state(StDrain);
+    fork
+      fw_rd(16'h7010, f);
+      begin
+        tick(8);
+        drain_auto = 1;
+      end
+    join
+    wait_state(StOff, 500);
     slow_units = 0;
     fw_rd(16'h5020, f);
     bar_rd(16'h2010, 1, 3, 1);
