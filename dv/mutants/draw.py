@@ -186,6 +186,9 @@ def main():
     parser.add_argument("--unit", required=True, help="unit folder under rtl/, e.g. buf")
     parser.add_argument("--count", type=int, required=True, help="number of rows to add")
     parser.add_argument("--test", help="test that must catch the faults (default: the unit name)")
+    parser.add_argument("--control", type=int,
+                        help="rows to draw from control logic (default: half of --count, rounded up), "
+                             "so that the whole table can be kept at half control logic")
     parser.add_argument("--root", default=ROOT,
                         help="tree that holds rtl/ (default: the repository)")
     parser.add_argument("--table", default=TABLE, help="mutant table (default: dv/mutants/table.tsv)")
@@ -218,7 +221,7 @@ def main():
           f"{len(pools['other'])} other lines to draw from")
 
     # Draw half from control logic, the rest from other lines
-    want_control = (args.count + 1) // 2
+    want_control = (args.count + 1) // 2 if args.control is None else min(args.control, args.count)
     want_other = args.count - want_control
     with tempfile.TemporaryDirectory() as scratch:
         picked_control = shuf(pools["control"], want_control,
