@@ -20,7 +20,9 @@ Target             What it does
                    looks for latches, loops, undriven and multiply driven nets
 ``make mutants``   runs the planted faults of the enabled units
 ``make model``     runs the Murphi models (not part of CI)
-``make synth``     not yet available, so it prints that and fails
+``make synth``     synthesizes and times the design for ASAP7 with the
+                   OpenROAD flow (see ``doc/synthesis.rst``)
+``make pnr``       places and routes one top (see ``doc/synthesis.rst``)
 =================  ==========================================================
 
 Every target writes below ``BUILD_DIR``, which is ``build`` unless you set it,

@@ -1,8 +1,6 @@
 #!/usr/bin/env bash
 # Place and route
 
-# Usage: syn/pnr.sh [TOP]
-# Environment: KH_BUILD (default or lean), BUILD_DIR, NUM_CORES, FLOW_HOME
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)

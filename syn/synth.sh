@@ -1,8 +1,5 @@
 #!/usr/bin/env bash
 # Synthesis and timing
-
-# Usage: syn/synth.sh [TOP ...]
-# Environment: KH_BUILD (default or lean), BUILD_DIR, NUM_CORES, FLOW_HOME
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)

@@ -52,6 +52,17 @@ set tns [total_negative_slack -max]
 set failing [llength [find_timing_paths -path_delay max -slack_max 0 \
   -group_path_count 1000000 -endpoint_path_count 1]]
 
+# Worst path between flops, which the port budget does not affect
+set reg_paths [find_timing_paths -path_delay max -from [all_registers -clock_pins] \
+  -to [all_registers -data_pins] -group_path_count 1 -endpoint_path_count 1]
+if {[llength $reg_paths] == 0} {
+  error "no path between flops in $top"
+}
+set reg_end [lindex $reg_paths 0]
+set reg_line [format "%.1f ps, %s -> %s" [get_property $reg_end slack] \
+  [get_full_name [get_property $reg_end startpoint]] \
+  [get_full_name [get_property $reg_end endpoint]]]
+
 # Write the full reports
 set report_file $out/timing_paths.txt
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
@@ -79,6 +90,11 @@ puts $summary "top            $top"
 puts $summary "build          $::env(KH_BUILD)"
 puts $summary "rtl digest     $::env(KH_RTL_DIGEST)"
 puts $summary "synthesis      $::env(KH_SECONDS) s"
+if {[info exists ::env(ABC_AREA)] && $::env(ABC_AREA) ne "0"} {
+  puts $summary "mapping        ABC area script"
+} else {
+  puts $summary "mapping        ABC speed script"
+}
 puts $summary "cells          $cell_count"
 puts $summary "flops          $flop_count"
 puts $summary "clock gates    $gate_count"
@@ -90,6 +106,7 @@ puts $summary [format "area           %.1f um2 (macros %.1f um2)" $chip_area $ma
 puts $summary [format "setup wns      %.1f ps at WC" $wns]
 puts $summary [format "setup tns      %.1f ps at WC" $tns]
 puts $summary "failing ends   $failing"
+puts $summary "flop to flop   $reg_line"
 puts $summary "worst paths    slack ps, start, end"
 foreach line $worst_lines {
   puts $summary $line

@@ -1,0 +1,296 @@
+Synthesis and timing
+====================
+
+The design is synthesized for the ASAP7 PDK with the stock OpenROAD flow and
+timed with OpenSTA at one clock, ``clk_i`` at 480 MHz (2.083 ns). One flow
+configuration (``syn/config.mk``) and one constraint file
+(``syn/kh_nvme.sdc``) serve the whole design and every unit. The top and the
+build are picked by variables, so a unit is synthesized on its own simply by
+naming it as the top.
+
+Running synthesis
+-----------------
+
+You need the OpenROAD flow scripts in ``FLOW_HOME``, with Yosys (and its
+``read_slang`` frontend) and ``sta`` on your ``PATH``. Run::
+
+    make synth
+    make synth SYNTH_TOPS='kh_irq kh_buf'
+    make synth KH_BUILD=lean
+
+``make synth`` synthesizes ``kh_nvme`` in the default build. ``SYNTH_TOPS``
+names one or more tops, which are run one after the other, and
+``KH_BUILD=lean`` selects the lean build (``-DKH_LEAN_BUILD``). The flow uses
+``NUM_CORES`` cores, two unless you set it. ``syn/synth.sh`` first copies
+``rtl/`` once, so that edits made during a long run do not reach it, and
+prints a digest of that copy. For each top it then runs the flow's ``synth``
+step and times the netlist. It fails if the flow fails, if the netlist or the
+Yosys statistics are missing, or if a line of the summary is missing.
+
+Every top gets its own folder, ``build/synth/<top>_<build>/`` (below
+``BUILD_DIR``):
+
+=======================  ====================================================
+File                     Contents
+=======================  ====================================================
+``rtl/``                 the copy of the RTL that was synthesized
+``flow.log``             output of the flow
+``results/.../base/``    ``1_2_yosys.v`` (the netlist) and ``1_synth.odb``
+``reports/.../base/``    Yosys statistics (``synth_stat.txt``)
+``summary.txt``          the figures that ``make synth`` prints
+``timing_paths.txt``     the ten worst setup paths in full, and five hold
+                         paths
+``sta.log``              output of OpenSTA
+=======================  ====================================================
+
+The summary gives the cell, flop, clock-gate and macro counts, the area from
+the Yosys statistics (macros included, and also shown apart), the worst and
+total negative setup slack at the slow corner, the number of failing
+endpoints and the ten worst endpoints with their start points.
+
+Synthesis in the flow maps with the ABC speed script, which repeats its
+optimization five times. On a busy machine this is the slowest step by far.
+For a quick look, you can map with the area script instead
+(``ABC_AREA=1 make synth ...``). The summary then says so, and its slack is
+lower than the speed script would give.
+
+Timing before placement
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The netlist is timed with the slow-corner (WC) libraries and the SDC, with
+ideal clocks and no wire parasitics. Only data pins are timed: recovery and
+removal checks are switched off, because the reset network is not buffered
+until placement. High-fanout nets are not buffered either, so a path through
+a wide enable or select net looks slower than it will after placement.
+Treat the figures as an early estimate that points at deep logic, not as
+sign-off.
+
+Running place and route
+-----------------------
+
+Run::
+
+    make pnr PNR_TOP=kh_irq
+    make pnr PNR_TOP=kh_buf KH_BUILD=lean
+
+``syn/pnr.sh`` copies ``rtl/`` into ``build/synth/pnr_<top>_<build>/`` and
+runs the flow to its ``finish`` step. It then counts the router's DRC
+violations and times the routed design at both corners (WC and BC) on the
+extracted parasitics, with propagated clocks. The target fails if the flow
+fails (the flow itself stops on an unrouted net), if there is any router
+DRC violation, or if setup or hold slack is negative at either corner.
+``summary.txt`` and ``timing_paths.txt`` in that folder hold the figures.
+A full-size design takes far longer than a unit, and about 30,000 cells
+route in an hour, so run units one at a time while the design is large.
+
+Flow configuration
+------------------
+
+==========================  ================================================
+Variable                    Value
+==========================  ================================================
+``DESIGN_TOP``              top module, ``kh_nvme`` unless set
+``KH_BUILD``                ``default`` or ``lean``
+``VERILOG_FILES``           the files of ``rtl/kh_nvme.f``, expanded by
+                            ``syn/flist.sh``
+``VERILOG_DEFINES``         ``-DSYNTHESIS``, and ``-DKH_LEAN_BUILD`` in the
+                            lean build
+``SYNTH_HDL_FRONTEND``      ``slang``
+``SYNTH_ARGS``              ``-noabc``, so that adders are not turned into
+                            ripple chains before mapping
+``ADDER_MAP_FILE``          empty
+``ADDITIONAL_LEFS``,        the six fakeram7 macros that ``kh_sram_sp`` can
+``ADDITIONAL_LIBS``         pick (256x256, 64x256, 2048x39, 256x32, 256x34
+                            and 128x64)
+``CORNER``, ``CORNERS``     ``WC``, and ``WC BC`` with
+                            ``WC_LIB_FILES`` and ``BC_LIB_FILES`` set to the
+                            NLDM libraries plus the macros
+``MACRO_PLACE_HALO``        ``2 2``
+``GDS_ALLOW_EMPTY``         ``fake.*``, because the macros have no layout
+``CORE_UTILIZATION``        40 (a starting point for ``make pnr``)
+``PLACE_DENSITY``           0.55
+==========================  ================================================
+
+RAMs and clock gates reach the netlist through their wrappers. Under
+``SYNTHESIS``, ``kh_sram_sp`` places an array of more than 4,096 bits in
+fakeram7 macros and keeps smaller ones in flops, and ``kh_clk_gate``
+instantiates ``ICGx1_ASAP7_75t_R``. The platform lists ICG cells as
+``dont_use``, which keeps Yosys and the resizer from inserting them. The
+instantiated cells are still present after the first Yosys step of the
+whole design, but because that run did not finish, no final netlist with
+them has been checked yet.
+
+Constraints
+-----------
+
+=============================  ==============================================
+Constraint                     Value
+=============================  ==============================================
+clock                          ``clk`` on ``clk_i``, 2083 ps
+input delay, maximum           40% of the period (833.2 ps) on every input
+                               but ``clk_i``
+input delay, minimum           0 ps
+output delay, maximum          40% of the period (833.2 ps) on every output
+output delay, minimum          0 ps
+input drive                    ``BUFx2_ASAP7_75t_R``
+output load                    4 fF
+clock uncertainty              none
+=============================  ==============================================
+
+The port budget leaves 60% of the period for a path from an input port to a
+flop or from a flop to an output, and 20% (416.6 ps) for a path from an
+input straight to an output. The units are timed alone with the same
+budget, so a path that crosses two units at the top must fit the sum of
+their shares.
+
+The clock gates need no constraint of their own. OpenSTA carries the clock
+through each ICG cell, so every gated unit clock is timed as ``clk``, and
+the enable of each gate is checked against it.
+
+The constraint file holds exactly one exception:
+
+==============================  =============================================
+Exception                       Reason
+==============================  =============================================
+false path from ``rst_ni``,     ``rst_ni`` clears the reset synchronizer
+at the top (``kh_nvme``) only   at once and is released through it, and in
+                                scan mode the tester holds it steady. A unit
+                                on its own gets its reset from that
+                                synchronizer, so there ``rst_ni`` is timed
+                                like any input.
+==============================  =============================================
+
+Results
+-------
+
+The figures below were measured by ``make synth`` as of this run, on the
+RTL whose copy has the digest ``359ea4efdeff`` (default build, slow corner,
+before placement). The whole design (``make synth``, top ``kh_nvme``) did not
+finish: it was stopped after 40 minutes on a shared machine, in the Yosys
+optimization that comes before ABC mapping, on an earlier copy of the RTL
+(digest ``ca28f36f3db6``). The units were therefore run one at a time as
+their own tops, with ``make synth SYNTH_TOPS=...``. ABC with the speed script
+took over 40 minutes on ``kh_regs`` alone and was stopped, so every unit but
+``kh_pm`` and ``kh_irq`` was mapped with the area script (``ABC_AREA=1``).
+Slack from the area script is lower than the speed script would give.
+
+==============  =======  ============  ======  ======  =================  ========  =======  ============
+Unit            Mapping  Cells         Flops   Macros  Area (um2),        WNS (ps)  Failing  Flop to flop
+                                                       macros in ( )                ends     WNS (ps)
+==============  =======  ============  ======  ======  =================  ========  =======  ============
+``kh_pm``       speed    647           109     0       89 (0)             812.1     0        1489.4
+``kh_irq``      speed    40,602        5,221   3       6,413 (1,032)      168.3     0        not measured
+``kh_regs``     area     154,259       14,104  0       18,371 (0)         -545.8    100      not measured
+``kh_sqarb``    area     82,620        9,493   4       14,169 (3,784)     95.1      0        1014.7
+``kh_cmdctx``   area     106,581       16,657  12      23,135 (9,030)     -236.2    7        not measured
+``kh_dmard``    area     128,251       21,062  4       28,372 (11,008)    -297.7    11       687.5
+``kh_dmawr``    area     36,216        4,273   0       4,302 (0)          1.4       0        not measured
+``kh_buf``      area     143,494       19,012  65      197,311 (178,872)  -1248.8   2,111    not measured
+``kh_pi``       area     28,656        3,455   0       3,735 (0)          22.1      0        not measured
+``kh_cpl``      area     89,874        13,619  11      15,979 (3,784)     210.1     0        807.2
+``kh_ptrwalk``  area     not finished
+``kh_media``    area     not finished
+==============  =======  ============  ======  ======  =================  ========  =======  ============
+
+The ten units that finished add up to 811,200 cells, far past the 40,000
+cells at which ``make pnr`` has to take the design unit by unit or at
+reduced sizes.
+"Not measured" marks units that were synthesized before the flop-to-flop
+line was added to the summary.
+
+Worst paths
+~~~~~~~~~~~
+
+Every unit was timed alone, so most of its worst paths run from an input
+port to an output port through the port budget of 20% of the period. At the
+top, the same paths start at a flop in a neighbouring unit and may end in
+one, so they are real, but their slack there depends on the neighbours.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 30 48
+
+   * - Unit
+     - Slack (ps)
+     - Start and end
+     - Logic on the path
+   * - ``kh_buf``
+     - -1248.8
+     - ``cancel_i[230]`` to ``wr_beat_ready_o``
+     - In ``kh_buf_wport``, ``cancel_i`` is picked by the tag at the head of
+       the chunk-end FIFO (a 512-way mux). The result decides ``end_op``,
+       which steers the allocator request, and the allocator's grant and
+       ``op_ok_i`` come back in the same cycle into ``start_done`` and so
+       into ``beat_ready_o``. The same cone ends at the slot state flops of
+       ``kh_buf_alloc`` (``state_q``, -502.4 ps). 2,111 endpoints fail.
+   * - ``kh_regs``
+     - -545.8
+     - ``cq_free_qid_i[2]`` to ``cq_free_o[4]``
+     - In ``kh_regs_ptr``, ``pick`` selects the CQ head, tail and size of
+       the queue from 129 entries each, then a compare, a subtract and a
+       three-input add give the free count, all between an input and an
+       output. 100 endpoints fail.
+   * - ``kh_dmard``
+     - -297.7
+     - ``seg_i`` (walker field) to ``seg_ready_o``
+     - ``seg_i.walker`` looks up ``bound_q`` and ``bound_stream_q``, which
+       choose the stream (or the first free one), and the stream then
+       selects ``seg_room``, ``hdr_room`` and ``dropping``, all to build a
+       ready that depends on the offered data. The same input reaches the
+       header ring of a stream (-15.2 ps).
+   * - ``kh_cmdctx``
+     - -236.2
+     - ``clr_i`` to ``sqe_ready_o``
+     - In ``kh_cmdctx_entry``, ``clr_i`` gates ``can_load``, which with the
+       lookup grant and the tag supply forms ``take_io``, ``take_adm`` and
+       ``to_park`` and so ``sqe_ready_o``. ``clr_i`` to ``evt_ready_o``
+       (-119.2 ps) runs through ``ev_load`` and the event arbiter in
+       ``kh_cmdctx_retire``. 7 endpoints fail.
+   * - ``kh_dmawr``
+     - 1.4
+     - ``seg_i`` to ``seg_ready_o``
+     - ``seg_ready_o`` needs ``seg_need_trk`` and ``trk_free``, so the ready
+       depends on the offered segment.
+   * - ``kh_pi``
+     - 22.1
+     - ``clr_i`` to ``rd_beat_ready_o``
+     - In ``kh_pi_rd``, ``in_ready_o`` is ``in_take``, which depends on
+       ``in_valid_i``, the beat kind, ``clr_i`` and the pack count after
+       this cycle's pop, so the ready waits for the offered beat.
+   * - ``kh_sqarb``
+     - 95.1
+     - ``clr_i`` to ``sq_cfg_ready_o``
+     - ``sq_cfg_ready_o`` is ``alive_q && !clr_i && !b_valid_q``, and
+       ``clr_i`` gates other readies and the AXI read request. The worst
+       flop-to-flop path (1014.7 ps) runs from ``wrr_q`` to ``fetching_q``.
+   * - ``kh_irq``
+     - 168.3
+     - ``clr_i`` to ``rb_rsp_o.ready``
+     - ``rb_rsp_o.ready`` is ``alive_q && !clr_i``, buffered to its load.
+       The first path into a flop, ``msix_ready_i`` to ``msg_count_q``
+       (318.5 ps), is the 32-bit message counter, whose carry chain was
+       mapped as a chain of OR gates.
+   * - ``kh_cpl``
+     - 210.1
+     - ``clr_i`` to ``axi_wr_req_o``
+     - ``clr_i`` gates the AXI write request. The worst flop-to-flop path
+       (807.2 ps) runs from ``g4_cqid_q`` to the phase bits ``phase_q``.
+   * - ``kh_pm``
+     - 812.1
+     - ``rb_req_i[43]`` to ``prescale_q``
+     - The register-bus address decode that loads the time-base prescaler.
+
+Not run
+~~~~~~~
+
+* Synthesis of the whole design (``kh_nvme``) did not finish, as described
+  above, so the clock gates of the top and the paths between units have not
+  been timed.
+* ``kh_ptrwalk`` and ``kh_media`` were stopped during ABC mapping, before
+  they finished, so they have no figures.
+* The lean build was not synthesized.
+* ``make pnr`` was not run, so no unit has been placed or routed, and the
+  hold and fast-corner figures are not known.
+* The gate-level checks of a release (one top-level test on the netlist, and
+  a start from X in Icarus that must leave reset with every control output
+  known) are not part of either target and were not run.
