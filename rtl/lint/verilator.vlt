@@ -6,6 +6,7 @@ lint_off -rule UNUSEDPARAM -file "*/kh_pkg.sv"
 
 // Assertions name rst_ni in disable iff, which Verilator counts as a synchronous use
 lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni'*"
+lint_off -rule SYNCASYNCNET -file "*/kh_nvme.sv" -match "*kh_nvme.rst_n'*"
 
 // An output left open on purpose is written as an empty connection, as in .count_o()
 lint_off -rule PINCONNECTEMPTY
