@@ -38,8 +38,11 @@ Note that the stream is served one chunk at a time, so kh_dmawr must receive
 every segment of the chunk at the head of the stream order before it can move
 to the next chunk. ``seg_i`` must therefore carry a chunk's segments without
 segments of other walkers in between, from its ``chunk_start`` segment up to
-its ``chunk_end`` segment or the walker's end mark. End marks outside a chunk
-may come at any time. If another walker's segments were mixed into a chunk,
+its ``chunk_end`` segment or the walker's end mark. A walker that stops inside
+a chunk sends drop segments for its held chunks before its end mark, so the
+next ``chunk_start`` segment of the same walker also closes the open chunk, and
+the rest of its stream is drained. End marks outside a chunk may come at any
+time. If another walker's segments were mixed into a chunk,
 and that walker got more than 4 segments ahead, its full queue would hold
 ``seg_i`` and the unit would stop.
 

@@ -101,7 +101,8 @@ lba             Read and Write: SLBA + first block, otherwise SLBA
 nblocks         Read and Write: the chunk's blocks (8 or 1, fewer in the last
                 chunk), Write Zeroes and DSM: NLB + 1, Flush: 0
 flags           FUA and deallocate of the job, ``last_chunk`` on the last
-                chunk and on every one-request command, ``pi_check`` = PRACT
+                chunk and on every one-request command, ``pi_check`` set when
+                the namespace carries PI (PI type not 0)
 ref_tag         PI types 1 and 2 on Read and Write: the job's reference tag
                 plus the chunk's first block, otherwise the job's value
 app_tag, mask   the job's values

@@ -155,7 +155,8 @@ module kh_buf_wport
   end
 
   assign req_valid_o = is_body && (end_ready || !beat_i.last);
-  assign req_null_o = discard_q || !in_range || (beat_i.kind == BeatHdr);
+  // A beat without bytes (the end of a chunk cut short) writes no bank
+  assign req_null_o = discard_q || !in_range || (beat_i.kind == BeatHdr) || (beat_i.bytes == '0);
   assign req_tgt_o = is_meta ? TgtW'(MetaTgt) : TgtW'(data_idx_q[4:0]);
   assign req_row_o = is_meta ? RowW'({slot_q, meta_idx_q[0]}) : RowW'({slot_q, data_idx_q[6:5]});
   assign req_data_o = beat_i.data;

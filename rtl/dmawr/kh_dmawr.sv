@@ -57,6 +57,7 @@ module kh_dmawr
     logic [ChunkBytesW-1:0] len;
     logic [NburstW-1:0]     nburst;
     logic                   bit_bucket;
+    logic                   chunk_start;
     logic                   chunk_end;
     logic                   end_mark;
   } ent_t;
@@ -187,16 +188,17 @@ module kh_dmawr
   assign seg_take = seg_valid_i && seg_ready_o;
 
   always_comb begin
-    seg_ent            = '0;
-    seg_ent.tag        = seg_i.tag;
-    seg_ent.trk        = seg_trk;
-    seg_ent.pfn        = seg_i.pfn;
-    seg_ent.offset     = seg_i.offset;
-    seg_ent.len        = seg_i.len;
-    seg_ent.nburst     = seg_nburst;
-    seg_ent.bit_bucket = seg_i.bit_bucket;
-    seg_ent.chunk_end  = seg_i.chunk_end;
-    seg_ent.end_mark   = seg_i.end_mark;
+    seg_ent             = '0;
+    seg_ent.tag         = seg_i.tag;
+    seg_ent.trk         = seg_trk;
+    seg_ent.pfn         = seg_i.pfn;
+    seg_ent.offset      = seg_i.offset;
+    seg_ent.len         = seg_i.len;
+    seg_ent.nburst      = seg_nburst;
+    seg_ent.bit_bucket  = seg_i.bit_bucket;
+    seg_ent.chunk_start = seg_i.chunk_start;
+    seg_ent.chunk_end   = seg_i.chunk_end;
+    seg_ent.end_mark    = seg_i.end_mark;
   end
 
   // Bind each walker to its command's tracker until the end mark
@@ -261,7 +263,7 @@ module kh_dmawr
   );
 
   // Drop the chunk when its command is already cancelled, so the slot is freed unread
-  assign chunk_drop = cancel_i[chunk_head.hdr.tag] || drain;
+  assign chunk_drop = chunk_head.hdr.drop || cancel_i[chunk_head.hdr.tag] || drain;
   assign chunk_load = chunk_head_valid && (!chunk_rd_valid_q || chunk_rd_ready_i) && order_in_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -480,8 +482,13 @@ module kh_dmawr
 `ifndef SYNTHESIS
   // Segments are whole and inside one page
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    seg_take && !seg_i.end_mark |-> (seg_i.len != '0) &&
+    seg_take && !seg_i.end_mark && !(seg_i.chunk_start && seg_i.hdr.drop) |-> (seg_i.len != '0) &&
     (32'(seg_i.offset) + 32'(seg_i.len) <= PageBytes));
+
+  // A drop segment is a whole chunk without bytes
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seg_take && !seg_i.end_mark && seg_i.chunk_start && seg_i.hdr.drop |-> seg_i.chunk_end &&
+    (seg_i.len == '0) && (seg_i.offset == '0) && !seg_i.bit_bucket);
 
   // A chunk header arrives with the first segment of a chunk only
   assert property (@(posedge clk_i) disable iff (!rst_ni)

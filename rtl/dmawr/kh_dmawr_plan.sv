@@ -92,6 +92,7 @@ module kh_dmawr_plan
   logic                   do_start;
   logic                   do_stale;
   logic                   do_trunc;
+  logic                   do_cut;
   logic                   do_skip_head;
   logic                   do_cancel_act;
   logic                   do_beat;
@@ -138,6 +139,7 @@ module kh_dmawr_plan
     do_start      = 1'b0;
     do_stale      = 1'b0;
     do_trunc      = 1'b0;
+    do_cut        = 1'b0;
     do_skip_head  = 1'b0;
     do_cancel_act = 1'b0;
     do_beat       = 1'b0;
@@ -148,6 +150,10 @@ module kh_dmawr_plan
         if (head.end_mark) begin
           do_stale = !seen_q;
           do_trunc = seen_q;
+        end else if (head.chunk_start && seen_q) begin
+          // A walker that stops inside a chunk sends its drop segments before
+          // the end mark, so the next chunk start also closes the open chunk
+          do_cut = 1'b1;
         end else if (head.bit_bucket || drop_q || cancelled) begin
           do_skip_head = 1'b1;
         end else begin
@@ -206,7 +212,7 @@ module kh_dmawr_plan
     if (do_start) begin
       op_o.kind  = OpHdr;
       op_valid_o = !order_i.drop;
-    end else if (do_trunc) begin
+    end else if (do_trunc || do_cut) begin
       op_o.kind  = OpDrain;
       op_valid_o = !drop_q;
     end else if (do_skip_head || do_cancel_act) begin
@@ -243,7 +249,7 @@ module kh_dmawr_plan
         cur_w_q    <= order_i.walker;
         drop_q     <= order_i.drop;
       end
-      if (do_trunc) begin
+      if (do_trunc || do_cut) begin
         in_chunk_q <= 1'b0;
       end
       if (do_skip_head) begin

@@ -602,11 +602,13 @@ module kh_media
       .rd_chunk_t(rd_chunk_t),
       .evt_t     (evt_t),
       .NumCtx    (NumCtx),
-      .Win       (Win)
+      .Win       (Win),
+      .NumTags   (Cfg.num_tags)
   ) u_out (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .clr_i           (clr_i),
+      .cancel_i        (cancel_i),
       .valid_i         (valid_q),
       .bound_i         (bound_q),
       .cxl_i           (cxl_q),

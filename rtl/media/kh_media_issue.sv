@@ -194,7 +194,7 @@ module kh_media_issue
 
     always_ff @(posedge clk_i) begin
       if (s1_valid_q) begin
-        s2_req_q.flags.pi_check <= ram_rdata.pract;
+        s2_req_q.flags.pi_check <= (ram_rdata.fmt.pi_type != 2'd0);
         s2_req_q.ref_tag <= ref_tag;
         s2_req_q.app_tag <= ram_rdata.app_tag;
         s2_req_q.app_mask <= ram_rdata.app_mask;

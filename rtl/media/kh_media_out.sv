@@ -7,12 +7,16 @@ module kh_media_out
     parameter type evt_t = kh_pkg::kh_evt_t,
     parameter int unsigned NumCtx = 32,
     parameter int unsigned Win = 8,
+    parameter int unsigned NumTags = 512,
     localparam int unsigned CtxW = $clog2(NumCtx),
     localparam int unsigned WinW = $clog2(Win)
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic clr_i,
+
+    // Cancel bits by tag
+    input logic [NumTags-1:0] cancel_i,
 
     // Context state
     input logic [NumCtx-1:0]                                    valid_i,
@@ -82,7 +86,10 @@ module kh_media_out
 
   // Load only into an empty register, so the next pick sees the updated
   // window. The entry stays held until the walker takes the chunk.
-  assign dlv_load = !dlv_valid_q && (|dlv_cand) && !clr_i;
+  // The cancel bit of the picked tag is read directly because cxl_i follows
+  // it only after the scan, and the walker of a cancelled command stops
+  // taking chunks a few cycles after the cancel.
+  assign dlv_load = !dlv_valid_q && (|dlv_cand) && !cancel_i[tag_i[dlv_ctx]] && !clr_i;
   assign dlv_done = dlv_valid_q && rd_chunk_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1076,7 +1076,8 @@ module kh_ptrwalk_walker
               seg_q.hdr.slot <= hold.slot;
               seg_q.hdr.to_host <= 1'b1;
               seg_q.hdr.drop <= 1'b1;
-            end else begin
+            end else if (!chunk_take) begin
+              // A chunk taken in this cycle is still dropped before the end mark
               state_q <= StMark;
             end
           end

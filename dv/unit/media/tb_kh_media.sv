@@ -370,7 +370,8 @@ module tb_kh_media;
           $fatal(1, "DSM request names slot %0d not filled for tag %0d", r.slot, t);
         if (Cfg.pi_en && r.opcode == OpcWriteZeroes) begin
           if (r.ref_tag != cmds[t].job.ref_tag || r.app_tag != cmds[t].job.app_tag ||
-              r.app_mask != cmds[t].job.app_mask || r.flags.pi_check != cmds[t].job.pract)
+              r.app_mask != cmds[t].job.app_mask ||
+              r.flags.pi_check != (cmds[t].job.fmt.pi_type != 0))
             $fatal(1, "Write Zeroes PI seeds");
         end
       end
