@@ -4,8 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and who had only the requirements and
 the plan. They worked concrete cases through it (operations meeting on the same state, full queues, errors and resets
 in mid-operation) and recomputed its budgets. A second review of the plan added the cases R2-1 to R2-5. Each row gives
-the failing case, its severity, the fix now in the design, and the test or run that covers it. A row whose cover is
-"none yet" has no test that shows the fix, and is listed in doc/known_issues.rst.
+the failing case, its severity, the fix now in the design, and the test or run that covers it. A test that fails
+today is listed in doc/known_issues.rst, and the row then stands on its unit test alone.
 
 .. list-table::
    :header-rows: 1
@@ -22,97 +22,97 @@ the failing case, its severity, the fix now in the design, and the test or run t
        lost and another is doubled.
      - high
      - The tag and the per-SQ count return on the B response of the entry's burst.
-     - @DR1@
+     - ``cpl`` (tag reuse while a CQ is full), ``top_cq_full_late``
    * - DR-2
      - A 4 KiB Read's walker hands over its only segment, marked last, before any AW is issued. The burst count is
        zero, so the host phase reports done and the completion is written before the data.
      - high
      - A burst is counted when its segment is accepted. The host phase is done when the last-marked segment is
        accepted and the count is zero.
-     - @DR2@
+     - ``dmawr`` (late data and late B), ``top_random_prp``
    * - DR-3
      - The write class is at its cap, the drain stops and the walkers take all 64 read tags. The drain enters walker
        A's chunk and frees one tag, which walker B takes. A cannot issue the burst that the drain waits for.
      - high
      - Each walker keeps 2 read tags of its own.
-     - @DR3@
+     - ``dmard`` (tag reserve with the drain stalled)
    * - DR-4
      - Firmware fills slot F for Set Features data, but port 0 allocates and fills a new slot and hands it to media,
        which has no job for it. For Identify, port 1 frees F while firmware still owns it.
      - high
      - Firmware slots are FW_OWNED. A transfer names its slot, port 0 neither allocates nor hands off, port 1 does
        not free, and the end is reported to the mailbox.
-     - @DR4@
+     - ``buf`` (FW_OWNED slots), ``top_enable`` (Identify through a firmware slot)
    * - DR-5
      - Two bursts of one CQ carry different AWIDs and the second B returns first. The MSI-X goes out while the
        earlier entries may not be visible, and they then wait past the aggregation time.
      - medium
      - All bursts of one CQ carry one AWID.
-     - @DR5@
+     - ``cpl`` (one AWID per CQ, B order), ``top_msix_agg``
    * - DR-6
      - The completion arbiter grants CQ 2 for 8 entries, and in the next cycle the registered room vector still shows
        room, so it grants 8 more against a stale tail. The SQ arbiter can fetch the same entries twice the same way.
      - high
      - The grant reserves the CQ tail at once and room is judged against the reserved tail. The fetch grant sets the
        fetch-in-flight bit, which masks the SQ in the next cycle.
-     - @DR6@
+     - ``cpl_merge_reserved_tail``, ``sqarb_grant_masks_stale_ready``, ``sqarb_lag``, ``make model`` (the variants that drop the rule find the overwrite)
    * - DR-7
      - An abort finds tag T in the CID table, but T retires and is reused before the cancel bit is set, so an
        unrelated command is aborted.
      - high
      - The cancel stage compares SQID and CID in the context and reports "not aborted" on a mismatch.
-     - @DR7@
+     - ``cmdctx_abort`` (reuse race swept over the retire time), ``top_abort``
    * - DR-8
      - A PRP list fetch returns SLVERR in mid-Read. The walker stops without its last segment, so the command never
        retires and its slots and walker are lost. A guard error on a Write leaves its slot in HOST_FILL.
      - high
      - The cancel drain: the walker emits an end mark, port 0 frees the chunk being filled, media frees READY slots
        and allocates no more, and each phase is done when everything issued has its response.
-     - @DR8@
+     - ``ptrwalk`` and ``dmard`` (SLVERR, cancel, end marks), ``buf`` (err frees the slot), ``media`` (cancel drain), ``top_prp_list_error``
    * - DR-9
      - Quiesce waits for every tag, but the host keeps an Asynchronous Event Request with firmware, so the
        acknowledge never comes.
      - high
      - Quiesce waits only for work that hardware owns.
-     - @DR9@
+     - ``pm`` (quiesce with busy units), ``top_quiesce``
    * - DR-10
      - CC.EN falls while firmware fills slot 7 for Identify on admin tag A. After re-enable slot 7 belongs to a Read
        and firmware's stale staging write lands in it, and the stale transfer completes a new admin command twice.
      - high
      - The drain waits for firmware's acknowledge, and window operations carry the enable epoch, so stale ones are
        refused.
-     - @DR10@
+     - ``cmdctx_epoch``, ``buf`` (stale epoch refused)
    * - DR-11
      - Two single-port banks of the reorder RAM each take one write and one drain read per cycle, so collisions cap
        both at about 0.83 beats per cycle.
      - high
      - Four single-port banks selected by beat[1:0], with a write queue per bank.
-     - @DR11@
+     - ``dmard`` (R channel busy 99.2% with 480 cycles of latency), ``top_perf_seq``
    * - DR-12
      - 32 write bursts cover 16 KiB against a 15.9 KB bandwidth-delay product, and one AWID per command makes every
        burst wait for the slowest earlier one, so sequential reads fall to about 70%.
      - medium
      - 64 write bursts, each with its own AWID, mapped to the command's tracker.
-     - @DR12@
+     - ``dmawr`` (64 bursts outstanding, 99.2% of cycles carry W), ``top_perf_seq``
    * - DR-13
      - The aggregation timer starts at the B response, about 480 cycles after the entry was written, so a timer
        message comes later than the aggregation time.
      - medium
      - Each interrupt event carries the time stamp of its AW, and the timer is armed from the oldest unsignalled
        entry's stamp.
-     - @DR13@
+     - ``irq`` (timer from the stamp), ``top_msix_agg``
    * - DR-14
      - PI records written one at a time, or read, modified and written, take bank accesses to 1.054 times the payload
        minimum on 512-byte sectors with PI.
      - medium
      - PI records are gathered per chunk and written as whole 32-byte rows.
-     - @DR14@
+     - ``buf`` (bank counters 2.02 accesses per payload beat), ``top_bank_ratio``
    * - DR-15
      - No back-end latency was given, so the read lookahead and the read slot pool could not be checked.
      - low
      - Back-end latency is uniform between 1 and 4 us. A lookahead of 8 chunks on 4 walker commands covers 4,096
        cycles, and 88 usable read slots cover about 23 us.
-     - @DR15@
+     - ``media_rate`` (kh_media with 1 to 4 us back-end latency)
    * - R2-1
      - All I/O tags are in use and a completed fetch of eight Reads from SQ 5 waits in its fetch slot. SQ 5's earlier
        commands finish, its count reaches zero, and firmware completes Delete SQ 5. The Reads are dispatched later and
@@ -120,7 +120,7 @@ the failing case, its severity, the fix now in the design, and the test or run t
      - high
      - The per-SQ count rises by the number of entries at fetch grant, and I/O entries may pass an admin entry that
        waits for a tag.
-     - @R21@
+     - ``sqarb`` (counts raised at grant), ``cmdctx_tags`` (I/O passes a parked admin entry), ``make model`` (queue_base with Delete SQ)
    * - R2-2
      - A cancelled Write's filled slot waits in MEDIA behind a backpressured request stream, and is never issued or
        freed. A Read cancelled between the two page segments of a chunk leaves a partly read slot. Slots leak until
@@ -128,23 +128,23 @@ the failing case, its severity, the fix now in the design, and the test or run t
      - high
      - On cancel, media frees MEDIA slots whose request was not issued, and port 1 frees a slot delivered to the
        walker, read or not, when the end mark arrives.
-     - @R22@
+     - ``media`` (cancelled Write with fills behind a held request stream), ``buf`` (drop frees a delivered slot)
    * - R2-3
      - SQ 1 has 1,024 entries and CQ 1 has 64. The host is late with CQ 1's head doorbell, and 504 finished commands of
        SQ 1 hold every I/O tag while staged, so all other queues stop.
      - high
      - An I/O fetch is granted only for as many entries as its CQ has free places, less the commands already fetched
        for that CQ and not yet posted.
-     - @R23@
+     - ``sqarb`` (CQ credit at every AR), ``make model`` (queue_two_cq and its variant)
    * - R2-4
      - A walker released only when its end mark has passed the data takes about 624 cycles per 4 KiB Write, so four
        walkers give one command every 156 cycles against the required 128.
      - high
      - kh_dmard keeps eight stream contexts and releases the walker when its end mark is queued.
-     - @R24@
+     - ``dmard`` (eight walkers released with their commands still open)
    * - R2-5
      - A Write with PRP1 = 1004h gives a 512-byte burst that touches 17 bus words, but each reorder tag holds 16
        beats, so the 17th beat overwrites another.
      - high
      - Host read bursts are also cut at 512-byte address boundaries.
-     - @R25@
+     - ``dmard`` (512-byte cuts at offsets such as 1004h), ``dmawr``
