@@ -21,11 +21,22 @@ module kh_skid #(
   T     out_data_q;
   logic skid_valid_q;
   T     skid_data_q;
+  logic alive_q;
+
+  // Hold ready low in reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
 
   // Handshakes
   // Input ready comes from the skid register alone, so nothing combinational
-  // runs from out_ready_i back to in_ready_o. It is also dropped during a clear.
-  assign in_ready_o = ~skid_valid_q & ~clr_i;
+  // runs from out_ready_i back to in_ready_o. It is also dropped during a clear
+  // and in reset.
+  assign in_ready_o = alive_q & ~skid_valid_q & ~clr_i;
   assign push = in_valid_i & in_ready_o;
   assign pop = out_valid_q & out_ready_i;
   assign out_free = ~out_valid_q | pop;
