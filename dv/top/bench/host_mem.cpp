@@ -85,6 +85,7 @@ void HostMemory::reset() {
   ar_hold_.reset();
   aw_hold_.reset();
   w_hold_.reset();
+  bme_prev_ = true;
 }
 
 bool HostMemory::idle() const {

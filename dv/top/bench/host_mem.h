@@ -137,7 +137,7 @@ class HostMemory : public HostView {
   };
   HoldCheck<ArPayload> ar_hold_{"host AR"};
   HoldCheck<ArPayload> aw_hold_{"host AW"};
-  bool bme_prev_ = false;
+  bool bme_prev_ = true;
   HoldCheck<WPayload> w_hold_{"host W"};
 
   bool attribute_reported_[2] = {false, false};

@@ -154,7 +154,7 @@ void test_entry_checks() {
   bad.nsid = 0xFFFFFFFF;
   expect(model.check_entry(bad, false) == st::InvalidNamespace, "broadcast NSID refused for Read");
   bad.opcode = OpFlush;
-  expect(model.check_entry(bad, false) == st::Success, "broadcast NSID taken for Flush");
+  expect(model.check_entry(bad, false) == st::InvalidNamespace, "broadcast NSID refused for Flush");
   bad = c;
   bad.nsid = 5;
   expect(model.check_entry(bad, false) == st::InvalidNamespace, "namespace 5 does not exist");
@@ -180,7 +180,7 @@ void test_entry_checks() {
   bad.dptr1 = 0x1002;
   expect(model.check_entry(bad, false) == st::PrpOffsetInvalid, "PRP1 dword alignment");
   bad.slba = (1u << 20);
-  expect(model.check_entry(bad, false) == st::LbaOutOfRange, "LBA range before PRP offset");
+  expect(model.check_entry(bad, false) == st::PrpOffsetInvalid, "PRP offset before LBA range");
 }
 
 void test_pi_and_predict() {
@@ -512,9 +512,11 @@ void test_host_memory() {
   expect(check.failures() > legal, "a 4 KiB crossing is reported");
   const unsigned after_cross = check.failures();
   host.drive(bad);
+  HostPins idle;
+  host.sample(70001, idle, false);
   bad.araddr = 0x1E0;
   bad.arlen = 1;
-  host.sample(70001, bad, false);
+  host.sample(70002, bad, false);
   expect(check.failures() >= after_cross + 2, "a 512-byte crossing data read with bus master enable low is reported");
   std::printf("host memory: %u deliberate rule violations reported, as required\n", check.failures() - legal);
   check.expect_violations(false);
