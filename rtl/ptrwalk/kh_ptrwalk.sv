@@ -398,13 +398,13 @@ module kh_ptrwalk
       axi_rd_req_o.ar
   ));
 
-  // Inputs hold until taken
+  // Inputs hold until taken, except that a clear withdraws them
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    walk_job_valid_i && !walk_job_ready_o |=> walk_job_valid_i && $stable(
+    walk_job_valid_i && !walk_job_ready_o && !clr_i |=> walk_job_valid_i && $stable(
       walk_job_i
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_chunk_valid_i && !rd_chunk_ready_o |=> rd_chunk_valid_i && $stable(
+    rd_chunk_valid_i && !rd_chunk_ready_o && !clr_i |=> rd_chunk_valid_i && $stable(
       rd_chunk_i
   ));
 

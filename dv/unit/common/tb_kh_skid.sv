@@ -123,12 +123,20 @@ module kh_skid_bench #(
     done_o = 1'b1;
   end
 
+  // Ready stays low in reset and in the first cycle after it
+  logic alive;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) alive <= 1'b0;
+    else alive <= 1'b1;
+  end
+
   // Check against the model at each edge
   always @(posedge clk_i) begin
+    if (!rst_ni && in_ready) $fatal(1, "kh_skid: in_ready high in reset");
     if (rst_ni) begin
       if (out_valid != (model.size() != 0))
         $fatal(1, "kh_skid: out_valid %0b with %0d items", out_valid, model.size());
-      if (in_ready != (model.size() < Depth && !clr))
+      if (in_ready != (model.size() < Depth && !clr && alive))
         $fatal(1, "kh_skid: in_ready %0b with %0d items", in_ready, model.size());
       if (model.size() == Depth) full_seen++;
 
