@@ -1,192 +1,102 @@
 Known issues
 ============
 
-Every test, target or feature that is known to fail or to be missing has one
-row here. The first column names the test as it appears in ``dv/tests.txt``
-(add ``[default]`` or ``[lean]`` to name one build only). ``make test`` still
-runs these tests, reports them apart and does not fail on them.
+Every test, target or feature that is known to fail or to be missing is listed here, with its reason. The first
+table names failing tests as they appear in ``dv/tests.txt`` (add ``[default]`` or ``[lean]`` to name one build
+only). ``make test`` still runs these tests, reports them apart and does not fail on them. The figures were measured
+by ``make test`` unless another target is named.
+
+Failing tests
+-------------
 
 ===========================  ==========================================================
 Test                         Reason
 ===========================  ==========================================================
-top_first_cycle              m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low
-top_first_cycle_lean         m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low
-top_registers                m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low; kh_sqarb EVENT (2_00Ch) and kh_cpl EVENT (5_004h)
-                             read nonzero queue fields after reset
-top_registers_lean           m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low; kh_sqarb EVENT (2_00Ch) and kh_cpl EVENT (5_004h)
-                             read nonzero queue fields after reset
-top_enable                   m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b
-top_enable_lean              m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b
-top_io_basic                 m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b; entry checks that fail together are reported in
-                             another order than the specification's table, and a Flush
-                             with NSID FFFFFFFFh is refused with 0h/0Bh
-top_io_basic_lean            m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b; entry checks that fail together are reported in
-                             another order than the specification's table, and a Flush
-                             with NSID FFFFFFFFh is refused with 0h/0Bh
-top_queue_wrap               m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b
-top_queue_wrap_lean          m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b
-top_cq_full_late             m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b
-top_cq_full_late_lean        m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b
-top_bad_doorbell             m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b
-top_bad_doorbell_lean        m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b
-top_random_prp               m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b; on a 4096-byte namespace each media request covers
-                             8 blocks and chunk k starts at SLBA + 8k
-top_random_prp_lean          m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b; on a 4096-byte namespace each media request covers
-                             8 blocks and chunk k starts at SLBA + 8k
-top_host_ooo                 m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b; with backpressure on every channel and
-                             bus_master_en_i dropped at times, 32 fetched commands
-                             never complete
-top_host_ooo_lean            m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b; with backpressure on every channel and
-                             bus_master_en_i dropped at times, 32 fetched commands
-                             never complete
-top_media_errors             m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b
-top_media_errors_lean        m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b
-top_prp_list_error           m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b; the kh_dmawr assertion at kh_dmawr.sv line 482
-                             fires after an SLVERR on a PRP list read
-top_prp_list_error_lean      m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b; the kh_dmawr assertion at kh_dmawr.sv line 482
-                             fires after an SLVERR on a PRP list read
-top_write_fill_slots         m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b
-top_write_fill_slots_lean    m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b
-top_qd512                    m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b; with 512 commands in flight over 64 queues,
-                             completions stop after 1,945 of 3,000 and the run reaches
-                             its time-out
-top_qd512_lean               m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b; with 512 commands in flight over 64 queues,
-                             completions stop after 1,945 of 3,000 and the run reaches
-                             its time-out
-top_sgl                      m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b
-top_pi                       m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b; the NS_FMT write 0000_000Dh (512-byte blocks, 8
-                             bytes of metadata, PI type 1) is refused with OP_STATUS
-                             bit 6 in the default build, so that namespace is invalid
-top_abort                    m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b
-top_abort_lean               m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b
-top_disable                  m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b; CSTS.RDY does not fall after CC.EN is written 0
-                             with commands in flight, while firmware acknowledges reset
-                             events
-top_disable_lean             m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b; CSTS.RDY does not fall after CC.EN is written 0
-                             with commands in flight, while firmware acknowledges reset
-                             events
-top_flr                      m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b; flr_done_o does not rise within 400,000 cycles of
-                             flr_req_i, and the kh_sqarb_fetch assertion at line 505
-                             fires
-top_flr_lean                 m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b; flr_done_o does not rise within 400,000 cycles of
-                             flr_req_i, and the kh_sqarb_fetch assertion at line 505
-                             fires
-top_quiesce                  m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b
-top_quiesce_lean             m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b
-top_reset_mid                m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b; the kh_sqarb_fetch assertion at line 505 fires
-                             after rst_ni in mid-traffic
-top_reset_mid_lean           m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b; the kh_sqarb_fetch assertion at line 505 fires
-                             after rst_ni in mid-traffic
-top_perf_seq                 m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b; sequential payload measured at 85.1% (Reads) and
-                             85.3% (Writes) against the 90% target
-top_perf_seq_lean            m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b; sequential payload measured at 85.1% (Reads) and
-                             85.3% (Writes) against the 90% target
-top_perf_rand                m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b; 4 KiB Reads of a 4096-byte namespace return wrong
-                             host data (see top_random_prp)
-top_perf_rand_lean           m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b; 4 KiB Reads of a 4096-byte namespace return wrong
-                             host data (see top_random_prp)
-top_idle_power               m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b
-top_idle_power_lean          m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b
-top_msix_agg                 m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b; after COALESCE is written 0064_0007h, 64 fetched
-                             I/O commands never complete (28 media requests, no I/O
-                             completion in 3,000,000 cycles)
-top_msix_agg_lean            m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b; after COALESCE is written 0064_0007h, 64 fetched
-                             I/O commands never complete (28 media requests, no I/O
-                             completion in 3,000,000 cycles)
-top_bank_ratio               m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b; the PI half cannot run because the PI namespace
-                             format is refused (see top_pi)
-top_bank_ratio_lean          m_host_rready_o and m_host_bready_o are high while rst_ni
-                             is low, and host reads carry ARCACHE 0011b instead of
-                             0000b; the PI half cannot run because the PI namespace
-                             format is refused (see top_pi)
+top_host_ooo                 With backpressure on every channel and bus master enable
+                             dropped at times, a Flush completes with success before
+                             its media request is sent, and its request then comes
+                             later under another tag (SQ 2 CID 316, request tag 334).
+                             The cause, in the single-request path of kh_media or the
+                             phase tracking of kh_cmdctx, has not been found.
+top_host_ooo_lean            The same Flush fault in the lean build (SQ 2 CID 82).
+top_perf_seq                 128 KiB sequential Reads carry payload on 85.1% and Writes
+                             on 85.7% of host data-bus cycles, against 90%.
+top_perf_seq_lean            85.1% for Reads and 85.1% for Writes, against 90%.
 ===========================  ==========================================================
+
+Missed targets
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Status
+   * - 90% payload on 128 KiB sequential reads and writes
+     - Missed: 85.1% and 85.7% in ``top_perf_seq`` (``make test``). The 4 KiB random read target is met at 99.3%.
+   * - 480 MHz at the ASAP7 slow corner
+     - Missed in four units, measured unit by unit before placement by ``make synth`` (one attempt):
+       kh_buf -1248.8 ps (a tag-indexed cancel lookup and the slot allocator feed port 0's ready in one cycle),
+       kh_regs -545.8 ps (the CQ free-space read port: a 129-way select, a compare and a three-input add between
+       ports), kh_dmard -297.7 ps (its segment ready depends on the offered walker's stream lookup) and kh_cmdctx
+       -236.2 ps (the entry take path into sqe_ready_o). kh_ptrwalk and kh_media were not timed, the whole design
+       did not finish synthesis in 40 minutes, and the lean build was not synthesized.
+   * - Place and route, and the gate-level checks of a release
+     - Not run: ``make pnr`` has never run, and neither the netlist top-level test nor the Icarus run from unknown
+       values has been done.
+
+Features not built
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - Status
+   * - Coverage and formal targets
+     - Every unit now runs at the top level, so CI should also run ``make coverage`` (90% of lines and branches,
+       the test plan's cover points) and ``make formal`` (SymbiYosys proofs with SVA twins). Neither target exists.
+   * - Top-level tests of some scenarios
+     - No top-level test covers the SQ fetch and CQ write SLVERR halts, shutdown, quiesce by the firmware bit,
+       ``dft_test_en_i``, the buffer slave's SLVERR cases, per-vector MSI-X masks and the PBA, or stale-epoch
+       refusals. Each top-level test runs on one seed only.
+   * - Module size
+     - kh_ptrwalk_walker (about 1,150 lines), kh_dmard (about 930) and kh_media (about 660) are not split at about
+       600 lines of logic.
+
+Weaknesses found by reasoning
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Unit
+     - Weakness
+   * - kh_dmard
+     - The drain starts a chunk only when all its segments are queued, and each stream queues 8. A chunk of more
+       than 8 segments (an SGL with many short descriptors) can deadlock when every stream holds one. No test
+       reaches it.
+   * - kh_ptrwalk
+     - While one walker holds the buffer-to-host segment channel inside a chunk and waits for a list read, the other
+       walkers' end marks wait too (about 1,000 cycles seen with one descriptor per SGL segment).
+   * - kh_sqarb
+     - An SQ whose CQ has no credit is retried every 64 cycles, so the unit's clock stays on while a CQ is full.
+   * - kh_cpl
+     - A completion for a CQ that was never created is staged forever and its tag never returns. After a CQ write
+       SLVERR the reserved entries stay reserved.
+   * - kh_irq
+     - An interrupt event with a vector of 129 or more is dropped without a report.
+   * - kh_cmdctx
+     - The enable epoch is 8 bits, so a stale operation from exactly 256 clears earlier would be accepted. An abort of
+       an admin command is reported as not aborted, so firmware must abort admin commands itself.
+   * - kh_media
+     - A fill that arrives after a cancelled Write has reported done would be counted for a new command if its tag
+       had already been reused. No handshake excludes it, although the window is far shorter than a completion.
+   * - Mutants
+     - Row M019 of ``dv/mutants/table.tsv`` is waived as equivalent by reasoning, not by an eqy or mcy proof.
+   * - Doorbell measure
+     - The doorbell target is measured from the W handshake to the rise of ``pm_clk_en_o[0]`` (1 cycle), not to
+       kh_sqarb's internal request vector, which has no port.
