@@ -133,6 +133,7 @@ module tb_sqarb;
   bit head_pending[NumQ];
   int inflight[NumQ];
   bit halted[NumQ];
+  bit fail_next[NumQ];
   int evt_expect[$];
   int exp_sizes[NumQ][$];
   int burst_limit;
@@ -239,7 +240,8 @@ module tb_sqarb;
       f.count = (int'(axi_req.ar.len) + 1) / 2;
       f.slot = int'(axi_req.ar.id[3:0]);
       f.beat = 0;
-      f.err = slverr_on && ($urandom_range(24) == 0);
+      f.err = fail_next[q] || (slverr_on && ($urandom_range(24) == 0));
+      fail_next[q] = 1'b0;
       f.err_beat = $urandom_range(2 * f.count - 1);
       f.ready_at = cycle +
           ((q == 0) ? admin_latency : (q == slow_sq) ? 300 : $urandom_range(2, 60));
@@ -439,6 +441,18 @@ module tb_sqarb;
     end
   end
 
+  // Check that no port accepts or offers a transfer in reset
+  // Sample on the rising edge, half a cycle after the testbench changes rst_n.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (axi_req.r_ready || axi_req.ar_valid || sq_cfg_ready || cq_post_ready || sq_ret_ready ||
+          rb_rsp.ready || rb_rsp.rvalid || sqe_valid || sq_head_wr.valid) begin
+        $fatal(1, "tb_sqarb: ready or valid output high in reset (r_ready %0d, ar_valid %0d)",
+               axi_req.r_ready, axi_req.ar_valid);
+      end
+    end
+  end
+
   // Count cycles
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -520,6 +534,7 @@ module tb_sqarb;
       head_pending[q] = 1'b0;
       inflight[q] = 0;
       halted[q] = 1'b0;
+      fail_next[q] = 1'b0;
       to_submit[q] = 0;
       cq_cap[q] = 1000;
       cq_used[q] = 0;
@@ -726,6 +741,65 @@ module tb_sqarb;
     admin_latency = 30;
   endtask
 
+  // Fail six fetches into the four-deep event queue
+  task automatic event_overflow();
+    logic [31:0] d;
+    int fail_sq[$];
+    $display("tb_sqarb: event queue overflow");
+    fetch_en  = 1'b0;
+    sink_on   = 1'b1;
+    slverr_on = 1'b0;
+    for (int q = 6; q < NumSq; q++) begin
+      create_sq(q, 16, 1, 2, 0);
+      to_submit[q] = 1;
+      fail_next[q] = 1'b1;
+    end
+    traffic_on = 1'b1;
+    for (int q = 6; q < NumSq; q++) begin
+      while (to_submit[q] != 0) @(negedge clk);
+    end
+    repeat (5) @(negedge clk);
+    fetch_en = 1'b1;
+
+    // Wait for every failed fetch without serving events
+    begin
+      longint start;
+      start = cycle;
+      while (evt_expect.size() != NumSq - 6) begin
+        @(negedge clk);
+        if (cycle - start > 5000) $fatal(1, "tb_sqarb: failing fetches did not end");
+      end
+    end
+    repeat (30) @(negedge clk);
+    fail_sq = evt_expect;
+    if (!irq) $fatal(1, "tb_sqarb: irq_o low with queued events");
+    rb_read(RegStatus, d);
+    if (d != 32'h3) $fatal(1, "tb_sqarb: STATUS %h after six halts, expected 3", d);
+
+    // Pop the four queued events in failure order
+    for (int i = 0; i < 4; i++) begin
+      rb_read(RegEvent, d);
+      if (d != {1'b1, 23'd0, 8'(fail_sq[i])}) begin
+        $fatal(1, "tb_sqarb: event %0d is %h, expected SQ %0d", i, d, fail_sq[i]);
+      end
+      rb_write(RegEventPop, 32'd0);
+    end
+    rb_read(RegEvent, d);
+    if (d != '0) $fatal(1, "tb_sqarb: EVENT %h after four pops", d);
+    rb_read(RegStatus, d);
+    if (d != 32'h2) $fatal(1, "tb_sqarb: STATUS %h with only OVF left, expected 2", d);
+    if (!irq) $fatal(1, "tb_sqarb: irq_o low while OVF is set");
+
+    // Recover through the halt scan
+    run_until_delivered("event overflow");
+    if (overflow_seen != 1) $fatal(1, "tb_sqarb: overflow served %0d times", overflow_seen);
+    rb_read(RegStatus, d);
+    if (d != '0) $fatal(1, "tb_sqarb: STATUS %h after the halt scan", d);
+    if (irq) $fatal(1, "tb_sqarb: irq_o high after the halt scan");
+    settle_returns();
+    check_inflight();
+  endtask
+
   task automatic random_traffic(int entries, bit wrr, int cq_room);
     logic [31:0] d;
     $display("tb_sqarb: random traffic, %0d entries per SQ, wrr %0d", entries, wrr);
@@ -793,6 +867,7 @@ module tb_sqarb;
       $finish;
     end
     directed_sizes();
+    event_overflow();
 
     // Random traffic with fetch errors, then a reset in mid-traffic
     slverr_on = 1'b1;
