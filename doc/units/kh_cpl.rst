@@ -163,7 +163,10 @@ Test                           What it checks
                                are full; postings matching every tail reservation;
                                interrupt events with vector, count and AW stamp;
                                B SLVERR halting the CQ with event, halt bit,
-                               overflow scan and resume; reset in mid-traffic with
+                               overflow scan and resume; six failed bursts while
+                               firmware waits, with the four oldest events kept
+                               in order and OVF and ``irq_o`` held until OVF is
+                               written; reset in mid-traffic with
                                configuration in the first cycle after it; drain
                                dropping completions and letting bursts finish,
                                then clear. Random backpressure on AW, W, B and

@@ -177,6 +177,7 @@ module tb_cpl;
   bit sending;
   int to_send;
   bit slverr_on;
+  bit slverr_all;
   bit hold_host;
   bit drive_now;
   longint cycle;
@@ -422,9 +423,11 @@ module tb_cpl;
       end
       if (cands.size() != 0) begin
         int c;
+        bit fail;
         c = cands[$urandom_range(cands.size()-1)];
         b_r.id <= HostIdW'({1'b1, 7'(c)});
-        b_r.resp <= (slverr_on && $urandom_range(29) == 0) ? AxiRespSlvErr : AxiRespOkay;
+        fail = slverr_all || (slverr_on && $urandom_range(29) == 0);
+        b_r.resp  <= fail ? AxiRespSlvErr : AxiRespOkay;
         b_valid_r <= 1'b1;
       end
     end
@@ -820,6 +823,66 @@ module tb_cpl;
     run_until_posted("directed merge");
   endtask
 
+  // Fail one burst on each of CQs 0 to 5 while firmware waits
+  // The event queue keeps the four oldest halts and sets OVF for the rest.
+  task automatic event_overflow();
+    logic [31:0] d;
+    int failed = 6;
+    $display("tb_cpl: event queue overflow with %0d failed bursts", failed);
+    hold_host = 1'b0;
+    traffic_on = 1'b1;
+    sending = 1'b1;
+    slverr_all = 1'b1;
+    for (int c = 0; c < failed; c++) begin
+      create_cq(c, 16, 1 + c, 1'b0, 0);
+      for (int s = 0; s < NumSq; s++) sq_cq[s] = c;
+      to_send = 1;
+      while (!all_posted()) @(negedge clk);
+      if (!halted[c]) $fatal(1, "tb_cpl: CQ %0d burst not answered with SLVERR", c);
+    end
+    slverr_all = 1'b0;
+    repeat (10) @(negedge clk);
+
+    // Check the window before any event is taken
+    if (!irq) $fatal(1, "tb_cpl: irq low with %0d halt events queued", failed);
+    rb_read(RegStatus, d);
+    if (d != 32'h3)
+      $fatal(1, "tb_cpl: STATUS %h after %0d events, expected EVT and OVF", d, failed);
+    rb_read(RegHaltBase, d);
+    if (d != 32'h3f) $fatal(1, "tb_cpl: HALT0 %h, expected 3f", d);
+
+    // Pop the four oldest events in order
+    for (int i = 0; i < 4; i++) begin
+      rb_read(RegEvent, d);
+      if (d != {1'b1, 23'd0, 8'(evt_expect[0])}) begin
+        $fatal(1, "tb_cpl: EVENT %h, expected CQ %0d", d, evt_expect[0]);
+      end
+      void'(evt_expect.pop_front());
+      rb_write(RegEventPop, 32'd0);
+    end
+    rb_read(RegEvent, d);
+    if (d != 32'd0) $fatal(1, "tb_cpl: EVENT %h after the four kept events", d);
+    rb_read(RegStatus, d);
+    if (d != 32'h2) $fatal(1, "tb_cpl: STATUS %h with only OVF left", d);
+    @(negedge clk);
+    if (!irq) $fatal(1, "tb_cpl: irq low while OVF is set");
+
+    // Clear OVF, drop the lost events and resume every CQ
+    rb_write(RegStatus, 32'h2);
+    rb_read(RegStatus, d);
+    if (d != 32'h0) $fatal(1, "tb_cpl: STATUS %h after clearing OVF", d);
+    @(negedge clk);
+    if (irq) $fatal(1, "tb_cpl: irq high with no event and no overflow");
+    evt_expect.delete();
+    for (int c = 0; c < failed; c++) begin
+      rb_write(RegResume, 32'(c));
+      halted[c] = 1'b0;
+    end
+    rb_read(RegHaltBase, d);
+    if (d != 32'h0) $fatal(1, "tb_cpl: HALT0 %h after resume", d);
+    overflow_seen++;
+  endtask
+
   // Read every written entry and ring the head doorbell once
   task automatic host_consume_all(int c);
     @(negedge clk);
@@ -873,6 +936,7 @@ module tb_cpl;
     to_send = 0;
     hold_host = 1'b0;
     slverr_on = 1'b0;
+    slverr_all = 1'b0;
     for (int s = 0; s < NumSq; s++) sqhd_val[s] = 100 * s;
     model_clear();
 
@@ -894,6 +958,7 @@ module tb_cpl;
       $finish;
     end
     directed_merge();
+    event_overflow();
 
     // Random traffic with write errors and late head doorbells
     slverr_on = 1'b1;
