@@ -656,6 +656,7 @@ module tb_kh_cmdctx;
   bit rb_op_wr;
   logic [11:0] rb_op_addr;
   logic [31:0] rb_op_wdata;
+  logic [3:0] rb_op_strb;
   logic [31:0] rb_op_rdata;
   bit rb_op_err;
 
@@ -668,7 +669,7 @@ module tb_kh_cmdctx;
         rb_req_i.write <= rb_op_wr;
         rb_req_i.addr  <= rb_op_addr;
         rb_req_i.wdata <= rb_op_wdata;
-        rb_req_i.wstrb <= 4'hf;
+        rb_req_i.wstrb <= rb_op_wr ? rb_op_strb : 4'hf;
         do @(posedge clk_i); while (!rb_rsp_o.ready && rst_ni);
         @(negedge clk_i);
         rb_req_i.valid <= 1'b0;
@@ -681,12 +682,14 @@ module tb_kh_cmdctx;
   end
 
   task automatic rb_access(input bit wr, input logic [11:0] addr, input logic [31:0] wdata,
-                           output logic [31:0] rdata, output bit err);
+                           output logic [31:0] rdata, output bit err,
+                           input logic [3:0] strb = 4'hf);
     while (rb_lock) @(posedge clk_i);
     rb_lock = 1'b1;
     rb_op_wr = wr;
     rb_op_addr = addr;
     rb_op_wdata = wdata;
+    rb_op_strb = strb;
     rb_done = 1'b0;
     rb_go = 1'b1;
     while (!rb_done) @(posedge clk_i);
@@ -697,10 +700,11 @@ module tb_kh_cmdctx;
     rb_lock = 1'b0;
   endtask
 
-  task automatic rb_write(input logic [11:0] addr, input logic [31:0] wdata);
+  task automatic rb_write(input logic [11:0] addr, input logic [31:0] wdata,
+                          input logic [3:0] strb = 4'hf);
     logic [31:0] rdata;
     bit err;
-    rb_access(1'b1, addr, wdata, rdata, err);
+    rb_access(1'b1, addr, wdata, rdata, err, strb);
     if (err) fail($sformatf("window write to %03h answered with an error", addr));
   endtask
 
@@ -2083,6 +2087,53 @@ module tb_kh_cmdctx;
     check_quiet();
   endtask
 
+  // Merge strobed bytes into the settings and read them back
+  task automatic check_setting_strobes();
+    logic [11:0] regs[6];
+    logic [31:0] masks[6];
+    logic [31:0] exp[6];
+    logic [31:0] wdata;
+    logic [31:0] bytes;
+    logic [31:0] rd;
+    logic [3:0] strb;
+    regs = '{RegCplTag, RegCplDw0, RegCplStatus, RegXferCtrl, RegXferLen, RegAbortId};
+    masks = '{
+        32'h0000_01ff,
+        32'hffff_ffff,
+        32'h0000_7fff,
+        32'h017f_01ff,
+        32'h0000_1fff,
+        32'hffff_00ff
+    };
+    foreach (regs[r]) begin
+      exp[r] = $urandom & masks[r];
+      rb_write(regs[r], exp[r]);
+    end
+    for (int i = 0; i < 200; i++) begin
+      int r;
+      r = $urandom_range(0, 5);
+      wdata = $urandom;
+      strb = 4'($urandom);
+      // Keep the bytes of one field strobed together
+      if (regs[r] == RegXferCtrl || regs[r] == RegCplTag) strb[1] = strb[0];
+      if (regs[r] == RegAbortId) strb[3] = strb[2];
+      for (int b = 0; b < 4; b++) bytes[8*b+:8] = {8{strb[b]}};
+      exp[r] = ((exp[r] & ~bytes) | (wdata & bytes)) & masks[r];
+      rb_write(regs[r], wdata, strb);
+      rb_read(regs[r], rd);
+      if ((rd & masks[r]) != exp[r]) begin
+        fail($sformatf(
+             "register %03h reads %08h after a write of %08h with strobes %b, expected %08h",
+             regs[r],
+             rd & masks[r],
+             wdata,
+             strb,
+             exp[r]
+             ));
+      end
+    end
+  endtask
+
   // Admin mailbox both ways, refusals and the interrupt
   task automatic test_mailbox();
     Cmd c;
@@ -2101,6 +2152,9 @@ module tb_kh_cmdctx;
     if (!err) fail("unmapped read not refused");
     rb_access(1'b1, 12'h0fc, '0, rd, err);
     if (!err) fail("unmapped write not refused");
+
+    $display("mailbox: byte strobes on the settings");
+    check_setting_strobes();
 
     $display("mailbox: entries, transfers and completions");
     for (int round = 0; round < 6; round++) begin
@@ -2149,6 +2203,11 @@ module tb_kh_cmdctx;
     rb_write(RegXferLen, 4097);
     rb_write(RegXferGo, 32'(ep));
     expect_op_status(8'h10, "transfer of 4097 bytes");
+    // Tag above the admin tags, with tag bit 8 set
+    rb_write(RegXferCtrl, 32'(9'h100 | 9'(c.tag)));
+    rb_write(RegXferLen, 512);
+    rb_write(RegXferGo, 32'(ep));
+    expect_op_status(8'h10, "transfer of a tag above the admin tags");
     // Completion and second transfer while a transfer runs
     xfer_err_inject[c.tag] = 1'b0;
     begin
