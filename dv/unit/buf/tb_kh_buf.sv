@@ -917,6 +917,20 @@ module tb_kh_buf;
     fw_wait(st);
     if (!st[1]) $fatal(1, "beat on a slot not owned by firmware not refused");
 
+    // A port 0 firmware chunk on a slot that is not FW_OWNED is discarded and reported
+    begin
+      wr_chunk_t c;
+      evt_seen = {};
+      p0_chunk(7, 0, 128, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, (slot + 1) % Slots, 10, c);
+      wait_quiet();
+      if (evt_seen.size() != 1 || evt_seen[0].kind != EvError || evt_seen[0].tag != 9'd7 ||
+          evt_seen[0].status.sct != SctGeneric || evt_seen[0].status.sc != ScInternalError)
+        $fatal(1, "no internal-error event for a firmware chunk on a slot firmware does not own");
+      rb_read(RegSlotStateBase + 12'(4 * ((slot + 1) % Slots)), v);
+      if (v[2:0] != 3'(StFree)) $fatal(1, "foreign firmware chunk changed slot state to %08h", v);
+      $display("[%0d] firmware chunk on a foreign slot reported: ok", cycle);
+    end
+
     // Firmware class cap
     begin
       int got[$];
