@@ -1,5 +1,6 @@
 // Common library
 kh_fifo.sv
+kh_fw_window.sv
 kh_skid.sv
 kh_rr_arb.sv
 kh_sram_sp.sv

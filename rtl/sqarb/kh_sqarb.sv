@@ -222,17 +222,13 @@ module kh_sqarb
 
   // Window
   logic rb_take;
-  logic rb_rvalid_q;
-  logic [31:0] rb_rdata_q;
-  logic rb_err_q;
+  logic rb_busy;
   logic [31:0] rb_rdata;
   logic rb_err;
   logic evt_push;
-  logic evt_pop;
-  logic evt_in_ready;
   logic evt_valid;
   logic [QidW-1:0] evt_qid;
-  logic evt_overflow_q;
+  logic evt_overflow;
   logic [$clog2(EvtDepth+1)-1:0] evt_count;
   logic resume_valid;
   logic [QidW-1:0] resume_qid;
@@ -698,28 +694,36 @@ module kh_sqarb
   // Firmware window
   // --------------------------------------------------------------------------
 
-  assign rb_take = rb_req_i.valid && alive_q && !clr_i;
   // An event that finds the queue full only sets the overflow bit. The
   // halted SQs stay visible in the halt registers.
   assign evt_push = done_valid && done_err && !done_drop;
-  assign evt_pop = rb_take && rb_req_i.write && rb_req_i.addr == RegEventPop;
   assign resume_valid = rb_take && rb_req_i.write && rb_req_i.addr == RegResume;
   assign resume_qid = rb_req_i.wdata[QidW-1:0];
 
-  kh_fifo #(
-      .T    (logic [QidW-1:0]),
-      .Depth(EvtDepth)
-  ) u_evt_fifo (
+  kh_fw_window #(
+      .evt_t     (logic [QidW-1:0]),
+      .rb_req_t  (rb_req_t),
+      .rb_rsp_t  (rb_rsp_t),
+      .EvtDepth  (EvtDepth),
+      .StatusAddr(RegStatus),
+      .PopAddr   (RegEventPop)
+  ) u_window (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clr_i      (clr_i),
-      .in_valid_i (evt_push && evt_in_ready),
-      .in_ready_o (evt_in_ready),
-      .in_data_i  (done_qid),
-      .out_valid_o(evt_valid),
-      .out_ready_i(evt_pop),
-      .out_data_o (evt_qid),
-      .count_o    (evt_count)
+      .rb_req_i   (rb_req_i),
+      .rb_take_o  (rb_take),
+      .rb_rdata_i (rb_rdata),
+      .rb_err_i   (rb_err),
+      .rb_rsp_o   (rb_rsp_o),
+      .rb_busy_o  (rb_busy),
+      .evt_valid_i(evt_push),
+      .evt_i      (done_qid),
+      .evt_valid_o(evt_valid),
+      .evt_o      (evt_qid),
+      .evt_count_o(evt_count),
+      .overflow_o (evt_overflow),
+      .irq_o      (irq_o)
   );
 
   assign halted_words = (HaltWords * 32)'(halted_q);
@@ -743,7 +747,7 @@ module kh_sqarb
       unique case (rb_req_i.addr)
         RegCtrl: rb_rdata = {31'd0, wrr_q};
         RegArb: rb_rdata = {hpw_q, mpw_q, lpw_q, 5'd0, burst_q};
-        RegStatus: rb_rdata = {30'd0, evt_overflow_q, evt_valid};
+        RegStatus: rb_rdata = {30'd0, evt_overflow, evt_valid};
         RegEvent: begin
           rb_rdata = {evt_valid, 23'd0, evt_valid ? evt_qid : '0};
           rb_err   = rb_req_i.write;
@@ -775,44 +779,6 @@ module kh_sqarb
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      evt_overflow_q <= 1'b0;
-    end else if (clr_i) begin
-      evt_overflow_q <= 1'b0;
-    end else if (evt_push && !evt_in_ready) begin
-      evt_overflow_q <= 1'b1;
-    end else if (rb_take && rb_req_i.write && rb_req_i.addr == RegStatus && rb_req_i.wdata[1]) begin
-      evt_overflow_q <= 1'b0;
-    end
-  end
-
-  // Answer one cycle later
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rb_rvalid_q <= 1'b0;
-    end else begin
-      rb_rvalid_q <= rb_take;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rb_take) begin
-      rb_rdata_q <= rb_rdata;
-      rb_err_q   <= rb_err;
-    end
-  end
-
-  always_comb begin
-    rb_rsp_o        = '0;
-    rb_rsp_o.ready  = alive_q && !clr_i;
-    rb_rsp_o.rvalid = rb_rvalid_q;
-    rb_rsp_o.rdata  = rb_rdata_q;
-    rb_rsp_o.err    = rb_err_q;
-  end
-
-  assign irq_o = evt_valid || evt_overflow_q;
-
   // Fields this unit does not use
   logic unused_inputs;
   assign unused_inputs = ^{pm_ctl_i.flr, pm_ctl_i.quiesced, sq_ret_i.tag, evt_count};
@@ -824,7 +790,7 @@ module kh_sqarb
   assign busy_o = (|req) || (|blocked_q) || b_valid_q || c_valid_q || d_valid_q || e_valid_q ||
       f_valid_q ||
       fetch_busy || head_wr_valid_q || settle_valid_q ||
-      unfetch_valid_q || rb_rvalid_q;
+      unfetch_valid_q || rb_busy;
 
 `ifndef SYNTHESIS
   // One fetch per SQ
