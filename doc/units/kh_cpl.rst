@@ -25,6 +25,15 @@ head, otherwise it is linked behind the tail. The intake takes one completion
 per cycle. It waits while the list walk owns the RAM ports and while its own
 CQ is being sized in stage G4.
 
+A completion whose CQ is not created is dropped instead of staged. Its tag
+and SQ id go to the return queues of ``kh_cpl_post`` in a cycle without a
+burst return, ``cq_post_o`` reports one entry for the CQ so that the fetch
+credit in kh_sqarb stays balanced, and an event of kind 1 is queued in the
+window. The drop waits for a cycle in which stage G4 and the halt event
+leave the posting queue and the event queue free. kh_regs refuses the queue
+operations that would leave an SQ on a missing CQ, so a drop points to a
+firmware fault.
+
 Arbitration and grant
 ---------------------
 
@@ -106,12 +115,21 @@ for its posting in the 16-entry ``cq_post`` queue.
 Errors, drain and reset
 -----------------------
 
-A B response other than OKAY halts the CQ, queues its id as an event in the
-window (four deep, with an overflow bit) and raises ``irq_o``. The tags and
-SQ counts of the burst are still returned, and no interrupt event is sent for
-it. A burst of the same CQ that was granted before the halt still completes.
-You resume the CQ by writing its id to RESUME. An event can name a CQ that is
-no longer halted when a second burst failed before the resume.
+A B response other than OKAY halts the CQ, and in the next cycle queues its
+id as an event of kind 0 in the window (four deep, with an overflow bit) and
+raises ``irq_o``. The event is registered so that the B channel does not
+reach the intake ready through the drop path. The tags and SQ counts of the
+burst are still returned, and no interrupt event is sent for it. A burst of
+the same CQ that was granted before the halt still completes. You resume the
+CQ by writing its id to RESUME. An event can name a CQ that is no longer
+halted when a second burst failed before the resume.
+
+A halted CQ keeps its reserved entries in the pointer file and its later
+completions staged. Neither holds ``busy_o`` high during a drain, because a
+halted CQ does not request and the list walk is not involved, so the CC.EN
+and FLR drain ends and its clear releases both. The window event queue,
+its overflow bit and the one-cycle window answer are the shared
+``kh_fw_window`` in rtl/common, which kh_sqarb and kh_irq also use.
 
 During a drain every ``cpl_req_i`` is accepted and dropped, no burst is
 granted, and issued bursts finish with their returns. Entries already pending
@@ -128,9 +146,11 @@ read-only register, answers with ``err``.
 =============  ===========  ======  ============  ===============================================
 Offset         Name         Access  Reset         Fields
 =============  ===========  ======  ============  ===============================================
-000h           STATUS       RO,     0000_0000h    [0] EVT, a halt event is queued;
+000h           STATUS       RO,     0000_0000h    [0] EVT, an event is queued;
                             W1C                   [1] OVF, an event was lost (write 1 to clear)
-004h           EVENT        RO      0000_0000h    [7:0] CQ id of the oldest event, [31] valid
+004h           EVENT        RO      0000_0000h    [7:0] CQ id of the oldest event, [8] kind (0
+                                                  write error halt, 1 completion dropped),
+                                                  [23:16] SQ id of a drop, [31] valid
 008h           EVENT_POP    WO      n/a           any write removes the oldest event
 00Ch           RESUME       WO      n/a           [7:0] CQ id whose halt is cleared
 020h to 030h   HALT0..4     RO      0000_0000h    bit q mod 32 of word q / 32: CQ q is halted
@@ -166,7 +186,12 @@ Test                           What it checks
                                overflow scan and resume; six failed bursts while
                                firmware waits, with the four oldest events kept
                                in order and OVF and ``irq_o`` held until OVF is
-                               written; reset in mid-traffic with
+                               written; completions for CQs 100 and 128 that
+                               were never created dropped with tag and SQ
+                               returns, one posting each and a kind 1 event
+                               naming SQ and CQ, six drops keeping four events
+                               and setting OVF, and a drop among traffic to a
+                               created CQ; reset in mid-traffic with
                                configuration in the first cycle after it; drain
                                dropping completions and letting bursts finish,
                                then clear. Random backpressure on AW, W, B and

@@ -91,6 +91,13 @@ module kh_cpl
     logic             ien;
   } cq_rec_t;
 
+  // Window event: a write error halt, or a completion dropped for a missing CQ
+  typedef struct packed {
+    logic            dropped;
+    logic [QidW-1:0] sqid;
+    logic [QidW-1:0] cqid;
+  } evt_t;
+
   // Staged completion, by tag
   typedef struct packed {
     logic [31:0]      dw0;
@@ -128,6 +135,9 @@ module kh_cpl
   logic i1_valid_q;
   cpl_req_t i1_q;
   logic i1_fire;
+  logic i1_missing;
+  logic i1_drop;
+  logic drop_ready;
   logic i1_link;
   logic [QidW-1:0] i1_cqid;
   stage_t stage_wdata;
@@ -211,27 +221,29 @@ module kh_cpl
   logic halt_valid;
   logic [QidW-1:0] halt_cqid;
   logic post_busy;
+  logic drop_ret_ready;
   logic [1:0] unmask_valid_q;
   logic [1:0][QidW-1:0] unmask_cqid_q;
 
   // CQ postings to kh_sqarb
   kh_cq_post_t post_in;
+  logic post_in_valid;
   logic post_in_ready;
+  logic post_room;
 
   // Window
   logic rb_take;
-  logic rb_rvalid_q;
-  logic [31:0] rb_rdata_q;
-  logic rb_err_q;
+  logic rb_busy;
   logic [31:0] rb_rdata;
   logic rb_err;
+  logic halt_evt_valid_q;
+  logic [QidW-1:0] halt_evt_cqid_q;
   logic evt_push;
-  logic evt_pop;
-  logic evt_in_ready;
+  evt_t evt_in;
   logic evt_valid;
-  logic [QidW-1:0] evt_cqid;
+  evt_t evt;
   logic [$clog2(EvtDepth+1)-1:0] evt_count;
-  logic evt_overflow_q;
+  logic evt_overflow;
   logic resume_valid;
   logic [QidW-1:0] resume_cqid;
   logic [HaltWords*32-1:0] halted_words;
@@ -287,9 +299,18 @@ module kh_cpl
   // An entry waits while the walk owns the RAM ports or while its own CQ is
   // being sized in G4, so the pending count it reads is settled.
   assign i1_cqid = i1_q.cqid;
-  assign i1_fire = i1_valid_q && !walk_rd && !(g4_valid_q && g4_cqid_q == i1_cqid);
+  assign i1_missing = !enabled_q[i1_cqid];
+  assign i1_fire = i1_valid_q && !i1_missing && !walk_rd && !(g4_valid_q && g4_cqid_q == i1_cqid);
   assign i1_link = pending_q[i1_cqid] != '0;
-  assign cpl_req_ready_o = alive_q && !clr_i && (drain || !i1_valid_q || i1_fire);
+
+  // Drop a completion for a CQ that does not exist
+  // Its tag goes back as if its entry had been written, it counts as posted
+  // for the fetch credit, and firmware gets an event. The drop waits for a
+  // cycle without a G4 posting or a halt event, because both share its queues.
+  assign drop_ready = post_room && !g4_valid_q && !halt_evt_valid_q;
+  assign i1_drop = i1_valid_q && i1_missing && drop_ready && drop_ret_ready;
+
+  assign cpl_req_ready_o = alive_q && !clr_i && (drain || !i1_valid_q || i1_fire || i1_drop);
   assign req_take = cpl_req_valid_i && cpl_req_ready_o && !drain;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -299,7 +320,7 @@ module kh_cpl
       i1_valid_q <= 1'b0;
     end else if (req_take) begin
       i1_valid_q <= 1'b1;
-    end else if (i1_fire) begin
+    end else if (i1_fire || i1_drop) begin
       i1_valid_q <= 1'b0;
     end
   end
@@ -383,10 +404,9 @@ module kh_cpl
     end
   end
 
-  assign grant_allowed = alive_q && !clr_i && !drain && !cq_cfg_valid_i && burst_found &&
-      (post_count <= ($clog2(
-      PostDepth + 1
-  ))'(PostDepth - PipeGrants - 1));
+  // Leave room in the posting queue for every grant in the pipeline
+  assign post_room = post_count <= ($clog2(PostDepth + 1))'(PostDepth - PipeGrants - 1);
+  assign grant_allowed = alive_q && !clr_i && !drain && !cq_cfg_valid_i && burst_found && post_room;
   assign grant = grant_allowed && (|arb_req);
 
   kh_rr_arb #(
@@ -503,8 +523,9 @@ module kh_cpl
 
   assign cq_tail_wr_o = '{valid: tail_wr_valid_q, qid: tail_wr_qid_q, ptr: tail_wr_ptr_q};
 
-  // Report the postings to kh_sqarb
-  assign post_in = '{cqid: g4_cqid_q, count: 4'(g4_count)};
+  // Report the postings to kh_sqarb, a dropped completion as one entry
+  assign post_in_valid = g4_issue || i1_drop;
+  assign post_in = g4_valid_q ? '{cqid: g4_cqid_q, count: 4'(g4_count)} : '{cqid: i1_cqid, count: 4'd1};
 
   kh_fifo #(
       .T    (kh_cq_post_t),
@@ -513,7 +534,7 @@ module kh_cpl
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clr_i      (clr_i),
-      .in_valid_i (g4_issue),
+      .in_valid_i (post_in_valid),
       .in_ready_o (post_in_ready),
       .in_data_i  (post_in),
       .out_valid_o(cq_post_valid_o),
@@ -576,6 +597,10 @@ module kh_cpl
       .irq_evt_o       (irq_evt_o),
       .irq_evt_valid_o (irq_evt_valid_o),
       .irq_evt_ready_i (irq_evt_ready_i),
+      .drop_valid_i    (i1_valid_q && i1_missing && drop_ready),
+      .drop_ready_o    (drop_ret_ready),
+      .drop_tag_i      (i1_q.tag),
+      .drop_sqid_i     (i1_q.sqid),
       .busy_o          (post_busy)
   );
 
@@ -708,28 +733,56 @@ module kh_cpl
   // Firmware window
   // --------------------------------------------------------------------------
 
-  assign rb_take = rb_req_i.valid && alive_q && !clr_i;
-  assign evt_pop = rb_take && rb_req_i.write && rb_req_i.addr == RegEventPop;
   assign resume_valid = rb_take && rb_req_i.write && rb_req_i.addr == RegResume;
   assign resume_cqid = rb_req_i.wdata[QidW-1:0];
 
-  // An event that finds the queue full only sets the overflow bit
-  assign evt_push = halt_valid && evt_in_ready;
+  // Register the halt event
+  // This keeps the B channel out of the intake ready path, since a drop
+  // event takes the queue only in a cycle without a halt event.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halt_evt_valid_q <= 1'b0;
+    end else if (clr_i) begin
+      halt_evt_valid_q <= 1'b0;
+    end else begin
+      halt_evt_valid_q <= halt_valid;
+    end
+  end
 
-  kh_fifo #(
-      .T    (logic [QidW-1:0]),
-      .Depth(EvtDepth)
-  ) u_evt_fifo (
+  always_ff @(posedge clk_i) begin
+    if (halt_valid) begin
+      halt_evt_cqid_q <= halt_cqid;
+    end
+  end
+
+  assign evt_push = halt_evt_valid_q || i1_drop;
+  assign evt_in = halt_evt_valid_q ? '{dropped: 1'b0, sqid: '0, cqid: halt_evt_cqid_q} :
+      '{dropped: 1'b1, sqid: i1_q.sqid, cqid: i1_cqid};
+
+  kh_fw_window #(
+      .evt_t     (evt_t),
+      .rb_req_t  (rb_req_t),
+      .rb_rsp_t  (rb_rsp_t),
+      .EvtDepth  (EvtDepth),
+      .StatusAddr(RegStatus),
+      .PopAddr   (RegEventPop)
+  ) u_window (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clr_i      (clr_i),
-      .in_valid_i (evt_push),
-      .in_ready_o (evt_in_ready),
-      .in_data_i  (halt_cqid),
-      .out_valid_o(evt_valid),
-      .out_ready_i(evt_pop),
-      .out_data_o (evt_cqid),
-      .count_o    (evt_count)
+      .rb_req_i   (rb_req_i),
+      .rb_take_o  (rb_take),
+      .rb_rdata_i (rb_rdata),
+      .rb_err_i   (rb_err),
+      .rb_rsp_o   (rb_rsp_o),
+      .rb_busy_o  (rb_busy),
+      .evt_valid_i(evt_push),
+      .evt_i      (evt_in),
+      .evt_valid_o(evt_valid),
+      .evt_o      (evt),
+      .evt_count_o(evt_count),
+      .overflow_o (evt_overflow),
+      .irq_o      (irq_o)
   );
 
   assign halted_words = (HaltWords * 32)'(halted_q);
@@ -748,54 +801,18 @@ module kh_cpl
       rb_err   = rb_req_i.write;
     end else begin
       unique case (rb_req_i.addr)
-        RegStatus: rb_rdata = {30'd0, evt_overflow_q, evt_valid};
+        RegStatus: rb_rdata = {30'd0, evt_overflow, evt_valid};
         RegEvent: begin
-          rb_rdata = {evt_valid, 23'd0, evt_valid ? evt_cqid : '0};
-          rb_err   = rb_req_i.write;
+          if (evt_valid) begin
+            rb_rdata = {1'b1, 7'd0, evt.sqid, 7'd0, evt.dropped, evt.cqid};
+          end
+          rb_err = rb_req_i.write;
         end
         RegEventPop, RegResume: rb_rdata = '0;
         default: rb_err = 1'b1;
       endcase
     end
   end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      evt_overflow_q <= 1'b0;
-    end else if (clr_i) begin
-      evt_overflow_q <= 1'b0;
-    end else if (halt_valid && !evt_in_ready) begin
-      evt_overflow_q <= 1'b1;
-    end else if (rb_take && rb_req_i.write && rb_req_i.addr == RegStatus && rb_req_i.wdata[1]) begin
-      evt_overflow_q <= 1'b0;
-    end
-  end
-
-  // Answer one cycle later
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rb_rvalid_q <= 1'b0;
-    end else begin
-      rb_rvalid_q <= rb_take;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rb_take) begin
-      rb_rdata_q <= rb_rdata;
-      rb_err_q   <= rb_err;
-    end
-  end
-
-  always_comb begin
-    rb_rsp_o        = '0;
-    rb_rsp_o.ready  = alive_q && !clr_i;
-    rb_rsp_o.rvalid = rb_rvalid_q;
-    rb_rsp_o.rdata  = rb_rdata_q;
-    rb_rsp_o.err    = rb_err_q;
-  end
-
-  assign irq_o = evt_valid || evt_overflow_q;
 
   // --------------------------------------------------------------------------
   // Busy
@@ -804,7 +821,8 @@ module kh_cpl
   // Entries of a CQ without room do not keep the clock on. The head doorbell
   // that makes room wakes the unit, and req_q picks the room up.
   assign busy_o = (|req_q) || (|mask_q) || i1_valid_q || g1_valid_q || g2_valid_q ||
-      g3_valid_q || g4_valid_q || post_busy || cq_post_valid_o || tail_wr_valid_q || rb_rvalid_q;
+      g3_valid_q || g4_valid_q || post_busy || cq_post_valid_o || tail_wr_valid_q || rb_busy ||
+      halt_evt_valid_q;
 
   // Fields this unit does not use
   logic unused_inputs;
@@ -815,6 +833,11 @@ module kh_cpl
   // Queues sized for the grants in flight never refuse a push
   assert property (@(posedge clk_i) disable iff (!rst_ni) g4_issue |-> post_in_ready);
   assert property (@(posedge clk_i) disable iff (!rst_ni) g4_issue |-> desc_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) i1_drop |-> post_in_ready);
+
+  // A completion is either staged or dropped, never both
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(i1_fire && i1_drop));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(g4_issue && i1_drop));
 
   // A granted CQ stays out of arbitration until its walk is over
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant |-> !mask_q[arb_idx]);

@@ -73,6 +73,12 @@ module kh_cpl_post
     output logic        irq_evt_valid_o,
     input  logic        irq_evt_ready_i,
 
+    // Return of a completion dropped at intake
+    input  logic            drop_valid_i,
+    output logic            drop_ready_o,
+    input  logic [TagW-1:0] drop_tag_i,
+    input  logic [QidW-1:0] drop_sqid_i,
+
     output logic busy_o
 );
 
@@ -189,6 +195,9 @@ module kh_cpl_post
   logic [MergeW-1:0] ret_index_q;
   logic ret_push;
   logic ret_last;
+  logic drop_push;
+  logic ret_in_valid;
+  kh_tag_ret_t ret_in;
   logic tag_in_ready;
   logic sq_in_ready;
   kh_tag_ret_t ret_entry;
@@ -537,6 +546,12 @@ module kh_cpl_post
           sqid: bt_sqid_q[ret_burst_q][ret_index_q]
       };
 
+  // Return a dropped completion between bursts
+  assign drop_ready_o = alive_q && !clr_i && !ret_active_q && tag_in_ready && sq_in_ready;
+  assign drop_push = drop_valid_i && drop_ready_o;
+  assign ret_in_valid = ret_push || drop_push;
+  assign ret_in = ret_active_q ? ret_entry : '{tag: drop_tag_i, sqid: drop_sqid_i};
+
   kh_fifo #(
       .T    (kh_tag_ret_t),
       .Depth(RetDepth)
@@ -544,9 +559,9 @@ module kh_cpl_post
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clr_i      (clr_i),
-      .in_valid_i (ret_push),
+      .in_valid_i (ret_in_valid),
       .in_ready_o (tag_in_ready),
-      .in_data_i  (ret_entry),
+      .in_data_i  (ret_in),
       .out_valid_o(tag_ret_valid_o),
       .out_ready_i(tag_ret_ready_i),
       .out_data_o (tag_ret_o),
@@ -560,9 +575,9 @@ module kh_cpl_post
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clr_i      (clr_i),
-      .in_valid_i (ret_push),
+      .in_valid_i (ret_in_valid),
       .in_ready_o (sq_in_ready),
-      .in_data_i  (ret_entry),
+      .in_data_i  (ret_in),
       .out_valid_o(sq_ret_valid_o),
       .out_ready_i(sq_ret_ready_i),
       .out_data_o (sq_ret_o),
@@ -608,6 +623,9 @@ module kh_cpl_post
   assert property (@(posedge clk_i) disable iff (!rst_ni) wk_start |-> aw_in_ready);
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_push |-> w_in_ready);
   assert property (@(posedge clk_i) disable iff (!rst_ni) irq_push |-> irq_in_ready);
+
+  // A dropped completion never meets a burst return
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ret_push && drop_push));
 
   // A write response belongs to an issued burst of its AWID
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_take |-> id_valid_q[b_id]);

@@ -156,6 +156,11 @@ module tb_cpl;
   bit halted[NumQ];
   longint halt_at[NumQ];
   int evt_expect[$];
+  int drop_expect[$];
+  int drop_tag_ret[$];
+  int drop_sq_ret[$];
+  int drop_post[$];
+  int drops_seen;
 
   // Bus
   burst_t aw_list[$];
@@ -289,6 +294,13 @@ module tb_cpl;
         tag_busy[cpl_req.tag] = 1'b0;
         tags_in_use--;
         dropped++;
+      end else if (!cq_on[int'(cpl_req.cqid)]) begin
+        // No CQ: the tag and the SQ count come back and the CQ counts one
+        // posting. These may pass the returns of bursts in flight.
+        drop_tag_ret.push_back(1024 * int'(cpl_req.tag) + int'(cpl_req.sqid));
+        drop_sq_ret.push_back(1024 * int'(cpl_req.tag) + int'(cpl_req.sqid));
+        drop_post.push_back(int'(cpl_req.cqid));
+        drop_expect.push_back(256 * int'(cpl_req.sqid) + int'(cpl_req.cqid));
       end else begin
         cpl_t c;
         c.tag = int'(cpl_req.tag);
@@ -501,8 +513,23 @@ module tb_cpl;
     irq_evt_ready <= $urandom_range(9) < 5;
   end
 
+  // Take a return out of a drop list, if it is there
+  function automatic bit take_drop(ref int list[$], input int value);
+    foreach (list[i]) begin
+      if (list[i] == value) begin
+        list.delete(i);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   always @(posedge clk) begin
-    if (rst_n && tag_ret_valid && tag_ret_ready) begin
+    if (rst_n && tag_ret_valid && tag_ret_ready &&
+        take_drop(drop_tag_ret, 1024 * int'(tag_ret.tag) + int'(tag_ret.sqid))) begin
+      tag_busy[tag_ret.tag] = 1'b0;
+      tags_in_use--;
+    end else if (rst_n && tag_ret_valid && tag_ret_ready) begin
       if (exp_ret_tag.size() == 0) $fatal(1, "tb_cpl: tag return not expected");
       if (int'(tag_ret.tag) != exp_ret_tag[0] || int'(tag_ret.sqid) != exp_ret_sqid[0]) begin
         $fatal(1, "tb_cpl: tag return %0d/%0d, expected %0d/%0d", tag_ret.tag, tag_ret.sqid,
@@ -513,7 +540,9 @@ module tb_cpl;
       tag_busy[tag_ret.tag] = 1'b0;
       tags_in_use--;
     end
-    if (rst_n && sq_ret_valid && sq_ret_ready) begin
+    if (rst_n && sq_ret_valid && sq_ret_ready &&
+        take_drop(drop_sq_ret, 1024 * int'(sq_ret.tag) + int'(sq_ret.sqid))) begin
+    end else if (rst_n && sq_ret_valid && sq_ret_ready) begin
       if (exp_sq_tag.size() == 0) $fatal(1, "tb_cpl: SQ return not expected");
       if (int'(sq_ret.tag) != exp_sq_tag[0] || int'(sq_ret.sqid) != exp_sq_sqid[0]) begin
         $fatal(1, "tb_cpl: SQ return %0d/%0d, expected %0d/%0d", sq_ret.tag, sq_ret.sqid,
@@ -522,7 +551,9 @@ module tb_cpl;
       void'(exp_sq_tag.pop_front());
       void'(exp_sq_sqid.pop_front());
     end
-    if (rst_n && cq_post_valid && cq_post_ready) begin
+    if (rst_n && cq_post_valid && cq_post_ready && cq_post.count == 1 &&
+        take_drop(drop_post, int'(cq_post.cqid))) begin
+    end else if (rst_n && cq_post_valid && cq_post_ready) begin
       posts_seen.push_back(int'(cq_post.cqid));
       posts_count_seen.push_back(int'(cq_post.count));
     end
@@ -640,6 +671,10 @@ module tb_cpl;
     posts_seen.delete();
     posts_count_seen.delete();
     evt_expect.delete();
+    drop_expect.delete();
+    drop_tag_ret.delete();
+    drop_sq_ret.delete();
+    drop_post.delete();
     exp_ret_tag.delete();
     exp_ret_sqid.delete();
     exp_sq_tag.delete();
@@ -706,6 +741,16 @@ module tb_cpl;
     end
     if (!d[0]) return;
     rb_read(RegEvent, d);
+    if (d[8]) begin
+      int want;
+      if (drop_expect.size() == 0) $fatal(1, "tb_cpl: drop event %h not expected", d);
+      want = drop_expect.pop_front();
+      if (d != {1'b1, 7'd0, 8'(want / 256), 7'd0, 1'b1, 8'(want % 256)})
+        $fatal(1, "tb_cpl: EVENT %h, expected a drop of SQ %0d for CQ %0d", d, want / 256, want % 256);
+      rb_write(RegEventPop, 32'd0);
+      drops_seen++;
+      return;
+    end
     c = int'(d[7:0]);
     if (!d[31] || !take_event(c)) $fatal(1, "tb_cpl: event %h not expected", d);
     rb_write(RegEventPop, 32'd0);
@@ -726,7 +771,8 @@ module tb_cpl;
       if (pending[c].size() != 0 || b_wait[c].size() != 0) return 1'b0;
     end
     return exp_ret_tag.size() == 0 && exp_sq_tag.size() == 0 && exp_irq_vector.size() == 0 &&
-        posts_expected.size() == 0 && aw_list.size() == 0;
+        posts_expected.size() == 0 && aw_list.size() == 0 && drop_tag_ret.size() == 0 &&
+        drop_sq_ret.size() == 0 && drop_post.size() == 0;
   endfunction
 
   task automatic run_until_posted(string what);
@@ -883,6 +929,98 @@ module tb_cpl;
     overflow_seen++;
   endtask
 
+  // Send one completion from the test, bypassing the random source
+  task automatic send_one(int sqid, int cqid, output int tag);
+    tag = -1;
+    while (tag < 0) begin
+      int t;
+      t = $urandom_range(Cfg.num_tags - 1);
+      if (!tag_busy[t]) tag = t;
+    end
+    @(negedge clk);
+    while (cpl_req_valid) @(negedge clk);
+    cpl_req.tag = TagW'(tag);
+    cpl_req.sqid = QidW'(sqid);
+    cpl_req.cqid = QidW'(cqid);
+    cpl_req.cid = CidW'($urandom);
+    cpl_req.status = kh_status_t'($urandom);
+    cpl_req.dw0 = $urandom;
+    cpl_req_valid = 1'b1;
+    tag_busy[tag] = 1'b1;
+    tags_in_use++;
+    while (cpl_req_valid) @(negedge clk);
+  endtask
+
+  // Read the oldest event and check that it reports the oldest expected drop
+  task automatic check_drop_event();
+    logic [31:0] d;
+    int want;
+    want = drop_expect.pop_front();
+    rb_read(RegEvent, d);
+    if (d != {1'b1, 7'd0, 8'(want / 256), 7'd0, 1'b1, 8'(want % 256)})
+      $fatal(1, "tb_cpl: EVENT %h, expected a drop of SQ %0d for CQ %0d", d, want / 256, want % 256);
+    rb_write(RegEventPop, 32'd0);
+    drops_seen++;
+  endtask
+
+  // Completions for CQs that were never created
+  // Each is dropped with its tag and SQ count returned, one posting reported
+  // for the fetch credit and a window event. Created CQs keep working.
+  task automatic missing_cq();
+    logic [31:0] d;
+    int tag;
+    $display("tb_cpl: completions for CQs that do not exist");
+    create_cq(0, 16, 3, 1'b1, 0);
+    for (int s = 0; s < NumSq; s++) sq_cq[s] = 0;
+    traffic_on = 1'b1;
+    hold_host = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      int cq;
+      longint start;
+      cq = (i % 2 == 0) ? 100 : NumQ - 1;
+      send_one(i + 1, cq, tag);
+      start = cycle;
+      while (tag_busy[tag] || !irq) begin
+        @(negedge clk);
+        if (cycle - start > 200) $fatal(1, "tb_cpl: dropped tag %0d not returned", tag);
+      end
+      rb_read(RegPendingBase + 12'(4 * cq), d);
+      if (d != 0) $fatal(1, "tb_cpl: PENDING(%0d) %0d after a drop", cq, d);
+      check_drop_event();
+      @(negedge clk);
+      if (irq) $fatal(1, "tb_cpl: irq high after the drop event was taken");
+    end
+
+    // Six drops while firmware waits: four events kept, OVF for the rest
+    for (int i = 0; i < 6; i++) send_one(i, 7, tag);
+    repeat (20) @(negedge clk);
+    rb_read(RegStatus, d);
+    if (d != 32'h3) $fatal(1, "tb_cpl: STATUS %h after six drops, expected EVT and OVF", d);
+    for (int i = 0; i < 4; i++) check_drop_event();
+    drop_expect.delete();
+    rb_write(RegStatus, 32'h2);
+    rb_read(RegStatus, d);
+    if (d != 32'h0) $fatal(1, "tb_cpl: STATUS %h after the drop events", d);
+    if (tags_in_use != 0) $fatal(1, "tb_cpl: %0d tags held after the drops", tags_in_use);
+
+    // Mix drops with traffic to the created CQ
+    to_send = 40;
+    sending = 1'b1;
+    while (to_send > 30) @(negedge clk);
+    sending = 1'b0;
+    send_one(3, 9, tag);
+    sending = 1'b1;
+    run_until_posted("traffic around a drop");
+    repeat (20) @(negedge clk);
+    if (irq) serve_events();
+    sending = 1'b0;
+    if (drop_expect.size() != 0 || drop_tag_ret.size() != 0 || drop_sq_ret.size() != 0 ||
+        drop_post.size() != 0) begin
+      $fatal(1, "tb_cpl: a drop was not fully reported");
+    end
+    if (drops_seen != 9) $fatal(1, "tb_cpl: %0d drop events read, expected 9", drops_seen);
+  endtask
+
   // Read every written entry and ring the head doorbell once
   task automatic host_consume_all(int c);
     @(negedge clk);
@@ -959,6 +1097,7 @@ module tb_cpl;
     end
     directed_merge();
     event_overflow();
+    missing_cq();
 
     // Random traffic with write errors and late head doorbells
     slverr_on = 1'b1;
