@@ -34,6 +34,11 @@ TIME after the AW, even behind the messages of every other vector. Events of
 one vector can come from several CQs, whose write responses are not ordered
 with each other, which is why a later event can carry an earlier stamp.
 
+An event whose vector is above 128 does not enter the second stage. Its
+vector is queued as a firmware event in the window instead, and ``irq_o``
+rises. kh_regs refuses a CQ with such a vector at creation, so the event
+points to a fault elsewhere.
+
 A fire clears the count and the timer. Deadlines are compared modulo
 2\ :sup:`16`, which is why TIME is limited to 15 bits (32,767 µs).
 
@@ -94,8 +99,9 @@ Reset and clear
 ``pm_ctl_i.flr``) clears counts, timers, pending bits and waiting messages
 and keeps the table and the mask bits. An FLR clear (``clr_i`` with
 ``pm_ctl_i.flr``) also empties the table and sets every mask bit. The window
-settings are kept over both clears. The unit raises no firmware interrupt, so
-``irq_o`` is tied low.
+settings are kept over both clears, and both clears empty the event queue
+and its overflow bit. The event queue and the one-cycle window answer are
+the shared ``kh_fw_window``.
 
 Firmware registers
 ------------------
@@ -113,6 +119,10 @@ Offset         Name         Access  Reset         Fields
 004h           MSG_COUNT    RO      0000_0000h    messages sent since reset
 010h to 020h   CD0..4       RW      0000_0000h    bit v mod 32 of word v / 32: coalescing
                                                   disabled for vector v
+040h           STATUS       RO,     0000_0000h    [0] EVT, an event is queued;
+                            W1C                   [1] OVF, an event was lost (write 1 to clear)
+044h           EVENT        RO      0000_0000h    [7:0] vector of the oldest event, [31] valid
+048h           EVENT_POP    WO      n/a           any write removes the oldest event
 =============  ===========  ======  ============  ===============================================
 
 Tests
@@ -138,7 +148,11 @@ Test        What it checks
             stamp + 4, or at once when that step has passed; vector mask,
             function mask and
             MSI-X disable with pending bits set and one message each on unmask;
-            MSG_COUNT; controller reset clear keeping the table and FLR clear
+            MSG_COUNT; events for vectors 129 and above sending no message and
+            raising ``irq_o`` with the vector in EVENT, six of them keeping the
+            four oldest and setting OVF, a good event among them still
+            signalled, and a clear emptying the queue; controller reset clear
+            keeping the table and FLR clear
             emptying it; reset in mid-traffic; ``busy_o`` low while only timers
             run. Random backpressure on the message port, a cycle watchdog
 ==========  =========================================================================

@@ -51,11 +51,15 @@ module kh_irq
   localparam int unsigned CdWords = (NumV + 31) / 32;
   localparam int unsigned PbaWords = (NumV + 63) / 64;
   localparam int unsigned MsgDepth = 4;
+  localparam int unsigned EvtDepth = 4;
 
   // Window offsets
   localparam logic [11:0] RegCoalesce = 12'h000;
   localparam logic [11:0] RegMsgCount = 12'h004;
   localparam logic [11:0] RegCdBase = 12'h010;
+  localparam logic [11:0] RegStatus = 12'h040;
+  localparam logic [11:0] RegEvent = 12'h044;
+  localparam logic [11:0] RegEventPop = 12'h048;
 
   // Table entry in RAM; the mask bit is kept in flops
   typedef struct packed {
@@ -110,6 +114,8 @@ module kh_irq
   logic [StampW-1:0] e2_gap;
   logic e2_earlier;
   logic [StampW-1:0] e1_deadline;
+  logic e1_in_range;
+  logic e1_bad;
 
   // Message engine
   logic [NumV-1:0] msg_cand;
@@ -156,11 +162,13 @@ module kh_irq
 
   // Window
   logic rb_take;
-  logic rb_rvalid_q;
-  logic [31:0] rb_rdata_q;
-  logic rb_err_q;
+  logic rb_busy;
   logic [31:0] rb_rdata;
   logic rb_err;
+  logic evt_valid;
+  logic [VecW-1:0] evt_vector;
+  logic [$clog2(EvtDepth+1)-1:0] evt_count;
+  logic evt_overflow;
   logic [CdWords*32-1:0] cd_words;
   logic [11:0] cd_offset;
   logic [2:0] cd_index;
@@ -210,6 +218,10 @@ module kh_irq
   // at most every other vector, still leaves within TIME of the AW.
   assign e1_deadline = e1_q.stamp + StampW'(time_q) - 1'b1;
 
+  // Report an event for a vector beyond the table to firmware
+  assign e1_in_range = 32'(e1_q.vector) < NumV;
+  assign e1_bad = e1_valid_q && !e1_in_range;
+
   // E2 compares with the time base of its own cycle, so a step in that cycle
   // is not missed by a vector that arms in it
   assign e2_past = tb_now_i - e2_deadline_q;
@@ -230,7 +242,7 @@ module kh_irq
       e2_valid_q <= 1'b0;
     end else begin
       e1_valid_q <= evt_take;
-      e2_valid_q <= e1_valid_q && (32'(e1_q.vector) < NumV);
+      e2_valid_q <= e1_valid_q && e1_in_range;
     end
   end
 
@@ -576,10 +588,35 @@ module kh_irq
   // Firmware window
   // --------------------------------------------------------------------------
 
-  assign rb_take   = rb_req_i.valid && alive_q && !clr_i;
   assign cd_words  = (CdWords * 32)'(cd_q);
   assign cd_offset = rb_req_i.addr - RegCdBase;
   assign cd_index  = cd_offset[4:2];
+
+  kh_fw_window #(
+      .evt_t     (logic [VecW-1:0]),
+      .rb_req_t  (rb_req_t),
+      .rb_rsp_t  (rb_rsp_t),
+      .EvtDepth  (EvtDepth),
+      .StatusAddr(RegStatus),
+      .PopAddr   (RegEventPop)
+  ) u_window (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clr_i),
+      .rb_req_i   (rb_req_i),
+      .rb_take_o  (rb_take),
+      .rb_rdata_i (rb_rdata),
+      .rb_err_i   (rb_err),
+      .rb_rsp_o   (rb_rsp_o),
+      .rb_busy_o  (rb_busy),
+      .evt_valid_i(e1_bad),
+      .evt_i      (e1_q.vector),
+      .evt_valid_o(evt_valid),
+      .evt_o      (evt_vector),
+      .evt_count_o(evt_count),
+      .overflow_o (evt_overflow),
+      .irq_o      (irq_o)
+  );
 
   always_comb begin
     rb_rdata = '0;
@@ -593,6 +630,12 @@ module kh_irq
           rb_rdata = msg_count_q;
           rb_err   = rb_req_i.write;
         end
+        RegStatus: rb_rdata = {30'd0, evt_overflow, evt_valid};
+        RegEvent: begin
+          rb_rdata = {evt_valid, 23'd0, evt_valid ? evt_vector : '0};
+          rb_err   = rb_req_i.write;
+        end
+        RegEventPop: rb_rdata = '0;
         default: rb_err = 1'b1;
       endcase
     end
@@ -619,33 +662,6 @@ module kh_irq
     end
   end
 
-  // Answer one cycle later
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rb_rvalid_q <= 1'b0;
-    end else begin
-      rb_rvalid_q <= rb_take;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rb_take) begin
-      rb_rdata_q <= rb_rdata;
-      rb_err_q   <= rb_err;
-    end
-  end
-
-  always_comb begin
-    rb_rsp_o        = '0;
-    rb_rsp_o.ready  = alive_q && !clr_i;
-    rb_rsp_o.rvalid = rb_rvalid_q;
-    rb_rsp_o.rdata  = rb_rdata_q;
-    rb_rsp_o.err    = rb_err_q;
-  end
-
-  // The unit raises no firmware events
-  assign irq_o = 1'b0;
-
   // --------------------------------------------------------------------------
   // Busy
   // --------------------------------------------------------------------------
@@ -653,7 +669,7 @@ module kh_irq
   // Armed timers alone do not keep the clock on. Each time-base step wakes
   // the unit for the cycles it needs to see tb_now_i move.
   assign busy_o = e1_valid_q || e2_valid_q || (|want_q) || (|msg_req_q) || rd_valid_q ||
-      ld_valid_q || msix_valid_o || (tbl_state_q != TblIdle) || tbl_rvalid_q || rb_rvalid_q;
+      ld_valid_q || msix_valid_o || (tbl_state_q != TblIdle) || tbl_rvalid_q || rb_busy;
 
   // An armed timer asks for the time-base wake
   assign timer_run_o = |armed_q;
@@ -661,7 +677,7 @@ module kh_irq
   // Inputs this unit does not use
   logic unused_inputs;
   assign unused_inputs = ^{tb_tick_i, pm_ctl_i.stop_fetch, pm_ctl_i.drain, pm_ctl_i.quiesced,
-                           msg_gnt, tbl_req_q.valid, cd_offset[11:5], cd_offset[1:0]};
+                           msg_gnt, tbl_req_q.valid, cd_offset[11:5], cd_offset[1:0], evt_count};
 
 `ifndef SYNTHESIS
   // The message queue never overflows
@@ -680,6 +696,9 @@ module kh_irq
   assert property (@(posedge clk_i) disable iff (!rst_ni) tbl_rvalid_q |-> $past(
       tbl_state_q
   ) == TblAnswer);
+
+  // An event beyond the table never reaches the vectors
+  assert property (@(posedge clk_i) disable iff (!rst_ni) e2_valid_q |-> 32'(e2_vector_q) < NumV);
 
   // An armed vector holds unsignalled entries
   for (genvar v = 0; v < NumV; v++) begin : g_asrt

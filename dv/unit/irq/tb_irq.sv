@@ -12,6 +12,9 @@ module tb_irq;
   localparam logic [11:0] RegCoalesce = 12'h000;
   localparam logic [11:0] RegMsgCount = 12'h004;
   localparam logic [11:0] RegCdBase = 12'h010;
+  localparam logic [11:0] RegStatus = 12'h040;
+  localparam logic [11:0] RegEvent = 12'h044;
+  localparam logic [11:0] RegEventPop = 12'h048;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -100,6 +103,7 @@ module tb_irq;
   int max_wait;
   int total_msgs;
   int merged;
+  int bad_sent;
 
   // --------------------------------------------------------------------------
   // Time base
@@ -138,7 +142,10 @@ module tb_irq;
   end
 
   always @(posedge clk) begin
-    if (rst_n && evt_valid && evt_ready) begin
+    if (rst_n && evt_valid && evt_ready && int'(evt.vector) >= NumV) begin
+      bad_sent++;
+      evt_valid <= 1'b0;
+    end else if (rst_n && evt_valid && evt_ready) begin
       int v;
       evt_rec_t r;
       v = int'(evt.vector);
@@ -557,6 +564,91 @@ module tb_irq;
       $fatal(1, "tb_irq: message count %0d, expected %0d", d, total_msgs);
   endtask
 
+  // Send one event for a vector beyond the table
+  task automatic bad_event(int v);
+    @(negedge clk);
+    while (evt_valid) @(negedge clk);
+    evt.vector = VecW'(v);
+    evt.count  = 4'd1;
+    evt.stamp  = tb_now;
+    evt_valid  = 1'b1;
+    while (evt_valid) @(negedge clk);
+  endtask
+
+  task automatic rb_read(input logic [11:0] addr, output logic [31:0] d);
+    logic err;
+    rb_access(1'b0, addr, '0, d, err);
+    if (err) $fatal(1, "tb_irq: window read %h refused", addr);
+  endtask
+
+  // Events for vectors 129 and above reach firmware, not the message port
+  task automatic bad_vector_phase();
+    logic [31:0] d;
+    int msgs_before;
+    longint got;
+    $display("tb_irq: events for vectors beyond the table");
+    model_clear_counts();
+    set_coalesce(0, 32000);
+    msgs_before = total_msgs;
+    if (irq) $fatal(1, "tb_irq: firmware interrupt before any bad event");
+    rb_read(RegStatus, d);
+    if (d != 0) $fatal(1, "tb_irq: STATUS %h before any bad event", d);
+    rb_read(RegEvent, d);
+    if (d != 0) $fatal(1, "tb_irq: EVENT %h before any bad event", d);
+
+    // One event, read and popped
+    bad_event(NumV);
+    repeat (4) @(negedge clk);
+    if (!irq) $fatal(1, "tb_irq: no firmware interrupt for vector %0d", NumV);
+    rb_read(RegStatus, d);
+    if (d != 32'h1) $fatal(1, "tb_irq: STATUS %h after one bad event", d);
+    rb_read(RegEvent, d);
+    if (d != {1'b1, 23'd0, 8'(NumV)}) $fatal(1, "tb_irq: EVENT %h, expected vector %0d", d, NumV);
+    rb_write(RegEventPop, 32'd0);
+    rb_read(RegEvent, d);
+    if (d != 0) $fatal(1, "tb_irq: EVENT %h after the pop", d);
+    @(negedge clk);
+    if (irq) $fatal(1, "tb_irq: firmware interrupt stays after the pop");
+
+    // A good event still signals its vector
+    one_event(9, 1, 0, got);
+
+    // Six events while firmware waits: the four oldest kept, then OVF
+    for (int i = 0; i < 6; i++) bad_event(250 + i);
+    repeat (4) @(negedge clk);
+    rb_read(RegStatus, d);
+    if (d != 32'h3) $fatal(1, "tb_irq: STATUS %h after six bad events", d);
+    for (int i = 0; i < 4; i++) begin
+      rb_read(RegEvent, d);
+      if (d != {1'b1, 23'd0, 8'(250 + i)}) $fatal(1, "tb_irq: EVENT %h, expected vector %0d", d, 250 + i);
+      rb_write(RegEventPop, 32'd0);
+    end
+    rb_read(RegStatus, d);
+    if (d != 32'h2) $fatal(1, "tb_irq: STATUS %h with only OVF left", d);
+    @(negedge clk);
+    if (!irq) $fatal(1, "tb_irq: firmware interrupt low while OVF is set");
+    rb_write(RegStatus, 32'h2);
+    rb_read(RegStatus, d);
+    if (d != 0) $fatal(1, "tb_irq: STATUS %h after clearing OVF", d);
+    @(negedge clk);
+    if (irq) $fatal(1, "tb_irq: firmware interrupt with no event");
+    if (total_msgs != msgs_before + 1)
+      $fatal(1, "tb_irq: %0d messages around the bad events, expected 1", total_msgs - msgs_before);
+    if (bad_sent != 7) $fatal(1, "tb_irq: %0d bad events taken, expected 7", bad_sent);
+
+    // The event queue is emptied by a clear
+    bad_event(NumV + 1);
+    repeat (4) @(negedge clk);
+    @(negedge clk);
+    clr = 1'b1;
+    @(negedge clk);
+    clr = 1'b0;
+    @(negedge clk);
+    if (irq) $fatal(1, "tb_irq: firmware interrupt after a clear");
+    rb_read(RegEvent, d);
+    if (d != 0) $fatal(1, "tb_irq: EVENT %h after a clear", d);
+  endtask
+
   int tb_seed;
 
   initial begin
@@ -582,6 +674,7 @@ module tb_irq;
     to_send = 0;
     msg_ready_pct = 70;
     total_msgs = 0;
+    bad_sent = 0;
 
     #0.2 rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -598,6 +691,7 @@ module tb_irq;
     msg_ready_pct = 70;
     timer_exact_phase();
     mask_phase();
+    bad_vector_phase();
 
     // Controller reset clear keeps the table, FLR clear empties it
     $display("tb_irq: controller reset and FLR clears");
