@@ -207,6 +207,13 @@ static inline uint32_t kh_cq_head_doorbell(uint32_t qid)
 #define KH_REGS_QOP_CMD_DELETE_CQ 4u
 #define KH_REGS_QOP_STATUS_BUSY 0x1u
 #define KH_REGS_QOP_STATUS_ERR 0x2u
+#define KH_REGS_QOP_STATUS_REASON_SHIFT 4u
+#define KH_REGS_QOP_STATUS_REASON_MASK 0x00000070u
+#define KH_REGS_QOP_REASON_BUSY 1u
+#define KH_REGS_QOP_REASON_QID 2u
+#define KH_REGS_QOP_REASON_NO_CQ 3u
+#define KH_REGS_QOP_REASON_VECTOR 4u
+#define KH_REGS_QOP_REASON_SQ_BOUND 5u
 
 #define KH_REGS_DB_EVT_QID_SHIFT 0u
 #define KH_REGS_DB_EVT_QID_MASK 0x000000FFu
@@ -472,6 +479,9 @@ static inline uint32_t kh_cq_head_doorbell(uint32_t qid)
 #define KH_CPL_STATUS_EVT 0x1u
 #define KH_CPL_STATUS_OVF 0x2u
 #define KH_CPL_EVENT_QID_MASK 0x000000FFu
+#define KH_CPL_EVENT_DROPPED 0x00000100u
+#define KH_CPL_EVENT_SQID_SHIFT 16u
+#define KH_CPL_EVENT_SQID_MASK 0x00FF0000u
 #define KH_CPL_EVENT_VALID 0x80000000u
 #define KH_CPL_RESUME_QID_MASK 0x000000FFu
 #define KH_CPL_PENDING_MASK 0x000003FFu
@@ -480,11 +490,18 @@ static inline uint32_t kh_cq_head_doorbell(uint32_t qid)
 #define KH_IRQ_COALESCE 0x000u
 #define KH_IRQ_MSG_COUNT 0x004u
 #define KH_IRQ_CD(word) (0x010u + 0x4u * (uint32_t)(word))
+#define KH_IRQ_STATUS 0x040u
+#define KH_IRQ_EVENT 0x044u
+#define KH_IRQ_EVENT_POP 0x048u
 
 #define KH_IRQ_COALESCE_THR_SHIFT 0u
 #define KH_IRQ_COALESCE_THR_MASK 0x000000FFu
 #define KH_IRQ_COALESCE_TIME_SHIFT 16u
 #define KH_IRQ_COALESCE_TIME_MASK 0x7FFF0000u
+#define KH_IRQ_STATUS_EVT 0x1u
+#define KH_IRQ_STATUS_OVF 0x2u
+#define KH_IRQ_EVENT_VECTOR_MASK 0x000000FFu
+#define KH_IRQ_EVENT_VALID 0x80000000u
 
 /* Window 7, kh_pm */
 #define KH_PM_STATUS 0x000u

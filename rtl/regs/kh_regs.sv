@@ -84,6 +84,7 @@ module kh_regs
   qcfg_t                qop_cfg;
   logic                 qop_busy;
   logic                 qop_err;
+  logic  [         2:0] qop_reason;
   logic                 en_evt;
   logic                 shn_evt;
   logic  [        31:0] cc;
@@ -159,6 +160,7 @@ module kh_regs
       .qop_cfg_i     (qop_cfg),
       .qop_busy_o    (qop_busy),
       .qop_err_o     (qop_err),
+      .qop_reason_o  (qop_reason),
       .en_evt_o      (en_evt),
       .shn_evt_o     (shn_evt),
       .cc_o          (cc),
@@ -251,6 +253,7 @@ module kh_regs
       .qop_cfg_o     (qop_cfg),
       .qop_busy_i    (qop_busy),
       .qop_err_i     (qop_err),
+      .qop_reason_i  (qop_reason),
       .en_evt_i      (en_evt),
       .shn_evt_i     (shn_evt),
       .cc_i          (cc),

@@ -29,6 +29,7 @@ module kh_regs_ctrl
     input  qcfg_t        qop_cfg_i,
     output logic         qop_busy_o,
     output logic         qop_err_o,
+    output logic  [ 2:0] qop_reason_o,
     output logic         en_evt_o,
     output logic         shn_evt_o,
     output logic  [31:0] cc_o,
@@ -76,6 +77,16 @@ module kh_regs_ctrl
   localparam logic [2:0] QopDeleteSq = 3'd2;
   localparam logic [2:0] QopCreateCq = 3'd3;
   localparam logic [2:0] QopDeleteCq = 3'd4;
+
+  // Why a queue operation was refused, as QOP_STATUS shows it
+  typedef enum logic [2:0] {
+    QopOk = 3'd0,
+    QopBusy = 3'd1,
+    QopBadId = 3'd2,
+    QopNoCq = 3'd3,
+    QopBadVector = 3'd4,
+    QopBound = 3'd5
+  } qop_reason_e;
 
   typedef enum logic [2:0] {
     CtrlOff = 3'd0,
@@ -140,6 +151,17 @@ module kh_regs_ctrl
   logic qop_ok;
   logic qop_sq;
   logic qop_cq;
+  logic qop_create_sq;
+  logic qop_create_cq;
+  logic qop_delete_cq;
+  logic qop_bound;
+  qop_reason_e qop_reason;
+  qop_reason_e qop_reason_q;
+
+  // Queues created by firmware, and the CQ of each SQ
+  logic [NumQ-1:0] sq_live_q;
+  logic [NumQ-1:0] cq_live_q;
+  logic [NumQ-1:0][QidW-1:0] sq_cq_q;
 
   assign flr_clr = clr_i & pm_ctl_i.flr;
 
@@ -332,19 +354,75 @@ module kh_regs_ctrl
   // Queue 0 belongs to the admin pair and follows CC.EN, so it is refused here.
   assign qop_sq = (qop_cmd_i == QopCreateSq) | (qop_cmd_i == QopDeleteSq);
   assign qop_cq = (qop_cmd_i == QopCreateCq) | (qop_cmd_i == QopDeleteCq);
-  assign qop_ok = (qop_sq | qop_cq) & cfg_idle & (state_q != CtrlAdmin) & ~clr_i &
-      (qop_cfg_i.qid != '0) & (32'(qop_cfg_i.qid) < NumQ) &
-      ((qop_cmd_i != QopCreateSq) | ((qop_cfg_i.cqid != '0) & (32'(qop_cfg_i.cqid) < NumQ)));
+  assign qop_create_sq = (qop_cmd_i == QopCreateSq);
+  assign qop_create_cq = (qop_cmd_i == QopCreateCq);
+  assign qop_delete_cq = (qop_cmd_i == QopDeleteCq);
+
+  // Find an SQ still bound to the CQ named by the operation
+  always_comb begin
+    qop_bound = 1'b0;
+    for (int q = 0; q < NumQ; q++) begin
+      qop_bound = qop_bound | (sq_live_q[q] & (sq_cq_q[q] == qop_cfg_i.qid));
+    end
+  end
+
+  // Give the first reason that applies
+  always_comb begin
+    qop_reason = QopOk;
+    if (!cfg_idle || state_q == CtrlAdmin || clr_i) begin
+      qop_reason = QopBusy;
+    end else if (!(qop_sq || qop_cq) || qop_cfg_i.qid == '0 || 32'(qop_cfg_i.qid) >= NumQ ||
+                 (qop_create_sq && (qop_cfg_i.cqid == '0 || 32'(qop_cfg_i.cqid) >= NumQ))) begin
+      qop_reason = QopBadId;
+    end else if (qop_create_sq && !cq_live_q[qop_cfg_i.cqid]) begin
+      qop_reason = QopNoCq;
+    end else if (qop_create_cq && 32'(qop_cfg_i.vector) >= Cfg.vectors) begin
+      qop_reason = QopBadVector;
+    end else if (qop_delete_cq && qop_bound) begin
+      qop_reason = QopBound;
+    end
+  end
+
+  assign qop_ok = (qop_reason == QopOk);
+
+  // Track the queues that firmware has created
+  // Every clear removes the I/O queues. The admin pair is not tracked, because
+  // no operation may name queue 0.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sq_live_q <= '0;
+      cq_live_q <= '0;
+    end else if (clr_i) begin
+      sq_live_q <= '0;
+      cq_live_q <= '0;
+    end else if (qop_valid_i && qop_ok) begin
+      unique case (qop_cmd_i)
+        QopCreateSq: sq_live_q[qop_cfg_i.qid] <= 1'b1;
+        QopDeleteSq: sq_live_q[qop_cfg_i.qid] <= 1'b0;
+        QopCreateCq: cq_live_q[qop_cfg_i.qid] <= 1'b1;
+        QopDeleteCq: cq_live_q[qop_cfg_i.qid] <= 1'b0;
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (qop_valid_i && qop_ok && qop_create_sq) begin
+      sq_cq_q[qop_cfg_i.qid] <= qop_cfg_i.cqid;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sq_valid_q <= 1'b0;
-      cq_valid_q <= 1'b0;
-      qop_err_q  <= 1'b0;
+      sq_valid_q   <= 1'b0;
+      cq_valid_q   <= 1'b0;
+      qop_err_q    <= 1'b0;
+      qop_reason_q <= QopOk;
     end else if (clr_i) begin
-      sq_valid_q <= 1'b0;
-      cq_valid_q <= 1'b0;
-      qop_err_q  <= 1'b0;
+      sq_valid_q   <= 1'b0;
+      cq_valid_q   <= 1'b0;
+      qop_err_q    <= 1'b0;
+      qop_reason_q <= QopOk;
     end else begin
       if (admin_load || (qop_valid_i && qop_ok && qop_sq)) begin
         sq_valid_q <= 1'b1;
@@ -357,7 +435,8 @@ module kh_regs_ctrl
         cq_valid_q <= 1'b0;
       end
       if (qop_valid_i) begin
-        qop_err_q <= ~qop_ok;
+        qop_err_q    <= ~qop_ok;
+        qop_reason_q <= qop_reason;
       end
     end
   end
@@ -405,6 +484,7 @@ module kh_regs_ctrl
   assign cq_cfg_apply_o = cq_valid_q & cq_cfg_ready_i & ~clr_i;
   assign qop_busy_o = ~cfg_idle;
   assign qop_err_o = qop_err_q;
+  assign qop_reason_o = qop_reason_q;
 
   // --------------------------------------------------------------------------
   // Register reads
@@ -450,6 +530,12 @@ module kh_regs_ctrl
 
   // Ready and fatal status never together
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rdy_q && cfs_q));
+
+  // A live SQ always names a live CQ, so no completion finds its CQ deleted
+  for (genvar q = 1; q < NumQ; q++) begin : g_bound_sva
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sq_live_q[q] |-> cq_live_q[sq_cq_q[q]]);
+  end
 
   // The drain request stays up until the drain is done
   assert property (@(posedge clk_i) disable iff (!rst_ni || flr_clr)

@@ -29,6 +29,7 @@ module kh_regs_fw
     output qcfg_t        qop_cfg_o,
     input  logic         qop_busy_i,
     input  logic         qop_err_i,
+    input  logic  [ 2:0] qop_reason_i,
     input  logic         en_evt_i,
     input  logic         shn_evt_i,
     input  logic  [31:0] cc_i,
@@ -373,7 +374,7 @@ module kh_regs_fw
       RegQopSize: local_rdata = 32'(qop_size_q);
       RegQopAttr: local_rdata = 32'(qop_attr_q);
       RegQopCmd: local_rdata = '0;
-      RegQopStatus: local_rdata = {30'h0, qop_err_i, qop_busy_i};
+      RegQopStatus: local_rdata = {25'h0, qop_reason_i, 2'b00, qop_err_i, qop_busy_i};
       RegDbEvt: begin
         if (evt_head_valid) begin
           local_rdata = {1'b1, 19'h0, evt_head.cq_kind, evt_head.sq_kind, evt_head.qid};

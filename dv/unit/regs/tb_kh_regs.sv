@@ -181,6 +181,10 @@ module tb_kh_regs;
   kh_qcfg_t m_sq_exp;
   kh_qcfg_t m_cq_exp;
   bit m_qop_err;
+  int m_qop_reason;
+  bit m_sq_live[NumQ];
+  bit m_cq_live[NumQ];
+  int m_sq_cq[NumQ];
 
   // Firmware window 0
   logic [15:0] m_irq_enable;
@@ -300,6 +304,11 @@ module tb_kh_regs;
     m_sq_valid = 0;
     m_cq_valid = 0;
     m_qop_err = 0;
+    m_qop_reason = 0;
+    foreach (m_sq_live[q]) begin
+      m_sq_live[q] = 0;
+      m_cq_live[q] = 0;
+    end
     m_irq_enable = 0;
     m_en_evt = 0;
     m_shn_evt = 0;
@@ -440,7 +449,7 @@ module tb_kh_regs;
       FwQopSize: v = 32'(m_qop_size);
       FwQopAttr: v = 32'(m_qop_attr);
       FwQopCmd: v = 0;
-      FwQopStatus: v = {30'h0, m_qop_err, m_sq_valid | m_cq_valid};
+      FwQopStatus: v = {25'h0, 3'(m_qop_reason), 2'b00, m_qop_err, m_sq_valid | m_cq_valid};
       FwDbEvt: begin
         if (m_evt_fifo.size() > 0) begin
           v = {1'b1, 19'h0, 2'(h.cq_kind), 2'(h.sq_kind), 8'(h.qid)};
@@ -559,6 +568,7 @@ module tb_kh_regs;
     bit qop;
     logic [2:0] qop_cmd;
     bit qop_ok;
+    int qop_reason;
     bit pop;
     bit w1c_en;
     bit w1c_shn;
@@ -905,14 +915,23 @@ module tb_kh_regs;
     admin_load = (m_state == StAdmin) && !m_admin_sent && !m_sq_valid && !m_cq_valid && !clr && !en_fall;
 
     qop_ok = 0;
+    qop_reason = 0;
     if (qop) begin
       bit is_sq;
       bit is_cq;
+      bit bound;
       is_sq = (qop_cmd == 1) || (qop_cmd == 2);
       is_cq = (qop_cmd == 3) || (qop_cmd == 4);
-      qop_ok = (is_sq || is_cq) && !m_sq_valid && !m_cq_valid && (m_state != StAdmin) && !clr &&
-          m_qop_qid != 0 && m_qop_qid < NumQ &&
-          (qop_cmd != 1 || (m_qop_attr[7:0] != 0 && m_qop_attr[7:0] < NumQ));
+      bound = 0;
+      foreach (m_sq_live[q]) if (m_sq_live[q] && m_sq_cq[q] == int'(m_qop_qid)) bound = 1;
+      // Reasons: 1 busy, 2 queue identifier, 3 CQ missing, 4 vector, 5 SQ still bound
+      if (m_sq_valid || m_cq_valid || m_state == StAdmin || clr) qop_reason = 1;
+      else if (!(is_sq || is_cq) || m_qop_qid == 0 || m_qop_qid >= NumQ ||
+               (qop_cmd == 1 && (m_qop_attr[7:0] == 0 || m_qop_attr[7:0] >= NumQ))) qop_reason = 2;
+      else if (qop_cmd == 1 && !m_cq_live[m_qop_attr[7:0]]) qop_reason = 3;
+      else if (qop_cmd == 3 && m_qop_attr[15:8] >= Cfg.vectors) qop_reason = 4;
+      else if (qop_cmd == 4 && bound) qop_reason = 5;
+      qop_ok = (qop_reason == 0);
     end
 
     // ---- Doorbell event from the previous cycle enters the queue
@@ -992,7 +1011,22 @@ module tb_kh_regs;
       m_sq_exp   = '{1'b1, 8'd0, m_asq[63:12], 16'(m_aqa[11:0]), 8'd0, 8'd0, 1'b0, 2'd0};
       m_cq_exp   = '{1'b1, 8'd0, m_acq[63:12], 16'(m_aqa[27:16]), 8'd0, 8'd0, 1'b1, 2'd0};
     end
-    if (qop) m_qop_err = !qop_ok;
+    if (qop) begin
+      m_qop_err = !qop_ok;
+      m_qop_reason = qop_reason;
+    end
+    if (qop_ok) begin
+      case (qop_cmd)
+        1: begin
+          m_sq_live[m_qop_qid] = 1;
+          m_sq_cq[m_qop_qid] = int'(m_qop_attr[7:0]);
+        end
+        2: m_sq_live[m_qop_qid] = 0;
+        3: m_cq_live[m_qop_qid] = 1;
+        4: m_cq_live[m_qop_qid] = 0;
+        default: ;
+      endcase
+    end
     if (qop_ok) begin
       kh_qcfg_t c;
       c.create = (qop_cmd == 1) || (qop_cmd == 3);
@@ -1037,6 +1071,11 @@ module tb_kh_regs;
       m_sq_valid = 0;
       m_cq_valid = 0;
       m_qop_err = 0;
+      m_qop_reason = 0;
+      foreach (m_sq_live[q]) begin
+        m_sq_live[q] = 0;
+        m_cq_live[q] = 0;
+      end
       m_en_evt = 0;
       m_shn_evt = 0;
       m_ovf = 0;
@@ -1828,13 +1867,29 @@ module tb_kh_regs;
     fw_rd(FwQopStatus, v);
     if (v[1] != 1) fail("SQ on the admin CQ accepted");
 
+    // Refusals with their own reasons: an interrupt vector beyond the table,
+    // an SQ on a CQ that does not exist, and a CQ that still has an SQ
+    fw_wr(FwQopQid, 3);
+    fw_wr(FwQopAttr, {13'h0, 2'd0, 1'b1, 8'(Vectors), 8'd0});
+    fw_wr(FwQopCmd, 3);
+    fw_rd(FwQopStatus, v);
+    if (v != 32'h42) fail($sformatf("CQ with vector %0d: status %h", Vectors, v));
+    fw_wr(FwQopAttr, {13'h0, 2'd0, 1'b0, 8'd0, 8'd3});
+    fw_wr(FwQopCmd, 1);
+    fw_rd(FwQopStatus, v);
+    if (v != 32'h32) fail($sformatf("SQ on a missing CQ: status %h", v));
+    fw_wr(FwQopQid, 7);
+    fw_wr(FwQopCmd, 4);
+    fw_rd(FwQopStatus, v);
+    if (v != 32'h52) fail($sformatf("delete of CQ 7 with SQ 7 bound: status %h", v));
+
     // A second command while the first is waiting is refused
     sq_cfg_hold = 1;
     fw_wr(FwQopAttr, 32'h7);
     fw_wr(FwQopCmd, 2);
     fw_wr(FwQopCmd, 4);
     fw_rd(FwQopStatus, v);
-    if (v != 32'h3) fail($sformatf("busy refusal status %h", v));
+    if (v != 32'h13) fail($sformatf("busy refusal status %h", v));
     sq_cfg_hold = 0;
     tick(20);
     fw_rd(FwQopStatus, v);
