@@ -38,6 +38,7 @@ buf/kh_buf_xbar.sv
 pi/kh_pi.sv
 pi/kh_pi_chk.sv
 pi/kh_pi_crc.sv
+pi/kh_pi_out.sv
 pi/kh_pi_pack.sv
 pi/kh_pi_rd.sv
 pi/kh_pi_wr.sv

@@ -87,8 +87,6 @@ module kh_pi_rd
   logic                              in_done_q;
   logic                              pi_err_q;
   logic          [        7:0]       err_sc_q;
-  evt_t                              evt_q;
-  logic                              evt_valid_q;
 
   logic                              unused_hdr;
 
@@ -133,7 +131,7 @@ module kh_pi_rd
         cand.last = final_beat;
         cand.err = final_beat && pi_err_q;
         cand_valid = final_beat ? ((pack_cnt != '0) && !guard_valid_q &&
-                                   !(pi_err_q && evt_valid_q)) :
+                                   !(pi_err_q && evt_valid_o)) :
                                   (pack_cnt >= CntW'(4));
         pack_pop = cand_valid && skid_ready;
         meta_take = in_valid_i && ready_q && !clr_i && !in_done_q && (in_i.kind == BeatMeta);
@@ -326,49 +324,31 @@ module kh_pi_rd
     end
   end
 
-  // Output skid
-  kh_skid #(
-      .T(beat_t)
+  // Output stage
+  kh_pi_out #(
+      .beat_t(beat_t),
+      .evt_t (evt_t)
   ) u_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clr_i      (clr_i),
-      .in_valid_i (cand_valid),
-      .in_ready_o (skid_ready),
-      .in_data_i  (cand),
-      .out_valid_o(out_valid_o),
-      .out_ready_i(out_ready_i),
-      .out_data_o (out_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (clr_i),
+      .active_i    (st_q != StIdle),
+      .cand_i      (cand),
+      .cand_valid_i(cand_valid),
+      .cand_ready_o(skid_ready),
+      .post_i      ((st_q == StBody) && push_out && final_beat && pi_err_q),
+      .tag_i       (tag_q),
+      .err_sc_i    (err_sc_q),
+      .out_o       (out_o),
+      .out_valid_o (out_valid_o),
+      .out_ready_i (out_ready_i),
+      .evt_o       (evt_o),
+      .evt_valid_o (evt_valid_o),
+      .evt_ready_i (evt_ready_i),
+      .busy_o      (busy_o)
   );
 
   assign in_ready_o = in_take;
-
-  // Post the first failure of the chunk
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      evt_valid_q <= 1'b0;
-    end else if (clr_i) begin
-      evt_valid_q <= 1'b0;
-    end else if ((st_q == StBody) && push_out && final_beat && pi_err_q) begin
-      evt_valid_q <= 1'b1;
-    end else if (evt_ready_i) begin
-      evt_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if ((st_q == StBody) && push_out && final_beat && pi_err_q) begin
-      evt_q.kind       <= EvError;
-      evt_q.tag        <= tag_q;
-      evt_q.status     <= StatusOk;
-      evt_q.status.sct <= SctMedia;
-      evt_q.status.sc  <= err_sc_q;
-    end
-  end
-
-  assign evt_o = evt_q;
-  assign evt_valid_o = evt_valid_q;
-  assign busy_o = (st_q != StIdle) || out_valid_o || evt_valid_q;
 
 `ifndef SYNTHESIS
   // A chunk opens with its header, metadata beats come before data
@@ -386,18 +366,6 @@ module kh_pi_rd
     data_take && blk_end |-> 4'(blk_q) < rin_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     data_take && in_i.last |-> blk_end && (4'(blk_q) + 4'd1 == rin_q));
-
-  // Event held until taken
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
-    evt_valid_o && !evt_ready_i |=> evt_valid_o && $stable(
-      evt_o
-  ));
-
-  // Output beats held until taken
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
-    out_valid_o && !out_ready_i |=> out_valid_o && $stable(
-      out_o
-  ));
 `endif
 
 endmodule

@@ -102,8 +102,6 @@ module kh_pi_wr
   logic                             meta_final;
   logic                             meta_go;
   logic                             post_evt;
-  evt_t                             evt_q;
-  logic                             evt_valid_q;
 
   logic                             unused_hdr;
 
@@ -181,7 +179,7 @@ module kh_pi_wr
         cand.bytes = (meta_rem >= 4'd4) ? BeatBytesW'(BeatBytes) : BeatBytesW'({meta_rem, 3'b000});
         cand.last  = meta_final;
         cand.err   = meta_final && (in_err_q || pi_err_q);
-        cand_valid = !(meta_final && post_evt && evt_valid_q);
+        cand_valid = !(meta_final && post_evt && evt_valid_o);
       end
     endcase
   end
@@ -400,49 +398,31 @@ module kh_pi_wr
     end
   end
 
-  // Output skid
-  kh_skid #(
-      .T(beat_t)
+  // Output stage
+  kh_pi_out #(
+      .beat_t(beat_t),
+      .evt_t (evt_t)
   ) u_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clr_i      (clr_i),
-      .in_valid_i (cand_valid),
-      .in_ready_o (skid_ready),
-      .in_data_i  (cand),
-      .out_valid_o(out_valid_o),
-      .out_ready_i(out_ready_i),
-      .out_data_o (out_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (clr_i),
+      .active_i    (st_q != StIdle),
+      .cand_i      (cand),
+      .cand_valid_i(cand_valid),
+      .cand_ready_o(skid_ready),
+      .post_i      ((st_q == StMeta) && push_out && meta_final && post_evt),
+      .tag_i       (tag_q),
+      .err_sc_i    (err_sc_q),
+      .out_o       (out_o),
+      .out_valid_o (out_valid_o),
+      .out_ready_i (out_ready_i),
+      .evt_o       (evt_o),
+      .evt_valid_o (evt_valid_o),
+      .evt_ready_i (evt_ready_i),
+      .busy_o      (busy_o)
   );
 
   assign in_ready_o = in_take;
-
-  // Post the first failure of the chunk
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      evt_valid_q <= 1'b0;
-    end else if (clr_i) begin
-      evt_valid_q <= 1'b0;
-    end else if ((st_q == StMeta) && push_out && meta_final && post_evt) begin
-      evt_valid_q <= 1'b1;
-    end else if (evt_ready_i) begin
-      evt_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if ((st_q == StMeta) && push_out && meta_final && post_evt) begin
-      evt_q.kind       <= EvError;
-      evt_q.tag        <= tag_q;
-      evt_q.status     <= StatusOk;
-      evt_q.status.sct <= SctMedia;
-      evt_q.status.sc  <= err_sc_q;
-    end
-  end
-
-  assign evt_o = evt_q;
-  assign evt_valid_o = evt_valid_q;
-  assign busy_o = (st_q != StIdle) || out_valid_o || evt_valid_q;
 
 `ifndef SYNTHESIS
   // A chunk opens with its header
@@ -467,18 +447,6 @@ module kh_pi_wr
   // One block guard waits at a time
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     guard_valid_q && !chk_fire |-> !(pack_pop && (pack_cnt >= CntW'(4)) && (bcnt_q == bcnt_last)));
-
-  // Event held until taken
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
-    evt_valid_o && !evt_ready_i |=> evt_valid_o && $stable(
-      evt_o
-  ));
-
-  // Output beats held until taken
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
-    out_valid_o && !out_ready_i |=> out_valid_o && $stable(
-      out_o
-  ));
 `endif
 
 endmodule
