@@ -74,7 +74,8 @@ Units
      - none
 
 The common library in rtl/common holds the FIFO, skid buffer, round-robin arbiter, single-port RAM wrapper
-(kh_sram_sp), clock gate, reset synchronizer and the host AXI read and write multiplexers.
+(kh_sram_sp), clock gate, reset synchronizer, the host AXI read and write multiplexers, and kh_fw_window, the
+firmware-window answer and event queue that kh_sqarb, kh_cpl and kh_irq share.
 
 Configuration
 -------------

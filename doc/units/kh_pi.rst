@@ -9,7 +9,8 @@ that kh_buf port 1 reads from a slot back into the host stream for kh_dmawr.
 The unit has no firmware window and no RAM.
 
 The unit is split into ``kh_pi`` (the two sides and the event merge),
-``kh_pi_wr``, ``kh_pi_rd``, ``kh_pi_pack`` (the qword packer), ``kh_pi_crc``
+``kh_pi_wr``, ``kh_pi_rd``, ``kh_pi_out`` (the output skid and failure event
+that both sides share), ``kh_pi_pack`` (the qword packer), ``kh_pi_crc``
 (one guard step over 256 bits) and ``kh_pi_chk`` (the record checks). In the
 lean build (``Cfg.pi_en`` = 0) none of these is generated: each stream passes
 through one ``kh_skid`` and no event is ever raised.
