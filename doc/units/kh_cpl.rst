@@ -25,7 +25,8 @@ head, otherwise it is linked behind the tail. The intake takes one completion
 per cycle. It waits while the list walk owns the RAM ports and while its own
 CQ is being sized in stage G4.
 
-A completion whose CQ is not created is dropped instead of staged. Its tag
+A completion whose CQ is not created, or whose CQ id is above 128, is
+dropped instead of staged. Its tag
 and SQ id go to the return queues of ``kh_cpl_post`` in a cycle without a
 burst return, ``cq_post_o`` reports one entry for the CQ so that the fetch
 credit in kh_sqarb stays balanced, and an event of kind 1 is queued in the
@@ -187,7 +188,8 @@ Test                           What it checks
                                firmware waits, with the four oldest events kept
                                in order and OVF and ``irq_o`` held until OVF is
                                written; completions for CQs 100 and 128 that
-                               were never created dropped with tag and SQ
+                               were never created, and for CQ id 250, dropped
+                               with tag and SQ
                                returns, one posting each and a kind 1 event
                                naming SQ and CQ, six drops keeping four events
                                and setting OVF, and a drop among traffic to a

@@ -299,7 +299,7 @@ module kh_cpl
   // An entry waits while the walk owns the RAM ports or while its own CQ is
   // being sized in G4, so the pending count it reads is settled.
   assign i1_cqid = i1_q.cqid;
-  assign i1_missing = !enabled_q[i1_cqid];
+  assign i1_missing = (32'(i1_cqid) >= NumQ) || !enabled_q[i1_cqid];
   assign i1_fire = i1_valid_q && !i1_missing && !walk_rd && !(g4_valid_q && g4_cqid_q == i1_cqid);
   assign i1_link = pending_q[i1_cqid] != '0;
 

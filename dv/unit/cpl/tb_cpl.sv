@@ -977,15 +977,17 @@ module tb_cpl;
     for (int i = 0; i < 4; i++) begin
       int cq;
       longint start;
-      cq = (i % 2 == 0) ? 100 : NumQ - 1;
+      cq = (i == 3) ? 250 : ((i % 2 == 0) ? 100 : NumQ - 1);
       send_one(i + 1, cq, tag);
       start = cycle;
       while (tag_busy[tag] || !irq) begin
         @(negedge clk);
         if (cycle - start > 200) $fatal(1, "tb_cpl: dropped tag %0d not returned", tag);
       end
-      rb_read(RegPendingBase + 12'(4 * cq), d);
-      if (d != 0) $fatal(1, "tb_cpl: PENDING(%0d) %0d after a drop", cq, d);
+      if (cq < NumQ) begin
+        rb_read(RegPendingBase + 12'(4 * cq), d);
+        if (d != 0) $fatal(1, "tb_cpl: PENDING(%0d) %0d after a drop", cq, d);
+      end
       check_drop_event();
       @(negedge clk);
       if (irq) $fatal(1, "tb_cpl: irq high after the drop event was taken");
