@@ -525,7 +525,9 @@ module kh_cpl
 
   // Report the postings to kh_sqarb, a dropped completion as one entry
   assign post_in_valid = g4_issue || i1_drop;
-  assign post_in = g4_valid_q ? '{cqid: g4_cqid_q, count: 4'(g4_count)} : '{cqid: i1_cqid, count: 4'd1};
+  assign post_in = g4_valid_q ?
+      '{cqid: g4_cqid_q, count: 4'(g4_count)} :
+      '{cqid: i1_cqid, count: 4'd1};
 
   kh_fifo #(
       .T    (kh_cq_post_t),
@@ -734,7 +736,7 @@ module kh_cpl
   // --------------------------------------------------------------------------
 
   assign resume_valid = rb_take && rb_req_i.write && rb_req_i.addr == RegResume;
-  assign resume_cqid = rb_req_i.wdata[QidW-1:0];
+  assign resume_cqid  = rb_req_i.wdata[QidW-1:0];
 
   // Register the halt event
   // This keeps the B channel out of the intake ready path, since a drop
@@ -756,7 +758,8 @@ module kh_cpl
   end
 
   assign evt_push = halt_evt_valid_q || i1_drop;
-  assign evt_in = halt_evt_valid_q ? '{dropped: 1'b0, sqid: '0, cqid: halt_evt_cqid_q} :
+  assign evt_in = halt_evt_valid_q ?
+      '{dropped: 1'b0, sqid: '0, cqid: halt_evt_cqid_q} :
       '{dropped: 1'b1, sqid: i1_q.sqid, cqid: i1_cqid};
 
   kh_fw_window #(

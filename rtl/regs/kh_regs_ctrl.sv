@@ -533,8 +533,7 @@ module kh_regs_ctrl
 
   // A live SQ always names a live CQ, so no completion finds its CQ deleted
   for (genvar q = 1; q < NumQ; q++) begin : g_bound_sva
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sq_live_q[q] |-> cq_live_q[sq_cq_q[q]]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) sq_live_q[q] |-> cq_live_q[sq_cq_q[q]]);
   end
 
   // The drain request stays up until the drain is done
