@@ -524,9 +524,19 @@ module tb_cpl;
     return 1'b0;
   endfunction
 
+  // A return of a dropped completion is taken off its own list, and every
+  // other return must be the oldest expected one
   always @(posedge clk) begin
-    if (rst_n && tag_ret_valid && tag_ret_ready &&
-        take_drop(drop_tag_ret, 1024 * int'(tag_ret.tag) + int'(tag_ret.sqid))) begin
+    bit tag_of_drop;
+    bit sq_of_drop;
+    bit post_of_drop;
+    tag_of_drop = rst_n && tag_ret_valid && tag_ret_ready &&
+        take_drop(drop_tag_ret, 1024 * int'(tag_ret.tag) + int'(tag_ret.sqid));
+    sq_of_drop = rst_n && sq_ret_valid && sq_ret_ready &&
+        take_drop(drop_sq_ret, 1024 * int'(sq_ret.tag) + int'(sq_ret.sqid));
+    post_of_drop = rst_n && cq_post_valid && cq_post_ready && cq_post.count == 1 &&
+        take_drop(drop_post, int'(cq_post.cqid));
+    if (tag_of_drop) begin
       tag_busy[tag_ret.tag] = 1'b0;
       tags_in_use--;
     end else if (rst_n && tag_ret_valid && tag_ret_ready) begin
@@ -540,9 +550,7 @@ module tb_cpl;
       tag_busy[tag_ret.tag] = 1'b0;
       tags_in_use--;
     end
-    if (rst_n && sq_ret_valid && sq_ret_ready &&
-        take_drop(drop_sq_ret, 1024 * int'(sq_ret.tag) + int'(sq_ret.sqid))) begin
-    end else if (rst_n && sq_ret_valid && sq_ret_ready) begin
+    if (!sq_of_drop && rst_n && sq_ret_valid && sq_ret_ready) begin
       if (exp_sq_tag.size() == 0) $fatal(1, "tb_cpl: SQ return not expected");
       if (int'(sq_ret.tag) != exp_sq_tag[0] || int'(sq_ret.sqid) != exp_sq_sqid[0]) begin
         $fatal(1, "tb_cpl: SQ return %0d/%0d, expected %0d/%0d", sq_ret.tag, sq_ret.sqid,
@@ -551,9 +559,7 @@ module tb_cpl;
       void'(exp_sq_tag.pop_front());
       void'(exp_sq_sqid.pop_front());
     end
-    if (rst_n && cq_post_valid && cq_post_ready && cq_post.count == 1 &&
-        take_drop(drop_post, int'(cq_post.cqid))) begin
-    end else if (rst_n && cq_post_valid && cq_post_ready) begin
+    if (!post_of_drop && rst_n && cq_post_valid && cq_post_ready) begin
       posts_seen.push_back(int'(cq_post.cqid));
       posts_count_seen.push_back(int'(cq_post.count));
     end
@@ -746,7 +752,9 @@ module tb_cpl;
       if (drop_expect.size() == 0) $fatal(1, "tb_cpl: drop event %h not expected", d);
       want = drop_expect.pop_front();
       if (d != {1'b1, 7'd0, 8'(want / 256), 7'd0, 1'b1, 8'(want % 256)})
-        $fatal(1, "tb_cpl: EVENT %h, expected a drop of SQ %0d for CQ %0d", d, want / 256, want % 256);
+        $fatal(
+            1, "tb_cpl: EVENT %h, expected a drop of SQ %0d for CQ %0d", d, want / 256, want % 256
+        );
       rb_write(RegEventPop, 32'd0);
       drops_seen++;
       return;
@@ -958,7 +966,9 @@ module tb_cpl;
     want = drop_expect.pop_front();
     rb_read(RegEvent, d);
     if (d != {1'b1, 7'd0, 8'(want / 256), 7'd0, 1'b1, 8'(want % 256)})
-      $fatal(1, "tb_cpl: EVENT %h, expected a drop of SQ %0d for CQ %0d", d, want / 256, want % 256);
+      $fatal(
+          1, "tb_cpl: EVENT %h, expected a drop of SQ %0d for CQ %0d", d, want / 256, want % 256
+      );
     rb_write(RegEventPop, 32'd0);
     drops_seen++;
   endtask
@@ -973,7 +983,7 @@ module tb_cpl;
     create_cq(0, 16, 3, 1'b1, 0);
     for (int s = 0; s < NumSq; s++) sq_cq[s] = 0;
     traffic_on = 1'b1;
-    hold_host = 1'b0;
+    hold_host  = 1'b0;
     for (int i = 0; i < 4; i++) begin
       int cq;
       longint start;

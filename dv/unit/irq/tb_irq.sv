@@ -620,7 +620,8 @@ module tb_irq;
     if (d != 32'h3) $fatal(1, "tb_irq: STATUS %h after six bad events", d);
     for (int i = 0; i < 4; i++) begin
       rb_read(RegEvent, d);
-      if (d != {1'b1, 23'd0, 8'(250 + i)}) $fatal(1, "tb_irq: EVENT %h, expected vector %0d", d, 250 + i);
+      if (d != {1'b1, 23'd0, 8'(250 + i)})
+        $fatal(1, "tb_irq: EVENT %h, expected vector %0d", d, 250 + i);
       rb_write(RegEventPop, 32'd0);
     end
     rb_read(RegStatus, d);
