@@ -927,7 +927,8 @@ module tb_kh_regs;
       // Reasons: 1 busy, 2 queue identifier, 3 CQ missing, 4 vector, 5 SQ still bound
       if (m_sq_valid || m_cq_valid || m_state == StAdmin || clr) qop_reason = 1;
       else if (!(is_sq || is_cq) || m_qop_qid == 0 || m_qop_qid >= NumQ ||
-               (qop_cmd == 1 && (m_qop_attr[7:0] == 0 || m_qop_attr[7:0] >= NumQ))) qop_reason = 2;
+               (qop_cmd == 1 && (m_qop_attr[7:0] == 0 || m_qop_attr[7:0] >= NumQ)))
+        qop_reason = 2;
       else if (qop_cmd == 1 && !m_cq_live[m_qop_attr[7:0]]) qop_reason = 3;
       else if (qop_cmd == 3 && m_qop_attr[15:8] >= Cfg.vectors) qop_reason = 4;
       else if (qop_cmd == 4 && bound) qop_reason = 5;
@@ -1019,7 +1020,7 @@ module tb_kh_regs;
       case (qop_cmd)
         1: begin
           m_sq_live[m_qop_qid] = 1;
-          m_sq_cq[m_qop_qid] = int'(m_qop_attr[7:0]);
+          m_sq_cq[m_qop_qid]   = int'(m_qop_attr[7:0]);
         end
         2: m_sq_live[m_qop_qid] = 0;
         3: m_cq_live[m_qop_qid] = 1;
