@@ -148,9 +148,13 @@ also reflected in the next cycle. ``sq_nonempty_o[q]`` is the enabled bit and
 tail not equal to head. ``cq_room_o[q]`` is the enabled bit and the slot after
 the reserved tail not being the head.
 
-The read ports ``sq_rd``, ``cq_rd``, ``sqhd`` and ``cq_free`` are combinational
-from the flops and return zero for a qid above 128. ``cq_free_o`` is head minus
-tail minus 1 modulo the number of entries, built from two parallel sums.
+The read ports ``sq_rd``, ``cq_rd`` and ``sqhd`` are combinational from the
+flops and return zero for a qid above 128. ``cq_free`` is a registered read:
+``cq_free_o`` gives, one cycle after ``cq_free_qid_i`` names a CQ, that CQ's
+head minus tail minus 1 modulo the number of entries, from the pointers of
+the cycle in which it was named (before any write in that cycle). The count
+is built from two parallel sums. The register has no reset and no enable,
+so its value is undefined until a CQ has been named once.
 
 Doorbell events
 ~~~~~~~~~~~~~~~

@@ -63,13 +63,19 @@ Stage    Work
 A        arbitrate, reserve a fetch slot, set fetch-in-flight
 B        read the SQ record RAM and the SQ head and tail
 C        register the RAM output
-D        size limits from head, tail, queue end, page and burst; read
-         ``cq_free`` and the CQ's outstanding count
-E        subtract the outstanding count from ``cq_free`` and size the
+D        size limits from head, tail, queue end, page and burst; name
+         the CQ on ``cq_free_qid_o`` and sample the CQ's outstanding
+         count
+E        subtract the outstanding count from ``cq_free_i`` and size the
          fetch
 F        issue or cancel: raise the in-flight and outstanding counts,
          record the slot and queue the AR
 =======  ==============================================================
+
+kh_regs registers the free count, so ``cq_free_i`` in stage E is the count of
+the CQ named in stage D, taken from the pointers of that cycle. Both counts
+that stage E compares therefore belong to the same cycle, and the credit
+check is exact.
 
 The counts are raised in stage F, so the outstanding count sampled in stage D
 misses the fetches issued in the two cycles before. A grant whose CQ matches

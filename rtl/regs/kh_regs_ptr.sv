@@ -312,9 +312,18 @@ module kh_regs_ptr
   ptr_t free_size;
   ptr_t free_direct;
   ptr_t free_wrapped;
+  ptr_t cq_free_q;
+  ptr_t sq_rd_tail_q;
+  ptr_t sq_rd_head_q;
 
-  assign sq_rd_tail_o = pick(sq_tail_q, sq_rd_qid_i);
-  assign sq_rd_head_o = pick(sq_head_q, sq_rd_qid_i);
+  // Register the SQ pointers of the queue named a cycle ago
+  always_ff @(posedge clk_i) begin
+    sq_rd_tail_q <= pick(sq_tail_q, sq_rd_qid_i);
+    sq_rd_head_q <= pick(sq_head_q, sq_rd_qid_i);
+  end
+
+  assign sq_rd_tail_o = sq_rd_tail_q;
+  assign sq_rd_head_o = sq_rd_head_q;
   assign cq_rd_head_o = pick(cq_head_q, cq_rd_qid_i);
   assign cq_rd_tail_o = pick(cq_tail_q, cq_rd_qid_i);
   assign sqhd_o = pick(sq_head_q, sqhd_qid_i);
@@ -322,12 +331,19 @@ module kh_regs_ptr
   // Count free CQ entries
   // head - tail - 1 is head + ~tail. When the head does not lead the tail the
   // ring size is added back, head + ~tail + 1 + qsize, as one three-input sum.
+  // The count is registered, so it gives the pointers of the cycle in which
+  // the queue was named, one cycle later.
   assign free_head = pick(cq_head_q, cq_free_qid_i);
   assign free_tail = pick(cq_tail_q, cq_free_qid_i);
   assign free_size = pick(cq_size_q, cq_free_qid_i);
   assign free_direct = free_head + ~free_tail;
   assign free_wrapped = free_head - free_tail + free_size;
-  assign cq_free_o = (free_head > free_tail) ? free_direct : free_wrapped;
+
+  always_ff @(posedge clk_i) begin
+    cq_free_q <= (free_head > free_tail) ? free_direct : free_wrapped;
+  end
+
+  assign cq_free_o = cq_free_q;
 
   // Firmware view
   assign fw_sq_tail_o = pick(sq_tail_q, fw_qid_i);

@@ -136,8 +136,6 @@ module kh_sqarb
   logic c_valid_q;
   logic [QidW-1:0] c_qid_q;
   logic [SlotIdxW-1:0] c_slot_q;
-  logic [QptrW-1:0] c_head_q;
-  logic [QptrW-1:0] c_tail_q;
 
   logic d_valid_q;
   logic [QidW-1:0] d_qid_q;
@@ -153,7 +151,6 @@ module kh_sqarb
   logic [QptrW-1:0] e_head_q;
   logic [EntriesW-1:0] e_entries_q;
   logic [SizeW-1:0] e_pre_q;
-  logic [QptrW-1:0] e_free_q;
   logic [CntW-1:0] e_out_q;
   logic [PfnLowW:0] e_pfn_low_q;
   logic [PfnHighW-1:0] e_pfn_high_q;
@@ -344,6 +341,7 @@ module kh_sqarb
   // --------------------------------------------------------------------------
 
   // Stage B: read the SQ record and pointers
+  // Both reads are registered, the pointers in kh_regs, so stage C sees them.
   assign sq_rd_qid_o = b_qid_q;
 
   // Stage D: size limits other than the CQ
@@ -367,10 +365,12 @@ module kh_sqarb
   assign cq_free_qid_o = d_rec_q.cqid;
 
   // Stage E: CQ credit
+  // kh_regs registers the free count of the CQ named in stage D, so the count
+  // and the outstanding count sampled in D arrive together in stage E.
   // The counts are raised in stage F, so the outstanding count sampled in D
   // misses the issues of the two stages ahead. A grant for the same CQ as
   // either of them is cancelled and the SQ simply requests again.
-  assign e_credit = (QptrW + 2)'(e_free_q) - (QptrW + 2)'(e_out_q);
+  assign e_credit = (QptrW + 2)'(cq_free_i) - (QptrW + 2)'(e_out_q);
   assign e_conflict = (e_qid_q != '0) &&
       ((f_go_q && f_cqid_q == e_cqid_q) || (g_issue_q && g_cqid_q == e_cqid_q));
 
@@ -432,14 +432,12 @@ module kh_sqarb
     if (b_valid_q) begin
       c_qid_q  <= b_qid_q;
       c_slot_q <= b_slot_q;
-      c_head_q <= sq_rd_head_i;
-      c_tail_q <= sq_rd_tail_i;
     end
     if (c_valid_q) begin
       d_qid_q  <= c_qid_q;
       d_slot_q <= c_slot_q;
-      d_head_q <= c_head_q;
-      d_tail_q <= c_tail_q;
+      d_head_q <= sq_rd_head_i;
+      d_tail_q <= sq_rd_tail_i;
       d_rec_q  <= ram_rdata;
     end
     if (d_valid_q) begin
@@ -449,7 +447,6 @@ module kh_sqarb
       e_head_q <= d_head_q;
       e_entries_q <= d_entries;
       e_pre_q <= d_pre;
-      e_free_q <= cq_free_i;
       e_out_q <= outstanding_q[d_rec_q.cqid];
       e_pfn_low_q  <= (PfnLowW + 1)'(d_rec_q.base_pfn[PfnLowW-1:0]) +
                       (PfnLowW + 1)'(d_head_q[QptrW-1-:HeadPageW]);

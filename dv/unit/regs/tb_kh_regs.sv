@@ -527,6 +527,15 @@ module tb_kh_regs;
   bit head_wr_last[NumQ];
   bit tail_wr_last[NumQ];
 
+  // Expected registered reads
+  bit sq_exp_valid;
+  int sq_exp_qid;
+  logic [15:0] sq_exp_tail;
+  logic [15:0] sq_exp_head;
+  bit free_exp_valid;
+  int free_exp_qid;
+  logic [15:0] free_exp;
+
   // kh_pm model
   int drain_wait;
   bit drain_auto;
@@ -538,6 +547,8 @@ module tb_kh_regs;
   always @(posedge clk) begin
     if (!rst_n) begin
       model_reset();
+      free_exp_valid = 0;
+      sq_exp_valid = 0;
       aw_fire = 0;
       w_fire  = 0;
       ar_fire = 0;
@@ -1065,20 +1076,29 @@ module tb_kh_regs;
   // Read ports against the state before the edge
   task automatic check_read_ports();
     int q;
-    q = sq_rd_qid;
-    if (q < NumQ && (sq_rd_tail !== 16'(m_sq_tail[q]) || sq_rd_head !== 16'(m_sq_head[q]))) begin
-      fail($sformatf("sq_rd port q%0d", q));
+    // The SQ pointer and free count reads are registered, so compare the
+    // values of the queues named a cycle ago
+    if (sq_exp_valid && (sq_rd_tail !== sq_exp_tail || sq_rd_head !== sq_exp_head)) begin
+      fail($sformatf("sq_rd port q%0d", sq_exp_qid));
     end
+    q = sq_rd_qid;
+    sq_exp_valid = q < NumQ;
+    sq_exp_qid = q;
+    sq_exp_tail = sq_exp_valid ? 16'(m_sq_tail[q]) : '0;
+    sq_exp_head = sq_exp_valid ? 16'(m_sq_head[q]) : '0;
     q = cq_rd_qid;
     if (q < NumQ && (cq_rd_head !== 16'(m_cq_head[q]) || cq_rd_tail !== 16'(m_cq_tail[q]))) begin
       fail($sformatf("cq_rd port q%0d", q));
     end
     q = sqhd_qid;
     if (q < NumQ && sqhd !== 16'(m_sq_head[q])) fail("sqhd port");
-    q = cq_free_qid;
-    if (q < NumQ && m_cq_en[q] && cq_free !== 16'(cq_free_count(q))) begin
-      fail($sformatf("cq_free q%0d %0d expected %0d", q, cq_free, cq_free_count(q)));
+    if (free_exp_valid && cq_free !== free_exp) begin
+      fail($sformatf("cq_free q%0d %0d expected %0d", free_exp_qid, cq_free, free_exp));
     end
+    q = cq_free_qid;
+    free_exp_valid = q < NumQ && m_cq_en[q];
+    free_exp_qid = q;
+    free_exp = free_exp_valid ? 16'(cq_free_count(q)) : '0;
   endtask
 
   // ==========================================================================

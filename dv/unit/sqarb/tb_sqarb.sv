@@ -177,9 +177,18 @@ module tb_sqarb;
   // Pointer file model
   // --------------------------------------------------------------------------
 
-  assign sq_rd_tail = QptrW'(sq_tail[sq_rd_qid]);
-  assign sq_rd_head = QptrW'(sq_head[sq_rd_qid]);
-  assign cq_free = QptrW'(cq_cap[cq_free_qid] - cq_used[cq_free_qid]);
+  // The pointer reads are registered, as in kh_regs
+  logic [QptrW-1:0] sq_rd_tail_now;
+  logic [QptrW-1:0] sq_rd_head_now;
+  assign sq_rd_tail_now = QptrW'(sq_tail[sq_rd_qid]);
+  assign sq_rd_head_now = QptrW'(sq_head[sq_rd_qid]);
+  always @(posedge clk) begin
+    sq_rd_tail <= sq_rd_tail_now;
+    sq_rd_head <= sq_rd_head_now;
+  end
+  logic [QptrW-1:0] cq_free_now;
+  assign cq_free_now = QptrW'(cq_cap[cq_free_qid] - cq_used[cq_free_qid]);
+  always @(posedge clk) cq_free <= cq_free_now;
 
   // With +nonempty_lag the pointer file shows a head write in sq_nonempty one
   // cycle later than the contract allows, to show the margin of the
