@@ -72,11 +72,24 @@ The 128 slots are counted in three classes with caps:
 Class      Cap  Allocated by
 =========  ===  ===========================================================
 read       96   kh_media (``SlotAllocRead``), as state MEDIA
-write      96   port 0 at each chunk header, as state HOST_FILL
+write      96   port 0 at each chunk header, as state HOST_FILL (from its
+                held slot)
 firmware   4    firmware through the window, as state FW_OWNED
 =========  ===  ===========================================================
 
-An allocation takes the lowest free slot. A read allocation with
+An allocation takes the lowest free slot. Port 0 does not allocate through
+the operation port. While it holds no slot and the write class is below its
+cap, the allocator takes the lowest free slot for port 0 in a cycle in which
+no other allocation is granted, and holds it. The held slot is removed from
+the free map but stays FREE, keeps its class and owner fields, and is not
+counted in the write class, so SLOT_STATE and the class counts do not show it.
+A read allocation can therefore find the buffer full while one slot is held
+for port 0. A clear drops the held slot with every other slot. The slot is
+only taken in clocked cycles and is not part of ``busy_o``, so after a clear
+the first header waits until its own valid has woken the unit and a slot is
+held, about two cycles.
+
+A read allocation with
 ``has_walker`` low is granted only while the read class holds fewer than 88
 slots (cap minus ``Cfg.walker_reserve``), so a command that holds a walker can
 always get a slot. Only a FREE slot is allocated, and the owner table records
@@ -106,8 +119,14 @@ Port 0: host writes
 -------------------
 
 Port 0 takes the stream ``BeatHdr``, data beats, metadata beats, with
-``last`` on the final beat. At each header it allocates a write slot; while
-the write class is full the header waits and the stream stalls. Data beat
+``last`` on the final beat. It takes a header only while it holds a slot, and
+claims that slot in the same cycle: the slot becomes HOST_FILL, write class,
+with the header's tag as owner. While the write class is full no slot is held,
+so the header waits and the stream stalls. Body beats are taken while the
+crossbar queue and the chunk-end FIFO both have room. ``wr_beat_ready_o``
+depends only on flops of kh_buf (the held slot, the chunk state, the queue
+and FIFO levels), never on the offered beat, ``cancel_i`` or an allocator
+operation. Data beat
 ``k`` is written to beat ``k`` of the slot and metadata beat ``m`` to
 metadata row ``{s, m}``. kh_pi packs four PI records into each metadata beat,
 so PI is always written as whole rows and never read, modified and written.
@@ -115,19 +134,28 @@ so PI is always written as whole rows and never read, modified and written.
 The final beat carries a chunk-end mark through the crossbar. Once that beat
 is granted at its bank, port 0 hands the slot to kh_media on ``fill_o`` (the
 slot is then MEDIA). It frees the slot instead, and hands nothing on, when
-the final beat has ``err`` set or when ``cancel_i`` of the tag is set at that
-point. A cancel in mid-chunk therefore costs the rest of the chunk's beats,
-but the slot comes back.
+the final beat has ``err`` set or when ``cancel_i`` of the tag was set one
+cycle before the decision. The cancel bit of the tag at the head of the
+chunk-end FIFO is registered, so a new head waits one cycle before it can
+end. A cancel that rises in that cycle is treated like one that rises just
+after the hand-off, which kh_media handles for any slot it holds. A cancel in
+mid-chunk therefore costs the rest of the chunk's beats, but the slot comes
+back.
 
-A header with ``fw_slot`` set names its slot. Port 0 checks that the slot is
-FW_OWNED by the same tag, writes it, and neither allocates nor hands off. If
-the check fails the chunk is written nowhere and an internal-error event is
-raised for the tag.
+A header with ``fw_slot`` set names its slot. Port 0 takes the header, then
+checks through the operation port that the slot is FW_OWNED by the same tag
+before it takes the first body beat. It writes the slot and neither claims
+its held slot nor hands off. If the check fails the chunk is written nowhere
+and an internal-error event is raised for the tag. A firmware header also
+waits for a held slot, so that the ready does not depend on the header's
+fields.
 
 Port 1: host reads
 ------------------
 
-A ``chunk_rd`` request names the slot in ``hdr.slot``. Port 1 moves the slot
+A ``chunk_rd`` request is taken into a two-entry skid buffer, so
+``chunk_rd_ready_o`` comes from flops, and port 1 works from the buffer's
+head. The request names the slot in ``hdr.slot``. Port 1 moves the slot
 from READY to HOST_DRAIN (the owner must match the tag), then streams the
 header beat, the metadata beats when ``fmt.ms8`` is set (8 bytes per block,
 the last beat carrying the rest), and ``data_bytes / 32`` data beats with
@@ -196,6 +224,11 @@ taken into a one-entry pending register and answered on ``slot_rsp`` when a
 slot is granted; set-ready and free operations pass a waiting allocation,
 because a status behind it may be what frees a slot. kh_media sends its next
 allocation only after the answer to the previous one.
+
+``slot_req_ready_o`` is the one ready of kh_buf that depends on the offered
+request and on the allocator's arbitration in the same cycle. It is kept
+that way on purpose: a set-ready must have taken effect when kh_media sees
+the handshake, because kh_media may deliver the slot at once.
 
 Firmware window
 ---------------

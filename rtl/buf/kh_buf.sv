@@ -169,6 +169,10 @@ module kh_buf
   logic [NumClients-1:0] op_flag;
   logic op_ok;
   logic [SlotW-1:0] op_slot_rsp;
+  logic resv_valid;
+  logic [SlotW-1:0] resv_slot;
+  logic claim;
+  logic [TagW-1:0] claim_tag;
   logic [Cfg.slots-1:0] be_write_ok;
   logic [Cfg.slots-1:0] be_read_ok;
   logic [Cfg.slots-1:0][2:0] slot_state;
@@ -193,6 +197,10 @@ module kh_buf
       .op_flag_i    (op_flag),
       .op_ok_o      (op_ok),
       .op_slot_o    (op_slot_rsp),
+      .resv_valid_o (resv_valid),
+      .resv_slot_o  (resv_slot),
+      .claim_i      (claim),
+      .claim_tag_i  (claim_tag),
       .be_write_ok_o(be_write_ok),
       .be_read_ok_o (be_read_ok),
       .state_o      (slot_state),
@@ -244,7 +252,10 @@ module kh_buf
       .op_slot_o   (op_slot[ClientHostWr]),
       .op_tag_o    (op_tag[ClientHostWr]),
       .op_ok_i     (op_ok),
-      .op_slot_i   (op_slot_rsp),
+      .resv_valid_i(resv_valid),
+      .resv_slot_i (resv_slot),
+      .claim_o     (claim),
+      .claim_tag_o (claim_tag),
       .err_valid_o (p0_err_valid),
       .err_ready_i (p0_err_ready),
       .err_tag_o   (p0_err_tag),
@@ -263,6 +274,25 @@ module kh_buf
   logic [TagW-1:0] p1_err_tag;
   logic p1_payload;
   logic p1_busy;
+  chunk_rd_t chunk_rd;
+  logic chunk_rd_valid;
+  logic chunk_rd_ready;
+
+  // Take chunk reads into a skid buffer, so the ready seen by kh_dmawr comes
+  // from flops
+  kh_skid #(
+      .T(chunk_rd_t)
+  ) u_chunk_rd_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clr_i),
+      .in_valid_i (chunk_rd_valid_i),
+      .in_ready_o (chunk_rd_ready_o),
+      .in_data_i  (chunk_rd_i),
+      .out_valid_o(chunk_rd_valid),
+      .out_ready_i(chunk_rd_ready),
+      .out_data_o (chunk_rd)
+  );
 
   kh_buf_rport #(
       .Cfg       (Cfg),
@@ -273,9 +303,9 @@ module kh_buf
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .clr_i           (clr_i),
-      .chunk_rd_i      (chunk_rd_i),
-      .chunk_rd_valid_i(chunk_rd_valid_i),
-      .chunk_rd_ready_o(chunk_rd_ready_o),
+      .chunk_rd_i      (chunk_rd),
+      .chunk_rd_valid_i(chunk_rd_valid),
+      .chunk_rd_ready_o(chunk_rd_ready),
       .beat_o          (rd_beat_o),
       .beat_valid_o    (rd_beat_valid_o),
       .beat_ready_i    (rd_beat_ready_i),
@@ -549,7 +579,7 @@ module kh_buf
   assign evt_o = evt_q;
   assign evt_valid_o = evt_valid_q;
 
-  assign busy_o = xbar_busy || p0_busy || p1_busy || axi_busy || regs_busy || alloc_pend_q ||
+  assign busy_o = xbar_busy || p0_busy || p1_busy || axi_busy || regs_busy || alloc_pend_q || chunk_rd_valid ||
       rsp_valid_q || media_err_q || evt_valid_q;
 
   // --------------------------------------------------------------------------

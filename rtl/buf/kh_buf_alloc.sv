@@ -23,6 +23,12 @@ module kh_buf_alloc
     output logic                             op_ok_o,
     output logic [     SlotW-1:0]            op_slot_o,
 
+    // Write slot held for the next host chunk, claimed by port 0
+    output logic             resv_valid_o,
+    output logic [SlotW-1:0] resv_slot_o,
+    input  logic             claim_i,
+    input  logic [ TagW-1:0] claim_tag_i,
+
     // Slot state for the back-end checks and readback
     output logic [    Slots-1:0]           be_write_ok_o,
     output logic [    Slots-1:0]           be_read_ok_o,
@@ -34,8 +40,7 @@ module kh_buf_alloc
     output logic [ClassCntW-1:0]           fw_count_o
 );
 
-  // Operation codes
-  localparam logic [3:0] OpAllocWr = 4'd0;
+  // Operation codes, 0 is unused since port 0 claims its held slot
   localparam logic [3:0] OpAllocRd = 4'd1;
   localparam logic [3:0] OpAllocFw = 4'd2;
   localparam logic [3:0] OpHandoff = 4'd3;
@@ -77,6 +82,8 @@ module kh_buf_alloc
   logic [ClassCntW-1:0] rd_count_q;
   logic [ClassCntW-1:0] wr_count_q;
   logic [ClassCntW-1:0] fw_count_q;
+  logic resv_valid_q;
+  logic [SlotW-1:0] resv_slot_q;
 
   // --------------------------------------------------------------------------
   // Client arbitration
@@ -153,12 +160,6 @@ module kh_buf_alloc
     alloc_class = ClassWr;
     move_state = cur_state;
     unique case (code)
-      OpAllocWr: begin
-        ok = cand_ok && (32'(wr_count_q) < Cfg.wr_slot_cap);
-        alloc_state = SlotHostFill;
-        alloc_class = ClassWr;
-        do_alloc = ok;
-      end
       OpAllocRd: begin
         ok = cand_ok && (flag ? (32'(rd_count_q) < Cfg.rd_slot_cap) :
                                 (32'(rd_count_q) < RdOpenCap));
@@ -203,9 +204,38 @@ module kh_buf_alloc
     end
   end
 
-  assign op_ok_o = ok;
-  assign op_slot_o = ((code == OpAllocWr) || (code == OpAllocRd) || (code == OpAllocFw)) ? cand_q :
-      slot;
+  assign op_ok_o   = ok;
+  assign op_slot_o = ((code == OpAllocRd) || (code == OpAllocFw)) ? cand_q : slot;
+
+  // --------------------------------------------------------------------------
+  // Held write slot
+  // --------------------------------------------------------------------------
+
+  // Take the candidate for port 0 in a cycle that allocates nothing else, so
+  // its header is taken without waiting for an operation. The held slot stays
+  // FREE and uncounted until the claim, so the write cap stays exact.
+  logic resv_take;
+
+  assign resv_take = !resv_valid_q && cand_ok && !do_alloc && !clr_i &&
+      (32'(wr_count_q) < Cfg.wr_slot_cap);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resv_valid_q <= 1'b0;
+      resv_slot_q  <= '0;
+    end else if (clr_i) begin
+      resv_valid_q <= 1'b0;
+      resv_slot_q  <= '0;
+    end else if (resv_take) begin
+      resv_valid_q <= 1'b1;
+      resv_slot_q  <= cand_q;
+    end else if (claim_i) begin
+      resv_valid_q <= 1'b0;
+    end
+  end
+
+  assign resv_valid_o = resv_valid_q;
+  assign resv_slot_o  = resv_slot_q;
 
   // --------------------------------------------------------------------------
   // Slot table
@@ -226,6 +256,13 @@ module kh_buf_alloc
         class_q[cand_q] <= alloc_class;
         free_q[cand_q]  <= 1'b0;
       end
+      if (resv_take) begin
+        free_q[cand_q] <= 1'b0;
+      end
+      if (claim_i) begin
+        state_q[resv_slot_q] <= SlotHostFill;
+        class_q[resv_slot_q] <= ClassWr;
+      end
       if (do_move) begin
         state_q[slot] <= move_state;
       end
@@ -240,6 +277,9 @@ module kh_buf_alloc
   always_ff @(posedge clk_i) begin
     if (do_alloc) begin
       owner_q[cand_q] <= tag;
+    end
+    if (claim_i) begin
+      owner_q[resv_slot_q] <= claim_tag_i;
     end
   end
 
@@ -257,16 +297,19 @@ module kh_buf_alloc
       if (do_alloc) begin
         unique case (alloc_class)
           ClassRd: rd_count_q <= rd_count_q + 1'b1;
-          ClassWr: wr_count_q <= wr_count_q + 1'b1;
           default: fw_count_q <= fw_count_q + 1'b1;
         endcase
       end
-      if (do_free) begin
-        unique case (cur_class)
-          ClassRd: rd_count_q <= rd_count_q - 1'b1;
-          ClassWr: wr_count_q <= wr_count_q - 1'b1;
-          default: fw_count_q <= fw_count_q - 1'b1;
-        endcase
+      if (do_free && cur_class == ClassRd) begin
+        rd_count_q <= rd_count_q - 1'b1;
+      end
+      if (do_free && cur_class == ClassFw) begin
+        fw_count_q <= fw_count_q - 1'b1;
+      end
+
+      // Count a claim and a write free that meet in one cycle
+      if (claim_i != (do_free && cur_class == ClassWr)) begin
+        wr_count_q <= claim_i ? wr_count_q + 1'b1 : wr_count_q - 1'b1;
       end
     end
   end
@@ -321,17 +364,25 @@ module kh_buf_alloc
   assert property (@(posedge clk_i) disable iff (!rst_ni) do_alloc |-> state_q[cand_q] == SlotFreeSt)
   else $error("slot %0d allocated while held", cand_q);
 
-  // The free map matches the states
+  // The free map matches the states, apart from the held slot
   for (genvar s = 0; s < Slots; s++) begin : g_map_asrt
-    assert property (@(posedge clk_i) disable iff (!rst_ni) free_q[s] == (state_q[s] == SlotFreeSt));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (free_q[s] || (resv_valid_q && resv_slot_q == SlotW'(s))) == (state_q[s] == SlotFreeSt));
   end
+
+  // A claim takes the held slot, which stays free of other operations
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim_i |-> resv_valid_q && !clr_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    resv_valid_q && (do_move || do_free) |-> slot != resv_slot_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    resv_valid_q |-> 32'(wr_count_q) < Cfg.wr_slot_cap);
 
   // Class counts stay under the caps
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(rd_count_q) <= Cfg.rd_slot_cap);
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(wr_count_q) <= Cfg.wr_slot_cap);
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(fw_count_q) <= Cfg.fw_slot_cap);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(rd_count_q) + 32'(wr_count_q) + 32'(fw_count_q) + 32'($countones(
+    32'(rd_count_q) + 32'(wr_count_q) + 32'(fw_count_q) + 32'(resv_valid_q) + 32'($countones(
       free_q
   )) == Slots);
 

@@ -44,7 +44,12 @@ module kh_buf_wport
     output logic [SlotW-1:0] op_slot_o,
     output logic [ TagW-1:0] op_tag_o,
     input  logic             op_ok_i,
-    input  logic [SlotW-1:0] op_slot_i,
+
+    // Write slot held by the allocator
+    input  logic             resv_valid_i,
+    input  logic [SlotW-1:0] resv_slot_i,
+    output logic             claim_o,
+    output logic [ TagW-1:0] claim_tag_o,
 
     // Check failures and activity
     output logic            err_valid_o,
@@ -54,7 +59,6 @@ module kh_buf_wport
     output logic            busy_o
 );
 
-  localparam logic [3:0] OpAllocWr = 4'd0;
   localparam logic [3:0] OpHandoff = 4'd3;
   localparam logic [3:0] OpFree = 4'd6;
   localparam logic [3:0] OpCheckFw = 4'd7;
@@ -86,6 +90,7 @@ module kh_buf_wport
   // --------------------------------------------------------------------------
 
   logic in_chunk_q;
+  logic check_q;
   logic [TagW-1:0] tag_q;
   logic [ChunkW-1:0] chunk_q;
   logic last_chunk_q;
@@ -96,25 +101,44 @@ module kh_buf_wport
   logic [1:0] meta_idx_q;
   logic err_valid_q;
   logic [TagW-1:0] err_tag_q;
-  logic is_hdr;
-  logic start_op;
-  logic start_done;
-  logic start_discard;
+  logic hdr_ready;
+  logic hdr_take;
+  logic check_op;
+  logic check_done;
+  logic check_fail;
   logic end_op;
 
-  assign is_hdr = beat_valid_i && !in_chunk_q && (beat_i.kind == BeatHdr);
+  // Take a header only with a write slot in hand, so the ready waits for no
+  // allocator operation. A firmware chunk also needs one, and then checks its
+  // named slot before its first body beat.
+  assign hdr_ready = !in_chunk_q && !check_q && !err_valid_q && resv_valid_i && !clr_i;
+  assign hdr_take = beat_valid_i && hdr_ready;
+  assign claim_o = hdr_take && !hdr_in.fw_slot;
+  assign claim_tag_o = hdr_in.tag;
 
-  // A firmware chunk checks its named slot, any other chunk takes a write slot
-  assign start_op = is_hdr && !err_valid_q;
-  assign start_done = start_op && !end_op && op_ready_i && (hdr_in.fw_slot || op_ok_i);
-  assign start_discard = hdr_in.fw_slot && !op_ok_i;
+  // Check a firmware slot when no chunk end needs the allocator
+  assign check_op = check_q && !end_op;
+  assign check_done = check_op && op_ready_i;
+  assign check_fail = check_done && !op_ok_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_q <= 1'b0;
+    end else if (clr_i) begin
+      check_q <= 1'b0;
+    end else if (hdr_take && hdr_in.fw_slot) begin
+      check_q <= 1'b1;
+    end else if (check_done) begin
+      check_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_valid_q <= 1'b0;
     end else if (clr_i) begin
       err_valid_q <= 1'b0;
-    end else if (start_done && start_discard) begin
+    end else if (check_fail) begin
       err_valid_q <= 1'b1;
     end else if (err_ready_i) begin
       err_valid_q <= 1'b0;
@@ -122,8 +146,8 @@ module kh_buf_wport
   end
 
   always_ff @(posedge clk_i) begin
-    if (start_done && start_discard) begin
-      err_tag_q <= hdr_in.tag;
+    if (check_fail) begin
+      err_tag_q <= tag_q;
     end
   end
 
@@ -142,10 +166,12 @@ module kh_buf_wport
   logic in_range;
   logic is_meta;
 
+  // Ask for room at the chunk end for every body beat, so that the ready
+  // does not depend on the offered beat
   assign is_body   = beat_valid_i && in_chunk_q;
   assign is_last   = is_body && beat_i.last;
   assign is_meta   = (beat_i.kind == BeatMeta);
-  assign body_ok   = req_ready_i && (end_ready || !beat_i.last);
+  assign body_ok   = in_chunk_q && req_ready_i && end_ready;
   assign body_take = is_body && body_ok;
 
   if (Cfg.pi_en) begin : g_meta
@@ -154,7 +180,7 @@ module kh_buf_wport
     assign in_range = !is_meta && !data_idx_q[7];
   end
 
-  assign req_valid_o = is_body && (end_ready || !beat_i.last);
+  assign req_valid_o = is_body && end_ready;
   // A beat without bytes (the end of a chunk cut short) writes no bank
   assign req_null_o = discard_q || !in_range || (beat_i.kind == BeatHdr) || (beat_i.bytes == '0);
   assign req_tgt_o = is_meta ? TgtW'(MetaTgt) : TgtW'(data_idx_q[4:0]);
@@ -163,7 +189,7 @@ module kh_buf_wport
   assign req_evt_o = beat_i.last;
   assign req_side_o = '0;
 
-  assign beat_ready_o = body_take || start_done;
+  assign beat_ready_o = body_ok || hdr_ready;
   assign payload_o = body_take && (beat_i.kind == BeatData);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -175,7 +201,7 @@ module kh_buf_wport
       in_chunk_q <= 1'b0;
       data_idx_q <= '0;
       meta_idx_q <= '0;
-    end else if (start_done) begin
+    end else if (claim_o || check_done) begin
       in_chunk_q <= 1'b1;
       data_idx_q <= '0;
       meta_idx_q <= '0;
@@ -192,13 +218,15 @@ module kh_buf_wport
 
   // Latch the chunk header
   always_ff @(posedge clk_i) begin
-    if (start_done) begin
+    if (hdr_take) begin
       tag_q        <= hdr_in.tag;
       chunk_q      <= hdr_in.chunk;
       last_chunk_q <= hdr_in.last_chunk;
       fw_slot_q    <= hdr_in.fw_slot;
-      discard_q    <= start_discard;
-      slot_q       <= hdr_in.fw_slot ? hdr_in.slot : op_slot_i;
+      discard_q    <= 1'b0;
+      slot_q       <= hdr_in.fw_slot ? hdr_in.slot : resv_slot_i;
+    end else if (check_fail) begin
+      discard_q <= 1'b1;
     end
   end
 
@@ -254,13 +282,34 @@ module kh_buf_wport
     end
   end
 
-  assign end_granted = end_valid && (granted_q != '0);
+  // Look up the cancel bit of the head a cycle ahead
+  // The 512-way select is registered, so a new head waits one cycle before
+  // it can end. A cancel that arrives in that cycle is seen as one that came
+  // just after the end, which kh_media already handles.
+  logic end_fresh_q;
+  logic end_cancel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_fresh_q <= 1'b0;
+    end else if (clr_i) begin
+      end_fresh_q <= 1'b0;
+    end else begin
+      end_fresh_q <= end_valid && !end_pop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    end_cancel_q <= cancel_i[end_head.tag];
+  end
+
+  assign end_granted = end_valid && end_fresh_q && (granted_q != '0);
 
   // Hand the slot on, or free it after an error or a cancel
   logic end_free;
   logic end_cancel;
 
-  assign end_cancel = cancel_i[end_head.tag];
+  assign end_cancel = end_cancel_q;
   assign end_free = end_head.err || end_head.discard || end_cancel;
   assign end_op = end_granted && !end_head.fw_slot && (end_free || fill_in_ready);
   assign fill_push = end_op && !end_free && op_ready_i && op_ok_i;
@@ -296,21 +345,20 @@ module kh_buf_wport
   // The chunk end goes first, because it frees or hands on a slot
   always_comb begin
     op_valid_o = 1'b0;
-    op_code_o  = OpAllocWr;
+    op_code_o  = OpCheckFw;
     op_slot_o  = end_head.slot;
     op_tag_o   = end_head.tag;
     if (end_op) begin
       op_valid_o = 1'b1;
       op_code_o  = end_free ? OpFree : OpHandoff;
-    end else if (start_op) begin
+    end else if (check_op) begin
       op_valid_o = 1'b1;
-      op_code_o  = hdr_in.fw_slot ? OpCheckFw : OpAllocWr;
-      op_slot_o  = hdr_in.slot;
-      op_tag_o   = hdr_in.tag;
+      op_slot_o  = slot_q;
+      op_tag_o   = tag_q;
     end
   end
 
-  assign busy_o = in_chunk_q || end_valid || fill_valid_o || err_valid_q;
+  assign busy_o = in_chunk_q || check_q || end_valid || fill_valid_o || err_valid_q;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -319,7 +367,7 @@ module kh_buf_wport
 `ifndef SYNTHESIS
   // The stream opens each chunk with a header and never closes on it
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    beat_valid_i && !in_chunk_q |-> beat_i.kind == BeatHdr)
+    beat_valid_i && !in_chunk_q && !check_q |-> beat_i.kind == BeatHdr)
   else $error("port 0 chunk without a header");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     beat_valid_i && beat_i.kind == BeatHdr |-> !beat_i.last);
@@ -329,6 +377,9 @@ module kh_buf_wport
   // A final beat is granted only after it was queued
   assert property (@(posedge clk_i) disable iff (!rst_ni) granted_q <= 2'(EndDepth));
   assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_evt_i |-> end_valid);
+
+  // A claim names a held slot and never meets a clear
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim_o |-> resv_valid_i && !clr_i);
 
   // Chunk ends are never refused by the allocator
   assert property (@(posedge clk_i) disable iff (!rst_ni) end_op && op_ready_i |-> op_ok_i)
