@@ -18,7 +18,9 @@ cmdctx/kh_cmdctx_entry.sv
 cmdctx/kh_cmdctx_fw.sv
 cmdctx/kh_cmdctx_retire.sv
 cmdctx/kh_cmdctx_tags.sv
+ptrwalk/kh_ptrwalk_defs_pkg.sv
 ptrwalk/kh_ptrwalk.sv
+ptrwalk/kh_ptrwalk_list.sv
 ptrwalk/kh_ptrwalk_prp_lane.sv
 ptrwalk/kh_ptrwalk_walker.sv
 dmard/kh_dmard.sv

@@ -16,7 +16,11 @@ Module               Job
 ==================== ========================================================
 kh_ptrwalk           job dispatch, output channels, bind, event and AR
                      arbitration, R routing by ARID
-kh_ptrwalk_walker    one walker: entry queue, list fetch, segment generator
+kh_ptrwalk_walker    one walker: job, entry queue, chunk gate, segment
+                     generator
+kh_ptrwalk_list      list fetch of one walker: seed entries, group sizing,
+                     AR, R decode into reserved places
+kh_ptrwalk_defs_pkg  entry types, descriptor decode and queue sizes
 kh_ptrwalk_prp_lane  lane decode of one PRP list entry in an R beat
 ==================== ========================================================
 
@@ -46,10 +50,22 @@ partial chunk with PI the data bytes are the host bytes less 8 per whole
 block, found with constant comparators. The slot is the one kh_media handed
 over for a Read, the job's slot for a firmware transfer, and 0 for a Write.
 
-The channel toward the host is held by one walker from a ``chunk_start``
-segment until that walker's ``chunk_end`` segment or end mark, because
-kh_dmawr serves one chunk at a time. The channel toward the buffer is
-arbitrated per segment.
+Each channel is held by one walker from a ``chunk_start`` segment until that
+walker's ``chunk_end`` segment or end mark. kh_dmawr serves one chunk at a
+time, and kh_dmard starts draining a chunk on its first burst, so neither may
+be offered another walker's segment while it waits inside a chunk. Toward the
+host, the end mark of a walker that has sent a segment of its command may pass
+a held channel, because kh_dmawr drops end marks of walkers it is not serving.
+Toward the buffer nothing passes, because kh_dmard queues an end mark behind
+its command's segments. Outside a chunk the channels are arbitrated
+round-robin per segment.
+
+To keep a walker from holding a channel while it waits for host memory, a
+walker opens a chunk only when the bytes of the entries it holds (the rest of
+the current one and those in its queue) cover the chunk, or when its list
+fetch has stopped: no read is in flight and none may be issued, because every
+entry the command needs has been read or because it holds more than 4
+entries.
 
 Reads
 -----
@@ -148,16 +164,13 @@ Limits
 * SGL segments must be 16-byte aligned. A segment descriptor that points to
   an address with a nonzero offset in its low 4 bits is reported as Invalid
   SGL Segment Descriptor.
-* A walker that holds the channel toward the host inside a chunk holds it
-  while it waits for list reads, so an SGL with one data descriptor per
-  segment delays the other walkers' host-bound segments by a list round trip
-  per descriptor.
+* A chunk that needs more SGL descriptors than a walker may hold (more than
+  about 4, for example data blocks shorter than 1 KiB with one per segment, or
+  a chunk that spans more segments than that) is opened before all of its
+  descriptors are read. The walker then holds its channel while it waits for
+  each further list read, and the other walkers wait with it.
 * The drop segment (``len`` 0) must be understood by kh_dmawr.
-* kh_ptrwalk_walker.sv holds more than 600 lines of logic and is not yet
-  split. The SGL decode of list data and of the command's descriptor is in
-  generate blocks, but the SGL group sizing and segment follow are ordinary
-  logic under ``Cfg.sgl_en``, which synthesis removes as a constant in the lean
-  build.
+* ``rd_chunk_ready_o`` depends on the offered chunk's walker and tag.
 
 Tests
 -----
@@ -175,4 +188,12 @@ PRP1 and PRP2, lists, chained lists with a nonzero first offset, all three
 chunk sizes, every PRP offset error, SGL data blocks, bit buckets, segments
 and every SGL error (default build only), cancels, list SLVERR, random
 latency with reads returned in any order, backpressure on every output, and a
-reset in mid-traffic followed by a job in the first cycle after reset.
+reset in mid-traffic followed by a job in the first cycle after reset. It
+also checks that nothing of another walker enters a chunk toward the buffer,
+and that only end marks of walkers that have sent a segment enter a chunk
+toward the host.
+
+``top_sgl_walk_latency`` (default build) runs 4 KiB PRP Reads on three queues
+alone and then beside 16 KiB SGL Reads of one 1 KiB data block per segment,
+and fails when the mean PRP completion latency grows by one host read latency
+(480 cycles) or more.

@@ -157,23 +157,34 @@ module kh_ptrwalk
   // Segment outputs, one register per direction
   // --------------------------------------------------------------------------
 
-  logic [1:0]                 out_valid_q;
-  seg_t [1:0]                 out_q;
-  logic [1:0]                 out_free;
-  logic [1:0][NumWalkers-1:0] out_req;
-  logic [1:0][NumWalkers-1:0] out_gnt;
-  logic [1:0][      IdxW-1:0] out_idx;
-  logic [1:0]                 out_load;
-  logic [1:0]                 lock_q;
-  logic [1:0][      IdxW-1:0] lock_walker_q;
+  logic [           1:0]                 out_valid_q;
+  seg_t [           1:0]                 out_q;
+  logic [           1:0]                 out_free;
+  logic [           1:0][NumWalkers-1:0] out_req;
+  logic [           1:0][NumWalkers-1:0] out_gnt;
+  logic [           1:0][      IdxW-1:0] out_idx;
+  logic [           1:0]                 out_load;
+  logic [           1:0]                 lock_q;
+  logic [           1:0][      IdxW-1:0] lock_walker_q;
+  logic [NumWalkers-1:0]                 sent_q;
+  logic [           1:0][NumWalkers-1:0] pass;
 
   assign out_free[0] = ~out_valid_q[0] | seg_rd_ready_i;
   assign out_free[1] = ~out_valid_q[1] | seg_wr_ready_i;
 
   for (genvar d = 0; d < 2; d++) begin : g_out
+    // Keep each chunk whole on its channel. kh_dmawr serves one chunk at a time,
+    // and kh_dmard drains a chunk from its first burst, so neither may be offered
+    // another walker's segment while it waits inside a chunk. kh_dmawr drops the
+    // end marks of walkers it is not serving, so those may pass toward the host.
     for (genvar w = 0; w < NumWalkers; w++) begin : g_req
-      assign out_req[d][w] = seg_valid[w] & (seg[w].hdr.to_host == 1'(d)) &
-                             (~lock_q[d] | (lock_walker_q[d] == IdxW'(w)));
+      if (d == 1) begin : g_pass_mark
+        assign pass[d][w] = ~lock_q[d] | (lock_walker_q[d] == IdxW'(w)) |
+                            (seg[w].end_mark & sent_q[w]);
+      end else begin : g_pass
+        assign pass[d][w] = ~lock_q[d] | (lock_walker_q[d] == IdxW'(w));
+      end
+      assign out_req[d][w] = seg_valid[w] & (seg[w].hdr.to_host == 1'(d)) & pass[d][w];
     end
 
     kh_rr_arb #(
@@ -205,27 +216,35 @@ module kh_ptrwalk
       end
     end
 
-    // Keep a chunk toward the host whole, because kh_dmawr serves one chunk at a time
-    if (d == 1) begin : g_lock
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
+    // Lock the channel from a chunk start to its chunk end or end mark
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lock_q[d] <= 1'b0;
+        lock_walker_q[d] <= '0;
+      end else if (clr_i) begin
+        lock_q[d] <= 1'b0;
+        lock_walker_q[d] <= '0;
+      end else if (out_load[d] && (!lock_q[d] || out_idx[d] == lock_walker_q[d])) begin
+        if (seg[out_idx[d]].end_mark || seg[out_idx[d]].chunk_end) begin
           lock_q[d] <= 1'b0;
-          lock_walker_q[d] <= '0;
-        end else if (clr_i) begin
-          lock_q[d] <= 1'b0;
-          lock_walker_q[d] <= '0;
-        end else if (out_load[d]) begin
+        end else if (seg[out_idx[d]].chunk_start) begin
+          lock_q[d] <= 1'b1;
           lock_walker_q[d] <= out_idx[d];
-          if (seg[out_idx[d]].end_mark || seg[out_idx[d]].chunk_end) begin
-            lock_q[d] <= 1'b0;
-          end else if (seg[out_idx[d]].chunk_start) begin
-            lock_q[d] <= 1'b1;
-          end
         end
       end
-    end else begin : g_no_lock
-      assign lock_q[d] = 1'b0;
-      assign lock_walker_q[d] = '0;
+    end
+
+    // Note the walkers that have sent a segment of their command
+    if (d == 1) begin : g_sent
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          sent_q <= '0;
+        end else if (clr_i) begin
+          sent_q <= '0;
+        end else if (out_load[d]) begin
+          sent_q[out_idx[d]] <= ~seg[out_idx[d]].end_mark;
+        end
+      end
     end
   end
 

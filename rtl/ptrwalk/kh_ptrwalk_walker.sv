@@ -2,6 +2,7 @@
 
 module kh_ptrwalk_walker
   import kh_pkg::*;
+  import kh_ptrwalk_defs_pkg::*;
 #(
     parameter kh_cfg_t Cfg = kh_pkg::KhCfg,
     parameter int unsigned Index = 0
@@ -50,32 +51,7 @@ module kh_ptrwalk_walker
     output logic busy_o
 );
 
-  localparam int unsigned Slots = 16;
-  localparam int unsigned EntryIdxW = $clog2(Slots);
-  localparam int unsigned UsedW = EntryIdxW + 1;
-  localparam int unsigned GroupMax = 8;
-  localparam int unsigned CntW = 4;
-  localparam int unsigned RefillLevel = 4;
-  localparam int unsigned NeedW = 28;
   localparam int unsigned SettleCycles = 4;
-  localparam int unsigned RemW = 13;
-  localparam logic [RemW-1:0] RemMax = '1;
-
-  typedef enum logic [1:0] {
-    EntData,
-    EntBucket,
-    EntSkip,
-    EntBad
-  } ent_kind_e;
-
-  typedef struct packed {
-    ent_kind_e           kind;
-    logic [PfnW-1:0]     pfn;
-    logic [PageOffW-1:0] offset;
-    logic [31:0]         len;
-    logic                sgl_end;
-    logic [7:0]          sc;
-  } ent_t;
 
   typedef enum logic [3:0] {
     StIdle,
@@ -91,78 +67,6 @@ module kh_ptrwalk_walker
     StMark,
     StWaitRel
   } state_e;
-
-  // SGL descriptor fields
-  typedef struct packed {
-    logic [3:0]  dtype;
-    logic [3:0]  subtype;
-    logic [23:0] rsvd;
-    logic [31:0] len;
-    logic [63:0] addr;
-  } sgl_desc_t;
-
-  // --------------------------------------------------------------------------
-  // Entry decode
-  // --------------------------------------------------------------------------
-
-  function automatic ent_t bad_entry(logic [7:0] sc);
-    ent_t e;
-    e = '0;
-    e.kind = EntBad;
-    e.sc = sc;
-    return e;
-  endfunction
-
-  // A PRP entry after PRP1 must point to the start of a page
-  function automatic ent_t prp_entry(logic [63:0] value, logic link);
-    ent_t e;
-    e = '0;
-    e.pfn = value[HaddrW-1:PageOffW];
-    e.len = 32'(PageBytes);
-    if (value[PageOffW-1:0] != '0) begin
-      e = bad_entry(ScPrpOffsetInvalid);
-    end else begin
-      e.kind = link ? EntSkip : EntData;
-    end
-    return e;
-  endfunction
-
-  function automatic logic sgl_link_ok(logic [3:0] dtype, logic [3:0] subtype, logic [31:0] len,
-                                       logic [3:0] addr_low);
-    return (dtype == SglSegment || dtype == SglLastSegment) && subtype == 4'h0 && len != '0 &&
-        len[3:0] == '0 && addr_low == '0;
-  endfunction
-
-  function automatic ent_t sgl_entry(sgl_desc_t d, logic link, logic sgl_end, logic to_host);
-    ent_t e;
-    logic unused_rsvd;
-    unused_rsvd = ^d.rsvd;
-    e = '0;
-    e.pfn = d.addr[HaddrW-1:PageOffW];
-    e.offset = d.addr[PageOffW-1:0];
-    e.len = d.len;
-    e.sgl_end = sgl_end;
-    if (d.dtype > SglLastSegment) begin
-      e = bad_entry(ScSglTypeInvalid);
-    end else if (link) begin
-      if (d.dtype != SglSegment && d.dtype != SglLastSegment) begin
-        e = bad_entry(ScSglSegInvalid);
-      end else if (d.subtype != 4'h0) begin
-        e = bad_entry(ScSglTypeInvalid);
-      end else if (!sgl_link_ok(d.dtype, d.subtype, d.len, d.addr[3:0])) begin
-        e = bad_entry(ScSglSegInvalid);
-      end else begin
-        e.kind = EntSkip;
-      end
-    end else if (d.dtype == SglSegment || d.dtype == SglLastSegment) begin
-      e = bad_entry(ScSglSegInvalid);
-    end else if (d.subtype != 4'h0 || (d.dtype == SglBitBucket && !to_host)) begin
-      e = bad_entry(ScSglTypeInvalid);
-    end else begin
-      e.kind = (d.dtype == SglBitBucket) ? EntBucket : EntData;
-    end
-    return e;
-  endfunction
 
   // --------------------------------------------------------------------------
   // Job registers
@@ -183,7 +87,7 @@ module kh_ptrwalk_walker
   logic only_first_q;
   logic [20:0] pages_q;
   logic [$clog2(SettleCycles+1)-1:0] settle_q;
-  logic [1:0] groups_busy;
+  logic list_busy;
 
   assign sgl_mode = Cfg.sgl_en & job_q.sgl;
   assign read_chunks = job_q.to_host & ~job_q.fw_slot;
@@ -216,287 +120,11 @@ module kh_ptrwalk_walker
   logic head_valid;
   ent_t head;
   logic pop;
-  logic [1:0] seed_count;
-  ent_t [1:0] seed;
   logic [CntW-1:0] alloc_count;
   logic [Slots-1:0] ent_write;
   ent_t [Slots-1:0] ent_wdata;
 
-  assign head_valid = (used_q != '0) & ent_valid_q[rd_ptr_q];
-  assign head = ent_q[rd_ptr_q];
-
-  // --------------------------------------------------------------------------
-  // List fetch
-  // --------------------------------------------------------------------------
-
-  logic f_active_q;
-  logic f_wait_q;
-  logic f_dead_q;
-  logic f_seg_last_q;
-  logic [PfnW-1:0] f_pfn_q;
-  logic [PfnW-1:0] f_pfn_next_q;
-  logic [PageOffW-1:0] f_off_q;
-  logic [NeedW-1:0] f_need_q;
-  logic f_start;
-  logic [PfnW-1:0] f_start_pfn;
-  logic [PageOffW-1:0] f_start_off;
-  logic [NeedW-1:0] f_start_need;
-  logic f_start_seg_last;
-  logic [1:0] grp_valid_q;
-  logic [1:0][EntryIdxW-1:0] grp_base_q;
-  logic [1:0][CntW-1:0] grp_count_q;
-  logic [1:0][1:0] grp_lane_q;
-  logic [1:0][1:0] grp_beat_q;
-  logic [1:0] grp_link_q;
-  logic [1:0] grp_seg_last_q;
-  logic grp_sel;
-  logic ar_valid_q;
-  logic f_issue;
-  logic [CntW-1:0] f_count;
-  logic f_link;
-  logic f_pos_last;
-  logic [NeedW-1:0] f_data_count;
-  logic [3:0] f_to_boundary;
-  logic [9:0] f_slots_in_page;
-  logic [7:0] f_bytes;
-  logic [7:0] f_end;
-  logic f_follow;
-  logic [PfnW-1:0] f_follow_pfn;
-  logic [PageOffW-1:0] f_follow_off;
-  logic [NeedW-1:0] f_follow_need;
-  logic f_follow_seg_last;
-  logic f_kill;
-  logic f_pfn_ok_q;
-
-  assign groups_busy = grp_valid_q;
-  assign grp_sel = grp_valid_q[0];
-
-  // Size the next group
-  always_comb begin
-    f_slots_in_page = 10'd512 - 10'(f_off_q[PageOffW-1:3]);
-    f_link = 1'b0;
-    f_pos_last = 1'b0;
-    if (sgl_mode) begin
-      f_to_boundary = 4'd8 - 4'(f_off_q[6:4]);
-      f_count = (f_need_q < NeedW'(f_to_boundary)) ? CntW'(f_need_q) : f_to_boundary;
-      f_pos_last = (NeedW'(f_count) == f_need_q);
-      f_link = f_pos_last & ~f_seg_last_q;
-      f_data_count = NeedW'(f_count);
-      f_bytes = {f_count, 4'h0};
-    end else begin
-      f_to_boundary = 4'd8 - 4'(f_off_q[5:3]);
-      f_count = (f_need_q < NeedW'(f_to_boundary)) ? CntW'(f_need_q) : f_to_boundary;
-      // The last slot of a list page chains to the next page when more entries remain
-      f_link = (f_need_q > NeedW'(f_slots_in_page)) && (10'(f_count) == f_slots_in_page);
-      f_data_count = NeedW'(f_count) - NeedW'(f_link);
-      f_bytes = {1'b0, f_count, 3'h0};
-    end
-    f_end = 8'(f_off_q[4:0]) + f_bytes - 1'b1;
-  end
-
-  // Fetch while no more than four entries are in hand
-  assign f_issue = f_active_q & f_pfn_ok_q & ~f_wait_q & ~f_dead_q & ~abort &
-                   (state_q inside {StLoad, StChunk, StCalc, StEmit}) & ~(&grp_valid_q) &
-                   ~ar_valid_q &
-                   (used_q <= UsedW'(RefillLevel)) &
-                   ((used_q + UsedW'(f_count)) <= UsedW'(Slots));
-
-  logic [HaddrW-1:0] ar_addr_q;
-  logic [7:0] ar_len_q;
-  logic [HostIdW-1:0] ar_id_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_valid_q <= 1'b0;
-    end else if (clr_i) begin
-      ar_valid_q <= 1'b0;
-    end else if (f_issue) begin
-      ar_valid_q <= 1'b1;
-    end else if (ar_ready_i) begin
-      ar_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (f_issue) begin
-      ar_addr_q <= {f_pfn_q, f_off_q};
-      ar_len_q  <= 8'(f_end[7:5]);
-      ar_id_q   <= HostIdW'({2'(Index), grp_sel});
-    end
-  end
-
-  always_comb begin
-    ar_o = '0;
-    ar_o.id = ar_id_q;
-    ar_o.addr = ar_addr_q;
-    ar_o.len = ar_len_q;
-    ar_o.size = 3'd5;
-    ar_o.burst = AxiBurstIncr;
-    ar_o.cache = 4'b0000;
-  end
-
-  assign ar_valid_o = ar_valid_q;
-
-  // Decode R beats into their reserved slots
-  logic r_grp;
-  logic r_err;
-  logic r_take;
-  logic [3:0] lane_hit;
-  logic [3:0][EntryIdxW-1:0] lane_slot;
-  ent_t [3:0] lane_ent;
-  logic [3:0] lane_link;
-  logic [3:0] lane_follow;
-  logic [3:0][PfnW-1:0] lane_pfn;
-  logic [3:0][PageOffW-1:0] lane_off;
-  logic [3:0][NeedW-1:0] lane_need;
-  logic [3:0] lane_seg_last;
-
-  assign r_grp  = r_i.id[0];
-  assign r_err  = r_i.resp[1];
-  assign r_take = r_valid_i & ~r_err;
-
-  if (Cfg.sgl_en) begin : g_sgl_decode
-    logic [3:0] prp_hit;
-    logic [3:0][EntryIdxW-1:0] prp_slot;
-    ent_t [3:0] prp_ent;
-    logic [3:0] prp_link;
-    logic [3:0] prp_ok;
-    logic [1:0] sgl_hit;
-    logic [1:0][EntryIdxW-1:0] sgl_slot;
-    ent_t [1:0] sgl_ent;
-    logic [1:0] sgl_link;
-    logic [1:0] sgl_ok;
-    sgl_desc_t [1:0] desc;
-
-    // Two descriptors per beat
-    for (genvar lane = 0; lane < 2; lane++) begin : g_lane
-      logic [4:0] pos;
-      logic [4:0] idx;
-      logic last_pos;
-
-      assign desc[lane] = r_i.data[128*lane+:128];
-      assign pos = 5'({grp_beat_q[r_grp], 1'b0}) + 5'(lane);
-      assign idx = pos - 5'(grp_lane_q[r_grp]);
-      assign last_pos = (idx == 5'(grp_count_q[r_grp]) - 5'd1);
-      assign sgl_hit[lane] = (pos >= 5'(grp_lane_q[r_grp])) & (idx < 5'(grp_count_q[r_grp]));
-      assign sgl_slot[lane] = grp_base_q[r_grp] + EntryIdxW'(idx);
-      assign sgl_link[lane] = last_pos & grp_link_q[r_grp];
-      assign sgl_ent[lane] = sgl_entry(
-          desc[lane], sgl_link[lane], last_pos & grp_seg_last_q[r_grp], job_q.to_host
-      );
-      assign sgl_ok[lane] = sgl_link_ok(
-          desc[lane].dtype, desc[lane].subtype, desc[lane].len, desc[lane].addr[3:0]
-      );
-    end
-
-    for (genvar lane = 0; lane < 4; lane++) begin : g_prp
-      kh_ptrwalk_prp_lane #(
-          .Lane(lane),
-          .IdxW(EntryIdxW)
-      ) u_lane (
-          .offset_i(r_i.data[64*lane+:PageOffW]),
-          .beat_i  (grp_beat_q[r_grp]),
-          .first_i (grp_lane_q[r_grp]),
-          .count_i (grp_count_q[r_grp]),
-          .base_i  (grp_base_q[r_grp]),
-          .link_i  (grp_link_q[r_grp]),
-          .hit_o   (prp_hit[lane]),
-          .slot_o  (prp_slot[lane]),
-          .link_o  (prp_link[lane]),
-          .ok_o    (prp_ok[lane])
-      );
-      assign prp_ent[lane] = prp_entry(r_i.data[64*lane+:64], prp_link[lane]);
-    end
-
-    for (genvar lane = 0; lane < 4; lane++) begin : g_mux
-      if (lane < 2) begin : g_both
-        assign lane_hit[lane] = sgl_mode ? sgl_hit[lane] : prp_hit[lane];
-        assign lane_slot[lane] = sgl_mode ? sgl_slot[lane] : prp_slot[lane];
-        assign lane_ent[lane] = sgl_mode ? sgl_ent[lane] : prp_ent[lane];
-        assign lane_link[lane] = sgl_mode ? sgl_link[lane] : prp_link[lane];
-        assign lane_follow[lane] = sgl_mode ? sgl_ok[lane] : prp_ok[lane];
-        assign lane_pfn[lane] = sgl_mode ? desc[lane].addr[HaddrW-1:PageOffW] :
-                                           r_i.data[64*lane+PageOffW+:PfnW];
-        assign lane_off[lane] = sgl_mode ? desc[lane].addr[PageOffW-1:0] : '0;
-        assign lane_need[lane] = NeedW'(desc[lane].len[31:4]);
-        assign lane_seg_last[lane] = (desc[lane].dtype == SglLastSegment);
-      end else begin : g_prp_only
-        assign lane_hit[lane] = ~sgl_mode & prp_hit[lane];
-        assign lane_slot[lane] = prp_slot[lane];
-        assign lane_ent[lane] = prp_ent[lane];
-        assign lane_link[lane] = prp_link[lane];
-        assign lane_follow[lane] = prp_ok[lane];
-        assign lane_pfn[lane] = r_i.data[64*lane+PageOffW+:PfnW];
-        assign lane_off[lane] = '0;
-        assign lane_need[lane] = '0;
-        assign lane_seg_last[lane] = 1'b0;
-      end
-    end
-  end else begin : g_prp_decode
-    for (genvar lane = 0; lane < 4; lane++) begin : g_prp
-      kh_ptrwalk_prp_lane #(
-          .Lane(lane),
-          .IdxW(EntryIdxW)
-      ) u_lane (
-          .offset_i(r_i.data[64*lane+:PageOffW]),
-          .beat_i  (grp_beat_q[r_grp]),
-          .first_i (grp_lane_q[r_grp]),
-          .count_i (grp_count_q[r_grp]),
-          .base_i  (grp_base_q[r_grp]),
-          .link_i  (grp_link_q[r_grp]),
-          .hit_o   (lane_hit[lane]),
-          .slot_o  (lane_slot[lane]),
-          .link_o  (lane_link[lane]),
-          .ok_o    (lane_follow[lane])
-      );
-      assign lane_ent[lane] = prp_entry(r_i.data[64*lane+:64], lane_link[lane]);
-      assign lane_pfn[lane] = r_i.data[64*lane+PageOffW+:PfnW];
-      assign lane_off[lane] = '0;
-      assign lane_need[lane] = '0;
-      assign lane_seg_last[lane] = 1'b0;
-    end
-  end
-
-  always_comb begin
-    ent_write = '0;
-    ent_wdata = '0;
-    f_follow = 1'b0;
-    f_follow_pfn = '0;
-    f_follow_off = '0;
-    f_follow_need = '0;
-    f_follow_seg_last = 1'b0;
-    f_kill = 1'b0;
-
-    // Seed from the command
-    for (int unsigned i = 0; i < 2; i++) begin
-      if (2'(i) < seed_count) begin
-        ent_write[alloc_ptr_q+EntryIdxW'(i)] = 1'b1;
-        ent_wdata[alloc_ptr_q+EntryIdxW'(i)] = seed[i];
-      end
-    end
-
-    // List data, and the next list or segment address from its link
-    for (int unsigned lane = 0; lane < 4; lane++) begin
-      if (r_take && lane_hit[lane]) begin
-        ent_write[lane_slot[lane]] = 1'b1;
-        ent_wdata[lane_slot[lane]] = lane_ent[lane];
-        if (lane_link[lane]) begin
-          if (lane_follow[lane]) begin
-            f_follow = 1'b1;
-            f_follow_pfn = lane_pfn[lane];
-            f_follow_off = lane_off[lane];
-            f_follow_need = lane_need[lane];
-            f_follow_seg_last = lane_seg_last[lane];
-          end else begin
-            f_kill = 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  assign fetch_err = r_valid_i & r_err;
-
+  // Write entries from the command and from list reads
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < Slots; i++) begin
       if (ent_write[i]) begin
@@ -505,108 +133,8 @@ module kh_ptrwalk_walker
     end
   end
 
-  // Group tracking
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      grp_valid_q <= '0;
-      grp_base_q <= '0;
-      grp_count_q <= '0;
-      grp_lane_q <= '0;
-      grp_beat_q <= '0;
-      grp_link_q <= '0;
-      grp_seg_last_q <= '0;
-    end else if (clr_i) begin
-      grp_valid_q <= '0;
-      grp_base_q <= '0;
-      grp_count_q <= '0;
-      grp_lane_q <= '0;
-      grp_beat_q <= '0;
-      grp_link_q <= '0;
-      grp_seg_last_q <= '0;
-    end else begin
-      if (r_valid_i) begin
-        grp_beat_q[r_grp] <= grp_beat_q[r_grp] + 1'b1;
-        if (r_i.last) begin
-          grp_valid_q[r_grp] <= 1'b0;
-        end
-      end
-      if (f_issue) begin
-        grp_valid_q[grp_sel] <= 1'b1;
-        grp_base_q[grp_sel] <= alloc_ptr_q;
-        grp_count_q[grp_sel] <= f_count;
-        grp_lane_q[grp_sel] <= sgl_mode ? {1'b0, f_off_q[4]} : f_off_q[4:3];
-        grp_beat_q[grp_sel] <= '0;
-        grp_link_q[grp_sel] <= f_link;
-        grp_seg_last_q[grp_sel] <= f_pos_last & f_seg_last_q;
-      end
-    end
-  end
-
-  // Fetch pointer
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      f_active_q <= 1'b0;
-      f_wait_q <= 1'b0;
-      f_dead_q <= 1'b0;
-      f_seg_last_q <= 1'b0;
-      f_pfn_q <= '0;
-      f_pfn_next_q <= '0;
-      f_pfn_ok_q <= 1'b0;
-      f_off_q <= '0;
-      f_need_q <= '0;
-    end else if (clr_i) begin
-      f_active_q <= 1'b0;
-      f_wait_q <= 1'b0;
-      f_dead_q <= 1'b0;
-      f_seg_last_q <= 1'b0;
-      f_pfn_q <= '0;
-      f_pfn_next_q <= '0;
-      f_pfn_ok_q <= 1'b0;
-      f_off_q <= '0;
-      f_need_q <= '0;
-    end else begin
-      f_pfn_next_q <= f_pfn_q + 1'b1;
-      f_pfn_ok_q   <= 1'b1;
-      if (job_valid_i && state_q == StIdle) begin
-        f_active_q <= 1'b0;
-        f_wait_q   <= 1'b0;
-        f_dead_q   <= 1'b0;
-      end else if (f_start) begin
-        f_active_q <= 1'b1;
-        f_wait_q <= 1'b0;
-        f_dead_q <= 1'b0;
-        f_pfn_q <= f_start_pfn;
-        f_pfn_ok_q <= 1'b0;
-        f_off_q <= f_start_off;
-        f_need_q <= f_start_need;
-        f_seg_last_q <= f_start_seg_last;
-      end else if (f_issue) begin
-        f_need_q <= f_need_q - f_data_count;
-        {f_active_q, f_wait_q} <= 2'b10;
-        if (f_link) begin
-          f_wait_q <= 1'b1;
-        end else if (f_need_q == f_data_count) begin
-          f_active_q <= 1'b0;
-        end
-        f_off_q <= f_off_q + PageOffW'(f_bytes);
-        if ((13'(f_off_q) + 13'(f_bytes)) == 13'(PageBytes)) begin
-          f_pfn_q <= f_pfn_next_q;
-          f_pfn_ok_q <= 1'b0;
-        end
-      end else if (f_follow) begin
-        f_wait_q <= 1'b0;
-        f_pfn_q <= f_follow_pfn;
-        f_pfn_ok_q <= 1'b0;
-        f_off_q <= f_follow_off;
-        if (sgl_mode) begin
-          f_need_q <= f_follow_need;
-          f_seg_last_q <= f_follow_seg_last;
-        end
-      end else if (f_kill || fetch_err) begin
-        f_dead_q <= 1'b1;
-      end
-    end
-  end
+  assign head_valid = (used_q != '0) & ent_valid_q[rd_ptr_q];
+  assign head = ent_q[rd_ptr_q];
 
   // --------------------------------------------------------------------------
   // Segment generator
@@ -711,82 +239,44 @@ module kh_ptrwalk_walker
   assign abort = (cancel_q | drain_i | fetch_err) &
                  (state_q inside {StSize, StPages, StSeed, StLoad, StChunk, StCalc, StEmit});
 
-  // Seed entries and fetch start
+  // Entries from the command and from list reads
   logic [31:0] first_len;
-  sgl_desc_t cmd_desc;
+  logic [HeldW-1:0] held_add;
+  logic fetch_quiet;
 
   assign first_len = 32'(PageBytes) - 32'(job_q.dptr1[PageOffW-1:0]);
-  assign cmd_desc  = {job_q.dptr2, job_q.dptr1};
 
-  // Decode the descriptor in the command
-  logic [1:0] cmd_seed_count;
-  ent_t cmd_seed;
-  logic cmd_start;
-
-  if (Cfg.sgl_en) begin : g_sgl_cmd
-    logic cmd_link;
-
-    assign cmd_link = (cmd_desc.dtype == SglSegment) || (cmd_desc.dtype == SglLastSegment);
-    assign cmd_start = cmd_link & sgl_link_ok(
-        cmd_desc.dtype, cmd_desc.subtype, cmd_desc.len, cmd_desc.addr[3:0]
-    );
-    assign cmd_seed_count = cmd_start ? 2'd0 : 2'd1;
-    assign cmd_seed = sgl_entry(cmd_desc, cmd_link, 1'b1, job_q.to_host);
-  end else begin : g_no_sgl_cmd
-    logic unused_cmd_desc;
-    assign unused_cmd_desc = ^cmd_desc;
-    assign cmd_start = 1'b0;
-    assign cmd_seed_count = '0;
-    assign cmd_seed = '0;
-  end
-
-  always_comb begin
-    seed_count = '0;
-    seed = '0;
-    f_start = 1'b0;
-    f_start_pfn = '0;
-    f_start_off = '0;
-    f_start_need = '0;
-    f_start_seg_last = 1'b0;
-    if (state_q == StSeed && !abort) begin
-      if (sgl_mode) begin
-        seed_count = cmd_seed_count;
-        seed[0] = cmd_seed;
-        f_start = cmd_start;
-        f_start_pfn = cmd_desc.addr[HaddrW-1:PageOffW];
-        f_start_off = cmd_desc.addr[PageOffW-1:0];
-        f_start_need = NeedW'(cmd_desc.len[31:4]);
-        f_start_seg_last = (cmd_desc.dtype == SglLastSegment);
-      end else begin
-        // PRP1 may start anywhere in its page on a dword
-        seed_count = 2'd1;
-        seed[0].kind = EntData;
-        seed[0].pfn = job_q.dptr1[HaddrW-1:PageOffW];
-        seed[0].offset = job_q.dptr1[PageOffW-1:0];
-        seed[0].len = first_len;
-        if (job_q.dptr1[1:0] != 2'b00) begin
-          seed[0] = bad_entry(ScPrpOffsetInvalid);
-        end else if (!only_first_q) begin
-          if (pages_q == 21'd1) begin
-            seed_count = 2'd2;
-            seed[1] = prp_entry(job_q.dptr2, 1'b0);
-          end else if (job_q.dptr2[2:0] != 3'b000) begin
-            seed_count = 2'd2;
-            seed[1] = bad_entry(ScPrpOffsetInvalid);
-          end else begin
-            f_start = 1'b1;
-            f_start_pfn = job_q.dptr2[HaddrW-1:PageOffW];
-            f_start_off = job_q.dptr2[PageOffW-1:0];
-            f_start_need = NeedW'(pages_q);
-          end
-        end
-      end
-    end
-  end
+  kh_ptrwalk_list #(
+      .Cfg  (Cfg),
+      .Index(Index)
+  ) u_list (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clr_i        (clr_i),
+      .job_start_i  (job_valid_i && state_q == StIdle),
+      .job_i        (job_q),
+      .sgl_mode_i   (sgl_mode),
+      .only_first_i (only_first_q),
+      .pages_i      (pages_q),
+      .seed_i       ((state_q == StSeed) && !abort),
+      .fetch_en_i   ((state_q inside {StLoad, StChunk, StCalc, StEmit}) && !abort),
+      .alloc_ptr_i  (alloc_ptr_q),
+      .used_i       (used_q),
+      .alloc_count_o(alloc_count),
+      .ent_write_o  (ent_write),
+      .ent_wdata_o  (ent_wdata),
+      .held_add_o   (held_add),
+      .quiet_o      (fetch_quiet),
+      .ar_o         (ar_o),
+      .ar_valid_o   (ar_valid_o),
+      .ar_ready_i   (ar_ready_i),
+      .r_valid_i    (r_valid_i),
+      .r_i          (r_i),
+      .fetch_err_o  (fetch_err),
+      .busy_o       (list_busy)
+  );
 
   // Queue pointers
-  assign alloc_count = f_issue ? f_count : CntW'(seed_count);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ent_valid_q <= '0;
@@ -814,6 +304,28 @@ module kh_ptrwalk_walker
     end
   end
 
+  // Count the data bytes waiting in the queue
+  logic [HeldW-1:0] held_q;
+  logic [HeldW-1:0] held_sub;
+
+  assign held_sub = pop ? HeldW'(held_len(head.kind, head.len)) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else if (clr_i || (job_valid_i && state_q == StIdle)) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_q + held_add - held_sub;
+    end
+  end
+
+  // Open a chunk only once it can be sent without waiting for a list read, so a
+  // walker that waits for host memory does not hold a segment channel
+  logic chunk_go;
+
+  assign chunk_go = fetch_quiet | ((32'(held_q) + cur_rem_q) >= 32'(chunk_bytes));
+
   // Walk state
   logic load_ok;
   logic unsent_chunk;
@@ -825,7 +337,7 @@ module kh_ptrwalk_walker
   assign load_ok = (head.kind == EntData || head.kind == EntBucket) && !load_empty;
   assign load_rem = head.len;
   assign unsent_chunk = read_chunks & in_chunk_q & (chunk_rem_q == hdr_q.host_bytes);
-  assign hold_pop = (state_q == StChunk) & ~abort & read_chunks & hold_valid |
+  assign hold_pop = (state_q == StChunk) & ~abort & read_chunks & hold_valid & chunk_go |
                     (state_q == StDrop) & seg_free & ~unsent_chunk & hold_valid;
 
   // Raise an error event
@@ -971,7 +483,7 @@ module kh_ptrwalk_walker
           end
         end
         StChunk: begin
-          if (!abort && (!read_chunks || hold_valid)) begin
+          if (!abort && (!read_chunks || hold_valid) && chunk_go) begin
             in_chunk_q <= 1'b1;
             chunk_rem_q <= chunk_bytes;
             hdr_q <= '0;
@@ -1097,7 +609,7 @@ module kh_ptrwalk_walker
           end
         end
         StWaitRel: begin
-          if ((rel_q || rel_i) && !(|groups_busy) && !ar_valid_q && !bind_q && !evt_q) begin
+          if ((rel_q || rel_i) && !list_busy && !bind_q && !evt_q) begin
             state_q <= StIdle;
           end
         end
@@ -1122,8 +634,7 @@ module kh_ptrwalk_walker
 
   // Fields used elsewhere or only in the other build
   logic unused_fields;
-  assign unused_fields = ^{job_q.ref_tag, job_q.num_chunks, f_end[4:0], hold.walker, hold.tag,
-                           grp_seg_last_q};
+  assign unused_fields = ^{job_q.ref_tag, job_q.num_chunks, hold.walker, hold.tag};
 
   assign free_o = (state_q == StIdle) & ~clr_i;
   assign seg_o = seg_q;
@@ -1132,7 +643,7 @@ module kh_ptrwalk_walker
   assign tag_o = job_q.tag;
   assign evt_valid_o = evt_q;
   assign evt_status_o = evt_status_q;
-  assign busy_o = (state_q != StIdle) | seg_valid_q | ar_valid_q | (|grp_valid_q) | bind_q | evt_q;
+  assign busy_o = (state_q != StIdle) | seg_valid_q | list_busy | bind_q | evt_q;
 
 `ifndef SYNTHESIS
   // Outputs hold until taken
@@ -1140,16 +651,9 @@ module kh_ptrwalk_walker
     seg_valid_o && !seg_ready_i |=> seg_valid_o && $stable(
       seg_o
   ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
-      ar_o
-  ));
 
-  // Reserved slots never overflow and a fetch never runs past its group
+  // Reserved slots never overflow
   assert property (@(posedge clk_i) disable iff (!rst_ni) used_q <= UsedW'(Slots));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    f_issue |-> f_count != '0 && f_count <= CntW'(GroupMax));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> grp_valid_q[r_grp]);
 
   // A new job only lands on an idle walker
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_i |-> state_q == StIdle);

@@ -505,6 +505,9 @@ module tb_kh_ptrwalk;
   int unsigned fetches;
   int unsigned max_ahead;
   int wr_lock;
+  int rd_lock;
+  bit wr_sent[NumWalkers];
+  longint unsigned end_passed;
 
   // Release queue
   kh_walker_rel_t rel_queue_rd[$];
@@ -546,6 +549,8 @@ module tb_kh_ptrwalk;
     end
     media_owner = -1;
     wr_lock = -1;
+    rd_lock = -1;
+    foreach (wr_sent[w]) wr_sent[w] = 1'b0;
   endfunction
 
   // Check one segment against the reference
@@ -790,15 +795,28 @@ module tb_kh_ptrwalk;
 
       // Segments
       if (seg_rd_valid && seg_rd_ready) begin
+        // A chunk toward the buffer comes without anything of other walkers inside it
+        if (rd_lock >= 0 && int'(seg_rd.walker) != rd_lock)
+          $fatal(1, "walker %0d item inside a buffer-bound chunk of walker %0d", seg_rd.walker,
+                 rd_lock);
+        if (seg_rd.end_mark || seg_rd.chunk_end) rd_lock = -1;
+        else if (seg_rd.chunk_start) rd_lock = int'(seg_rd.walker);
         check_seg(seg_rd, 1'b0);
         last_progress = cycle;
       end
       if (seg_wr_valid && seg_wr_ready) begin
-        // A chunk toward the host comes without segments of other walkers inside it
-        if (wr_lock >= 0 && int'(seg_wr.walker) != wr_lock)
-          $fatal(1, "walker %0d segment inside a chunk of walker %0d", seg_wr.walker, wr_lock);
-        if (seg_wr.end_mark || seg_wr.chunk_end) wr_lock = -1;
-        else if (seg_wr.chunk_start) wr_lock = int'(seg_wr.walker);
+        // A chunk toward the host comes without segments of other walkers inside it, except
+        // end marks of walkers that have sent a segment of their command
+        if (wr_lock >= 0 && int'(seg_wr.walker) != wr_lock) begin
+          if (!seg_wr.end_mark || !wr_sent[seg_wr.walker])
+            $fatal(1, "walker %0d segment inside a chunk of walker %0d", seg_wr.walker, wr_lock);
+          end_passed++;
+        end else if (seg_wr.end_mark || seg_wr.chunk_end) begin
+          wr_lock = -1;
+        end else if (seg_wr.chunk_start) begin
+          wr_lock = int'(seg_wr.walker);
+        end
+        wr_sent[seg_wr.walker] = !seg_wr.end_mark;
         check_seg(seg_wr, 1'b1);
         last_progress = cycle;
       end
@@ -1192,6 +1210,7 @@ module tb_kh_ptrwalk;
 
     $display("[%0d] %0d list reads, at most %0d outstanding per walker, %0d entries ahead", cycle,
              fetches, max_groups, max_ahead);
+    $display("[%0d] %0d end marks passed a host-bound chunk of another walker", cycle, end_passed);
     $display("TEST PASSED");
     $finish;
   end
