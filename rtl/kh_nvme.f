@@ -25,6 +25,7 @@ ptrwalk/kh_ptrwalk_prp_lane.sv
 ptrwalk/kh_ptrwalk_walker.sv
 dmard/kh_dmard.sv
 dmard/kh_dmard_align.sv
+dmard/kh_dmard_issue.sv
 dmard/kh_dmard_reorder.sv
 dmawr/kh_dmawr.sv
 dmawr/kh_dmawr_align.sv

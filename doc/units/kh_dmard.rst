@@ -9,8 +9,9 @@ stream contexts, 64 read tags and a 32 KiB reorder RAM.
 ================== ==========================================================
 Module             Job
 ================== ==========================================================
-kh_dmard           stream contexts, burst cutting and issue, tag accounting,
-                   drain scheduler, events and walker release
+kh_dmard           intake, stream contexts, drain scheduler, events and
+                   walker release
+kh_dmard_issue     burst cutting and issue, tag accounting, burst lists
 kh_dmard_reorder   R intake, four bank write queues and four reorder banks
 kh_dmard_align     drain pipeline, realigner and output queue
 ================== ==========================================================
@@ -27,7 +28,10 @@ command's drain by itself. With 8 contexts a released walker can take a new
 4 KiB Write while earlier commands still wait for their data, so four walkers
 sustain one 4 KiB Write every 128 cycles with 1 us of host latency.
 
-A new command waits on ``seg_i`` while all 8 contexts are in use.
+A new command waits on ``seg_i`` while all 8 contexts are in use. Segments
+enter through a skid buffer (``kh_skid``), so ``seg_ready_o`` comes from a
+flop. It is low in the first cycle after reset, and a segment offered then is
+taken in the second.
 
 Bursts
 ------
@@ -53,15 +57,63 @@ queue has room. A burst is complete when all its rows are written.
 Drain
 -----
 
-The drain serves one chunk at a time. It starts a chunk of a context when
-the chunk's header is queued, its last segment has arrived, its first burst
-is complete and the output queue has room. It then reads the context's
-bursts in issue order, one beat per cycle, each once its burst is complete,
-and sends a header beat followed by the chunk's data beats. Between chunks it
-picks the next context round-robin, so the drain can switch streams at every
-chunk boundary. A chunk starts only once all its segments are in kh_dmard, so
-the drain never waits on ``seg_i``, which a walker blocked behind another
-walker can hold.
+The drain serves one chunk at a time. It starts a chunk of a context when the
+chunk's header is at the head of the context's header queue, the context's
+first burst is complete and the output queue has room. It does not wait for
+the chunk's last segment, so a chunk may hold any number of segments (an SGL
+of 1-byte data blocks gives one segment per byte). Once started, the drain
+stays with the chunk and reads the context's bursts in issue order, one beat
+per cycle, each once its burst is complete, and sends a header beat followed
+by the chunk's data beats. Between chunks it picks the next context
+round-robin, so the drain can switch streams at every chunk boundary.
+
+A started chunk may wait for a burst that is not yet issued or a segment that
+has not yet arrived. Two rules make sure these always come:
+
+* kh_ptrwalk keeps the segments of one chunk together on ``seg_i``. Once a
+  walker has sent a ``chunk_start`` segment without ``chunk_end``, no other
+  walker sends anything until that walker's ``chunk_end`` segment or end mark.
+  So at most one chunk in kh_dmard is incomplete, and ``seg_i`` can only offer
+  a segment of that chunk while it is open. An assertion checks this at the
+  intake.
+* Each context keeps 2 tags for itself. Bursts are issued and drained in
+  order, so when the drain waits for a burst that is not yet issued, every
+  earlier burst of its context has been drained and both reserved tags are
+  free.
+
+A complete chunk therefore drains without anything from ``seg_i``, and an
+incomplete chunk gets its segments because ``seg_i`` is locked to its walker
+and its context's queue empties as bursts issue. Every other wait at the
+intake (a free context for a new command, room in a segment or header queue)
+is a wait for complete chunks to drain.
+
+A walker sends an end mark inside a chunk only when it stops on a cancel, a
+drain or its own error. kh_dmard then drops the stream at once, as it does on
+``cancel_i``, so the drain never waits for a cancel that has not yet arrived.
+
+The following cases were worked through this rule:
+
+================================ ==============================================
+Case                             Outcome
+================================ ==============================================
+every walker with a 4 KiB chunk  The chunks pass ``seg_i`` one after another.
+of 64 segments                   The open one issues into its reserve and the
+                                 shared tags, its drain starts on the first
+                                 burst and frees tags as it goes, and the
+                                 walker keeps sending until ``chunk_end``.
+write-slot cap reached           kh_buf port 0 holds the header beat, the
+                                 output queue fills and the drain stops. The
+                                 open chunk's walker stops when its context is
+                                 full. Write slots return on back-end status,
+                                 which does not depend on kh_dmard.
+cancel inside an open chunk      The context drops, the drain ends the chunk
+                                 with an error final beat, the walker's end
+                                 mark ends the chunk on ``seg_i``, and issued
+                                 bursts are received and thrown away.
+walker waits for a list read     ``seg_i`` stays with that walker, so other
+inside a chunk                   walkers wait. It is slower, not a deadlock.
+                                 kh_ptrwalk avoids it where it can.
+================================ ==============================================
 
 The pipeline has a scheduling stage (bank read), the RAM stage, a register on
 the RAM output, and a one-stage realigner. The realigner rotates each beat so
@@ -98,13 +150,9 @@ event or release is waiting.
 Limits
 ------
 
-* A chunk is started only once all its segments are queued, and a context
-  queues 8 segments. A chunk made of more than 8 segments (an SGL with many
-  short descriptors) cannot start until its earlier segments have been issued,
-  so when every context holds such a chunk and the shared tags are used up the
-  path deadlocks. PRP chunks have at most 3 segments. No test covers a chunk of
-  more than 8 segments.
-* kh_dmard.sv holds more than 600 lines of logic and is not yet split.
+* kh_dmard relies on kh_ptrwalk to keep each chunk together on ``seg_i``. A
+  walker that waits for a list read inside a chunk holds ``seg_i`` until the
+  read returns.
 
 Tests
 -----
@@ -124,4 +172,12 @@ walkers with open commands while the drain is stalled, the tag reserve (with
 4 streams open and the drain stalled, exactly 64 - 4 x 2 tags held), and the
 rate: 4 KiB Writes on four walkers with 480 cycles of latency keep the R
 channel busy on at least 90% of 20,000 cycles (99.2% in ``make test``, test
-``dmard``).
+``dmard``). The walker models keep each chunk together on ``seg_i``. Chunks of
+64-byte segments on every walker, 1-byte and odd-length segments, and walkers
+that stop inside a chunk before their cancel reaches kh_dmard are also
+covered.
+
+``top_sgl_short`` (default build) runs Reads and Writes whose SGLs hold 4 KiB
+chunks of 64-byte data blocks, 1-byte and odd-length blocks mixed with bit
+buckets, and both on four walkers at once, and checks host memory and media
+data against the reference model.

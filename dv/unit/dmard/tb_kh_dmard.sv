@@ -85,8 +85,11 @@ module tb_kh_dmard;
     int unsigned total;
     int unsigned chunk_size;
     int unsigned split_percent;
+    int unsigned seg_max;
+    bit seg_random;
     bit err_inj;
     bit do_cancel;
+    bit silent_stop;
   endclass
 
   class Cmd;
@@ -111,6 +114,7 @@ module tb_kh_dmard;
     bit cancel_pending;
     longint unsigned cancel_at;
     bit cancelled;
+    bit silent_stop;
     longint unsigned stop_cycle;
     bit released;
     bit aborted;
@@ -186,6 +190,11 @@ module tb_kh_dmard;
       if (room_chunk < n) n = room_chunk;
       if (p.total - pos < n) n = p.total - pos;
       if (n > 1 && ($urandom % 100) < p.split_percent) n = 1 + $urandom % n;
+      if (p.seg_max != 0) begin
+        int unsigned cap;
+        cap = p.seg_random ? 1 + $urandom % p.seg_max : p.seg_max;
+        if (n > cap) n = cap;
+      end
       s = '0;
       s.tag = TagW'(c.tag);
       s.walker = WalkerW'(c.walker);
@@ -223,7 +232,8 @@ module tb_kh_dmard;
     c.err_inj = p.err_inj;
     c.err_burst = $urandom % c.bursts_total;
     c.err_pos = c.bursts[c.err_burst].stream_pos;
-    c.cancel_pending = p.do_cancel;
+    c.cancel_pending = p.do_cancel | p.silent_stop;
+    c.silent_stop = p.silent_stop;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -255,6 +265,7 @@ module tb_kh_dmard;
   bit walker_wait_rel[NumWalkers];
   longint unsigned walker_end_cycle[NumWalkers];
   int seg_owner;
+  int chunk_lock;
   int unsigned seg_rr;
   RBurst rq[$];
   RBurst r_cur;
@@ -281,6 +292,7 @@ module tb_kh_dmard;
   int unsigned max_released_open;
   longint unsigned max_rel_wait;
   int unsigned max_tags_out;
+  int unsigned silent_mid_chunk;
   int unsigned tags_out;
 
   function automatic void clear_model();
@@ -295,6 +307,7 @@ module tb_kh_dmard;
     end
     for (int t = 0; t < 64; t++) tag_burst[t] = null;
     seg_owner = -1;
+    chunk_lock = -1;
     released_open = 0;
     tags_out = 0;
   endfunction
@@ -309,9 +322,21 @@ module tb_kh_dmard;
     p.total = total;
     p.chunk_size = chunk_size;
     p.split_percent = split_percent;
+    p.seg_max = 0;
+    p.seg_random = 1'b0;
     p.err_inj = err_inj;
     p.do_cancel = do_cancel;
+    p.silent_stop = 1'b0;
     specs.push_back(p);
+  endfunction
+
+  // A command cut into short segments, each at most seg_max bytes
+  function automatic void add_short_spec(longint unsigned base, int unsigned off0,
+                                         int unsigned total, int unsigned seg_max,
+                                         bit seg_random);
+    add_spec(base, off0, total, 4096, 0, 0, 0);
+    specs[$].seg_max = seg_max;
+    specs[$].seg_random = seg_random;
   endfunction
 
   function automatic bit chance(int unsigned percent);
@@ -500,12 +525,30 @@ module tb_kh_dmard;
         Cmd c;
         c = walker_cmd[seg_owner];
         if (seg.end_mark) begin
+          // A walker that stopped inside a chunk stops its stream with the end mark, and the
+          // cancel never comes. Segments taken before the end mark may still issue bursts until
+          // it reaches the intake. One that stopped between chunks gets its cancel now.
+          if (c.silent_stop && c.cancelled) begin
+            if (chunk_lock == seg_owner) begin
+              silent_mid_chunk++;
+            end else begin
+              c.stop_cycle = cycle;
+              cancel_next[c.tag] = 1'b1;
+            end
+          end
           c.end_taken = 1'b1;
           walker_wait_rel[seg_owner] = 1'b1;
           walker_end_cycle[seg_owner] = cycle;
           walker_cmd[seg_owner] = null;
         end else begin
           walker_seg[seg_owner]++;
+        end
+        // The walkers' channel carries one chunk at a time
+        if (seg.end_mark || seg.chunk_end) begin
+          if (chunk_lock == seg_owner) chunk_lock = -1;
+        end else if (seg.chunk_start) begin
+          if (chunk_lock >= 0) $fatal(1, "tb: chunk start inside the chunk of walker %0d", chunk_lock);
+          chunk_lock = seg_owner;
         end
         if (first_take == 0) first_take = cycle;
         seg_owner = -1;
@@ -626,7 +669,8 @@ module tb_kh_dmard;
         if (c.cancel_pending && !c.cancelled && cycle >= c.cancel_at) begin
           c.cancelled = 1'b1;
           c.stop_cycle = cycle;
-          cancel_next[c.tag] = 1'b1;
+          if (c.silent_stop) c.stop_cycle = MaxCycles;
+          else cancel_next[c.tag] = 1'b1;
         end
       end
 
@@ -661,7 +705,7 @@ module tb_kh_dmard;
         for (int k = 0; k < NumWalkers; k++) begin
           int w;
           w = (seg_rr + k) % NumWalkers;
-          if (seg_owner < 0 && walker_cmd[w] != null) begin
+          if (seg_owner < 0 && walker_cmd[w] != null && (chunk_lock < 0 || chunk_lock == w)) begin
             seg_owner = w;
             seg_rr = w + 1;
           end
@@ -783,6 +827,34 @@ module tb_kh_dmard;
     add_spec(64'h1500_0000, 12'h3e1, 9000, 4096, 60, 0, 0);
     wait_idle("directed cuts");
 
+    // Chunks of many short segments on every walker: 64-byte pieces, then
+    // 1-byte and odd lengths, more segments than a stream queues and tags
+    $display("[%0d] chunks of many short segments", cycle);
+    for (int i = 0; i < 4; i++) add_short_spec(longint'(i + 100) << 24, 0, 4096, 64, 0);
+    for (int i = 0; i < 4; i++) add_short_spec(longint'(i + 104) << 24, 64 * i, 8192, 64, 0);
+    wait_idle("64-byte segments");
+    for (int i = 0; i < 8; i++)
+      add_short_spec(longint'(i + 108) << 24, 1 + 7 * i, 4096 + 1000 * i, 9, 1);
+    for (int i = 0; i < 4; i++) add_short_spec(longint'(i + 116) << 24, 3, 2500, 1, 0);
+    wait_idle("1-byte and odd segments");
+    set_knobs(10, 600, 30, 60, 60, 50, 50, 30);
+    for (int i = 0; i < 12; i++)
+      add_short_spec(longint'(i + 120) << 24, $urandom % 4096, 1 + $urandom % 12000,
+                     1 + $urandom % 100, 1);
+    wait_idle("short segments with backpressure");
+
+    // Walkers that stop inside a chunk while the cancel has not reached kh_dmard
+    $display("[%0d] walkers stopping inside a chunk without a cancel", cycle);
+    silent_mid_chunk = 0;
+    for (int i = 0; i < 16; i++) begin
+      add_short_spec(longint'(i + 140) << 24, 4 * i, 16384, 64, 0);
+      specs[$].silent_stop = 1'b1;
+    end
+    wait_idle("stops inside a chunk");
+    $display("[%0d] %0d walkers stopped inside a chunk", cycle, silent_mid_chunk);
+    if (silent_mid_chunk == 0) $fatal(1, "no walker stopped inside a chunk");
+    set_knobs(20, 60, 20, 70, 70, 70, 70, 20);
+
     // Random traffic with interleaved R, latency and backpressure everywhere
     $display("[%0d] random traffic", cycle);
     set_knobs(10, 600, 30, 60, 60, 50, 50, 30);
@@ -832,7 +904,8 @@ module tb_kh_dmard;
       first_take = 0;
     end
     wait_idle("after reset");
-    if (first_take != release_cycle + 1)
+    // Ready comes from the intake skid buffer, which rises one cycle after reset
+    if (first_take != release_cycle + 2)
       $fatal(
           1, "first segment after reset taken at %0d, reset ended at %0d", first_take, release_cycle
       );
@@ -865,7 +938,7 @@ module tb_kh_dmard;
     begin
       int unsigned held;
       int unsigned open_streams;
-      held = $countones(dut.tag_used_q);
+      held = $countones(dut.u_issue.tag_used_q);
       open_streams = $countones(dut.active_q);
       $display("[%0d] %0d streams open, %0d tags held while stalled", cycle, open_streams, held);
       if (held != Cfg.rd_tags - (NumStreams - open_streams) * Cfg.rd_tags_per_walker)

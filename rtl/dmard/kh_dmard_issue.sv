@@ -1,0 +1,367 @@
+// Host read burst issue
+
+module kh_dmard_issue
+  import kh_pkg::*;
+#(
+    parameter kh_cfg_t Cfg = kh_pkg::KhCfg,
+    parameter type seg_entry_t = logic,
+    parameter int unsigned NumStreams = 8,
+    localparam int unsigned NumTags = Cfg.rd_tags,
+    localparam int unsigned TagIdW = $clog2(NumTags),
+    localparam int unsigned StreamW = $clog2(NumStreams),
+    localparam int unsigned CountW = $clog2(NumTags + 1),
+    localparam int unsigned BeatIdxW = 4,
+    localparam int unsigned LaneW = 5
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clr_i,
+
+    // Stream state
+    input logic [NumStreams-1:0] active_i,
+    input logic [NumStreams-1:0] open_i,
+    input logic [NumStreams-1:0] dropping_i,
+
+    // Segment queue heads
+    input  logic       [NumStreams-1:0] seg_head_valid_i,
+    input  seg_entry_t [NumStreams-1:0] seg_head_i,
+    output logic       [NumStreams-1:0] seg_pop_o,
+    output logic       [NumStreams-1:0] end_take_o,
+
+    // Bursts drained
+    input logic               pop_valid_i,
+    input logic [StreamW-1:0] pop_stream_i,
+
+    // Burst issued
+    output logic                issue_o,
+    output logic [  TagIdW-1:0] issue_tag_o,
+    output logic [ StreamW-1:0] issue_stream_o,
+    output logic [BeatIdxW-1:0] issue_last_beat_o,
+    output logic                issue_chunk_end_o,
+
+    // Host reads
+    output axi_ax_t ar_o,
+    output logic    ar_valid_o,
+    input  logic    ar_ready_i,
+
+    // Burst lists and records
+    output logic [NumStreams-1:0][    CountW-1:0] list_count_o,
+    output logic [NumStreams-1:0][    TagIdW-1:0] list_head_o,
+    output logic [   NumTags-1:0]                 tag_used_o,
+    output logic [   NumTags-1:0][   StreamW-1:0] tag_stream_o,
+    output logic [   NumTags-1:0][  BeatIdxW-1:0] tag_last_beat_o,
+    output logic [   NumTags-1:0][     LaneW-1:0] tag_lane_o,
+    output logic [   NumTags-1:0][BeatBytesW-1:0] tag_first_bytes_o,
+    output logic [   NumTags-1:0][BeatBytesW-1:0] tag_last_bytes_o,
+    output logic [   NumTags-1:0]                 tag_chunk_end_o
+);
+
+  localparam int unsigned Reserve = Cfg.rd_tags_per_walker;
+  localparam int unsigned SharedTags = NumTags - NumStreams * Reserve;
+  localparam int unsigned BurstBytes = 512;
+  localparam int unsigned BurstOffW = 9;
+
+  typedef struct packed {
+    logic [PageOffW-1:0]   offset;
+    logic [BurstOffW:0]    len;
+    logic [BeatIdxW-1:0]   last_beat;
+    logic [LaneW-1:0]      lane;
+    logic [BeatBytesW-1:0] first_bytes;
+    logic [BeatBytesW-1:0] last_bytes;
+    logic                  whole;
+    logic                  chunk_end;
+  } burst_t;
+
+  logic       [NumStreams-1:0]                  seg_pop;
+  logic       [NumStreams-1:0]                  cut_started_q;
+  logic       [NumStreams-1:0][   PageOffW-1:0] cut_offset_q;
+  logic       [NumStreams-1:0][ChunkBytesW-1:0] cut_rem_q;
+  logic       [NumStreams-1:0][     TagIdW-1:0] list_head_q;
+  logic       [NumStreams-1:0][     TagIdW-1:0] list_tail_q;
+  logic       [NumStreams-1:0][     CountW-1:0] list_count_q;
+  logic       [   NumTags-1:0]                  tag_used_q;
+  logic       [   NumTags-1:0][    StreamW-1:0] tag_stream_q;
+  logic       [   NumTags-1:0][     TagIdW-1:0] tag_next_q;
+  logic       [   NumTags-1:0][   BeatIdxW-1:0] tag_last_beat_q;
+  logic       [   NumTags-1:0][      LaneW-1:0] tag_lane_q;
+  logic       [   NumTags-1:0][ BeatBytesW-1:0] tag_first_bytes_q;
+  logic       [   NumTags-1:0][ BeatBytesW-1:0] tag_last_bytes_q;
+  logic       [   NumTags-1:0]                  tag_chunk_end_q;
+  logic       [    CountW-1:0]                  shared_used_q;
+
+  burst_t     [NumStreams-1:0]                  burst;
+  logic       [NumStreams-1:0]                  tag_ok;
+  logic       [NumStreams-1:0]                  issue_req;
+  logic       [NumStreams-1:0]                  issue_gnt;
+  logic       [   StreamW-1:0]                  issue_idx;
+  logic                                         issue_any;
+  logic                                         issue_burst;
+  burst_t                                       issue_info;
+  seg_entry_t                                   issue_seg;
+  logic       [    TagIdW-1:0]                  new_tag;
+  logic                                         tag_avail;
+  logic                                         ar_room;
+  logic                                         ar_push;
+  axi_ax_t                                      ar_entry;
+  axi_ax_t                                      ar_head;
+  logic                                         ar_head_valid;
+
+  // Cut the head segment at 512-byte host boundaries
+  logic       [NumStreams-1:0]                  unused_end_lane;
+
+  for (genvar s = 0; s < NumStreams; s++) begin : g_cut
+    logic [   PageOffW-1:0] offset;
+    logic [ChunkBytesW-1:0] rem;
+    logic [    BurstOffW:0] room;
+    logic [    BurstOffW:0] end_lane;
+
+    assign offset = cut_started_q[s] ? cut_offset_q[s] : seg_head_i[s].offset;
+    assign rem = cut_started_q[s] ? cut_rem_q[s] : seg_head_i[s].len;
+    assign room = (BurstOffW + 1)'(BurstBytes) - (BurstOffW + 1)'(offset[BurstOffW-1:0]);
+
+    always_comb begin
+      burst[s].offset = offset;
+      burst[s].whole = (rem <= ChunkBytesW'(room));
+      burst[s].len = burst[s].whole ? (BurstOffW + 1)'(rem) : room;
+      burst[s].lane = offset[LaneW-1:0];
+      end_lane = (BurstOffW + 1)'(offset[LaneW-1:0]) + burst[s].len - 1'b1;
+      burst[s].last_beat = end_lane[BurstOffW-1:LaneW];
+      unused_end_lane[s] = end_lane[BurstOffW];
+      burst[s].last_bytes = BeatBytesW'(end_lane[LaneW-1:0]) + 1'b1;
+      burst[s].first_bytes = (burst[s].last_beat == '0) ? BeatBytesW'(burst[s].len) :
+                             BeatBytesW'(BeatBytes) - BeatBytesW'(offset[LaneW-1:0]);
+      burst[s].chunk_end = seg_head_i[s].chunk_end & burst[s].whole;
+    end
+
+    // Two tags per stream are kept back so the stream the drain waits on can always issue
+    assign tag_ok[s] = (list_count_q[s] < CountW'(Reserve)) | (shared_used_q < CountW'(SharedTags));
+    assign issue_req[s] = active_i[s] & seg_head_valid_i[s] &
+                          (seg_head_i[s].end_mark | dropping_i[s] | (tag_ok[s] & ar_room & tag_avail));
+  end
+
+  kh_rr_arb #(
+      .N(NumStreams)
+  ) u_issue_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (issue_req),
+      .gnt_o    (issue_gnt),
+      .gnt_idx_o(issue_idx),
+      .advance_i(issue_any)
+  );
+
+  assign issue_any   = |issue_req;
+  assign issue_seg   = seg_head_i[issue_idx];
+  assign issue_info  = burst[issue_idx];
+  assign issue_burst = issue_any & ~issue_seg.end_mark & ~dropping_i[issue_idx];
+
+  for (genvar s = 0; s < NumStreams; s++) begin : g_seg_pop
+    assign seg_pop[s] = issue_gnt[s] & (seg_head_i[s].end_mark | dropping_i[s] | burst[s].whole);
+  end
+
+  // Pick the lowest free tag
+  always_comb begin
+    new_tag   = '0;
+    tag_avail = 1'b0;
+    for (int t = NumTags - 1; t >= 0; t--) begin
+      if (!tag_used_q[t]) begin
+        new_tag   = TagIdW'(t);
+        tag_avail = 1'b1;
+      end
+    end
+  end
+
+  // Queue the AR
+  always_comb begin
+    ar_entry = '0;
+    ar_entry.id = HostIdW'(new_tag);
+    ar_entry.addr = {issue_seg.pfn, issue_info.offset};
+    ar_entry.len = 8'(issue_info.last_beat);
+    ar_entry.size = 3'd5;
+    ar_entry.burst = AxiBurstIncr;
+    ar_entry.cache = 4'b0000;
+  end
+
+  assign ar_push = issue_burst;
+
+  kh_fifo #(
+      .T    (axi_ax_t),
+      .Depth(2)
+  ) u_ar (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clr_i),
+      .in_valid_i (ar_push),
+      .in_ready_o (ar_room),
+      .in_data_i  (ar_entry),
+      .out_valid_o(ar_head_valid),
+      .out_ready_i(ar_ready_i),
+      .out_data_o (ar_head),
+      .count_o    ()
+  );
+
+  // Record the burst
+  always_ff @(posedge clk_i) begin
+    if (issue_burst) begin
+      tag_stream_q[new_tag] <= issue_idx;
+      tag_last_beat_q[new_tag] <= issue_info.last_beat;
+      tag_lane_q[new_tag] <= issue_info.lane;
+      tag_first_bytes_q[new_tag] <= issue_info.first_bytes;
+      tag_last_bytes_q[new_tag] <= issue_info.last_bytes;
+      tag_chunk_end_q[new_tag] <= issue_info.chunk_end;
+    end
+  end
+
+  // Link behind the stream's last burst; an empty list has no valid tail
+  always_ff @(posedge clk_i) begin
+    if (issue_burst && list_count_q[issue_idx] != '0) begin
+      tag_next_q[list_tail_q[issue_idx]] <= new_tag;
+    end
+  end
+
+  // Follow the cut through a segment that takes more than one burst
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_started_q <= '0;
+      cut_offset_q <= '0;
+      cut_rem_q <= '0;
+    end else if (clr_i) begin
+      cut_started_q <= '0;
+      cut_offset_q <= '0;
+      cut_rem_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NumStreams; s++) begin
+        if (open_i[s]) begin
+          cut_started_q[s] <= 1'b0;
+        end else if (issue_gnt[s] && !seg_head_i[s].end_mark && !dropping_i[s] && !burst[s].whole) begin
+          cut_started_q[s] <= 1'b1;
+          cut_offset_q[s] <= burst[s].offset + PageOffW'(burst[s].len);
+          cut_rem_q[s] <= cut_started_q[s] ? cut_rem_q[s] - ChunkBytesW'(burst[s].len) :
+                                             seg_head_i[s].len - ChunkBytesW'(burst[s].len);
+        end else if (seg_pop[s]) begin
+          cut_started_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  logic [TagIdW-1:0] pop_tag;
+  logic              shared_inc;
+  logic              shared_dec;
+
+  assign pop_tag = list_head_q[pop_stream_i];
+  assign shared_inc = issue_burst & (list_count_q[issue_idx] >= CountW'(Reserve)) &
+                      ~(pop_valid_i & (pop_stream_i == issue_idx));
+  assign shared_dec = pop_valid_i & (list_count_q[pop_stream_i] > CountW'(Reserve)) &
+                      ~(issue_burst & (pop_stream_i == issue_idx));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_used_q <= '0;
+      shared_used_q <= '0;
+      list_head_q <= '0;
+      list_tail_q <= '0;
+      list_count_q <= '0;
+    end else if (clr_i) begin
+      tag_used_q <= '0;
+      shared_used_q <= '0;
+      list_head_q <= '0;
+      list_tail_q <= '0;
+      list_count_q <= '0;
+    end else begin
+      if (issue_burst) begin
+        tag_used_q[new_tag] <= 1'b1;
+      end
+      if (pop_valid_i) begin
+        tag_used_q[pop_tag] <= 1'b0;
+      end
+      if (shared_inc && !shared_dec) begin
+        shared_used_q <= shared_used_q + 1'b1;
+      end else if (shared_dec && !shared_inc) begin
+        shared_used_q <= shared_used_q - 1'b1;
+      end
+      for (int unsigned s = 0; s < NumStreams; s++) begin
+        logic app;
+        logic pop;
+        app = issue_burst && (issue_idx == StreamW'(s));
+        pop = pop_valid_i && (pop_stream_i == StreamW'(s));
+        if (app) begin
+          list_tail_q[s] <= new_tag;
+        end
+        if (pop) begin
+          list_head_q[s] <= (list_count_q[s] == CountW'(1)) ? new_tag : tag_next_q[list_head_q[s]];
+        end else if (app && list_count_q[s] == '0) begin
+          list_head_q[s] <= new_tag;
+        end
+        if (app && !pop) begin
+          list_count_q[s] <= list_count_q[s] + 1'b1;
+        end else if (pop && !app) begin
+          list_count_q[s] <= list_count_q[s] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Outputs
+  for (genvar s = 0; s < NumStreams; s++) begin : g_end_take
+    assign end_take_o[s] = issue_gnt[s] & seg_head_i[s].end_mark;
+  end
+
+  assign seg_pop_o = seg_pop;
+  assign issue_o = issue_burst;
+  assign issue_tag_o = new_tag;
+  assign issue_stream_o = issue_idx;
+  assign issue_last_beat_o = issue_info.last_beat;
+  assign issue_chunk_end_o = issue_info.chunk_end;
+  assign ar_o = ar_head;
+  assign ar_valid_o = ar_head_valid;
+  assign list_count_o = list_count_q;
+  assign list_head_o = list_head_q;
+  assign tag_used_o = tag_used_q;
+  assign tag_stream_o = tag_stream_q;
+  assign tag_last_beat_o = tag_last_beat_q;
+  assign tag_lane_o = tag_lane_q;
+  assign tag_first_bytes_o = tag_first_bytes_q;
+  assign tag_last_bytes_o = tag_last_bytes_q;
+  assign tag_chunk_end_o = tag_chunk_end_q;
+
+  // Fields that the burst path reads from elsewhere
+  logic unused_fields;
+  assign unused_fields = ^{issue_info.whole, issue_seg.offset, issue_seg.len, issue_seg.chunk_end};
+
+`ifndef SYNTHESIS
+  // AR held until taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
+      ar_o
+  ));
+
+  // Bursts stay inside one 512-byte window
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_burst |-> (32'(issue_info.offset[BurstOffW-1:0]) + 32'(issue_info.len)) <= BurstBytes);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_burst |-> issue_info.len != '0 && tag_avail);
+
+  // A drained burst is the head of a list
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pop_valid_i |-> list_count_q[pop_stream_i] != '0);
+
+  // Shared pool count matches the lists, and no tag leaks
+  logic        [CountW-1:0] shared_check;
+  int unsigned              listed;
+  always_comb begin
+    shared_check = '0;
+    listed = 0;
+    for (int unsigned s = 0; s < NumStreams; s++) begin
+      listed += int'(list_count_q[s]);
+      if (list_count_q[s] > CountW'(Reserve)) begin
+        shared_check = shared_check + list_count_q[s] - CountW'(Reserve);
+      end
+    end
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) shared_used_q == shared_check);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(tag_used_q) == listed);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) shared_used_q <= CountW'(SharedTags));
+`endif
+
+endmodule
