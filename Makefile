@@ -11,7 +11,7 @@ UNIT ?=
 UNIT_TOP = $(if $(filter kh_nvme,$(TOP)),kh_$(UNIT),$(TOP))
 UNIT_SOURCES = rtl/kh_pkg.sv -F rtl/common/kh_common.f $(sort $(wildcard rtl/$(UNIT)/*.sv))
 
-.PHONY: lint test elab model mutants synth pnr lint-unit elab-unit design-files unit-files
+.PHONY: lint test coverage elab model mutants synth pnr lint-unit elab-unit design-files unit-files
 
 # Check the top-level files
 design-files:
@@ -29,8 +29,12 @@ lint: design-files
 lint-unit: unit-files
 	bash rtl/lint/lint.sh $(UNIT_TOP) $(UNIT_SOURCES)
 
+# Tests run on the coverage build, which make coverage then reuses
 test:
-	$(PYTHON) dv/run_tests.py --build-dir $(BUILD_DIR) $(TESTS)
+	$(PYTHON) dv/run_tests.py --coverage --build-dir $(BUILD_DIR) $(TESTS)
+
+coverage:
+	$(PYTHON) dv/coverage.py --build-dir $(BUILD_DIR)
 
 # Run both builds, then fail if either failed
 elab: design-files

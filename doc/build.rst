@@ -16,6 +16,8 @@ Target             What it does
 ``make lint``      Verilator ``--lint-only -Wall`` and slang on
                    ``rtl/kh_nvme.f`` with top ``kh_nvme``, in both builds
 ``make test``      builds and runs every test in ``dv/tests.txt``
+``make coverage``  merges the line, branch and cover-point coverage of the
+                   test suite and checks it per unit in both builds
 ``make elab``      reads the whole design into Yosys in both builds and
                    looks for latches, loops, undriven and multiply driven nets
 ``make mutants``   runs the planted faults of the enabled units
@@ -31,8 +33,13 @@ target that cannot run its check fails: a missing file, a missing tool, a
 report line that cannot be found or a time-out is never a pass.
 
 CI runs ``.ci/run``, which installs the Debian packages it needs, checks that
-Verilator, slang and Yosys are present, and then runs ``make lint``,
-``make test``, ``make elab`` and ``make mutants`` with an empty home folder.
+Verilator, ``verilator_coverage``, slang and Yosys are present, and then runs
+``make lint``, ``make test``, ``make coverage``, ``make elab``,
+``make formal`` and ``make mutants`` with an empty home folder. Each target
+runs in full even when one before it fails, and its time is printed. CI sets
+``KH_TEST_JOBS`` to the number of cores (``nproc``), ``KH_BUILD_JOBS`` to half
+of them (at least 2) and ``CCACHE_DIR`` to ``build/ccache``, so every build of
+the run shares one compiler cache.
 
 The two builds
 --------------
@@ -99,9 +106,19 @@ Tests
 -----
 
 ``dv/run_tests.py`` builds and runs the tests listed in ``dv/tests.txt``. A
-build is shared by every test with the same sources and options. Tests run in
-parallel, four at a time unless you set ``KH_TEST_JOBS``, and each Verilator
-build uses two jobs unless you set ``KH_BUILD_JOBS``. You can name tests or
+build is shared by every test with the same sources and options. Builds and
+tests run in parallel, four at a time unless you set ``KH_TEST_JOBS``, and
+each Verilator build uses two jobs unless you set ``KH_BUILD_JOBS``. The
+largest builds start first, and a test whose build is done goes ahead of a
+build that has not started, the tests with the longest time-out first, so
+that a long top-level test does not start last.
+
+``make test`` passes ``--coverage`` to the runner, which builds every test with
+``--coverage-line --coverage-user`` and has each run write its coverage file
+next to its log. The coverage counters only count, so a test passes or fails
+exactly as it would without them, and ``make coverage`` then needs no build or
+run of its own. Without ``--coverage`` the runner builds without the
+counters, as ``make mutants`` does. You can name tests or
 patterns, either on the command line or through ``TESTS``::
 
     make test TESTS='common_*'
@@ -179,6 +196,74 @@ does not fail on them. When one of them passes, the runner says so, and you
 should remove its row. A name in that table that is not a registered test is
 reported as a note, because the table also lists missed targets and missing
 features.
+
+Coverage
+--------
+
+``make coverage`` runs ``dv/coverage.py``. It takes the coverage file of every
+run of the whole test table, merges the files of each build with
+``verilator_coverage --write`` into ``BUILD_DIR/coverage/<build>/merged.dat``,
+and reports lines and branches for each unit (each folder ``rtl/<unit>/``, and
+``rtl/`` for the top and the package) and in total, in the default and the
+lean build. The runs are those of the last ``make test`` when it ran the whole
+table on the same sources, which the script checks with a hash of ``rtl/`` and
+``dv/``. Otherwise it runs the whole table with ``--coverage`` first.
+
+Verilator 5.052 gives two kinds of point with ``--coverage-line``, and the
+script counts them as follows:
+
+==========  ==================================================================
+Figure      Points counted
+==========  ==================================================================
+lines       every point of type ``line``: the body of each ``always`` or
+            ``initial`` block, each arm of an ``if`` that has an ``else``,
+            and each ``case`` item, where each point covers the source lines
+            of its statements
+branches    every point of type ``branch``, which Verilator gives to both
+            arms of an ``if`` without ``else`` (the missing ``else`` counts as
+            an arm) and to both arms of a ``?:``, plus the ``line`` points
+            that are arms of a decision (``if``, ``else if``, ``else`` and
+            ``case`` items)
+==========  ==================================================================
+
+So a branch is one arm of an ``if``, ``case`` or ``?:``. A ``case`` without a
+``default`` has no point for the value that matches no item, and a condition
+made of several terms counts as one decision (expression coverage is not
+measured). A point is a place in the source: every instance and every
+parameter set of a module, and every test build, add to the same point, and
+the point is hit when any of them hits it. Points in testbench files are not
+counted.
+
+A figure under 90% fails the target, unless ``doc/known_issues.rst`` lists it
+in its Missed targets table with a row that reads, for example,
+``Coverage of rtl/buf/ branches in the lean build`` (``all RTL`` names the
+total). A listed miss is reported apart and does not fail. The target also
+fails when a run of the table wrote no coverage file (a crash, a time-out or a
+build error), when ``verilator_coverage`` fails, or on a line of the merged
+file that it cannot read. A run that failed its checks but wrote its file is
+counted, with a note.
+
+The cover points of the test plan (``doc/verification.rst``, Cover points) are
+Verilator user points that the C++ harness declares on the page
+``v_user/plan``. Every bin of the plan must be present in each build that it
+names and hit at least once, and the harness may declare no bin that the plan
+does not list. A bin that is never hit fails, unless the Missed targets table
+lists it as ``Cover point reset.flr.fetch in the default build``.
+
+Exclusions are kept in ``dv/coverage_exclusions.txt``, one a line. Each names
+a line (``rtl/buf/kh_buf.sv:120``), a line range (``:120-131``) or a function
+by name, which stays right when the lines around it move, followed by its
+reason::
+
+    rtl/pi/kh_pi_crc.sv:crc_matrix constant function, run only at elaboration to set the localparam Matrix
+
+An excluded point is left out of both figures and counted in the report. An
+exclusion that matches no point fails the target, so a stale line is seen when
+the RTL moves. The list of points that no run hit is written to
+``BUILD_DIR/coverage/<build>/missed.txt``, and the figures to
+``BUILD_DIR/coverage/summary.tsv``. To see the counts line by line, run::
+
+    verilator_coverage --annotate build/coverage/ann --annotate-min 1 build/coverage/default/merged.dat
 
 Mutants
 -------

@@ -55,9 +55,9 @@ Features not built
 
    * - Feature
      - Status
-   * - Coverage and formal targets
-     - Every unit now runs at the top level, so CI should also run ``make coverage`` (90% of lines and branches,
-       the test plan's cover points) and ``make formal`` (SymbiYosys proofs with SVA twins). Neither target exists.
+   * - Formal target
+     - CI runs ``make formal`` (SymbiYosys proofs with SVA twins), which does not exist yet, so that step of CI
+       fails.
    * - Top-level tests of some scenarios
      - No top-level test covers the SQ fetch and CQ write SLVERR halts, shutdown, quiesce by the firmware bit,
        ``dft_test_en_i``, the buffer slave's SLVERR cases, per-vector MSI-X masks and the PBA, or stale-epoch

@@ -235,6 +235,96 @@ The status is the result of the last run of the named test. A failing test is li
 
 Every top-level test except ``top_sgl`` and ``top_pi`` also runs in the lean build as ``top_NAME_lean``.
 
+Cover points
+------------
+
+The harness samples the cover points below at the ports of ``kh_nvme`` in every top-level test
+(``dv/top/bench/cover.cpp``) and stores each bin as a Verilator user coverage point, so ``make coverage`` merges it
+with the RTL coverage of the same run. Every bin must be hit in each build that it names. Completion statuses are
+read from the entries on the host bus, and SGL descriptors and PRINFO from the entries and segments that the
+controller reads. A reset bin is hit by each phase that is in progress when the reset starts, so one reset can hit
+several bins.
+
+================================  ============  ======================================================================
+Bin                               Builds        Hit by
+================================  ============  ======================================================================
+``queue.sq_wrap``                 default,lean  an SQ tail doorbell below the tail rung before it
+``queue.sq_full``                 default,lean  an SQ tail doorbell that leaves one free slot, so the SQ is full
+``queue.cq_wrap``                 default,lean  a completion entry written with phase tag 0, on the second pass of its
+                                                CQ
+``queue.cq_full``                 default,lean  the B of a CQ burst after which every slot but one is posted and not
+                                                released
+``queue.fetch_1``                 default,lean  an SQ fetch of one entry
+``queue.fetch_8``                 default,lean  an SQ fetch of eight entries
+``error.invalid_opcode``          default,lean  a completion entry with status Invalid Command Opcode
+``error.invalid_field``           default,lean  a completion entry with status Invalid Field in Command
+``error.cid_conflict``            default,lean  a completion entry with status Command ID Conflict
+``error.data_transfer``           default,lean  a completion entry with status Data Transfer Error
+``error.internal``                default,lean  a completion entry with status Internal Error (unknown media code)
+``error.abort_requested``         default,lean  a completion entry with status Command Abort Requested
+``error.invalid_namespace``       default,lean  a completion entry with status Invalid Namespace or Format
+``error.prp_offset``              default,lean  a completion entry with status PRP Offset Invalid
+``error.lba_range``               default,lean  a completion entry with status LBA Out of Range
+``error.write_fault``             default,lean  a completion entry with status Write Fault
+``error.unrecovered_read``        default,lean  a completion entry with status Unrecovered Read Error
+``error.access_denied``           default,lean  a completion entry with status Access Denied
+``error.deallocated``             default,lean  a completion entry with status Deallocated or Unwritten Logical Block
+``error.sgl_segment``             default       a completion entry with status SGL Segment Descriptor Invalid
+``error.sgl_length``              default       a completion entry with status SGL Data Block Length Invalid
+``error.sgl_type``                default       a completion entry with status SGL Descriptor Type Invalid
+``error.guard``                   default       a completion entry with status End-to-end Guard Check Error
+``error.apptag``                  default       a completion entry with status End-to-end Application Tag Check Error
+``error.reftag``                  default       a completion entry with status End-to-end Reference Tag Check Error
+``error.fetch_slverr``            default,lean  SLVERR on the R channel of an SQ fetch
+``error.list_read_slverr``        default,lean  SLVERR on the R channel of a PRP list or SGL segment read
+``error.data_read_slverr``        default,lean  SLVERR on the R channel of a data read
+``error.data_write_slverr``       default,lean  SLVERR on the B channel of a data write
+``error.cq_write_slverr``         default,lean  SLVERR on the B channel of a CQ write
+``error.doorbell``                default,lean  a doorbell write to a queue that does not exist, or with a value not
+                                                below the queue size
+``reset.rst.idle``                default,lean  ``rst_ni`` falls with no command outstanding and no transfer open
+``reset.rst.fetch``               default,lean  ``rst_ni`` falls while an SQ fetch is open
+``reset.rst.data``                default,lean  ``rst_ni`` falls while a data or list burst is open
+``reset.rst.media``               default,lean  ``rst_ni`` falls while a media request waits for its status
+``reset.rst.completion``          default,lean  ``rst_ni`` falls while a CQ write waits for its B
+``reset.flr.idle``                default,lean  ``flr_req_i`` rises with no command outstanding and no transfer open
+``reset.flr.fetch``               default,lean  ``flr_req_i`` rises while an SQ fetch is open
+``reset.flr.data``                default,lean  ``flr_req_i`` rises while a data or list burst is open
+``reset.flr.media``               default,lean  ``flr_req_i`` rises while a media request waits for its status
+``reset.flr.completion``          default,lean  ``flr_req_i`` rises while a CQ write waits for its B
+``reset.disable.idle``            default,lean  CC.EN is written from 1 to 0 with no command outstanding and no
+                                                transfer open
+``reset.disable.fetch``           default,lean  CC.EN is written from 1 to 0 while an SQ fetch is open
+``reset.disable.data``            default,lean  CC.EN is written from 1 to 0 while a data or list burst is open
+``reset.disable.media``           default,lean  CC.EN is written from 1 to 0 while a media request waits for its
+                                                status
+``reset.disable.completion``      default,lean  CC.EN is written from 1 to 0 while a CQ write waits for its B
+``cpl.merge_1``                   default,lean  a CQ burst that carries 1 entry
+``cpl.merge_2``                   default,lean  a CQ burst that carries 2 entries
+``cpl.merge_3``                   default,lean  a CQ burst that carries 3 entries
+``cpl.merge_4``                   default,lean  a CQ burst that carries 4 entries
+``cpl.merge_5``                   default,lean  a CQ burst that carries 5 entries
+``cpl.merge_6``                   default,lean  a CQ burst that carries 6 entries
+``cpl.merge_7``                   default,lean  a CQ burst that carries 7 entries
+``cpl.merge_8``                   default,lean  a CQ burst that carries 8 entries
+``irq.threshold``                 default,lean  an MSI-X message of an aggregating vector with at least the threshold
+                                                of entries waiting
+``irq.time``                      default,lean  an MSI-X message of an aggregating vector with fewer entries waiting,
+                                                sent by its timer
+``sgl.data_block``                default       an SGL Data Block descriptor in a fetched entry or in a segment that
+                                                the controller reads
+``sgl.bit_bucket``                default       an SGL Bit Bucket descriptor in a fetched entry or in a segment that
+                                                the controller reads
+``sgl.segment``                   default       an SGL Segment descriptor in a fetched entry or in a segment that the
+                                                controller reads
+``sgl.last_segment``              default       an SGL Last Segment descriptor in a fetched entry or in a segment that
+                                                the controller reads
+``pi.type{1,2,3}.prinfo_{0..f}``  default       a Read or Write on a namespace of each PI type with each PRINFO value
+                                                (48 bins)
+``pi.none.prchk``                 default       a Read or Write with a PRCHK bit on a namespace without PI
+``pi.none.pract``                 default       a Read or Write with PRACT alone on a namespace without PI
+================================  ============  ======================================================================
+
 Targets
 -------
 

@@ -2,9 +2,10 @@
 """Build and run the tests listed in dv/tests.txt."""
 
 import argparse
-import concurrent.futures
 import fnmatch
 import hashlib
+import heapq
+import json
 import os
 import re
 import shutil
@@ -22,10 +23,13 @@ KINDS = ("sv", "cpp")
 LEAN_DEFINE = "+define+KH_LEAN_BUILD"
 PASS_LINE = "TEST PASSED"
 DEFAULT_TIMEOUT = 300
-BUILD_TIMEOUT = 1200
+BUILD_TIMEOUT = 2400
 SIM_FLAGS = ["--timing", "--assert", "-Wno-fatal", "-x-assign", "unique", "-x-initial", "unique",
              "--timescale", "1ns/1ps"]
 RUN_FLAGS = ["+verilator+rand+reset+2"]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_FILE = "coverage.dat"
+MANIFEST = "coverage_runs.json"
 
 
 class TableError(Exception):
@@ -149,16 +153,17 @@ def expand_sources(test, rtl_dir):
 class Builder:
     """Build each distinct configuration once, whatever number of tests share it."""
 
-    def __init__(self, build_dir, rtl_dir, build_jobs):
+    def __init__(self, build_dir, rtl_dir, build_jobs, coverage):
         self.build_dir = build_dir
         self.rtl_dir = rtl_dir
         self.build_jobs = build_jobs
+        self.coverage = coverage
         self.lock = threading.Lock()
         self.results = {}
 
     def key(self, test):
         text = "\0".join([test.kind, test.build, test.top, *test.sources, *test.build_args,
-                          self.rtl_dir or ""])
+                          self.rtl_dir or "", "coverage" if self.coverage else ""])
         return f"{test.top}-{test.build}-{hashlib.sha1(text.encode()).hexdigest()[:10]}"
 
     def get(self, test):
@@ -189,7 +194,8 @@ class Builder:
                 log.write("missing sources: " + " ".join(missing) + "\n")
             return None, "MISSING", log_path
         binary = os.path.join(out, "V" + test.top)
-        command = ["verilator", *SIM_FLAGS, "--build-jobs", str(self.build_jobs),
+        command = ["verilator", *SIM_FLAGS, *(COVERAGE_FLAGS if self.coverage else []),
+                   "--build-jobs", str(self.build_jobs),
                    "--MAKEFLAGS", "OPT_FAST=-O1", "--MAKEFLAGS", "OPT_SLOW=-O0",
                    "--MAKEFLAGS", "OPT_GLOBAL=-O1",
                    "-Mdir", out, "--top-module", test.top, "-o", "V" + test.top]
@@ -206,13 +212,17 @@ class Builder:
         with open(log_path, "w") as log:
             log.write(" ".join(command) + "\n")
             log.flush()
+            process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                       start_new_session=True)
             try:
-                result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                        timeout=BUILD_TIMEOUT, start_new_session=True)
+                process.wait(timeout=BUILD_TIMEOUT)
             except subprocess.TimeoutExpired:
+                # Stop the compilers of the build as well
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
                 log.write(f"\nbuild stopped after {BUILD_TIMEOUT} s\n")
                 return None, "BUILD_TIMEOUT", log_path
-        if result.returncode != 0 or not os.path.isfile(binary):
+        if process.returncode != 0 or not os.path.isfile(binary):
             return None, "BUILD_ERROR", log_path
         return binary, "BUILT", log_path
 
@@ -227,6 +237,11 @@ def run_test(test, builder, build_dir):
     os.makedirs(out, exist_ok=True)
     log_path = os.path.join(out, "run.log")
     command = [binary, *RUN_FLAGS, f"+verilator+seed+{test.seed}", *test.run_args]
+    if builder.coverage:
+        coverage_path = os.path.join(out, COVERAGE_FILE)
+        if os.path.exists(coverage_path):
+            os.remove(coverage_path)
+        command.append(f"+verilator+coverage+file+{coverage_path}")
     with open(log_path, "w") as log:
         log.write(" ".join(command) + "\n")
         log.flush()
@@ -251,6 +266,120 @@ def run_test(test, builder, build_dir):
     return "PASS", time.time() - start, log_path
 
 
+class Scheduler:
+    """A pool of workers that always takes the task of lowest rank first."""
+
+    def __init__(self, jobs):
+        self.jobs = max(1, jobs)
+        self.heap = []
+        self.count = 0
+        self.open = 0
+        self.cond = threading.Condition()
+
+    def push(self, rank, task):
+        with self.cond:
+            heapq.heappush(self.heap, (rank, self.count, task))
+            self.count += 1
+            self.open += 1
+            self.cond.notify()
+
+    def worker(self):
+        while True:
+            with self.cond:
+                while not self.heap and self.open:
+                    self.cond.wait()
+                if not self.heap:
+                    return
+                _, _, task = heapq.heappop(self.heap)
+            try:
+                task()
+            finally:
+                with self.cond:
+                    self.open -= 1
+                    self.cond.notify_all()
+
+    def run(self):
+        threads = [threading.Thread(target=self.worker) for _ in range(self.jobs)]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
+
+
+def schedule(tests, builder, build_dir, jobs, report):
+    """Build every configuration, largest first, and run each test as soon as its build is done.
+
+    A test that is ready goes ahead of a build that has not started, and the longest tests (by time-out) go
+    first, so that a long top-level test does not begin at the end.
+    """
+    groups = {}
+    for test in tests:
+        groups.setdefault(builder.key(test), []).append(test)
+    pool = Scheduler(jobs)
+    lock = threading.Lock()
+
+    def run_one(test):
+        try:
+            status, seconds, log_path = run_test(test, builder, build_dir)
+        except Exception as error:  # a runner fault counts against the test
+            status, seconds, log_path = f"ERROR ({error})", 0.0, "-"
+        with lock:
+            report(test, status, seconds, log_path)
+
+    def build_group(members):
+        start = time.time()
+        try:
+            binary, status, log_path = builder.get(members[0])
+        except Exception as error:
+            binary, status, log_path = None, f"ERROR ({error})", "-"
+        if binary is None:
+            with lock:
+                for test in members:
+                    report(test, status, time.time() - start, log_path)
+            return
+        with lock:
+            print(f"run_tests: built {os.path.basename(os.path.dirname(binary))} in "
+                  f"{time.time() - start:.0f} s", flush=True)
+        for test in members:
+            pool.push((0, -test.timeout), lambda test=test: run_one(test))
+
+    for members in groups.values():
+        weight = sum(t.timeout for t in members) * (4 if members[0].kind == "cpp" else 1)
+        pool.push((1, -weight), lambda members=members: build_group(members))
+    pool.run()
+
+
+def source_digest():
+    """Hash the files that decide a test result, to tell whether coverage data is current."""
+    digest = hashlib.sha1()
+    for folder in ("rtl", "dv"):
+        for base, dirs, files in os.walk(os.path.join(ROOT, folder)):
+            dirs.sort()
+            for name in sorted(files):
+                path = os.path.join(base, name)
+                digest.update(os.path.relpath(path, ROOT).encode() + b"\0")
+                with open(path, "rb") as handle:
+                    digest.update(handle.read())
+    return digest.hexdigest()
+
+
+def whole_table(args):
+    return not args.patterns and not args.build and not args.rtl_dir and os.path.abspath(args.table) == TABLE
+
+
+def write_manifest(build_dir, digest, tests, results):
+    """List the coverage file of every run, for make coverage to merge."""
+    runs = {}
+    for test in tests:
+        status, _, log_path = results[test.label]
+        path = os.path.join(os.path.dirname(log_path), COVERAGE_FILE) if log_path != "-" else ""
+        runs[test.label] = {"build": test.build, "status": status,
+                            "coverage": path if path and os.path.isfile(path) else ""}
+    manifest = {"digest": digest, "whole_table": True, "runs": runs}
+    with open(os.path.join(build_dir, MANIFEST), "w") as handle:
+        json.dump(manifest, handle, indent=1)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("patterns", nargs="*", help="test names or glob patterns (default: all)")
@@ -260,6 +389,8 @@ def main():
     parser.add_argument("--rtl-dir", help="use this folder in place of rtl/ in every source list")
     parser.add_argument("--results", help="write one line per test here: label, status, seconds")
     parser.add_argument("--list", action="store_true", help="list the tests and stop")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and branch coverage and keep each run's coverage file")
     parser.add_argument("--table", default=TABLE, help="test table (default: dv/tests.txt)")
     parser.add_argument("--known", default=KNOWN,
                         help="known-issues page (default: doc/known_issues.rst)")
@@ -282,7 +413,7 @@ def main():
     tests = all_tests
     if args.patterns:
         tests = [t for t in tests
-                 if any(fnmatch.fnmatch(t.name, p) or fnmatch.fnmatch(t.label, p)
+                 if any(t.label == p or fnmatch.fnmatch(t.name, p) or fnmatch.fnmatch(t.label, p)
                         for p in args.patterns)]
         if not tests:
             print(f"run_tests: no test matches {' '.join(args.patterns)}")
@@ -310,27 +441,25 @@ def main():
         return test.name in known or test.label in known
 
     # Run
-    print(f"run_tests: {len(tests)} tests, {jobs} at a time, output in {build_dir}", flush=True)
-    builder = Builder(build_dir, rtl_dir, build_jobs)
+    print(f"run_tests: {len(tests)} tests, {jobs} at a time, output in {build_dir}"
+          f"{', with coverage' if args.coverage else ''}", flush=True)
+    digest = source_digest() if args.coverage else None
+    builder = Builder(build_dir, rtl_dir, build_jobs, args.coverage)
     results = {}
     done = 0
-    print_lock = threading.Lock()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
-        futures = {pool.submit(run_test, t, builder, build_dir): t for t in tests}
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            try:
-                status, seconds, log_path = future.result()
-            except Exception as error:  # a runner fault counts against the test
-                status, seconds, log_path = f"ERROR ({error})", 0.0, "-"
-            results[test.label] = (status, seconds, log_path)
-            done += 1
-            note = " (known issue)" if is_known(test) else ""
-            with print_lock:
-                print(f"[{done:3d}/{len(tests)}] {status:13s} {test.label:40s} {seconds:7.1f} s"
-                      f"{note}", flush=True)
-                if status != "PASS":
-                    print(f"          log: {os.path.relpath(log_path, ROOT)}")
+
+    def report(test, status, seconds, log_path):
+        nonlocal done
+        results[test.label] = (status, seconds, log_path)
+        done += 1
+        note = " (known issue)" if is_known(test) else ""
+        print(f"[{done:3d}/{len(tests)}] {status:13s} {test.label:40s} {seconds:7.1f} s{note}", flush=True)
+        if status != "PASS":
+            print(f"          log: {os.path.relpath(log_path, ROOT)}")
+
+    schedule(tests, builder, build_dir, jobs, report)
+    if args.coverage and whole_table(args):
+        write_manifest(build_dir, digest, tests, results)
 
     # Summary
     passed = failed = 0

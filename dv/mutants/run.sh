@@ -81,6 +81,10 @@ echo "mutants: ${#ids[@]} rows to run, $jobs at a time"
 rm -rf "$out"
 mkdir -p "$out"
 
+# Share one compiler cache with make test, so that the Verilator runtime is
+# compiled once for every copy
+export CCACHE_DIR="${CCACHE_DIR:-$root/$build_dir/tests/ccache}"
+
 # Run one test against one copy of rtl/ and print its status
 run_test() {
   local work="$1" test="$2"
@@ -99,18 +103,28 @@ run_test() {
   fi
 }
 
-# Check that every test passes without a fault
+# Check that every test passes without a fault. The baselines run on rtl/
+# itself, in the build folder and coverage builds of make test, so they reuse
+# its builds when it has run.
 declare -A baseline
 for id in "${ids[@]}"; do
-  baseline[${row_test[$id]}]=1
+  test="${row_test[$id]}"
+  [[ "$test" =~ \[(default|lean)\]$ ]] || test="$test[default]"
+  baseline[$test]=1
 done
+mkdir -p "$out/baseline"
+if [[ "$source_root" == "$root" ]]; then
+  base_args=(--coverage --build-dir "$build_dir")
+else
+  cp -r "$source_root/rtl" "$out/baseline/rtl"
+  base_args=(--build-dir "$out/baseline" --rtl-dir "$out/baseline/rtl")
+fi
+KH_TEST_JOBS="$jobs" "$python" dv/run_tests.py --table "$test_table" "${base_args[@]}" \
+  --results "$out/baseline/results.tsv" "${!baseline[@]}" >"$out/baseline/run_tests.log" 2>&1
 base_failed=0
 for test in "${!baseline[@]}"; do
-  work="$out/baseline/$test"
-  mkdir -p "$work"
-  cp -r "$source_root/rtl" "$work/rtl"
-  status="$(run_test "$work" "$test")"
-  echo "mutants: baseline $test: $status"
+  status="$(awk -F'\t' -v label="$test" '$1 == label { print $2 }' "$out/baseline/results.tsv" 2>/dev/null)"
+  echo "mutants: baseline $test: ${status:-NO_RESULT}"
   if [[ "$status" != "PASS" ]]; then
     base_failed=1
   fi

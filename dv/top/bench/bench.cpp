@@ -14,7 +14,8 @@ Bench::Bench(DutPort& dut_port, uint64_t seed, bool lean_build)
       msix(rng),
       driver(rng, host, backend, bar, model),
       fw(apb, driver, host, model),
-      lean(lean_build) {
+      lean(lean_build),
+      cover(*this) {
   model.config().lean = lean_build;
 
   // Wire the observers
@@ -29,6 +30,7 @@ Bench::Bench(DutPort& dut_port, uint64_t seed, bool lean_build)
   };
   bar.on_w = [this](uint64_t c, uint16_t address, uint32_t value) {
     driver.bar_w(c, address, value);
+    cover.bar_write(address, value);
     if (address >= 0x1000 && address < 0x1000 + 8 * 129 && !(address & 4)) {
       last_sq_doorbell_w = c;
       sq_doorbell_armed = (clk_en_prev & 1) == 0;
@@ -93,6 +95,7 @@ void Bench::step() {
     apb.sample(cycle, pins.apb);
     msix.sample(cycle, pins.msix);
   }
+  cover.sample();
 
   // Clock enables: doorbell to the kh_sqarb request, and all low after the last completion
   const uint16_t clk_en = pins.ctrl.clk_en;

@@ -7,6 +7,7 @@
 
 #include "backend.h"
 #include "bench_core.h"
+#include "cover.h"
 #include "driver.h"
 #include "firmware.h"
 #include "host_mem.h"
@@ -62,6 +63,9 @@ class Bench {
   uint64_t last_sq_doorbell_w = 0;
   bool sq_doorbell_armed = false;
   std::vector<uint64_t> doorbell_latency;
+
+  // Declared last, so that it writes the coverage file before the models go
+  PlanCover cover;
 
   void step();
   bool run_until(const std::function<bool()>& done, uint64_t limit, const char* what);

@@ -123,6 +123,7 @@ class Driver {
 
   // Queues
   QueueState& queue(uint16_t id) { return queues_[id]; }
+  const std::map<uint16_t, QueueState>& queues() const { return queues_; }
   void define_queue(uint16_t id, uint16_t sq_size, uint16_t cq_size, uint16_t cqid, uint16_t vector);
   uint64_t alloc_queue_memory(uint32_t bytes);
 

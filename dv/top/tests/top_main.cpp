@@ -8,6 +8,7 @@
 #include "Vkh_nvme.h"
 #include "bench.h"
 #include "fake_nvme.h"
+#include "top_cover.h"
 #include "top_tests.h"
 #include "verilated.h"
 
@@ -201,9 +202,11 @@ int main(int argc, char** argv) {
 #endif
 
   const kh::TopTest* test = kh::find_test(name);
+  if (!test) test = kh::find_cover_test(name);
   if (!test) {
     std::printf("unknown test '%s'; the tests are:\n", name.c_str());
     kh::list_tests();
+    kh::list_cover_tests();
     std::printf("TEST FAILED\n");
     return 1;
   }

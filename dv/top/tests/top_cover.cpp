@@ -1,0 +1,315 @@
+// kh_nvme tests that close coverage
+
+#include "top_cover.h"
+
+#include <cstring>
+
+namespace kh {
+namespace {
+
+constexpr uint32_t CcEnable = 1;
+constexpr uint32_t CcQueueSizes = (6u << 16) | (4u << 20);
+constexpr uint32_t MsixAddressBase = 0xFEE00000;
+constexpr uint32_t MsixDataBase = 0x4000;
+constexpr uint16_t AdminSize = 32;
+
+uint32_t bar_read(Bench& b, uint16_t address) {
+  uint32_t value = 0;
+  bool done = false;
+  b.bar.read32(address, [&](uint64_t, uint32_t v) {
+    value = v;
+    done = true;
+  });
+  b.run_until([&] { return done; }, 20000, "BAR0 read");
+  return value;
+}
+
+void bar_write(Bench& b, uint16_t address, uint32_t value) {
+  bool done = false;
+  b.bar.write32(address, value, [&](uint64_t) { done = true; });
+  b.run_until([&] { return done; }, 20000, "BAR0 write");
+}
+
+void bar_write64(Bench& b, uint16_t address, uint64_t value) {
+  bool done = false;
+  b.bar.write64(address, value, [&](uint64_t) { done = true; });
+  b.run_until([&] { return done; }, 20000, "BAR0 write");
+}
+
+bool admin(Bench& b, uint8_t opcode, uint32_t cdw10, uint32_t cdw11, uint64_t prp1) {
+  Pending p;
+  p.admin = true;
+  p.command.opcode = opcode;
+  p.command.cid = b.driver.next_cid();
+  std::memset(p.sqe.data(), 0, 64);
+  p.sqe[0] = opcode;
+  for (int i = 0; i < 4; ++i) {
+    p.sqe[40 + i] = uint8_t(cdw10 >> (8 * i));
+    p.sqe[44 + i] = uint8_t(cdw11 >> (8 * i));
+  }
+  for (int i = 0; i < 8; ++i) p.sqe[24 + i] = uint8_t(prp1 >> (8 * i));
+  bool done = false;
+  Completion got;
+  p.done = [&](const Completion& c) {
+    got = c;
+    done = true;
+  };
+  if (!b.driver.submit(0, std::move(p))) {
+    Checker::get().fail(b.cycle, "admin SQ full");
+    return false;
+  }
+  if (!b.run_until([&] { return done; }, 400000, "admin completion")) return false;
+  if (!got.status.ok()) {
+    Checker::get().fail(b.cycle, format("admin opcode %02x: status %s", opcode, got.status.text().c_str()));
+    return false;
+  }
+  return true;
+}
+
+void program_vector(Bench& b, uint16_t vector) {
+  const uint16_t entry = uint16_t(RegMsixTable + 16 * vector);
+  bar_write(b, entry, MsixAddressBase + 0x10 * vector);
+  bar_write(b, uint16_t(entry + 4), 0);
+  bar_write(b, uint16_t(entry + 8), MsixDataBase + vector);
+  bar_write(b, uint16_t(entry + 12), 0);
+  IrqCheck::Vector& v = b.irq.vectors[vector];
+  v.address = MsixAddressBase + 0x10 * vector;
+  v.data = MsixDataBase + vector;
+}
+
+// Reset, namespaces, admin queue, enable and I/O queue pair 1 (256 entries, vector 1)
+bool bring_up(Bench& b, const std::array<NsFormat, 8>& ns) {
+  b.phase("reset and bring-up");
+  b.irq.vectors.clear();
+  b.irq.cq_vector.clear();
+  b.reset();
+  b.model.config().ns = ns;
+  if (b.lean) {
+    for (auto& f : b.model.config().ns) {
+      if (f.meta_bytes) f.valid = false;
+    }
+  }
+  if (!b.fw.set_namespaces()) {
+    Checker::get().fail(b.cycle, "firmware could not set the namespaces");
+    return false;
+  }
+  program_vector(b, 0);
+  program_vector(b, 1);
+  b.driver.define_queue(0, AdminSize, AdminSize, 0, 0);
+  b.irq.cq_vector[0] = 0;
+  const QueueState& admin_queue = b.driver.queue(0);
+  bar_write(b, RegAqa, (uint32_t(AdminSize - 1) << 16) | (AdminSize - 1u));
+  bar_write64(b, RegAsq, admin_queue.sq_base);
+  bar_write64(b, RegAcq, admin_queue.cq_base);
+  bar_write(b, RegCc, CcEnable | CcQueueSizes);
+  uint32_t csts = 0;
+  for (int i = 0; i < 400 && !(csts & 3); ++i) {
+    b.run(64);
+    csts = bar_read(b, RegCsts);
+  }
+  if (!(csts & 1) || (csts & 2)) {
+    Checker::get().fail(b.cycle, format("CSTS %08x after enable", csts));
+    return false;
+  }
+  constexpr uint16_t Size = 256;
+  b.driver.define_queue(1, Size, Size, 1, 1);
+  const QueueState& q = b.driver.queue(1);
+  if (!admin(b, AdmCreateCq, (uint32_t(Size - 1) << 16) | 1, (1u << 16) | 3, q.cq_base)) return false;
+  if (!admin(b, AdmCreateSq, (uint32_t(Size - 1) << 16) | 1, (1u << 16) | 1, q.sq_base)) return false;
+  b.irq.cq_vector[1] = 1;
+  return true;
+}
+
+std::array<NsFormat, 8> formats() {
+  std::array<NsFormat, 8> ns{};
+  ns[0] = {true, 512, 0, 0, 1u << 22};
+  ns[1] = {true, 4096, 0, 0, 1u << 19};
+  ns[2] = {true, 512, 8, 1, 1u << 20};
+  ns[3] = {true, 512, 8, 2, 1u << 20};
+  ns[4] = {true, 512, 8, 3, 1u << 20};
+  ns[5] = {true, 512, 8, 0, 1u << 20};
+  return ns;
+}
+
+// Read or Write through PRPs; the model predicts its status
+Pending transfer(Bench& b, uint8_t opcode, uint32_t nsid, uint64_t slba, uint32_t blocks, uint8_t prinfo,
+                 uint16_t apptag, uint32_t ilbrt) {
+  Pending p;
+  Command& c = p.command;
+  c.opcode = opcode;
+  c.cid = b.driver.next_cid();
+  c.nsid = nsid;
+  c.slba = slba;
+  c.nlb = uint16_t(blocks - 1);
+  c.prinfo = prinfo;
+  c.apptag = apptag;
+  c.appmask = 0xFFFF;
+  c.ilbrt = ilbrt;
+  b.driver.build_pointer(p, b.model.stream_bytes(c), PtrMode::PrpOffset, opcode == OpRead);
+  if (opcode == OpWrite) b.driver.fill_write_stream(p);
+  return p;
+}
+
+bool drain(Bench& b, const char* what) {
+  b.driver.ring_sq(1);
+  return b.run_until([&] { return b.driver.outstanding() == 0; }, 600000, what);
+}
+
+void finish(Bench& b) {
+  b.phase("drain and final checks");
+  b.run(4000);
+  b.driver.final_check(b.cycle, true);
+  b.irq.final_check(b.cycle, false);
+  if (!b.host.idle()) Checker::get().fail(b.cycle, "host memory model still has open bursts");
+  if (!b.backend.idle()) Checker::get().fail(b.cycle, "back end still has requests in flight");
+}
+
+// Every PI type with every PRINFO value, then tag mismatches
+void test_cover_pi(Bench& b) {
+  if (!bring_up(b, formats())) return;
+  for (uint32_t nsid = 3; nsid <= 6 && b.ok(); ++nsid) {
+    b.phase(format("namespace %u, PI type %u, every PRINFO value", nsid, b.model.config().ns[nsid - 1].pi_type));
+    const uint64_t base = 4096 * nsid;
+    for (uint8_t prinfo = 0; prinfo < 16; ++prinfo) {
+      const uint64_t slba = base + 16 * prinfo;
+      b.driver.submit(1, transfer(b, OpWrite, nsid, slba, 9, prinfo, uint16_t(0x1000 + prinfo), uint32_t(slba)),
+                      false);
+    }
+    drain(b, "Writes of every PRINFO");
+    for (uint8_t prinfo = 0; prinfo < 16; ++prinfo) {
+      const uint64_t slba = base + 16 * prinfo;
+      b.driver.submit(1, transfer(b, OpRead, nsid, slba, 9, prinfo, uint16_t(0x1000 + prinfo), uint32_t(slba)),
+                      false);
+    }
+    drain(b, "Reads of every PRINFO");
+  }
+
+  b.phase("application and reference tag mismatches on Reads");
+  for (uint32_t nsid = 3; nsid <= 5 && b.ok(); ++nsid) {
+    const uint64_t slba = 4096 * nsid;
+    b.driver.submit(1, transfer(b, OpRead, nsid, slba, 4, PrchkApp, 0x2222, uint32_t(slba)), false);
+    b.driver.submit(1, transfer(b, OpRead, nsid, slba + 16, 4, PrchkRef, 0x1001, uint32_t(slba + 99)), false);
+    drain(b, "tag mismatches");
+  }
+  finish(b);
+}
+
+// SQE data pointers that break the SGL rules
+void test_cover_sgl(Bench& b) {
+  if (!bring_up(b, formats())) return;
+  b.phase("SGL descriptor errors in the entry");
+  struct Case {
+    const char* what;
+    uint8_t type_byte;
+    uint32_t length_bytes;
+    bool read;
+  };
+  const Case cases[] = {
+      {"reserved descriptor type", 0x50, 4096, false},
+      {"data block with a nonzero subtype", 0x01, 4096, false},
+      {"bit bucket on a Write", 0x10, 4096, false},
+      {"data block shorter than the transfer", 0x00, 2048, false},
+      {"last segment of length 0", 0x30, 0, false},
+      {"segment of a length that is not a multiple of 16", 0x20, 24, true},
+  };
+  for (const Case& k : cases) {
+    b.phase(k.what);
+    Pending p;
+    Command& c = p.command;
+    c.opcode = k.read ? OpRead : OpWrite;
+    c.cid = b.driver.next_cid();
+    c.nsid = 1;
+    c.slba = 300;
+    c.nlb = 7;
+    c.psdt = 1;
+    const uint64_t page = b.driver.alloc_page();
+    p.pages.push_back(page);
+    c.dptr1 = page;
+    c.dptr2 = uint64_t(k.length_bytes) | (uint64_t(k.type_byte) << 56);
+    if (!k.read) b.driver.fill_write_stream(p);
+    b.driver.submit(1, std::move(p), false);
+    drain(b, k.what);
+  }
+  finish(b);
+}
+
+// Each reset kind started while each phase of a command is in progress
+void test_cover_resets(Bench& b) {
+  const char* const kinds[] = {"rst", "flr", "disable"};
+  const char* const phases[] = {"idle", "fetch", "data", "media", "completion"};
+  for (const char* kind : kinds) {
+    for (const char* phase : phases) {
+      if (!b.ok()) return;
+      if (!bring_up(b, formats())) return;
+      const std::string bin = std::string("reset.") + kind + "." + phase;
+      b.phase(format("%s while %s", kind, phase));
+      const uint32_t before = b.cover.count(bin);
+      if (std::strcmp(phase, "idle") != 0) {
+        for (int i = 0; i < 48; ++i) {
+          const uint8_t opcode = i % 2 ? OpRead : OpWrite;
+          b.driver.submit(1, transfer(b, opcode, 1, 2048 * uint64_t(i), 64, 0, 0, 0), false);
+        }
+        b.driver.ring_sq(1);
+      }
+
+      // Start the reset in the first cycle that the phase is open
+      const bool open = b.run_until([&] { return b.cover.phase_open(phase); }, 200000, bin.c_str());
+      if (!open) continue;
+      if (std::strcmp(kind, "rst") == 0) {
+        b.driver.discard_all(false);
+        b.reset();
+      } else if (std::strcmp(kind, "flr") == 0) {
+        b.pins.ctrl.flr_req = true;
+        b.step();
+        b.run_until([&] { return b.pins.ctrl.flr_done; }, 400000, "flr_done_o");
+        b.pins.ctrl.flr_req = false;
+        b.run(16);
+        b.driver.discard_all(false);
+      } else {
+        bar_write(b, RegCc, CcQueueSizes);
+        uint32_t csts = 1;
+        for (int i = 0; i < 2000 && (csts & 1); ++i) {
+          b.run(64);
+          csts = bar_read(b, RegCsts);
+        }
+        if (csts & 1) Checker::get().fail(b.cycle, "CSTS.RDY did not fall");
+        b.run(2000);
+        if (!b.host.idle()) Checker::get().fail(b.cycle, "host bursts still open after CSTS.RDY fell");
+        if (!b.backend.idle()) Checker::get().fail(b.cycle, "media requests still open after CSTS.RDY fell");
+        b.driver.discard_all(true);
+      }
+      if (b.cover.count(bin) == before) std::printf("[%10llu] note: %s closed before the reset started\n",
+                                                    (unsigned long long)b.cycle, phase);
+    }
+  }
+
+  b.phase("traffic after the last reset");
+  if (!bring_up(b, formats())) return;
+  for (int i = 0; i < 32; ++i) {
+    const uint8_t opcode = i % 2 ? OpRead : OpWrite;
+    b.driver.submit(1, transfer(b, opcode, 1, 64 * uint64_t(i), 16, 0, 0, 0), false);
+  }
+  drain(b, "traffic after resets");
+  finish(b);
+}
+
+const TopTest tests[] = {
+    {"cover_pi", test_cover_pi},
+    {"cover_sgl", test_cover_sgl},
+    {"cover_resets", test_cover_resets},
+};
+
+}  // namespace
+
+const TopTest* find_cover_test(const std::string& name) {
+  for (const TopTest& t : tests) {
+    if (name == t.name) return &t;
+  }
+  return nullptr;
+}
+
+void list_cover_tests() {
+  for (const TopTest& t : tests) std::printf("  %s\n", t.name);
+}
+
+}  // namespace kh
