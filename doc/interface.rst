@@ -271,6 +271,9 @@ entry that the host has not released by a CQ head doorbell, so a full CQ waits f
 the other CQs, and I/O fetch from an SQ is limited to the free entries of its CQ, after subtracting commands already
 fetched for that CQ and not yet posted.
 
+A completion write that receives an error response halts its CQ, and a completion for a CQ that does not exist is
+dropped. Window 5 gives the details of both, and window 0 gives the queue checks that keep the second from happening.
+
 Interrupts
 ~~~~~~~~~~
 
@@ -383,8 +386,7 @@ ends with PSLVERR and zero data, and you must repeat it after the clear. Window 
 "kept" means that the value survives every clear, FLR included, and is reset only by ``rst_ni``.
 
 ``fw_irq_o`` is high while a bit of FW_IRQ_STATUS (window 0) is set and enabled in FW_IRQ_ENABLE. Bits 9 to 15 of
-FW_IRQ_STATUS follow the interrupt level of windows 1 to 7, and each is cleared at its own window. Window 6 never
-raises its level.
+FW_IRQ_STATUS follow the interrupt level of windows 1 to 7, and each is cleared at its own window.
 
 Window 0: controller
 ~~~~~~~~~~~~~~~~~~~~
@@ -465,7 +467,7 @@ Window 0: controller
      - QOP_STATUS
      - RO
      - 0
-     - 0 BUSY, 1 ERR.
+     - 0 BUSY, 1 ERR, 6:4 reason of the last refusal (table below).
    * - 040h
      - DB_EVT
      - RO
@@ -524,10 +526,27 @@ once both queues are created. When a shutdown event has been handled, write the 
 CSTS.SHST becomes 10b.
 
 To create or delete a queue, fill QOP_QID, QOP_BASE_LO, QOP_BASE_HI, QOP_SIZE and QOP_ATTR and then write QOP_CMD.
-QOP_STATUS.BUSY stays set until the SQ or CQ unit has taken the configuration. Every QOP_CMD write updates ERR. The
-command is refused, with ERR set and nothing sent, while BUSY is set or the admin queues are being created, for an
-unknown command, for qid 0 or above 128, and for an SQ create whose CQ is 0 or above 128. Base, size and the other
-attributes are not checked, so firmware must check them.
+QOP_STATUS.BUSY stays set until the SQ or CQ unit has taken the configuration. Every QOP_CMD write updates ERR and the
+reason. A refused command sends nothing, and the first reason in the table below that applies is given. Base, size
+and the other attributes are not checked, so firmware must check them.
+
+====== ================================================================ ===========================================
+Reason Refused command                                                  NVMe status for the admin command (SCT/SC)
+====== ================================================================ ===========================================
+0      none, the command was accepted                                   0h/00h Successful Completion
+1      any command while BUSY is set or the admin queues are created    none, repeat it when BUSY is clear
+2      an unknown command, qid 0 or above 128, or an SQ create whose    1h/01h Invalid Queue Identifier
+       CQ is 0 or above 128
+3      an SQ create whose CQ has not been created                       1h/00h Completion Queue Invalid
+4      a CQ create with an interrupt vector above 128                   1h/08h Invalid Interrupt Vector
+5      a CQ delete while an SQ created on that CQ has not been deleted  1h/0Ch Invalid Queue Deletion
+====== ================================================================ ===========================================
+
+QOP_ATTR holds 8 bits of the interrupt vector, so you must refuse a vector above 255 yourself. The created queues
+are tracked from the accepted commands, and every clear removes the I/O queues. Reasons 3 and 5 together keep every
+created SQ bound to a created CQ, so a completion can only name a CQ that exists. Complete a Delete I/O Submission
+Queue command only when INFLIGHT of window 2 shows no command of the SQ, as described there, so that no completion
+of the SQ is still staged when you delete its CQ.
 
 Every refused doorbell beat becomes one event, so a 64-bit beat that fails in both halves gives one event with both
 kinds set. An event that finds the 8-entry queue full is dropped and sets FW_IRQ_STATUS bit 3. Every clear empties
@@ -928,12 +947,12 @@ Window 5: completions
      - STATUS
      - RO, W1C
      - 0
-     - 0 EVT, a halt event is queued. 1 OVF, an event was lost (write 1 to clear).
+     - 0 EVT, an event is queued. 1 OVF, an event was lost (write 1 to clear).
    * - 004h
      - EVENT
      - RO
      - 0
-     - 31 valid, 7:0 CQ id of the oldest halt event.
+     - Oldest event: 31 valid, 23:16 SQ id (kind 1), 8 kind (0 write error halt, 1 completion dropped), 7:0 CQ id.
    * - 008h
      - EVENT_POP
      - WO
@@ -955,10 +974,23 @@ Window 5: completions
      - 0
      - 9:0 completions of CQ q waiting to be written, q = 0 to 128.
 
-A write to EVENT, HALT or PENDING answers PSLVERR, and write strobes are ignored. A CQ is halted when a completion
-write to it receives an error response. Its id is queued as an event (four deep), and the window interrupt level
-is high while an event is queued or OVF is set. An event can name a CQ that is no longer halted when a second write
-failed before you resumed it. A clear empties the events and clears OVF, HALT and PENDING.
+A write to EVENT, HALT or PENDING answers PSLVERR, and write strobes are ignored. Events are queued four deep, and the
+window interrupt level is high while an event is queued or OVF is set. A clear empties the events and clears OVF,
+HALT and PENDING.
+
+A CQ is halted when a completion write to it receives an error response, and its id is queued as an event of kind 0.
+The tags of the failed burst are returned although its entries were not written, and bursts of the CQ that were
+already granted still complete. The entries reserved by the failed burst stay reserved in the pointer file (PTR_CQ
+shows them), and later completions of the CQ stay staged (PENDING counts them). The CC.EN and FLR drains do not wait
+for a halted CQ. Their clear discards the staged entries, frees their tags with all others and removes the
+reservation with the I/O queues, so the way to recover is a controller reset by the host. If you write RESUME
+instead, the staged entries are posted behind the reserved ones, which are never written, so the host cannot use
+that CQ afterwards. An event can name a CQ that is no longer halted when a second write failed before you resumed
+it.
+
+A completion that names a CQ that has not been created (see the queue operations of window 0) is dropped. Its tag
+and SQ count are returned as if its entry had been written, it counts as one posted entry of that CQ for the fetch
+limit, and an event of kind 1 names the CQ and the SQ.
 
 Window 6: interrupts
 ~~~~~~~~~~~~~~~~~~~~
@@ -989,10 +1021,30 @@ Window 6: interrupts
      - 0
      - Bit v mod 32 of word i = v / 32 disables aggregation for vector v, i = 0 to 4. Bits above vector 128
        read 0.
+   * - 040h
+     - STATUS
+     - RO, W1C
+     - 0
+     - 0 EVT, an event is queued. 1 OVF, an event was lost (write 1 to clear).
+   * - 044h
+     - EVENT
+     - RO
+     - 0
+     - 31 valid, 7:0 interrupt vector of the oldest event.
+   * - 048h
+     - EVENT_POP
+     - WO
+     - n/a
+     - Any write removes the oldest event.
 
-A write to MSG_COUNT answers PSLVERR. THR is written only when byte 0 is strobed and TIME only when bytes 2 and 3
-are both strobed. CD ignores the strobes. A THR of 0 sends a message for every completion burst. Vector 0 and every
-vector with its CD bit set are never aggregated.
+A write to MSG_COUNT or EVENT answers PSLVERR. THR is written only when byte 0 is strobed and TIME only when bytes 2
+and 3 are both strobed. CD and the event registers ignore the strobes. A THR of 0 sends a message for every
+completion burst. Vector 0 and every vector with its CD bit set are never aggregated.
+
+An interrupt event that names a vector above 128 is not counted and sends no message. Its vector is queued as an
+event (four deep), and the window interrupt level is high while an event is queued or OVF is set. Such an event can
+only come from a CQ created with a vector above 128, which window 0 refuses. A clear empties the events and clears
+OVF.
 
 Window 7: power management
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1089,4 +1141,7 @@ back-end accesses to two slots                                  independent
 back-end access and host-side access to one slot                cannot meet: a slot belongs to one side at a time
 firmware staging access and a port access to one bank           both complete, order free
 abort of a command that completes at the same time              either aborted or not aborted, never another tag
+Delete I/O CQ and a completion for that CQ                      cannot meet: the delete is refused while an SQ
+                                                                of the CQ exists
+CQ write error and later completions of that CQ                 staged until RESUME or discarded by the clear
 =============================================================== ==============================================

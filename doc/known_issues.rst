@@ -59,9 +59,11 @@ Features not built
      - Every unit now runs at the top level, so CI should also run ``make coverage`` (90% of lines and branches,
        the test plan's cover points) and ``make formal`` (SymbiYosys proofs with SVA twins). Neither target exists.
    * - Top-level tests of some scenarios
-     - No top-level test covers the SQ fetch and CQ write SLVERR halts, shutdown, quiesce by the firmware bit,
-       ``dft_test_en_i``, the buffer slave's SLVERR cases, per-vector MSI-X masks and the PBA, or stale-epoch
-       refusals. Each top-level test runs on one seed only.
+     - No top-level test covers the SQ fetch SLVERR halt, the RESUME of a halted CQ, shutdown, quiesce by the
+       firmware bit, ``dft_test_en_i``, the buffer slave's SLVERR cases, or stale-epoch refusals. A completion
+       for a CQ that does not exist, and an interrupt event for a vector above 128, are checked in the ``cpl``
+       and ``irq`` unit tests only, because the queue checks of window 0 keep both from happening at the top
+       level. Each top-level test runs on one seed only.
    * - Module size
      - kh_ptrwalk_walker (about 1,150 lines), kh_dmard (about 930) and kh_media (about 660) are not split at about
        600 lines of logic.
@@ -85,10 +87,9 @@ Weaknesses found by reasoning
    * - kh_sqarb
      - An SQ whose CQ has no credit is retried every 64 cycles, so the unit's clock stays on while a CQ is full.
    * - kh_cpl
-     - A completion for a CQ that was never created is staged forever and its tag never returns. After a CQ write
-       SLVERR the reserved entries stay reserved.
-   * - kh_irq
-     - An interrupt event with a vector of 129 or more is dropped without a report.
+     - After a CQ write error, the entries reserved by the failed burst are never written. If firmware writes
+       RESUME instead of resetting the controller, the later entries of that CQ are posted behind a gap that the
+       host cannot pass, which is why the specification leaves the CQ unusable until a controller reset.
    * - kh_cmdctx
      - The enable epoch is 8 bits, so a stale operation from exactly 256 clears earlier would be accepted. An abort of
        an admin command is reported as not aborted, so firmware must abort admin commands itself.

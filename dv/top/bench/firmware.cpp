@@ -105,7 +105,11 @@ void Firmware::step(uint64_t cycle, bool irq) {
   apb_.read(fwreg::CplEvent, [this](uint64_t c, uint32_t value, bool error) {
     if (error) Checker::get().fail(c, "firmware: PSLVERR on the kh_cpl EVENT register");
     if (value >> 31) {
-      ++cq_halts;
+      // Bit 8: a completion dropped for a CQ that does not exist, else a write error halt
+      if (value & 0x100)
+        ++cq_drops;
+      else
+        ++cq_halts;
       apb_.write(fwreg::CplEventPop, 1);
     }
   });
@@ -201,6 +205,11 @@ void Firmware::serve(const AdminEntry& entry) {
       }
       return;
     case AdmCreateCq:
+      // QOP_ATTR carries 8 bits of the vector, so a larger one is refused here
+      if ((cdw11 >> 16) > 0xFF) {
+        complete(entry, 0, Status{1, 0x08});
+        return;
+      }
       queue_op(entry, 3, ((cdw11 >> 16) & 0xFF) << 8 | ((cdw11 >> 1) & 1) << 16);
       return;
     case AdmCreateSq:
@@ -234,7 +243,11 @@ void Firmware::queue_op(const AdminEntry& entry, uint32_t command, uint32_t attr
   apb_.write(fwreg::QopCmd, command);
   poll_until(fwreg::QopStatus, [](uint32_t v) { return !(v & 1); }, [this, entry, command, qid](uint32_t v) {
     if (v & 2) {
-      complete(entry, 0, Status{1, 0x01});
+      // QOP_STATUS reason: 1 busy, 2 queue identifier, 3 CQ missing, 4 interrupt vector, 5 SQ still bound
+      const uint32_t reason = (v >> 4) & 7;
+      const Status refused[] = {Status{1, 0x01}, st::InternalError, Status{1, 0x01}, Status{1, 0x00},
+                                Status{1, 0x08}, Status{1, 0x0C}, st::InternalError, st::InternalError};
+      complete(entry, 0, refused[reason]);
       return;
     }
     if (command != 2) {

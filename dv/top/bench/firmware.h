@@ -87,6 +87,8 @@ constexpr uint16_t CplResume = 0x500C;
 constexpr uint16_t IrqCoalesce = 0x6000;
 constexpr uint16_t IrqMsgCount = 0x6004;
 inline uint16_t irq_cd(unsigned word) { return uint16_t(0x6010 + 4 * word); }
+constexpr uint16_t IrqStatus = 0x6040;
+constexpr uint16_t IrqEvent = 0x6044;
 }  // namespace fwreg
 
 struct AdminEntry {
@@ -108,6 +110,7 @@ class Firmware {
   unsigned doorbell_events = 0;
   unsigned fetch_halts = 0;
   unsigned cq_halts = 0;
+  unsigned cq_drops = 0;
   unsigned admin_served = 0;
   unsigned aer_held = 0;
   std::vector<uint8_t> identify_data;  // last Identify data sent to the host

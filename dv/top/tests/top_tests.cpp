@@ -1300,6 +1300,259 @@ void test_bank_ratio(Bench& b) {
   finish(b);
 }
 
+// Wait for CSTS.RDY to reach the given value
+bool wait_ready(Bench& b, bool ready, int polls) {
+  uint32_t csts = ready ? 0 : 1;
+  for (int i = 0; i < polls && bool(csts & 1) != ready; ++i) {
+    b.run(64);
+    csts = bar_read(b, RegCsts);
+  }
+  return bool(csts & 1) == ready;
+}
+
+// Submit commands on a queue without waiting for them
+void submit_batch(Bench& b, uint16_t q, unsigned count, uint64_t lba_base) {
+  Traffic t;
+  t.max_blocks = 16;
+  t.lba_base = lba_base;
+  uint64_t lba = lba_base;
+  for (unsigned i = 0; i < count; ++i) {
+    Pending p;
+    if (make_command(b, t, lba, p)) b.driver.submit(q, std::move(p), false);
+  }
+  b.driver.ring_sq(q);
+}
+
+// CQ write SLVERR in mid-traffic, then a controller disable that must drain
+void test_cq_write_error(Bench& b) {
+  Setup s;
+  s.queues = {{1, 128, 128, 1, 2}, {2, 128, 128, 2, 2}};
+  if (!bring_up(b, s)) return;
+  Checker& check = Checker::get();
+  b.phase("traffic on both queues, then every CQ 1 write answered with SLVERR");
+  submit_batch(b, 1, 60, 0);
+  submit_batch(b, 2, 60, 30000);
+  b.run_until([&] { return b.driver.stats.completed >= 20; }, 400000, "first completions");
+  const uint64_t cq1_base = b.driver.queue(1).cq_base;
+  b.host.errors.push_back({cq1_base, 16ull * 128, false, true});
+  if (!b.run_until([&] { return b.fw.cq_halts >= 1; }, 400000, "CQ write error event")) return;
+  std::printf("[%10llu] CQ 1 halted after %llu completions\n", (unsigned long long)b.cycle,
+              (unsigned long long)b.driver.stats.completed);
+
+  b.phase("the halted CQ shows in HALT0 and keeps entries staged, CQ 2 still completes");
+  bool error = false;
+  const uint32_t halt0 = apb_access(b, false, 0x5020, 0, 0, &error);
+  if (error || !(halt0 & 2))
+    check.fail(b.cycle, format("kh_cpl HALT0 %08x (error %d), expected CQ 1 halted", halt0, error));
+  b.run_until([&] { return b.driver.outstanding(2) == 0; }, 600000, "CQ 2 completions while CQ 1 is halted");
+  if (b.driver.outstanding(1) == 0) check.fail(b.cycle, "no command of SQ 1 left behind the halted CQ");
+  const uint32_t pending1 = apb_access(b, false, uint16_t(0x5400 + 4), 0, 0, &error);
+  // The failed entries stay reserved: the reserved tail is ahead of every entry the host could release
+  apb_access(b, true, 0x0050, 1, 0xF, &error);
+  const uint32_t ptr_cq = apb_access(b, false, 0x0058, 0, 0, &error);
+  const QueueState& cq1 = b.driver.queue(1);
+  if ((ptr_cq >> 16) != cq1.write_slot)
+    check.fail(b.cycle, format("CQ 1 reserved tail %u, expected %u with the failed entries", ptr_cq >> 16,
+                               cq1.write_slot));
+  std::printf("[%10llu] %zu commands of SQ 1 open, PENDING(1) = %u, CQ 1 head %u, reserved tail %u\n",
+              (unsigned long long)b.cycle, b.driver.outstanding(1), pending1 & 0x3FF, ptr_cq & 0xFFFF, ptr_cq >> 16);
+  b.host.errors.clear();
+
+  b.phase("CC.EN 1 to 0 drains with CQ 1 halted");
+  bar_write(b, RegCc, CcQueueSizes);
+  if (!wait_ready(b, false, 2000)) {
+    check.fail(b.cycle, "CSTS.RDY did not fall: the drain hangs behind the halted CQ");
+    return;
+  }
+  b.run(2000);
+  if (!b.host.idle()) check.fail(b.cycle, "host bursts still open after CSTS.RDY fell");
+  if (!b.backend.idle()) check.fail(b.cycle, "media requests still open after CSTS.RDY fell");
+  const uint32_t halt_after = apb_access(b, false, 0x5020, 0, 0, &error);
+  const uint32_t pending_after = apb_access(b, false, uint16_t(0x5400 + 4), 0, 0, &error);
+  const uint32_t ptr_after = apb_access(b, false, 0x0058, 0, 0, &error);
+  if (halt_after || pending_after || ptr_after)
+    check.fail(b.cycle, format("after the clear HALT0 %08x PENDING(1) %u PTR_CQ(1) %08x, expected zeros", halt_after,
+                               pending_after, ptr_after));
+  if (b.fw.cq_drops) check.fail(b.cycle, format("%u completions dropped for a missing CQ", b.fw.cq_drops));
+  b.driver.discard_all(true);
+
+  b.phase("enable again, both queues run");
+  bar_write(b, RegCc, CcEnable | CcQueueSizes);
+  if (!wait_ready(b, true, 400)) {
+    check.fail(b.cycle, "CSTS.RDY did not rise after the second enable");
+    return;
+  }
+  for (const QueueSpec& q : s.queues) create_queue(b, q);
+  Traffic t;
+  t.queues = {1, 2};
+  t.commands = 200;
+  t.depth = 32;
+  run_traffic(b, t);
+
+  b.phase("CQ 2 write error, then an FLR drains with CQ 2 halted");
+  const unsigned halts = b.fw.cq_halts;
+  submit_batch(b, 1, 40, 0);
+  submit_batch(b, 2, 40, 30000);
+  b.run_until([&] { return b.driver.stats.completed >= 10; }, 400000, "first completions");
+  b.host.errors.push_back({b.driver.queue(2).cq_base, 16ull * 128, false, true});
+  if (!b.run_until([&] { return b.fw.cq_halts > halts; }, 400000, "CQ 2 write error event")) return;
+  b.run_until([&] { return b.driver.outstanding(1) == 0; }, 600000, "CQ 1 completions while CQ 2 is halted");
+  b.host.errors.clear();
+  b.pins.ctrl.flr_req = true;
+  if (!b.run_until([&] { return b.pins.ctrl.flr_done; }, 400000, "flr_done_o with CQ 2 halted")) return;
+  b.pins.ctrl.flr_req = false;
+  b.run(10);
+  b.driver.discard_all(false);
+  b.irq.vectors.clear();
+  b.irq.cq_vector.clear();
+
+  // Without rst_ni: the FLR clear alone must leave the block ready to run
+  b.phase("MSI-X table, admin queue and enable after the FLR, both queues run");
+  program_vector(b, 0, false);
+  for (const QueueSpec& q : s.queues) program_vector(b, q.vector, true);
+  b.driver.define_queue(0, s.admin_size, s.admin_size, 0, 0);
+  b.irq.cq_vector[0] = 0;
+  bar_write(b, RegAqa, (uint32_t(s.admin_size - 1) << 16) | (s.admin_size - 1u));
+  bar_write64(b, RegAsq, b.driver.queue(0).sq_base);
+  bar_write64(b, RegAcq, b.driver.queue(0).cq_base);
+  bar_write(b, RegCc, CcEnable | CcQueueSizes);
+  if (!wait_ready(b, true, 400)) {
+    check.fail(b.cycle, "CSTS.RDY did not rise after the FLR");
+    return;
+  }
+  for (const QueueSpec& q : s.queues) create_queue(b, q);
+  run_traffic(b, t);
+  finish(b);
+}
+
+// Delete I/O CQ while its SQ is still bound is refused, and the pair keeps working
+void test_delete_cq_bound(Bench& b) {
+  Setup s;
+  if (!bring_up(b, s)) return;
+  b.phase("Delete I/O CQ 1 with SQ 1 bound: Invalid Queue Deletion");
+  admin(b, AdmDeleteCq, 0, 1, 0, 0, Status{1, 0x0C});
+  b.phase("the pair still runs");
+  Traffic t;
+  t.commands = 40;
+  run_traffic(b, t);
+  b.phase("Delete SQ 1, then CQ 1, then create the pair again");
+  admin(b, AdmDeleteSq, 0, 1, 0, 0, st::Success);
+  admin(b, AdmDeleteCq, 0, 1, 0, 0, st::Success);
+  create_queue(b, s.queues[0]);
+  run_traffic(b, t);
+  finish(b);
+}
+
+// Create I/O CQ with an interrupt vector beyond the 129 of the table is refused
+void test_cq_vector_range(Bench& b) {
+  Setup s;
+  s.queues.clear();
+  if (!bring_up(b, s)) return;
+  b.phase("Create I/O CQ 1 with IV 129: Invalid Interrupt Vector");
+  b.driver.define_queue(1, 64, 64, 1, 129);
+  const uint64_t cq_base = b.driver.queue(1).cq_base;
+  admin(b, AdmCreateCq, 0, (63u << 16) | 1u, (129u << 16) | 2 | 1, cq_base, Status{1, 0x08});
+  admin(b, AdmCreateCq, 0, (63u << 16) | 1u, (255u << 16) | 2 | 1, cq_base, Status{1, 0x08});
+  admin(b, AdmCreateCq, 0, (63u << 16) | 1u, (256u << 16) | 2 | 1, cq_base, Status{1, 0x08});
+  b.phase("IV 128 is accepted, and the pair runs on it");
+  program_vector(b, 128, true);
+  if (!create_queue(b, {1, 64, 64, 128, 2})) return;
+  Traffic t;
+  t.commands = 40;
+  run_traffic(b, t);
+  bool error = false;
+  const uint32_t irq_status = apb_access(b, false, fwreg::IrqStatus, 0, 0, &error);
+  if (error || irq_status)
+    Checker::get().fail(b.cycle, format("kh_irq STATUS %08x (error %d): an event for a vector beyond the table",
+                                        irq_status, error));
+  if (b.irq.vectors[128].messages == 0) Checker::get().fail(b.cycle, "no MSI-X message on vector 128");
+  finish(b);
+}
+
+// Count the MSI-X messages of one vector
+size_t vector_messages(Bench& b, uint16_t vector) {
+  const IrqCheck::Vector& v = b.irq.vectors[vector];
+  size_t n = 0;
+  for (const MsixMessage& m : b.msix.messages) n += (m.address == v.address && m.data == v.data);
+  return n;
+}
+
+// Read the PBA bits of vectors 0 to 63
+uint64_t read_pba(Bench& b) { return bar_read(b, RegMsixPba) | uint64_t(bar_read(b, RegMsixPba + 4)) << 32; }
+
+// Per-vector mask, function mask and MSI-X disable: the PBA holds the message until unmask
+void test_msix_mask(Bench& b) {
+  Setup s;
+  s.queues = {{1, 64, 64, 1, 2}, {2, 64, 64, 2, 2}};
+  if (!bring_up(b, s)) return;
+  Checker& check = Checker::get();
+  Traffic t;
+  t.queues = {1};
+  t.commands = 12;
+  t.depth = 4;
+  t.max_blocks = 4;
+
+  b.phase("vector 1 masked: pending bit set, no message");
+  const uint16_t control1 = uint16_t(RegMsixTable + 16 * 1 + 12);
+  bar_write(b, control1, 1);
+  if (bar_read(b, control1) != 1) check.fail(b.cycle, "vector 1 mask bit does not read back");
+  size_t before1 = vector_messages(b, 1);
+  const size_t before2 = vector_messages(b, 2);
+  run_traffic(b, t);
+  t.queues = {2};
+  run_traffic(b, t);
+  b.run(500);
+  if (vector_messages(b, 1) != before1) check.fail(b.cycle, "MSI-X message sent for masked vector 1");
+  if (vector_messages(b, 2) == before2) check.fail(b.cycle, "no MSI-X message for unmasked vector 2");
+  uint64_t pba = read_pba(b);
+  if ((pba & 0x6) != 0x2) check.fail(b.cycle, format("PBA %016llx with vector 1 masked, expected bit 1 only",
+                                                     (unsigned long long)pba));
+
+  b.phase("vector 1 unmasked: one message, pending bit clear");
+  bar_write(b, control1, 0);
+  b.run(300);
+  if (vector_messages(b, 1) != before1 + 1)
+    check.fail(b.cycle, format("%zu messages for vector 1 on unmask, expected 1", vector_messages(b, 1) - before1));
+  pba = read_pba(b);
+  if (pba & 0x2) check.fail(b.cycle, format("PBA %016llx after unmask", (unsigned long long)pba));
+
+  b.phase("function mask: both vectors pending, no message");
+  b.pins.msix.func_mask = true;
+  before1 = vector_messages(b, 1);
+  const size_t masked2 = vector_messages(b, 2);
+  t.queues = {1, 2};
+  run_traffic(b, t);
+  b.run(500);
+  if (vector_messages(b, 1) != before1 || vector_messages(b, 2) != masked2)
+    check.fail(b.cycle, "MSI-X message sent under the function mask");
+  pba = read_pba(b);
+  if ((pba & 0x6) != 0x6) check.fail(b.cycle, format("PBA %016llx under the function mask, expected bits 1 and 2",
+                                                     (unsigned long long)pba));
+  if (bar_read(b, control1) != 0) check.fail(b.cycle, "the function mask changed the vector control bit");
+
+  b.phase("function mask cleared: one message per pending vector");
+  b.pins.msix.func_mask = false;
+  b.run(300);
+  if (vector_messages(b, 1) != before1 + 1 || vector_messages(b, 2) != masked2 + 1)
+    check.fail(b.cycle, format("%zu and %zu messages on function unmask, expected 1 and 1",
+                               vector_messages(b, 1) - before1, vector_messages(b, 2) - masked2));
+  if (read_pba(b) & 0x6) check.fail(b.cycle, "PBA bits still set after the function mask cleared");
+
+  b.phase("MSI-X disabled: pending, then sent when enabled");
+  b.pins.msix.enable = false;
+  before1 = vector_messages(b, 1);
+  t.queues = {1};
+  run_traffic(b, t);
+  b.run(500);
+  if (vector_messages(b, 1) != before1) check.fail(b.cycle, "MSI-X message sent while MSI-X is disabled");
+  if (!(read_pba(b) & 0x2)) check.fail(b.cycle, "vector 1 not pending while MSI-X is disabled");
+  b.pins.msix.enable = true;
+  b.run(300);
+  if (vector_messages(b, 1) != before1 + 1) check.fail(b.cycle, "no single message when MSI-X was enabled");
+  b.irq.final_check(b.cycle, false);
+  finish(b);
+}
+
 const TopTest tests[] = {
     {"first_cycle", test_first_cycle},
     {"registers", test_registers},
@@ -1326,6 +1579,10 @@ const TopTest tests[] = {
     {"idle_power", test_idle_power},
     {"msix_agg", test_msix_agg},
     {"bank_ratio", test_bank_ratio},
+    {"cq_write_error", test_cq_write_error},
+    {"delete_cq_bound", test_delete_cq_bound},
+    {"cq_vector_range", test_cq_vector_range},
+    {"msix_mask", test_msix_mask},
 };
 
 }  // namespace
