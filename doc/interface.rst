@@ -585,7 +585,7 @@ Window 1: command context
      - CPL_GO
      - WO
      - n/a
-     - 7:0 epoch. Posts the completion of CPL_TAG.
+     - 7:0 epoch. Posts the completion of CPL_TAG. Needs its set-up (see below).
    * - 020h
      - XFER_CTRL
      - RW, kept
@@ -600,7 +600,7 @@ Window 1: command context
      - XFER_GO
      - WO
      - n/a
-     - 7:0 epoch. Starts the transfer of XFER_CTRL.
+     - 7:0 epoch. Starts the transfer of XFER_CTRL. Needs its set-up (see below).
    * - 02Ch
      - XFER_EVT
      - RO
@@ -620,7 +620,7 @@ Window 1: command context
      - ABORT_GO
      - WO
      - n/a
-     - 7:0 epoch. Starts the abort of ABORT_ID.
+     - 7:0 epoch. Starts the abort of ABORT_ID. Needs its set-up (see below).
    * - 03Ch
      - ABORT_RESULT
      - RO
@@ -686,6 +686,14 @@ XFER_GO write that is accepted while the previous completion or transfer has not
 the APB transfer with wait states until it is taken. An ABORT_GO write is refused when its epoch is not the current
 one or while an abort is busy. An abort result reports "not aborted" for reasons 1 to 3. With reason 3 the command
 is still cancelled but completes with its earlier error.
+
+Each go write also needs a set-up of its own. CPL_GO acts only when CPL_TAG, CPL_DW0 and CPL_STATUS have each been
+written since the last clear and since the last accepted CPL_GO. XFER_GO needs XFER_CTRL and XFER_LEN written in the
+same way, and ABORT_GO needs ABORT_ID. A write counts when at least one of its byte strobes is set. A go whose
+set-up is missing is refused as stale (OP_STATUS bit 0, 1 or 2) once the epoch and tag checks pass. A clear drops
+every set-up, so an operation whose registers were written before a clear is never accepted after it, whatever epoch
+value it carries. This includes an operation from exactly 256 clears earlier, whose 8-bit epoch matches EPOCH again.
+Write the staging registers of every operation, then its go, as in the sequence above.
 
 A write that sets the valid bit of NS_FMT is refused when it gives a PI type without metadata, and in the build
 without PI also when it gives metadata. A refused format keeps the old one and sets OP_STATUS bit 6. The checks of

@@ -262,6 +262,15 @@ is refused while another one runs or when its length is outside 1 to 4096.
 A CPL_GO or XFER_GO write waits before it answers while the previous
 completion or transfer job has not been taken.
 
+Each go also needs its own set-up: CPL_TAG, CPL_DW0 and CPL_STATUS for
+CPL_GO, XFER_CTRL and XFER_LEN for XFER_GO, and ABORT_ID for ABORT_GO, each
+written with at least one byte strobe since the last clear and the last
+accepted go of that kind. One arm bit per staging register holds the mark.
+The clear and the accepted go empty them, and a go without its set-up is
+refused as stale after the epoch and tag checks. An operation set up before a
+clear is therefore refused after it even when its epoch value matches again
+after 256 clears.
+
 A namespace format with metadata is refused in the lean build, and a format
 with a PI type but no metadata is refused in both builds. A refused format
 keeps the old one and sets OP_STATUS bit 6. The namespace table and MDTS are
@@ -325,7 +334,10 @@ cmdctx_abort           hit, miss, after completion, earlier error, and the
 cmdctx_mailbox         entries, all 16 words, transfers both ways with and
                        without errors, completions, every refusal, irq_o
 cmdctx_epoch           stale completion, transfer and abort refused after
-                       a drain and clear, traffic afterwards
+                       a drain and clear, traffic afterwards; operations
+                       set up on a held tag, then 256 clears, the same tag
+                       held again and the go writes with the wrapped epoch
+                       refused, a go with only part of its set-up refused
 cmdctx_drain           entries refused in a drain, an entry in the
                        pipeline, Reads without chunk 0, ``busy_o`` falling
                        with a Write walk job still queued, every tag free

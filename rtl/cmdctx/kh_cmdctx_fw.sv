@@ -145,6 +145,15 @@ module kh_cmdctx_fw
   // Admin tag state
   logic           [ AdmTags-1:0]       held_q;
 
+  // Staging registers written since the last clear and the last accepted go of their kind: CPL_TAG,
+  // CPL_DW0 and CPL_STATUS; XFER_CTRL and XFER_LEN; ABORT_ID
+  logic           [         2:0]       cpl_arm_q;
+  logic           [         1:0]       xfer_arm_q;
+  logic                                abort_arm_q;
+  logic                                cpl_armed;
+  logic                                xfer_armed;
+  logic                                any_strobe;
+
   // Pending requests
   logic                                fc_valid_q;
   logic           [    TagW-1:0]       fc_tag_q;
@@ -206,6 +215,9 @@ module kh_cmdctx_fw
   end
   assign wdata = req_q.wdata;
   assign epoch_ok = (wdata[7:0] == epoch_q);
+  assign any_strobe = (req_q.wstrb != '0);
+  assign cpl_armed = &cpl_arm_q;
+  assign xfer_armed = &xfer_arm_q;
   assign is_ns = (addr[11:7] == RegNsBase[11:7]) && (32'(addr[6:4]) < NumNs);
   assign ns_idx = addr[6:4];
   assign ns_reg = addr[3:2];
@@ -336,7 +348,7 @@ module kh_cmdctx_fw
           RegCplStatus:  exec_rdata = 32'(cpl_status_q);
           RegCplGo: begin
             // Wait for the previous completion to be taken
-            if (wr && epoch_ok && cpl_tag_ok) begin
+            if (wr && epoch_ok && cpl_tag_ok && cpl_armed) begin
               exec_done = !fc_valid_q;
               exec_wait = fc_valid_q;
               if (!fc_valid_q) begin
@@ -347,7 +359,7 @@ module kh_cmdctx_fw
           RegXferCtrl:   exec_rdata = {7'b0, xfer_to_host_q, 1'b0, xfer_slot_q, 7'b0, xfer_tag_q};
           RegXferLen:    exec_rdata = 32'(xfer_len_q);
           RegXferGo: begin
-            if (wr && epoch_ok && xfer_ok) begin
+            if (wr && epoch_ok && xfer_ok && xfer_armed) begin
               eram_rd_tag = xfer_tag_q;
               eram_rd     = !job_valid_q && !adm_wr_i;
               exec_done   = 1'b0;
@@ -497,6 +509,9 @@ module kh_cmdctx_fw
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       epoch_q     <= '0;
+      cpl_arm_q   <= '0;
+      xfer_arm_q  <= '0;
+      abort_arm_q <= 1'b0;
       held_q      <= '0;
       op_status_q <= '0;
       fc_valid_q  <= 1'b0;
@@ -508,6 +523,9 @@ module kh_cmdctx_fw
       ab_tag_q    <= '0;
     end else if (clr_i) begin
       epoch_q     <= epoch_q + 1'b1;
+      cpl_arm_q   <= '0;
+      xfer_arm_q  <= '0;
+      abort_arm_q <= 1'b0;
       held_q      <= '0;
       op_status_q <= '0;
       fc_valid_q  <= 1'b0;
@@ -547,29 +565,43 @@ module kh_cmdctx_fw
         ab_tag_q    <= ab_res_tag_i;
       end
 
+      // A go takes the set-up of its kind, so the next go of that kind needs its staging registers
+      // written again
+      if (held_clr != '0) cpl_arm_q <= '0;
+      if (state_q == WinXfer) xfer_arm_q <= '0;
+
       // Refusals and go writes
       if (state_q == WinExec && wr) begin
         case (addr)
           RegMboxPop: begin
             if (!mbox_out_valid) op_status_q[OpBadPop] <= 1'b1;
           end
+          RegCplTag: if (any_strobe) cpl_arm_q[0] <= 1'b1;
+          RegCplDw0: if (any_strobe) cpl_arm_q[1] <= 1'b1;
+          RegCplStatus: if (any_strobe) cpl_arm_q[2] <= 1'b1;
+          RegXferCtrl: if (any_strobe) xfer_arm_q[0] <= 1'b1;
+          RegXferLen: if (any_strobe) xfer_arm_q[1] <= 1'b1;
+          RegAbortId: if (any_strobe) abort_arm_q <= 1'b1;
           RegCplGo: begin
             if (!epoch_ok) op_status_q[OpStaleCpl] <= 1'b1;
             else if (!cpl_tag_ok) op_status_q[OpBadCpl] <= 1'b1;
+            else if (!cpl_armed) op_status_q[OpStaleCpl] <= 1'b1;
           end
           RegXferGo: begin
             if (!epoch_ok) op_status_q[OpStaleXfer] <= 1'b1;
             else if (!xfer_ok) op_status_q[OpBadXfer] <= 1'b1;
+            else if (!xfer_armed) op_status_q[OpStaleXfer] <= 1'b1;
           end
           RegAbortGo: begin
-            if (!epoch_ok) begin
+            if (!epoch_ok || !abort_arm_q) begin
               op_status_q[OpStaleAbort] <= 1'b1;
             end else if (ab_busy_q) begin
               op_status_q[OpAbortBusy] <= 1'b1;
             end else begin
-              ab_valid_q <= 1'b1;
-              ab_busy_q  <= 1'b1;
-              ab_done_q  <= 1'b0;
+              ab_valid_q  <= 1'b1;
+              ab_busy_q   <= 1'b1;
+              ab_done_q   <= 1'b0;
+              abort_arm_q <= 1'b0;
             end
           end
           RegOpStatus: op_status_q <= op_status_q & ~wdata[7:0];
@@ -661,6 +693,18 @@ module kh_cmdctx_fw
   // A transfer starts only on an admin tag held by firmware
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     xs_valid_o |-> (32'(xs_tag_o) < AdmTags) && held_q[xfer_aidx]);
+
+  // A go acts only on a set-up written after the last clear and the last go of its kind, so no
+  // operation begun before a clear is ever accepted, whatever epoch value it carries
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_clr != '0 |-> cpl_armed);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == WinXfer |-> xfer_armed);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i) $rose(
+      ab_busy_q
+  ) |-> $past(
+      abort_arm_q
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    clr_i |=> (cpl_arm_q == '0) && (xfer_arm_q == '0) && !abort_arm_q);
 
   // The mailbox never overflows, since every entry holds an admin tag
   assert property (@(posedge clk_i) disable iff (!rst_ni) mbox_push_i |-> mbox_ready_o);

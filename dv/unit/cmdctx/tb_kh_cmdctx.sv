@@ -2289,6 +2289,76 @@ module tb_kh_cmdctx;
     wait_adm_done(c);
     wait_idle();
     check_quiet();
+    test_epoch_wrap();
+  endtask
+  // Operations set up before 256 clears carry the current epoch value again, and are still refused
+  task automatic test_epoch_wrap();
+    Cmd c;
+    Cmd held[$];
+    logic [7:0] ep0;
+    logic [7:0] ep1;
+    logic [31:0] rd;
+    bit found;
+    $display("epoch: set-up of every operation on a held tag, then 256 clears");
+    c = m.admin_cmd();
+    send(c);
+    wait_sent();
+    fw_pop(c);
+    get_epoch(ep0);
+    rb_write(RegCplTag, 32'(c.tag));
+    rb_write(RegCplDw0, 32'h5A5A_0001);
+    rb_write(RegCplStatus, 32'(m.st(SctGeneric, ScInternalError, 1'b0)));
+    rb_write(RegXferCtrl, {7'b0, 1'b1, 1'b0, 7'd5, 7'b0, 9'(c.tag)});
+    rb_write(RegXferLen, 256);
+    rb_write(RegAbortId, {16'(c.f.cid), 8'b0, 8'd0});
+    for (int i = 0; i < 256; i++) begin
+      clear_pulse();
+      wait_cycles(2);
+    end
+    get_epoch(ep1);
+    if (ep1 != ep0) fail($sformatf("epoch %0d after 256 clears, expected %0d", ep1, ep0));
+
+    $display("epoch: the same admin tag held again in the new epoch");
+    found = 1'b0;
+    for (int i = 0; i < AdmTags && !found; i++) begin
+      Cmd a;
+      a = m.admin_cmd();
+      send(a);
+      wait_sent();
+      fw_pop(a);
+      held.push_back(a);
+      found = (a.tag == c.tag);
+    end
+    if (!found) fail("admin tag of the stale set-up never held again");
+
+    $display("epoch: stale go writes with the wrapped epoch value");
+    rb_write(RegCplGo, 32'(ep0));
+    expect_op_status(8'h01, "completion set up before 256 clears");
+    rb_write(RegXferGo, 32'(ep0));
+    expect_op_status(8'h02, "transfer set up before 256 clears");
+    rb_write(RegAbortGo, 32'(ep0));
+    expect_op_status(8'h04, "abort set up before 256 clears");
+    wait_cycles(20);
+    if (cpl_req_valid_o) fail("a stale go sent a completion");
+    if (walk_job_valid_o) fail("a stale go started a transfer");
+    rb_read(RegAdmState, rd);
+    if (rd[15:8] != 0) fail("a stale go marked a transfer busy");
+    rb_read(RegAbortResult, rd);
+    if (rd[1:0] != 0) fail("a stale go started an abort");
+
+    $display("epoch: a go needs its own set-up after each accepted go");
+    rb_write(RegCplTag, 32'(c.tag));
+    rb_write(RegCplGo, 32'(ep0));
+    expect_op_status(8'h01, "completion with only CPL_TAG written");
+
+    $display("epoch: fresh operations on every held tag");
+    foreach (held[i]) begin
+      fw_xfer(held[i], 1'b0);
+      fw_complete(held[i]);
+      wait_adm_done(held[i]);
+    end
+    wait_idle();
+    check_quiet();
   endtask
 
   // Drain: no new entries, issued work finishes
