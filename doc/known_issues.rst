@@ -22,6 +22,15 @@ top_host_ooo_lean            The same Flush fault in the lean build (SQ 2 CID 82
 top_perf_seq                 128 KiB sequential Reads carry payload on 85.1% and Writes
                              on 85.7% of host data-bus cycles, against 90%.
 top_perf_seq_lean            85.1% for Reads and 85.1% for Writes, against 90%.
+cmdctx_random_idle           The random test of kh_cmdctx with its three fence inputs
+                             drawn from the testbench's main random stream
+                             (``+idle_rand``). After the reset in mid traffic,
+                             command 2192 completes with success although an error
+                             event (status 04h) for it was taken. The same stimulus
+                             also fails on kh_cmdctx without the fence and the
+                             set-up rule, so the cause is older. Whether the unit or
+                             the testbench's event order is at fault has not been
+                             found.
 ===========================  ==========================================================
 
 Missed targets
@@ -90,11 +99,9 @@ Weaknesses found by reasoning
    * - kh_irq
      - An interrupt event with a vector of 129 or more is dropped without a report.
    * - kh_cmdctx
-     - The enable epoch is 8 bits, so a stale operation from exactly 256 clears earlier would be accepted. An abort of
-       an admin command is reported as not aborted, so firmware must abort admin commands itself.
-   * - kh_media
-     - A fill that arrives after a cancelled Write has reported done would be counted for a new command if its tag
-       had already been reused. No handshake excludes it, although the window is far shorter than a completion.
+     - An abort of an admin command is reported as not aborted, so firmware must abort admin commands itself. A tag
+       of a cancelled Write or DSM waits in a fence until kh_pi and kh_buf have each been idle, whole unit, so under
+       steady traffic it can be kept out of the pool until a pause.
    * - Mutants
      - Row M019 of ``dv/mutants/table.tsv`` is waived as equivalent by reasoning, not by an eqy or mcy proof.
    * - Doorbell measure

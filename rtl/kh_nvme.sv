@@ -161,6 +161,7 @@ module kh_nvme
   logic [NumGated-1:0] clk_en;
   logic [NumGated-1:0] unit_clk;
   logic [NumGated-1:0] unit_busy;
+  logic media_fill_idle;
   logic [NumGated-1:0] unit_wake;
 
   kh_rst_sync u_rst_sync (
@@ -643,6 +644,9 @@ module kh_nvme
       .tag_ret_valid_i   (tag_ret_valid),
       .tag_ret_ready_o (tag_ret_ready_raw),
       .cancel_o          (cancel),
+      .pi_idle_i         (!unit_busy[UnitPi]),
+      .buf_idle_i        (!unit_busy[UnitBuf]),
+      .fill_idle_i       (media_fill_idle),
       .rb_req_i          (win_req[ApbWinCmdctx]),
       .rb_rsp_o          (win_rsp_raw[ApbWinCmdctx]),
       .irq_o             (win_irq[ApbWinCmdctx])
@@ -839,7 +843,8 @@ module kh_nvme
       .evt_ready_i         (evt_ready[EvSrcMedia]),
       .rb_req_i            (win_req[ApbWinMedia]),
       .rb_rsp_o            (win_rsp_raw[ApbWinMedia]),
-      .irq_o               (win_irq[ApbWinMedia])
+      .irq_o               (win_irq[ApbWinMedia]),
+      .fill_idle_o         (media_fill_idle)
   );
 
   kh_cpl #(

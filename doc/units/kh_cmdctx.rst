@@ -94,7 +94,63 @@ entries. Each kind has a free vector and a ``kh_rr_arb`` that picks a free tag
 into a prefetch register, so a tag is offered every cycle and a returned tag
 is reused as late as possible. A tag is taken at entry and freed only by
 ``tag_ret_i`` from kh_cpl after the completion entry's write response. Tag
-returns are always taken.
+returns are always taken, but a returned tag can wait in the fence below
+before it is free again.
+
+Tag return after a cancelled Write
+----------------------------------
+
+A tag goes back to the free pool only when nothing of its previous use can
+still reach kh_media: no request, no fill and no status. Requests and statuses
+meet this through the media phase, which is done only when every sent request
+has its status and none is queued. Fills do not. When a Write or a DSM is
+cancelled, kh_media reports its media phase done once its sent requests have
+their statuses, while chunk ends of the command can still be in kh_pi, in port
+0 of kh_buf or in the fill queues. Such a fill would be counted for the next
+command on the tag.
+
+A tag whose last use was a Write or DSM with its cancel bit set when it
+retired is therefore held in a fence when kh_cpl returns it. It leaves the
+fence in three steps, each taken in a cycle at or after the step before:
+
+=====  ===============================================  =================
+Step   Condition                                        Input
+=====  ===============================================  =================
+1      kh_pi reports no work                            ``pi_idle_i``
+2      kh_buf reports no work                           ``buf_idle_i``
+3      the fill queue of kh_media is empty              ``fill_idle_i``
+=====  ===============================================  =================
+
+The steps are enough because kh_dmard reports the host phase of a stream done
+only after the stream's last beat has left it, and a command retires only
+after its host phase. When the tag returns, every beat of the old use is in
+kh_pi, in kh_buf, in a fill queue or gone. Each of these stages keeps stream
+order, so once a stage has been seen empty, the old use's data is past it. The
+fenced tag keeps its cancel bit, which is cleared only when the tag's next
+command commits, so kh_buf and kh_media free any fill of the old use that they
+meet during the fence.
+
+The retire stage keeps one bit per tag, set at commit for a Write or DSM, and
+marks the tag at retire when its cancel bit is set. The tag pool keeps the
+mark per I/O tag and one vector per step. While a tag is fenced and no drain
+runs, ``busy_o`` stays high so that the unit's clock runs to watch the three
+inputs. The clear frees every tag, fenced or not.
+
+* A Write aborted while one of its chunks waits as a fill behind fills of
+  another command: kh_media reports done without that chunk, the command
+  completes with Command Abort Requested, and its tag is fenced. The fill is
+  freed in kh_media while the cancel bit is still set, and the tag is free
+  again once kh_buf has been idle and the fill queue empty.
+* A Write cancelled with nothing in flight leaves the fence within three
+  cycles of the path being idle.
+* A Read, Flush, Write Zeroes, admin command or Write that was not cancelled
+  is not fenced. A Write that was not cancelled has a status, and so a fill,
+  for every chunk before it is done.
+
+The fence waits for kh_pi and kh_buf as whole units, so under steady traffic a
+fenced tag can wait for a pause. If fenced tags ever took the whole pool, new
+entries would wait, the commands in flight would finish, the units would go
+idle and the fence would open, so the wait is bounded by the work in flight.
 
 CID table
 ---------
@@ -119,8 +175,10 @@ context RAM         512 x 52       SQID, CQID, CID, opcode, tracked flag, CID se
 error RAM           512 x 15       first error status
 Read job RAM        512 x 250      walk job of a Read until its chunk 0 is ready
 admin entry store   8 x 512        the 64-byte admin entry, by admin tag
-per-tag flops       6 x 512        in flight, host done, media done, waiting for
-                                   chunk 0, error seen, cancel
+per-tag flops       7 x 512        in flight, host done, media done, waiting for
+                                   chunk 0, error seen, cancel, Write or DSM
+fence flops         4 x 504        cancelled-Write mark and the three fence steps,
+                                   per I/O tag
 ==================  =============  =====================================================
 
 All four stores are ``kh_sram_sp`` with one port. The entry commit has the
@@ -304,7 +362,8 @@ Tests
 -----
 
 The testbench in ``dv/unit/cmdctx`` drives entries, events from all six
-sources and tag returns with random gaps, holds back every output at random,
+sources, tag returns with random gaps and the three fence inputs high nine
+cycles in ten, holds back every output at random,
 and serves the window as firmware. Its reference model computes the check
 status, the jobs and the completion of every entry independently from the
 entry and its own copy of the namespace table, and tracks the CID table
@@ -345,6 +404,9 @@ cmdctx_drain           entries refused in a drain, an entry in the
 cmdctx_random(_seed3)  all of the above mixed, with aborts and admin
                        traffic, then a reset in mid traffic and an entry in
                        the first cycle after it
+cmdctx_random_idle     cmdctx_random with the fence inputs drawn from the
+                       main random stream, which shifts the stimulus (a
+                       listed known issue)
 =====================  ====================================================
 
 Limits
@@ -355,3 +417,8 @@ Limits
 * A late EvChunk0Ready that arrives after its command retired and its tag
   was given to a new Read would start that Read's walk job early. kh_media
   must send EvChunk0Ready before EvMediaDone of the same command.
+* The tag fence relies on kh_dmard sending the host done of a stream only
+  after the stream's last beat has left it, and on kh_pi and kh_buf keeping
+  stream order. The unit testbench drives the fence inputs at random but does
+  not model which tags are fenced. ``top_stale_fill`` checks the fence at the
+  top level.

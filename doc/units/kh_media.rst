@@ -148,6 +148,16 @@ The READY slots of a cancelled Read are freed, and each MEDIA slot is freed
 when its status returns. The done event follows when every request that was
 sent has its status.
 
+A fill can still arrive after the done event of a cancelled Write or DSM,
+because chunk ends of the command can be in kh_pi or kh_buf when kh_media
+reports done. Such a fill is freed like any fill of a cancelled tag, because
+kh_cmdctx keeps the tag out of its free pool, with its cancel bit set, until
+kh_pi and then kh_buf have been idle and then the fill queue has been empty.
+``fill_idle_o`` reports the empty fill queue for that fence (see Tag return
+after a cancelled Write in kh_cmdctx). An assertion counts the fills of each
+context and checks that a context never takes a fill for a chunk beyond its
+command or more fills than its command has chunks.
+
 During a drain (``pm_ctl_i.drain``) no allocation is made and no new request
 is offered. Statuses, slot operations and events go on, and ``busy_o`` then
 only counts requests that were sent and work that is already queued.
@@ -184,11 +194,8 @@ Limits
 ------
 
 * A fill that arrives for a cancelled Write after the command's done event
-  is freed only if the tag is still cancelled. If the tag had already been
-  given to a new command, the fill would be counted for that command. This
-  needs a port 0 hand-off that is later than the completion of the command,
-  which the completion path makes far longer than the hand-off, but it is not
-  excluded by a handshake.
+  is freed only because the tag is still cancelled. The fence in kh_cmdctx
+  guarantees this, so kh_media itself does not tell the uses of a tag apart.
 * The fill queue passes a fill whose job has not arrived, but if four such
   fills fill the queue, the fills behind them wait.
 * The cancel bit of a context is sampled four contexts per cycle, so a

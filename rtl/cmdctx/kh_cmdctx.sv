@@ -45,6 +45,11 @@ module kh_cmdctx
 
     output logic [Cfg.num_tags-1:0] cancel_o,
 
+    // Host-to-buffer path seen empty, stage by stage
+    input logic pi_idle_i,
+    input logic buf_idle_i,
+    input logic fill_idle_i,
+
     // Firmware window
     input  kh_rb_req_t rb_req_i,
     output kh_rb_rsp_t rb_rsp_o,
@@ -187,6 +192,9 @@ module kh_cmdctx
   kh_status_t                   fc_status;
   logic                         fc_ready;
   logic                         retire_busy;
+  logic                         dirty;
+  logic         [     TagW-1:0] dirty_tag;
+  logic                         fence_busy;
   logic                         ab_req_valid;
   logic         [     QidW-1:0] ab_req_sqid;
   logic         [     CidW-1:0] ab_req_cid;
@@ -246,7 +254,13 @@ module kh_cmdctx
       .adm_take_i     (adm_tag_take),
       .tag_ret_i      (tag_ret_i),
       .tag_ret_valid_i(tag_ret_valid),
-      .tag_ret_ready_o(tag_ret_ready)
+      .tag_ret_ready_o(tag_ret_ready),
+      .dirty_i        (dirty),
+      .dirty_tag_i    (dirty_tag),
+      .pi_idle_i      (pi_idle_i),
+      .buf_idle_i     (buf_idle_i),
+      .fill_idle_i    (fill_idle_i),
+      .fence_busy_o   (fence_busy)
   );
 
   kh_cmdctx_entry #(
@@ -423,6 +437,8 @@ module kh_cmdctx
       .c0_valid_o     (wsrc_valid[1]),
       .c0_ready_i     (wsrc_ready[1]),
       .cancel_o       (cancel_o),
+      .dirty_o        (dirty),
+      .dirty_tag_o    (dirty_tag),
       .ab_commit_i    (ab_commit),
       .ab_tag_i       (ab_commit_tag),
       .ab_live_o      (ab_live),
@@ -612,9 +628,11 @@ module kh_cmdctx
   logic unused_fields;
   assign unused_fields = ^{ctx_rd_opc, wout_count, wq_count, mq_count};
 
-  // Walk jobs wait for the clear in a drain, because no walker starts then
+  // Walk jobs wait for the clear in a drain, because no walker starts then. Fenced tags keep the
+  // clock on to watch the idle inputs, except in a drain, where the clear frees them.
   assign busy_o = entry_busy || retire_busy || cid_busy || abort_busy || fw_busy ||
-      media_job_valid_o || (!pm_ctl_i.drain && (walk_job_valid_o || (|wsrc_valid)));
+      media_job_valid_o ||
+      (!pm_ctl_i.drain && (walk_job_valid_o || (|wsrc_valid) || fence_busy));
 
 `ifndef SYNTHESIS
   // Outputs held until taken

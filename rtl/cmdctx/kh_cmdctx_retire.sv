@@ -36,6 +36,10 @@ module kh_cmdctx_retire
 
     output logic [Cfg.num_tags-1:0] cancel_o,
 
+    // Cancelled Write or DSM retired
+    output logic            dirty_o,
+    output logic [TagW-1:0] dirty_tag_o,
+
     // Abort commit
     input  logic            ab_commit_i,
     input  logic [TagW-1:0] ab_tag_i,
@@ -121,6 +125,7 @@ module kh_cmdctx_retire
   logic [NumTags-1:0] c0_pend_q, c0_pend_d;
   logic [NumTags-1:0] err_seen_q, err_seen_d;
   logic [NumTags-1:0] cancel_q, cancel_d;
+  logic [NumTags-1:0] to_buf_q, to_buf_d;
   logic [NumTags-1:0] retire_req_q;
   logic [NumTags-1:0] imply;
   logic [AdmTags-1:0] xbusy_q, xbusy_d;
@@ -330,6 +335,7 @@ module kh_cmdctx_retire
     c0_pend_d    = c0_pend_q & ~imply;
     err_seen_d   = err_seen_q;
     cancel_d     = cancel_q;
+    to_buf_d     = to_buf_q;
     xbusy_d      = xbusy_q;
     xerr_seen_d  = xerr_seen_q;
 
@@ -341,6 +347,7 @@ module kh_cmdctx_retire
         inflight_d[st_tag_i]  = 1'b1;
         host_done_d[st_tag_i] = st_no_host_i;
         walk_pend_d[st_tag_i] = st_read_i;
+        to_buf_d[st_tag_i]    = !st_read_i && !st_no_host_i;
       end
     end
 
@@ -410,11 +417,16 @@ module kh_cmdctx_retire
       walk_pend_d[ret_idx]  = 1'b0;
       c0_pend_d[ret_idx]    = 1'b0;
       err_seen_d[ret_idx]   = 1'b0;
+      to_buf_d[ret_idx]     = 1'b0;
     end
   end
 
+  // Chunks of a cancelled Write can still be on their way to kh_media when it retires
+  assign dirty_o = ret_grant && to_buf_q[ret_idx] && cancel_q[ret_idx];
+  assign dirty_tag_o = ret_idx;
+
   assign ab_live_o = inflight_q[ab_tag_i] && !(ret_grant && ret_idx == ab_tag_i);
-  assign ab_err_o  = err_seen_q[ab_tag_i];
+  assign ab_err_o = err_seen_q[ab_tag_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -425,6 +437,7 @@ module kh_cmdctx_retire
       c0_pend_q    <= '0;
       err_seen_q   <= '0;
       cancel_q     <= '0;
+      to_buf_q     <= '0;
       retire_req_q <= '0;
       xbusy_q      <= '0;
       xerr_seen_q  <= '0;
@@ -436,6 +449,7 @@ module kh_cmdctx_retire
       c0_pend_q    <= '0;
       err_seen_q   <= '0;
       cancel_q     <= '0;
+      to_buf_q     <= '0;
       retire_req_q <= '0;
       xbusy_q      <= '0;
       xerr_seen_q  <= '0;
@@ -447,6 +461,7 @@ module kh_cmdctx_retire
       c0_pend_q    <= c0_pend_d;
       err_seen_q   <= err_seen_d;
       cancel_q     <= cancel_d;
+      to_buf_q     <= to_buf_d;
       retire_req_q <= inflight_d & host_done_d & media_done_d;
       xbusy_q      <= xbusy_d;
       xerr_seen_q  <= xerr_seen_d;

@@ -22,7 +22,15 @@ module kh_cmdctx_tags
     // Tag return from kh_cpl
     input  kh_tag_ret_t tag_ret_i,
     input  logic        tag_ret_valid_i,
-    output logic        tag_ret_ready_o
+    output logic        tag_ret_ready_o,
+
+    // Cancelled Writes and the host-to-buffer path
+    input  logic            dirty_i,
+    input  logic [TagW-1:0] dirty_tag_i,
+    input  logic            pi_idle_i,
+    input  logic            buf_idle_i,
+    input  logic            fill_idle_i,
+    output logic            fence_busy_o
 );
 
   // Tags below AdmTags are kept for admin entries, the rest serve I/O
@@ -51,6 +59,18 @@ module kh_cmdctx_tags
 
   logic               ret;
   logic               ret_adm;
+
+  // Fence of tags whose cancelled Write may still have chunks in the host-to-buffer path
+  logic [ IoTags-1:0] dirty_q;
+  logic [ IoTags-1:0] fence_pi_q;
+  logic [ IoTags-1:0] fence_buf_q;
+  logic [ IoTags-1:0] fence_fill_q;
+  logic [ IoTags-1:0] fence_in;
+  logic [ IoTags-1:0] fenced;
+  logic [ IoTags-1:0] fence_out;
+  logic [ IoIdxW-1:0] ret_idx;
+  logic [ IoIdxW-1:0] dirty_idx;
+  logic               ret_dirty;
 
   // Pick free tags round robin, so a returned tag is reused late
   kh_rr_arb #(
@@ -84,9 +104,21 @@ module kh_cmdctx_tags
   assign ret = tag_ret_valid_i && tag_ret_ready_o;
   assign ret_adm = (32'(tag_ret_i.tag) < AdmTags);
 
+  // Send a returned tag through the fence if its cancelled Write may have left fills behind
+  assign ret_idx = IoIdxW'(32'(tag_ret_i.tag) - AdmTags);
+  assign dirty_idx = IoIdxW'(32'(dirty_tag_i) - AdmTags);
+  assign ret_dirty = ret && !ret_adm && dirty_q[ret_idx];
+
+  always_comb begin
+    fence_in = '0;
+    if (ret_dirty) fence_in[ret_idx] = 1'b1;
+  end
+
+  assign fence_out = fence_fill_q & {IoTags{fill_idle_i}};
+
   // Update free vectors
   always_comb begin
-    io_free_d  = io_free_q;
+    io_free_d  = io_free_q | fence_out;
     adm_free_d = adm_free_q;
     if (io_load) begin
       io_free_d = io_free_d & ~io_gnt;
@@ -97,10 +129,34 @@ module kh_cmdctx_tags
     if (ret && ret_adm) begin
       adm_free_d[AdmIdxW'(tag_ret_i.tag)] = 1'b1;
     end
-    if (ret && !ret_adm) begin
-      io_free_d[IoIdxW'(32'(tag_ret_i.tag)-AdmTags)] = 1'b1;
+    if (ret && !ret_adm && !ret_dirty) begin
+      io_free_d[ret_idx] = 1'b1;
     end
   end
+
+  // Step through kh_pi, kh_buf and the fill queue, each seen empty at or after the step before
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dirty_q      <= '0;
+      fence_pi_q   <= '0;
+      fence_buf_q  <= '0;
+      fence_fill_q <= '0;
+    end else if (clr_i) begin
+      dirty_q      <= '0;
+      fence_pi_q   <= '0;
+      fence_buf_q  <= '0;
+      fence_fill_q <= '0;
+    end else begin
+      if (ret_dirty) dirty_q[ret_idx] <= 1'b0;
+      if (dirty_i) dirty_q[dirty_idx] <= 1'b1;
+      fence_pi_q   <= (fence_pi_q & {IoTags{!pi_idle_i}}) | fence_in;
+      fence_buf_q  <= (fence_buf_q & {IoTags{!buf_idle_i}}) | (fence_pi_q & {IoTags{pi_idle_i}});
+      fence_fill_q <= (fence_fill_q & ~fence_out) | (fence_buf_q & {IoTags{buf_idle_i}});
+    end
+  end
+
+  assign fenced = fence_pi_q | fence_buf_q | fence_fill_q;
+  assign fence_busy_o = |fenced;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -157,6 +213,15 @@ module kh_cmdctx_tags
     ret && !ret_adm |-> !io_free_q[IoIdxW'(32'(tag_ret_i.tag) - AdmTags)] &&
                         !(io_valid_q && io_tag_q == tag_ret_i.tag));
   assert property (@(posedge clk_i) disable iff (!rst_ni) ret |-> (32'(tag_ret_i.tag) < NumTags));
+
+  // A fenced tag is neither free nor offered, and only I/O tags are marked
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (fenced & io_free_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    io_valid_o |-> !fenced[IoIdxW'(32'(io_tag_o) - AdmTags)]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    ret && !ret_adm |-> !fenced[ret_idx]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dirty_i |-> (32'(dirty_tag_i) >= AdmTags) && (32'(dirty_tag_i) < NumTags));
 
   // Prefetched tags are of their kind
   assert property (@(posedge clk_i) disable iff (!rst_ni)

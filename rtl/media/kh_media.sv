@@ -62,7 +62,10 @@ module kh_media
     // Firmware window
     input  rb_req_t rb_req_i,
     output rb_rsp_t rb_rsp_o,
-    output logic    irq_o
+    output logic    irq_o,
+
+    // Fill queue empty, for the tag fence of kh_cmdctx
+    output logic fill_idle_o
 );
 
   // Command contexts, split between reads and the other opcodes so that
@@ -766,6 +769,7 @@ module kh_media
   end
 
   assign busy_o = busy_q || work;
+  assign fill_idle_o = !fill_head_valid;
 
   logic unused_sts;
   assign unused_sts = msts_tlast_i ^ (^pm_ctl_i.stop_fetch) ^ pm_ctl_i.flr ^ pm_ctl_i.quiesced ^
@@ -807,6 +811,38 @@ module kh_media
 
   // Status beats are single
   assert property (@(posedge clk_i) disable iff (!rst_ni) msts_tvalid_i |-> msts_tlast_i);
+
+  // Count the fills each context takes. A fill of an earlier use of the tag would show as a chunk
+  // beyond the command or one fill too many, because every chunk of a use brings at most one fill.
+  logic [NumCtx-1:0][ChunkW:0] fills_taken_q;
+  logic fill_taken;
+
+  assign fill_taken = fill_head_valid && fill_hit &&
+      ((fill_issue && issue_gnt_fill && !(rsp_take && rsp_keep)) || op_gnt[SrcFill]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fills_taken_q <= '0;
+    end else if (clr_i) begin
+      fills_taken_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        if (job_take && (free_ctx_q == CtxW'(c))) begin
+          fills_taken_q[c] <= '0;
+        end else if (fill_taken && (fill_ctx == CtxW'(c))) begin
+          fills_taken_q[c] <= fills_taken_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    fill_taken |-> (fill_head.chunk < chunks_q[fill_ctx]) &&
+                   (32'(fills_taken_q[fill_ctx]) < 32'(chunks_q[fill_ctx])))
+  else
+    $error(
+        "fill of tag %0d chunk %0d is not a chunk of its command", fill_head.tag, fill_head.chunk
+    );
 `endif
 
 endmodule

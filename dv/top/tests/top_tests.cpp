@@ -711,6 +711,74 @@ void test_host_ooo(Bench& b) {
   finish(b);
 }
 
+// A Write of 4 KiB blocks on namespace 2, PRP pointers
+Pending write_command(Bench& b, uint64_t slba, uint32_t blocks) {
+  Pending p;
+  Command& c = p.command;
+  c.opcode = OpWrite;
+  c.nsid = 2;
+  c.slba = slba;
+  c.nlb = uint16_t(blocks - 1);
+  c.cid = b.driver.next_cid();
+  b.driver.build_pointer(p, b.model.stream_bytes(c), PtrMode::Prp, false);
+  b.driver.fill_write_stream(p);
+  return p;
+}
+
+// A Write is aborted while its one chunk waits as a fill behind the fills of a longer Write, which wait
+// for the held media request stream. Failing entries then use every other I/O tag once, so the next
+// commands, one-chunk Writes, reach the aborted Write's tag while its fill is still on its way to
+// kh_media. That fill must never be sent for the new command.
+void test_stale_fill(Bench& b) {
+  Setup s;
+  if (!bring_up(b, s)) return;
+  // Its first 6 fills take the request path of kh_media (issue queue and builder), the other 2 wait in
+  // the fill queue, so the next Write's fill is handed on from kh_buf before the abort
+  b.phase("media requests held, an 8-chunk Write fills the request path");
+  b.backend.config.req_ready = 0.0;
+  b.driver.submit(1, write_command(b, 0, 8));
+  b.run(20000);
+
+  b.phase("a one-chunk Write behind it, aborted");
+  bool aborted = false;
+  Pending victim = write_command(b, 100, 1);
+  const uint16_t cid = victim.command.cid;
+  victim.also_allowed.push_back(st::AbortRequested);
+  victim.done = [&](const Completion& c) { aborted = c.status == st::AbortRequested; };
+  b.driver.submit(1, std::move(victim));
+  b.run(10000);
+  Completion result;
+  admin(b, AdmAbort, 0, 1u | (uint32_t(cid) << 16), 0, 0, st::Success, &result);
+  b.run_until([&] { return b.driver.outstanding() == 1; }, 200000, "aborted Write");
+  if (!aborted) Checker::get().fail(b.cycle, "the one-chunk Write did not complete as aborted");
+
+  b.phase("490 failing entries, each on the next I/O tag");
+  const uint64_t start = b.cycle;
+  unsigned sent = 0;
+  while (sent < 490 && b.ok() && b.cycle - start < 400000) {
+    while (sent < 490 && !b.driver.sq_full(1) && b.driver.outstanding(1) < 32) {
+      Pending bad;
+      bad.command.opcode = 0x7F;
+      bad.command.nsid = 1;
+      bad.command.cid = b.driver.next_cid();
+      b.driver.submit(1, std::move(bad), false);
+      ++sent;
+    }
+    b.driver.ring_sq(1);
+    b.step();
+  }
+  b.run_until([&] { return b.driver.outstanding() == 1; }, 400000, "failing entries");
+
+  b.phase("20 one-chunk Writes, one of them on the aborted Write's tag");
+  for (unsigned i = 0; i < 20; ++i) b.driver.submit(1, write_command(b, 200 + 4 * i, 1));
+  b.run(20000);
+
+  b.phase("media requests released");
+  b.backend.config.req_ready = 1.0;
+  b.run_until([&] { return b.driver.outstanding() == 0; }, 400000, "all Writes");
+  finish(b);
+}
+
 void test_media_errors(Bench& b) {
   Setup s;
   if (!bring_up(b, s)) return;
@@ -1310,6 +1378,7 @@ const TopTest tests[] = {
     {"bad_doorbell", test_bad_doorbell},
     {"random_prp", test_random_prp},
     {"host_ooo", test_host_ooo},
+    {"stale_fill", test_stale_fill},
     {"media_errors", test_media_errors},
     {"prp_list_error", test_prp_list_error},
     {"write_fill_slots", test_write_fill_slots},

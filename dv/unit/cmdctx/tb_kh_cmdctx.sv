@@ -76,6 +76,9 @@ module tb_kh_cmdctx;
   kh_rb_req_t                    rb_req_i;
   kh_rb_rsp_t                    rb_rsp_o;
   logic                          irq_o;
+  logic                          pi_idle_i;
+  logic                          buf_idle_i;
+  logic                          fill_idle_i;
 
   kh_cmdctx #(
       .Cfg(Cfg)
@@ -104,6 +107,9 @@ module tb_kh_cmdctx;
       .tag_ret_valid_i  (tag_ret_valid_i),
       .tag_ret_ready_o  (tag_ret_ready_o),
       .cancel_o         (cancel_o),
+      .pi_idle_i        (pi_idle_i),
+      .buf_idle_i       (buf_idle_i),
+      .fill_idle_i      (fill_idle_i),
       .rb_req_i         (rb_req_i),
       .rb_rsp_o         (rb_rsp_o),
       .irq_o            (irq_o)
@@ -587,6 +593,10 @@ module tb_kh_cmdctx;
   ret_t ret_q[$];
   bit drivers_on;
   bit clearing;
+  bit idle_main_stream;
+  int idle_seed = 7;
+
+  initial idle_main_stream = $test$plusargs("idle_rand");
 
   // Drive inputs between clock edges
   always @(negedge clk_i) begin
@@ -595,6 +605,9 @@ module tb_kh_cmdctx;
       sqe_valid_i <= 1'b0;
       evt_valid_i <= '0;
       tag_ret_valid_i <= 1'b0;
+      pi_idle_i <= 1'b1;
+      buf_idle_i <= 1'b1;
+      fill_idle_i <= 1'b1;
       sqe_taken = 1'b0;
       ev_taken  = '0;
       ret_taken = 1'b0;
@@ -645,6 +658,18 @@ module tb_kh_cmdctx;
       walk_job_ready_i  <= ($urandom_range(99) < rdy_walk_pct) && !pm_ctl_i.drain;
       media_job_ready_i <= ($urandom_range(99) < rdy_media_pct);
       cpl_req_ready_i   <= ($urandom_range(99) < rdy_cpl_pct);
+
+      // Host-to-buffer path mostly idle, so fenced tags come back within a few cycles. The draws use
+      // their own seed unless +idle_rand asks for the main stream.
+      if (idle_main_stream) begin
+        pi_idle_i   <= ($urandom_range(99) < 90);
+        buf_idle_i  <= ($urandom_range(99) < 90);
+        fill_idle_i <= ($urandom_range(99) < 90);
+      end else begin
+        pi_idle_i   <= (($random(idle_seed) & 127) < 115);
+        buf_idle_i  <= (($random(idle_seed) & 127) < 115);
+        fill_idle_i <= (($random(idle_seed) & 127) < 115);
+      end
     end
   end
 
@@ -2291,6 +2316,7 @@ module tb_kh_cmdctx;
     check_quiet();
     test_epoch_wrap();
   endtask
+
   // Operations set up before 256 clears carry the current epoch value again, and are still refused
   task automatic test_epoch_wrap();
     Cmd c;

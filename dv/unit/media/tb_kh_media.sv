@@ -52,6 +52,7 @@ module tb_kh_media;
   kh_rb_req_t rb_req;
   kh_rb_rsp_t rb_rsp;
   logic irq;
+  logic fill_idle;
 
   kh_media #(
       .Cfg(Cfg)
@@ -93,7 +94,8 @@ module tb_kh_media;
       .evt_ready_i        (evt_ready),
       .rb_req_i           (rb_req),
       .rb_rsp_o           (rb_rsp),
-      .irq_o              (irq)
+      .irq_o              (irq),
+      .fill_idle_o        (fill_idle)
   );
 
   longint cycle;
@@ -810,6 +812,7 @@ module tb_kh_media;
     end
     repeat (40) @(posedge clk_i);
     if (busy) $fatal(1, "%s: busy_o high with nothing to do", where);
+    if (!fill_idle) $fatal(1, "%s: fill_idle_o low with no fill queued", where);
     for (int t = 0; t < Cfg.num_tags; t++) cmds[t].active = 1'b0;
   endtask
 
