@@ -12,13 +12,6 @@ Failing tests
 ===========================  ==========================================================
 Test                         Reason
 ===========================  ==========================================================
-top_host_ooo                 With backpressure on every channel and bus master enable
-                             dropped at times, a Flush completes with success before
-                             its media request is sent, and its request then comes
-                             later under another tag (SQ 2 CID 316, request tag 334).
-                             The cause, in the single-request path of kh_media or the
-                             phase tracking of kh_cmdctx, has not been found.
-top_host_ooo_lean            The same Flush fault in the lean build (SQ 2 CID 82).
 top_perf_seq                 128 KiB sequential Reads carry payload on 85.1% and Writes
                              on 85.7% of host data-bus cycles, against 90%.
 top_perf_seq_lean            85.1% for Reads and 85.1% for Writes, against 90%.
@@ -70,7 +63,8 @@ Features not built
    * - Top-level tests of some scenarios
      - No top-level test covers the SQ fetch and CQ write SLVERR halts, shutdown, quiesce by the firmware bit,
        ``dft_test_en_i``, the buffer slave's SLVERR cases, per-vector MSI-X masks and the PBA, or stale-epoch
-       refusals. Each top-level test runs on one seed only.
+       refusals (kh_cmdctx's unit test covers them). ``top_host_ooo`` runs on seeds 1 to 3, and every other
+       top-level test on one seed only.
    * - Module size
      - kh_ptrwalk_walker (about 1,150 lines), kh_dmard (about 930) and kh_media (about 660) are not split at about
        600 lines of logic.

@@ -430,6 +430,7 @@ void Driver::consume(uint64_t cycle, QueueState& q) {
 
 void Driver::check_completion(uint64_t cycle, const Completion& c, Pending& p) {
   Checker& check = Checker::get();
+  if (!p.admin && p.command.opcode == OpFlush && p.tag < 0) claim_flush(p, c);
   const QueueState& s = queues_.at(p.sqid);
   if (!p.fetched) check.fail(cycle, format("SQ %u CID %u: completed but never fetched", p.sqid, p.command.cid));
 
@@ -708,6 +709,10 @@ void Driver::bar_w(uint64_t cycle, uint16_t address, uint32_t value) {
 void Driver::media_request(uint64_t cycle, const MediaRequest& r) {
   Checker& check = Checker::get();
   if (r.opcode == OpDsm) return;  // matched by its slot contents
+  if (r.opcode == OpFlush) {
+    flush_request(cycle, r);
+    return;
+  }
   for (auto& entry : pending_) {
     Pending& p = entry.second;
     const Command& c = p.command;
@@ -764,9 +769,71 @@ void Driver::media_request(uint64_t cycle, const MediaRequest& r) {
                            (unsigned long long)r.lba));
 }
 
+// A Flush request names no LBA, so it tells nothing about its command but its namespace. It is
+// matched at once only when a single fetched Flush of that namespace waits for its request. Otherwise it
+// is held until one of those completes, which then takes a held request of its namespace.
+void Driver::flush_request(uint64_t cycle, const MediaRequest& r) {
+  Checker& check = Checker::get();
+  auto used = tags_.find(r.tag);
+  if (used != tags_.end())
+    check.fail(cycle, format("Flush request tag %u while SQ %u CID %u holds the tag", r.tag, used->second.sqid,
+                             used->second.cid));
+  for (const FlushSeen& f : flush_held_) {
+    if (f.tag == r.tag) check.fail(cycle, format("Flush request tag %u while an earlier one is unmatched", r.tag));
+  }
+  if (r.chunk != 0 || !r.last)
+    check.fail(cycle, format("Flush request tag %u: chunk %u last %d, expected chunk 0 last 1", r.tag, r.chunk, r.last));
+  Pending* only = nullptr;
+  Key only_key{};
+  unsigned candidates = 0;
+  for (auto& entry : pending_) {
+    Pending& p = entry.second;
+    const Command& c = p.command;
+    if (p.admin || c.opcode != OpFlush || !p.fetched || p.tag >= 0 || p.expect.entry_failure) continue;
+    if (c.nsid != 0xFFFFFFFFu && uint8_t(c.nsid - 1) != r.ns) continue;
+    ++candidates;
+    only = &p;
+    only_key = entry.first;
+  }
+  if (candidates == 0) {
+    check.fail(cycle, format("media request opcode %02x tag %u lba %llu matches no outstanding command", r.opcode,
+                             r.tag, (unsigned long long)r.lba));
+    return;
+  }
+  if (candidates == 1) {
+    only->tag = r.tag;
+    only->chunks_seen.insert(0);
+    tags_[r.tag] = only_key;
+    return;
+  }
+  flush_held_.push_back({r.tag, r.ns, 0});
+}
+
+// A Flush that completes without a matched request takes a held request of its namespace, the one with
+// the matching media status first
+void Driver::claim_flush(Pending& p, const Completion& c) {
+  auto pick = flush_held_.end();
+  for (auto f = flush_held_.begin(); f != flush_held_.end(); ++f) {
+    if (p.command.nsid != 0xFFFFFFFFu && uint8_t(p.command.nsid - 1) != f->ns) continue;
+    if (pick == flush_held_.end()) pick = f;
+    if (!c.status.ok() && f->code != 0 && kh::media_status(f->code) == c.status) {
+      pick = f;
+      break;
+    }
+  }
+  if (pick == flush_held_.end()) return;
+  p.tag = pick->tag;
+  p.chunks_seen.insert(0);
+  if (pick->code != 0) p.also_allowed.push_back(kh::media_status(pick->code));
+  flush_held_.erase(pick);
+}
+
 void Driver::media_status(uint64_t cycle, const MediaRequest& r, uint8_t code) {
   (void)cycle;
   if (code == 0) return;
+  for (FlushSeen& f : flush_held_) {
+    if (r.opcode == OpFlush && f.tag == r.tag) f.code = code;
+  }
   auto it = tags_.find(r.tag);
   if (it == tags_.end()) return;
   auto p = pending_.find(it->second);
@@ -816,6 +883,7 @@ void Driver::discard_all(bool keep_admin_config) {
   pending_.clear();
   conflicts_.clear();
   tags_.clear();
+  flush_held_.clear();
   data_bursts_.clear();
   cq_bursts_.clear();
   cq_doorbells_.clear();
@@ -840,6 +908,8 @@ void Driver::discard_all(bool keep_admin_config) {
 
 void Driver::final_check(uint64_t cycle, bool expect_idle) {
   Checker& check = Checker::get();
+  for (const FlushSeen& f : flush_held_)
+    check.fail(cycle, format("media request opcode %02x tag %u matches no outstanding command", OpFlush, f.tag));
   for (const auto& entry : conflicts_) {
     for (const Pending& p : entry.second)
       check.fail(cycle, format("SQ %u CID %u: the entry sent with a CID in flight never completed", p.sqid,

@@ -179,7 +179,14 @@ class Driver {
     uint16_t cid;
     bool operator<(const Key& o) const { return sqid != o.sqid ? sqid < o.sqid : cid < o.cid; }
   };
+  struct FlushSeen {
+    uint16_t tag;
+    uint8_t ns;
+    uint8_t code;  // media status, 0 until a failing one is seen
+  };
   Pending* owner_of(uint64_t address, uint64_t length, Key* key);
+  void flush_request(uint64_t cycle, const MediaRequest& r);
+  void claim_flush(Pending& p, const Completion& c);
   void consume(uint64_t cycle, QueueState& q);
   void check_completion(uint64_t cycle, const Completion& c, Pending& p);
 
@@ -192,6 +199,7 @@ class Driver {
   std::map<Key, Pending> pending_;
   std::map<Key, std::deque<Pending>> conflicts_;
   std::map<uint16_t, Key> tags_;
+  std::deque<FlushSeen> flush_held_;  // Flush requests that more than one command could own
   std::map<std::pair<uint64_t, uint8_t>, Key> data_bursts_;  // (AW cycle, id) to command
   std::map<std::pair<uint64_t, uint8_t>, std::pair<uint16_t, unsigned>> cq_bursts_;  // CQ and entries
   std::vector<uint64_t> free_pages_;

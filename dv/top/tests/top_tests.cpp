@@ -711,6 +711,48 @@ void test_host_ooo(Bench& b) {
   finish(b);
 }
 
+// Two Flushes of one namespace on SQ 1 and SQ 2. The one on SQ 2 is fetched, sends its media request and
+// completes while the one on SQ 1 waits unrung, as SQ 2 CID 316 did in top_host_ooo: a Flush request
+// names no LBA, so the harness must not give it to the Flush that was not fetched yet.
+Pending flush_command(Bench& b, bool* done) {
+  Pending p;
+  p.command.opcode = OpFlush;
+  p.command.nsid = 1;
+  p.command.cid = b.driver.next_cid();
+  p.done = [done](const Completion&) { *done = true; };
+  return p;
+}
+
+void test_flush_two_sq(Bench& b) {
+  Setup s;
+  s.queues = {{1, 64, 64, 1, 2}, {2, 64, 64, 2, 2}};
+  if (!bring_up(b, s)) return;
+  for (int round = 0; round < 4 && b.ok(); ++round) {
+    b.phase(format("round %d: Flush on SQ 1 unrung, Flush on SQ 2 completes", round));
+    bool done1 = false, done2 = false;
+    b.driver.submit(1, flush_command(b, &done1), false);
+    b.driver.submit(2, flush_command(b, &done2), true);
+    b.run_until([&] { return done2; }, 200000, "Flush on SQ 2");
+    if (done1) Checker::get().fail(b.cycle, "the unrung Flush on SQ 1 completed");
+    b.run(500 * round);
+    b.driver.ring_sq(1);
+    b.run_until([&] { return done1; }, 200000, "Flush on SQ 1");
+  }
+  b.phase("Flushes fetched on both queues at once, statuses in any order");
+  b.backend.config.latency_min = 100;
+  b.backend.config.latency_max = 3000;
+  for (int round = 0; round < 8 && b.ok(); ++round) {
+    bool done[6] = {};
+    for (int i = 0; i < 6; ++i) b.driver.submit(uint16_t(1 + i % 2), flush_command(b, &done[i]), false);
+    b.driver.ring_sq(2);
+    b.run(b.rng.below(200));
+    b.driver.ring_sq(1);
+    b.run_until([&] { return std::all_of(std::begin(done), std::end(done), [](bool d) { return d; }); }, 200000,
+                "six Flushes");
+  }
+  finish(b);
+}
+
 // A Write of 4 KiB blocks on namespace 2, PRP pointers
 Pending write_command(Bench& b, uint64_t slba, uint32_t blocks) {
   Pending p;
@@ -1378,6 +1420,7 @@ const TopTest tests[] = {
     {"bad_doorbell", test_bad_doorbell},
     {"random_prp", test_random_prp},
     {"host_ooo", test_host_ooo},
+    {"flush_two_sq", test_flush_two_sq},
     {"stale_fill", test_stale_fill},
     {"media_errors", test_media_errors},
     {"prp_list_error", test_prp_list_error},
