@@ -148,3 +148,22 @@ today is listed in doc/known_issues.rst, and the row then stands on its unit tes
      - high
      - Host read bursts are also cut at 512-byte address boundaries.
      - ``dmard`` (512-byte cuts at offsets such as 1004h), ``dmawr``
+   * - TR-1
+     - A cancelled Write's tag leaves the fence of kh_cmdctx while a chunk end of its old use is still between
+       kh_dmard and kh_media, because an idle input shows an older cycle than the state it stands for, a register on
+       the path belongs to no input, or kh_dmard reports host done with its error final beat still queued. The next
+       Write on the tag clears the cancel bit and takes the old fill.
+     - high
+     - The inputs are the same-cycle busy outputs of kh_pi and kh_buf (their output valids, port 0's chunk, chunk-end
+       and fill queues) and kh_media's fill queue state. kh_nvme has no register between kh_dmard, kh_pi, kh_buf and
+       kh_media on this path. kh_dmard counts every chunk end, error final beats included, until it leaves, and
+       reports host done only at zero. kh_nvme asserts that no port 0 chunk header and no fill names an I/O tag that
+       is free in the pool.
+     - ``top_stale_fill``, ``top_host_ooo`` (seeds 1 to 3)
+   * - TR-3
+     - A tag enters a fence step in the cycle the step fires and is lost, or tags released together overflow a free
+       list.
+     - medium
+     - Each step vector is the old vector less the tags that move, plus the arrivals, and the pool is a bitmap, so
+       any number of tags can return in one cycle. kh_cmdctx_tags asserts that no fenced tag is free or offered.
+     - ``cmdctx_random``, ``top_stale_fill``

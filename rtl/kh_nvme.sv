@@ -1045,6 +1045,22 @@ module kh_nvme
     assert property (@(posedge clk_i) disable iff (!rst_n) unit_busy[u] |-> clk_en[u] || dft_test_en_i)
     else $error("unit %0d busy with its clock off", u);
   end
+
+  // Chunk headers into port 0 and fills into kh_media never name an I/O tag that kh_cmdctx holds
+  // free, so no tag is handed out again while data of its last use is still on the way
+  kh_chunk_hdr_t p0_hdr;
+
+  assign p0_hdr = kh_chunk_hdr_t'(p0_beat.data[$bits(kh_chunk_hdr_t)-1:0]);
+
+  assert property (@(posedge clk_i) disable iff (!rst_n || unit_clr)
+    slot_fill_valid && (32'(slot_fill.tag) >= Cfg.admin_tags) |->
+      !u_cmdctx.u_tags.io_free_q[32'(slot_fill.tag)-Cfg.admin_tags])
+  else $error("fill of tag %0d while the tag is free", slot_fill.tag);
+  assert property (@(posedge clk_i) disable iff (!rst_n || unit_clr)
+    p0_beat_valid && (p0_beat.kind == BeatHdr) && !p0_hdr.fw_slot &&
+      (32'(p0_hdr.tag) >= Cfg.admin_tags) |->
+      !u_cmdctx.u_tags.io_free_q[32'(p0_hdr.tag)-Cfg.admin_tags])
+  else $error("port 0 chunk of tag %0d while the tag is free", p0_hdr.tag);
 `endif
 
 endmodule

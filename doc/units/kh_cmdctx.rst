@@ -134,7 +134,12 @@ The retire stage keeps one bit per tag, set at commit for a Write or DSM, and
 marks the tag at retire when its cancel bit is set. The tag pool keeps the
 mark per I/O tag and one vector per step. While a tag is fenced and no drain
 runs, ``busy_o`` stays high so that the unit's clock runs to watch the three
-inputs. The clear frees every tag, fenced or not.
+inputs. The clear frees every tag, fenced or not. The three inputs show the
+state of the same cycle, and kh_nvme connects kh_dmard, kh_pi, kh_buf and
+kh_media on this path without registers. The step vectors only ever add the
+arriving tags, and the pool is a bitmap, so any number of tags can leave the
+fence in one cycle. kh_nvme asserts that no port 0 chunk header and no fill
+names an I/O tag that is free in the pool.
 
 * A Write aborted while one of its chunks waits as a fill behind fills of
   another command: kh_media reports done without that chunk, the command
