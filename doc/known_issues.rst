@@ -12,16 +12,18 @@ Failing tests
 ===========================  ==========================================================
 Test                         Reason
 ===========================  ==========================================================
-top_host_ooo                 With backpressure on every channel and bus master enable
-                             dropped at times, a Flush completes with success before
-                             its media request is sent, and its request then comes
-                             later under another tag (SQ 2 CID 316, request tag 334).
-                             The cause, in the single-request path of kh_media or the
-                             phase tracking of kh_cmdctx, has not been found.
-top_host_ooo_lean            The same Flush fault in the lean build (SQ 2 CID 82).
 top_perf_seq                 128 KiB sequential Reads carry payload on 85.1% and Writes
                              on 85.7% of host data-bus cycles, against 90%.
 top_perf_seq_lean            85.1% for Reads and 85.1% for Writes, against 90%.
+cmdctx_random_idle           The random test of kh_cmdctx with its three fence inputs
+                             drawn from the testbench's main random stream
+                             (``+idle_rand``). After the reset in mid traffic,
+                             command 2192 completes with success although an error
+                             event (status 04h) for it was taken. The same stimulus
+                             also fails on kh_cmdctx without the fence and the
+                             set-up rule, so the cause is older. Whether the unit or
+                             the testbench's event order is at fault has not been
+                             found.
 ===========================  ==========================================================
 
 Missed targets
@@ -64,6 +66,11 @@ Features not built
        for a CQ that does not exist, and an interrupt event for a vector above 128, are checked in the ``cpl``
        and ``irq`` unit tests only, because the queue checks of window 0 keep both from happening at the top
        level. Each top-level test runs on one seed only.
+
+     - No top-level test covers the SQ fetch and CQ write SLVERR halts, shutdown, quiesce by the firmware bit,
+       ``dft_test_en_i``, the buffer slave's SLVERR cases, per-vector MSI-X masks and the PBA, or stale-epoch
+       refusals (kh_cmdctx's unit test covers them). ``top_host_ooo`` runs on seeds 1 to 3, and every other
+       top-level test on one seed only.
    * - Module size
      - kh_ptrwalk_walker (about 1,150 lines), kh_dmard (about 930) and kh_media (about 660) are not split at about
        600 lines of logic.
@@ -91,11 +98,9 @@ Weaknesses found by reasoning
        RESUME instead of resetting the controller, the later entries of that CQ are posted behind a gap that the
        host cannot pass, which is why the specification leaves the CQ unusable until a controller reset.
    * - kh_cmdctx
-     - The enable epoch is 8 bits, so a stale operation from exactly 256 clears earlier would be accepted. An abort of
-       an admin command is reported as not aborted, so firmware must abort admin commands itself.
-   * - kh_media
-     - A fill that arrives after a cancelled Write has reported done would be counted for a new command if its tag
-       had already been reused. No handshake excludes it, although the window is far shorter than a completion.
+     - An abort of an admin command is reported as not aborted, so firmware must abort admin commands itself. A tag
+       of a cancelled Write or DSM waits in a fence until kh_pi and kh_buf have each been idle, whole unit, so under
+       steady traffic it can be kept out of the pool until a pause.
    * - Mutants
      - Row M019 of ``dv/mutants/table.tsv`` is waived as equivalent by reasoning, not by an eqy or mcy proof.
    * - Doorbell measure

@@ -161,6 +161,7 @@ module kh_nvme
   logic [NumGated-1:0] clk_en;
   logic [NumGated-1:0] unit_clk;
   logic [NumGated-1:0] unit_busy;
+  logic media_fill_idle;
   logic [NumGated-1:0] unit_wake;
 
   kh_rst_sync u_rst_sync (
@@ -643,6 +644,9 @@ module kh_nvme
       .tag_ret_valid_i   (tag_ret_valid),
       .tag_ret_ready_o (tag_ret_ready_raw),
       .cancel_o          (cancel),
+      .pi_idle_i         (!unit_busy[UnitPi]),
+      .buf_idle_i        (!unit_busy[UnitBuf]),
+      .fill_idle_i       (media_fill_idle),
       .rb_req_i          (win_req[ApbWinCmdctx]),
       .rb_rsp_o          (win_rsp_raw[ApbWinCmdctx]),
       .irq_o             (win_irq[ApbWinCmdctx])
@@ -839,7 +843,8 @@ module kh_nvme
       .evt_ready_i         (evt_ready[EvSrcMedia]),
       .rb_req_i            (win_req[ApbWinMedia]),
       .rb_rsp_o            (win_rsp_raw[ApbWinMedia]),
-      .irq_o               (win_irq[ApbWinMedia])
+      .irq_o               (win_irq[ApbWinMedia]),
+      .fill_idle_o         (media_fill_idle)
   );
 
   kh_cpl #(
@@ -1040,6 +1045,22 @@ module kh_nvme
     assert property (@(posedge clk_i) disable iff (!rst_n) unit_busy[u] |-> clk_en[u] || dft_test_en_i)
     else $error("unit %0d busy with its clock off", u);
   end
+
+  // Chunk headers into port 0 and fills into kh_media never name an I/O tag that kh_cmdctx holds
+  // free, so no tag is handed out again while data of its last use is still on the way
+  kh_chunk_hdr_t p0_hdr;
+
+  assign p0_hdr = kh_chunk_hdr_t'(p0_beat.data[$bits(kh_chunk_hdr_t)-1:0]);
+
+  assert property (@(posedge clk_i) disable iff (!rst_n || unit_clr)
+    slot_fill_valid && (32'(slot_fill.tag) >= Cfg.admin_tags) |->
+      !u_cmdctx.u_tags.io_free_q[32'(slot_fill.tag)-Cfg.admin_tags])
+  else $error("fill of tag %0d while the tag is free", slot_fill.tag);
+  assert property (@(posedge clk_i) disable iff (!rst_n || unit_clr)
+    p0_beat_valid && (p0_beat.kind == BeatHdr) && !p0_hdr.fw_slot &&
+      (32'(p0_hdr.tag) >= Cfg.admin_tags) |->
+      !u_cmdctx.u_tags.io_free_q[32'(p0_hdr.tag)-Cfg.admin_tags])
+  else $error("port 0 chunk of tag %0d while the tag is free", p0_hdr.tag);
 `endif
 
 endmodule

@@ -76,6 +76,9 @@ module tb_kh_cmdctx;
   kh_rb_req_t                    rb_req_i;
   kh_rb_rsp_t                    rb_rsp_o;
   logic                          irq_o;
+  logic                          pi_idle_i;
+  logic                          buf_idle_i;
+  logic                          fill_idle_i;
 
   kh_cmdctx #(
       .Cfg(Cfg)
@@ -104,6 +107,9 @@ module tb_kh_cmdctx;
       .tag_ret_valid_i  (tag_ret_valid_i),
       .tag_ret_ready_o  (tag_ret_ready_o),
       .cancel_o         (cancel_o),
+      .pi_idle_i        (pi_idle_i),
+      .buf_idle_i       (buf_idle_i),
+      .fill_idle_i      (fill_idle_i),
       .rb_req_i         (rb_req_i),
       .rb_rsp_o         (rb_rsp_o),
       .irq_o            (irq_o)
@@ -587,6 +593,10 @@ module tb_kh_cmdctx;
   ret_t ret_q[$];
   bit drivers_on;
   bit clearing;
+  bit idle_main_stream;
+  int idle_seed = 7;
+
+  initial idle_main_stream = $test$plusargs("idle_rand");
 
   // Drive inputs between clock edges
   always @(negedge clk_i) begin
@@ -595,6 +605,9 @@ module tb_kh_cmdctx;
       sqe_valid_i <= 1'b0;
       evt_valid_i <= '0;
       tag_ret_valid_i <= 1'b0;
+      pi_idle_i <= 1'b1;
+      buf_idle_i <= 1'b1;
+      fill_idle_i <= 1'b1;
       sqe_taken = 1'b0;
       ev_taken  = '0;
       ret_taken = 1'b0;
@@ -645,6 +658,18 @@ module tb_kh_cmdctx;
       walk_job_ready_i  <= ($urandom_range(99) < rdy_walk_pct) && !pm_ctl_i.drain;
       media_job_ready_i <= ($urandom_range(99) < rdy_media_pct);
       cpl_req_ready_i   <= ($urandom_range(99) < rdy_cpl_pct);
+
+      // Host-to-buffer path mostly idle, so fenced tags come back within a few cycles. The draws use
+      // their own seed unless +idle_rand asks for the main stream.
+      if (idle_main_stream) begin
+        pi_idle_i   <= ($urandom_range(99) < 90);
+        buf_idle_i  <= ($urandom_range(99) < 90);
+        fill_idle_i <= ($urandom_range(99) < 90);
+      end else begin
+        pi_idle_i   <= (($random(idle_seed) & 127) < 115);
+        buf_idle_i  <= (($random(idle_seed) & 127) < 115);
+        fill_idle_i <= (($random(idle_seed) & 127) < 115);
+      end
     end
   end
 
@@ -2287,6 +2312,77 @@ module tb_kh_cmdctx;
     fw_xfer(c, 1'b0);
     fw_complete(c);
     wait_adm_done(c);
+    wait_idle();
+    check_quiet();
+    test_epoch_wrap();
+  endtask
+
+  // Operations set up before 256 clears carry the current epoch value again, and are still refused
+  task automatic test_epoch_wrap();
+    Cmd c;
+    Cmd held[$];
+    logic [7:0] ep0;
+    logic [7:0] ep1;
+    logic [31:0] rd;
+    bit found;
+    $display("epoch: set-up of every operation on a held tag, then 256 clears");
+    c = m.admin_cmd();
+    send(c);
+    wait_sent();
+    fw_pop(c);
+    get_epoch(ep0);
+    rb_write(RegCplTag, 32'(c.tag));
+    rb_write(RegCplDw0, 32'h5A5A_0001);
+    rb_write(RegCplStatus, 32'(m.st(SctGeneric, ScInternalError, 1'b0)));
+    rb_write(RegXferCtrl, {7'b0, 1'b1, 1'b0, 7'd5, 7'b0, 9'(c.tag)});
+    rb_write(RegXferLen, 256);
+    rb_write(RegAbortId, {16'(c.f.cid), 8'b0, 8'd0});
+    for (int i = 0; i < 256; i++) begin
+      clear_pulse();
+      wait_cycles(2);
+    end
+    get_epoch(ep1);
+    if (ep1 != ep0) fail($sformatf("epoch %0d after 256 clears, expected %0d", ep1, ep0));
+
+    $display("epoch: the same admin tag held again in the new epoch");
+    found = 1'b0;
+    for (int i = 0; i < AdmTags && !found; i++) begin
+      Cmd a;
+      a = m.admin_cmd();
+      send(a);
+      wait_sent();
+      fw_pop(a);
+      held.push_back(a);
+      found = (a.tag == c.tag);
+    end
+    if (!found) fail("admin tag of the stale set-up never held again");
+
+    $display("epoch: stale go writes with the wrapped epoch value");
+    rb_write(RegCplGo, 32'(ep0));
+    expect_op_status(8'h01, "completion set up before 256 clears");
+    rb_write(RegXferGo, 32'(ep0));
+    expect_op_status(8'h02, "transfer set up before 256 clears");
+    rb_write(RegAbortGo, 32'(ep0));
+    expect_op_status(8'h04, "abort set up before 256 clears");
+    wait_cycles(20);
+    if (cpl_req_valid_o) fail("a stale go sent a completion");
+    if (walk_job_valid_o) fail("a stale go started a transfer");
+    rb_read(RegAdmState, rd);
+    if (rd[15:8] != 0) fail("a stale go marked a transfer busy");
+    rb_read(RegAbortResult, rd);
+    if (rd[1:0] != 0) fail("a stale go started an abort");
+
+    $display("epoch: a go needs its own set-up after each accepted go");
+    rb_write(RegCplTag, 32'(c.tag));
+    rb_write(RegCplGo, 32'(ep0));
+    expect_op_status(8'h01, "completion with only CPL_TAG written");
+
+    $display("epoch: fresh operations on every held tag");
+    foreach (held[i]) begin
+      fw_xfer(held[i], 1'b0);
+      fw_complete(held[i]);
+      wait_adm_done(held[i]);
+    end
     wait_idle();
     check_quiet();
   endtask
