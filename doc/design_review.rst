@@ -3,7 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and who had only the requirements and
 the plan. They worked concrete cases through it (operations meeting on the same state, full queues, errors and resets
-in mid-operation) and recomputed its budgets. A second review of the plan added the cases R2-1 to R2-5. Each row gives
+in mid-operation) and recomputed its budgets. A second review of the plan added the cases R2-1 to R2-5. The cases
+L-1 and L-2 were found later by reasoning, and their fix changed the kh_dmard drain. That change was reviewed from
+its design note in the same way, which added DR2-1 to DR2-4. Each row gives
 the failing case, its severity, the fix now in the design, and the test or run that covers it. A test that fails
 today is listed in doc/known_issues.rst, and the row then stands on its unit test alone.
 
@@ -148,3 +150,50 @@ today is listed in doc/known_issues.rst, and the row then stands on its unit tes
      - high
      - Host read bursts are also cut at 512-byte address boundaries.
      - ``dmard`` (512-byte cuts at offsets such as 1004h), ``dmawr``
+   * - L-1
+     - Four walkers each send a 4 KiB Write chunk of 64 SGL data blocks of 64 bytes. kh_dmard drains a chunk only
+       when its last segment is queued, but a stream queues 8 segments and holds at most 50 issued bursts, so no
+       chunk is ever complete and nothing drains.
+     - high
+     - The drain starts a chunk on its first complete burst. kh_ptrwalk keeps each chunk together on the segment
+       channel toward the buffer, so only the chunk that holds the channel can be incomplete, and that stream's
+       two reserved tags let it issue every burst the drain waits for.
+     - ``dmard`` (chunks of many short segments), ``top_sgl_short``
+   * - L-2
+     - An SGL Read with one data descriptor per segment opens a chunk toward the host with one descriptor in hand
+       and waits for a list read per descriptor while it holds the channel, so the end marks and chunks of three PRP
+       Reads wait about 1,000 cycles.
+     - medium
+     - An SGL walker opens a chunk only when the entries it holds cover it or its list fetch has stopped, and end
+       marks of walkers that have sent a segment pass a held channel toward the host.
+     - ``ptrwalk`` (end marks inside a chunk of another walker), ``top_sgl_walk_latency``
+   * - DR2-1
+     - A PRP Write with PRP1 at offset 200h and a list opens chunk 0 with PRP1 in hand and waits for the list read
+       inside the chunk, so the channel toward the buffer is held for a host read latency and the drain, which has
+       started the chunk, idles while other streams hold complete chunks.
+     - low
+     - The chunk gate applies to PRP walks as well. The drain does not prefer complete chunks over the one
+       incomplete chunk, because with the gate a chunk is opened only with its entries in hand.
+     - ``ptrwalk``, ``top_random_prp``
+   * - DR2-2
+     - A 4104-byte chunk that starts 3000 bytes into a 4 KiB SGL data block is not covered by its first
+       descriptor, so a gate that looks at one descriptor waits for a list read that is not needed.
+     - low
+     - The gate compares the bytes of every entry held (a running count) with the chunk.
+     - ``top_sgl_walk_latency`` (1 KiB descriptors, four per chunk)
+   * - DR2-3
+     - A walker stops inside a chunk and sends its end mark before kh_dmard has seen the command's cancel. The
+       drain, locked on that chunk, waits for the cancel, and the end mark has already released the channel lock,
+       so a second chunk could be opened.
+     - high
+     - An end mark that arrives while its stream has an open chunk drops the stream at once. The cancel input is a
+       level per tag, which would also have ended the wait.
+     - ``dmard`` (walkers stopping inside a chunk without a cancel)
+   * - DR2-4
+     - The note did not say what kh_dmawr does with an end mark that passes a held channel, nor why a walker that
+       has sent nothing may not pass.
+     - low
+     - kh_dmawr closes the command's tracker and releases the walker when it takes the end mark, and drops it from
+       its walker queue later. A walker that has sent nothing would need a new tracker, so it waits. Only the
+       channel toward the host keeps the per-walker flag.
+     - ``ptrwalk`` (end marks inside a chunk of another walker)

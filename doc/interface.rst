@@ -249,6 +249,8 @@ Data pointers and formats
 PRP1 may have any dword-aligned offset. PRP2 is the second page or a PRP list pointer as the NVMe rules say, and a
 PRP list pointer may itself have a nonzero offset. Chained PRP lists are supported. In the default build, SGL data
 block, bit bucket, segment and last segment descriptors are supported, and bit buckets are allowed only for reads.
+A data block may start at any byte address and be as short as 1 byte, and a transfer may use any number of data
+block and bit bucket descriptors.
 
 Namespaces use 512-byte or 4096-byte logical blocks with 0 or 8 bytes of metadata, carried in the host buffer as an
 extended LBA. With 8 bytes of metadata, PI types 0 to 3 are supported, with the PI in the last 8 bytes of the

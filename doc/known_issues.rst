@@ -19,8 +19,8 @@ top_host_ooo                 With backpressure on every channel and bus master e
                              The cause, in the single-request path of kh_media or the
                              phase tracking of kh_cmdctx, has not been found.
 top_host_ooo_lean            The same Flush fault in the lean build (SQ 2 CID 82).
-top_perf_seq                 128 KiB sequential Reads carry payload on 85.1% and Writes
-                             on 85.7% of host data-bus cycles, against 90%.
+top_perf_seq                 128 KiB sequential Reads carry payload on 85.1% of host
+                             data-bus cycles, against 90%. Writes reach 91.8%.
 top_perf_seq_lean            85.1% for Reads and 85.1% for Writes, against 90%.
 ===========================  ==========================================================
 
@@ -34,14 +34,17 @@ Missed targets
    * - Target
      - Status
    * - 90% payload on 128 KiB sequential reads and writes
-     - Missed: 85.1% and 85.7% in ``top_perf_seq`` (``make test``). The 4 KiB random read target is met at 99.3%.
+     - Missed for Reads: 85.1% in ``top_perf_seq`` (``make test``), while Writes reach 91.8%. The lean build's
+       figures (``top_perf_seq_lean``) were last measured before the kh_dmard drain change. The 4 KiB random read
+       target is met at 99.3%.
    * - 480 MHz at the ASAP7 slow corner
      - Missed in four units, measured unit by unit before placement by ``make synth`` (one attempt):
        kh_buf -1248.8 ps (a tag-indexed cancel lookup and the slot allocator feed port 0's ready in one cycle),
        kh_regs -545.8 ps (the CQ free-space read port: a 129-way select, a compare and a three-input add between
-       ports), kh_dmard -297.7 ps (its segment ready depends on the offered walker's stream lookup) and kh_cmdctx
-       -236.2 ps (the entry take path into sqe_ready_o). kh_ptrwalk and kh_media were not timed, the whole design
-       did not finish synthesis in 40 minutes, and the lean build was not synthesized.
+       ports), kh_dmard -297.7 ps (its segment ready depended on the offered walker's stream lookup) and kh_cmdctx
+       -236.2 ps (the entry take path into sqe_ready_o). kh_dmard now takes segments through a skid buffer, so
+       ``seg_ready_o`` comes from a flop, but the unit has not been synthesized again. kh_ptrwalk and kh_media were
+       not timed, the whole design did not finish synthesis in 40 minutes, and the lean build was not synthesized.
    * - Place and route, and the gate-level checks of a release
      - Not run: ``make pnr`` has never run, and neither the netlist top-level test nor the Icarus run from unknown
        values has been done.
@@ -63,8 +66,7 @@ Features not built
        ``dft_test_en_i``, the buffer slave's SLVERR cases, per-vector MSI-X masks and the PBA, or stale-epoch
        refusals. Each top-level test runs on one seed only.
    * - Module size
-     - kh_ptrwalk_walker (about 1,150 lines), kh_dmard (about 930) and kh_media (about 660) are not split at about
-       600 lines of logic.
+     - kh_media (about 660 lines) is not split at about 600 lines of logic.
 
 Weaknesses found by reasoning
 -----------------------------
@@ -75,13 +77,20 @@ Weaknesses found by reasoning
 
    * - Unit
      - Weakness
-   * - kh_dmard
-     - The drain starts a chunk only when all its segments are queued, and each stream queues 8. A chunk of more
-       than 8 segments (an SGL with many short descriptors) can deadlock when every stream holds one. No test
-       reaches it.
    * - kh_ptrwalk
-     - While one walker holds the buffer-to-host segment channel inside a chunk and waits for a list read, the other
-       walkers' end marks wait too (about 1,000 cycles seen with one descriptor per SGL segment).
+     - A chunk that needs more SGL descriptors than a walker may hold (data blocks shorter than about 1 KiB with one
+       per segment, or a chunk spread over more than about 4 segments) is opened before all of them are read. The
+       walker then holds its segment channel through each further list read. Toward the buffer the other walkers
+       wait with it, and toward the host their end marks pass but their chunks wait.
+   * - kh_ptrwalk
+     - ``rd_chunk_ready_o`` depends on the offered chunk's walker and tag, and ``walk_job_ready_o`` on
+       ``pm_ctl_i.drain``, so these readies are not from the unit's own flops alone. A skid buffer on the ready
+       chunks would delay them by a cycle against the 4-cycle window in which a stopping walker still takes its
+       chunks, which has not been worked through.
+   * - kh_dmard
+     - The drain design for chunks of any number of segments relies on kh_ptrwalk keeping each chunk together on the
+       segment channel. It was reviewed from its design note (DR2-1 to DR2-4 in doc/design_review.rst) and is covered
+       by ``dmard`` and ``top_sgl_short``, but it has not been model-checked.
    * - kh_sqarb
      - An SQ whose CQ has no credit is retried every 64 cycles, so the unit's clock stays on while a CQ is full.
    * - kh_cpl
@@ -95,8 +104,6 @@ Weaknesses found by reasoning
    * - kh_media
      - A fill that arrives after a cancelled Write has reported done would be counted for a new command if its tag
        had already been reused. No handshake excludes it, although the window is far shorter than a completion.
-   * - Mutants
-     - Row M019 of ``dv/mutants/table.tsv`` is waived as equivalent by reasoning, not by an eqy or mcy proof.
    * - Doorbell measure
      - The doorbell target is measured from the W handshake to the rise of ``pm_clk_en_o[0]`` (1 cycle), not to
        kh_sqarb's internal request vector, which has no port.

@@ -4,6 +4,8 @@
 
 #include <algorithm>
 #include <cstring>
+#include <functional>
+#include <map>
 
 namespace kh {
 namespace {
@@ -56,6 +58,12 @@ uint32_t apb_access(Bench& b, bool write, uint16_t address, uint32_t value, uint
   }
   b.run_until([&] { return done; }, 20000, "APB access");
   return data;
+}
+
+// One 16-byte SGL descriptor in host memory
+void host_write_descriptor(Bench& b, uint64_t address, uint64_t low, uint64_t high) {
+  b.host.write_u64(address, low);
+  b.host.write_u64(address + 8, high);
 }
 
 struct QueueSpec {
@@ -1300,6 +1308,216 @@ void test_bank_ratio(Bench& b) {
   finish(b);
 }
 
+// SGL data made of many short pieces
+enum class SglPieces { Blocks64, OddWithBuckets, Blocks1K, Mixed };
+
+// Lay out the pieces, per_segment descriptors to a segment, segments chained
+void build_short_sgl(Bench& b, Pending& p, uint64_t length, SglPieces shape, unsigned per_segment, bool is_read) {
+  Command& c = p.command;
+  c.psdt = 1;
+  if (shape == SglPieces::Mixed) {
+    const SglPieces pick[] = {SglPieces::Blocks64, SglPieces::OddWithBuckets, SglPieces::Blocks1K};
+    shape = pick[b.rng.below(3)];
+  }
+  std::vector<Segment> pieces;
+  uint64_t page = 0;
+  uint32_t cursor = 4096;
+  uint64_t left = length;
+  while (left) {
+    uint32_t piece = shape == SglPieces::Blocks1K ? 1024 : 64;
+    bool bucket = false;
+    uint32_t gap = 0;
+    if (shape == SglPieces::OddWithBuckets) {
+      piece = b.rng.chance(0.4) ? 1 : 2 * b.rng.below(40) + 1;
+      bucket = is_read && b.rng.chance(0.25);
+      gap = b.rng.below(8);
+    }
+    piece = uint32_t(std::min<uint64_t>(piece, left));
+    uint64_t address = 0;
+    if (!bucket) {
+      if (cursor + gap + piece > 4096) {
+        page = b.driver.alloc_page();
+        p.pages.push_back(page);
+        cursor = 0;
+      }
+      cursor += gap;
+      address = page + cursor;
+      cursor += piece;
+    }
+    pieces.push_back({address, piece, bucket});
+    left -= piece;
+  }
+
+  // Write the segments, each in its own page, the last one without a link
+  const size_t count = pieces.size();
+  const size_t segments = (count + per_segment - 1) / per_segment;
+  std::vector<uint64_t> at(segments);
+  std::vector<uint32_t> bytes(segments);
+  for (size_t k = 0; k < segments; ++k) {
+    const size_t first = k * per_segment;
+    const size_t n = std::min<size_t>(per_segment, count - first);
+    bytes[k] = uint32_t(16 * (n + (k + 1 < segments ? 1 : 0)));
+    const uint64_t seg_page = b.driver.alloc_page();
+    p.pages.push_back(seg_page);
+    at[k] = seg_page + 16 * b.rng.below((4096 - bytes[k]) / 16 + 1);
+  }
+  auto link_type = [&](size_t k) { return uint64_t(k + 1 == segments ? 0x30 : 0x20) << 56; };
+  for (size_t k = 0; k < segments; ++k) {
+    const size_t first = k * per_segment;
+    const size_t n = std::min<size_t>(per_segment, count - first);
+    for (size_t i = 0; i < n; ++i) {
+      const Segment& s = pieces[first + i];
+      host_write_descriptor(b, at[k] + 16 * i, s.address, uint64_t(s.length) | (uint64_t(s.bucket ? 0x10 : 0) << 56));
+    }
+    if (k + 1 < segments) host_write_descriptor(b, at[k] + 16 * n, at[k + 1], uint64_t(bytes[k + 1]) | link_type(k + 1));
+  }
+  c.dptr1 = at[0];
+  c.dptr2 = uint64_t(bytes[0]) | link_type(0);
+  if (is_read) {
+    for (const Segment& s : pieces) {
+      if (!s.bucket) p.owned.push_back({s.address, s.length});
+    }
+  }
+}
+
+// A Read or Write with an SGL of short pieces, or with PRPs when shape is null
+bool make_short_sgl(Bench& b, unsigned read_percent, const SglPieces* shape, unsigned per_segment,
+                    uint32_t min_blocks, uint32_t max_blocks, Pending& p) {
+  Command& c = p.command;
+  c.opcode = b.rng.below(100) < read_percent ? OpRead : OpWrite;
+  c.cid = b.driver.next_cid();
+  c.nsid = 1;
+  const uint32_t blocks = b.rng.range(min_blocks, max_blocks);
+  c.nlb = uint16_t(blocks - 1);
+  bool placed = false;
+  for (int attempt = 0; attempt < 16 && !placed; ++attempt) {
+    c.slba = b.rng.below((1u << 16) - blocks);
+    placed = b.driver.lba_free(0, c.slba, blocks);
+  }
+  if (!placed) return false;
+  if (c.opcode == OpRead) c.apptag = 0;
+  if (shape) {
+    build_short_sgl(b, p, b.model.stream_bytes(c), *shape, per_segment, c.opcode == OpRead);
+  } else {
+    b.driver.build_pointer(p, b.model.stream_bytes(c), PtrMode::Prp, c.opcode == OpRead);
+  }
+  if (c.opcode != OpRead) b.driver.fill_write_stream(p);
+  return true;
+}
+
+// Keep each queue at its depth with commands from make until count are submitted
+bool run_made(Bench& b, const std::vector<uint16_t>& queues, unsigned depth, uint64_t count,
+              const std::function<bool(Pending&)>& make, uint64_t limit) {
+  uint64_t submitted = 0;
+  const uint64_t start = b.cycle;
+  while (submitted < count && b.ok()) {
+    for (uint16_t q : queues) {
+      while (submitted < count && b.driver.outstanding(q) < depth && !b.driver.sq_full(q)) {
+        Pending p;
+        if (!make(p)) break;
+        b.driver.submit(q, std::move(p), false);
+        ++submitted;
+      }
+      b.driver.ring_sq(q);
+    }
+    b.step();
+    if (b.cycle - start > limit) {
+      Checker::get().fail(b.cycle, "watchdog: commands did not finish");
+      return false;
+    }
+  }
+  return b.run_until([&] { return b.driver.outstanding() == 0; }, limit, "all commands complete");
+}
+
+// SGL chunks of more descriptors than kh_dmard queues for a stream
+void test_sgl_short(Bench& b) {
+  Setup s;
+  s.queues.clear();
+  for (uint16_t q = 1; q <= 4; ++q) s.queues.push_back({q, 32, 32, q, 0});
+  if (!bring_up(b, s)) return;
+
+  b.phase("4 KiB chunks of 64-byte SGL data blocks, one command at a time");
+  SglPieces shape = SglPieces::Blocks64;
+  run_made(b, {1}, 1, 16, [&](Pending& p) { return make_short_sgl(b, 50, &shape, 100, 8, 24, p); }, 2000000);
+
+  b.phase("1-byte and odd-length SGL data blocks with bit buckets, one command at a time");
+  shape = SglPieces::OddWithBuckets;
+  run_made(b, {1}, 1, 16, [&](Pending& p) { return make_short_sgl(b, 50, &shape, 60, 1, 12, p); }, 4000000);
+
+  b.phase("four walkers at once on short SGL data blocks");
+  shape = SglPieces::Mixed;
+  run_made(b, {1, 2, 3, 4}, 2, 64,
+           [&](Pending& p) { return make_short_sgl(b, 50, &shape, 1 + b.rng.below(80), 1, 16, p); }, 8000000);
+  finish(b);
+}
+
+// PRP Read latency with and without an SGL Read of one descriptor per segment
+void test_sgl_walk_latency(Bench& b) {
+  Setup s;
+  s.queues.clear();
+  for (uint16_t q = 1; q <= 4; ++q) s.queues.push_back({q, 32, 32, q, 0});
+  if (!bring_up(b, s)) return;
+  b.backend.config.latency_min = 960;
+  b.backend.config.latency_max = 960;
+  const uint64_t list_read = b.host.config.read_latency_max;
+  const std::vector<uint16_t> prp_queues{2, 3, 4};
+  constexpr unsigned PrpPerQueue = 30;
+
+  // Run the PRP Reads to the end, and the SGL Read beside them when asked
+  auto measure = [&](bool with_sgl, double* mean, uint64_t* worst) {
+    std::vector<uint64_t> latency;
+    std::map<uint16_t, unsigned> made;
+    const SglPieces shape = SglPieces::Blocks1K;
+    auto make_prp = [&](uint16_t q, Pending& p) {
+      if (!make_short_sgl(b, 100, nullptr, 0, 8, 8, p)) return false;
+      const uint64_t start = b.cycle;
+      p.done = [&latency, &b, start](const Completion&) { latency.push_back(b.cycle - start); };
+      ++made[q];
+      return true;
+    };
+    const uint64_t begin = b.cycle;
+    while (b.ok() && latency.size() < prp_queues.size() * PrpPerQueue) {
+      for (uint16_t q : prp_queues) {
+        if (made[q] < PrpPerQueue && b.driver.outstanding(q) == 0 && !b.driver.sq_full(q)) {
+          Pending p;
+          if (make_prp(q, p)) b.driver.submit(q, std::move(p), true);
+        }
+      }
+      if (with_sgl && b.driver.outstanding(1) == 0 && !b.driver.sq_full(1)) {
+        Pending p;
+        if (make_short_sgl(b, 100, &shape, 1, 32, 32, p)) b.driver.submit(1, std::move(p), true);
+      }
+      b.step();
+      if (b.cycle - begin > 4000000) {
+        Checker::get().fail(b.cycle, "watchdog: PRP Reads did not finish");
+        return;
+      }
+    }
+    b.run_until([&] { return b.driver.outstanding() == 0; }, 400000, "all commands complete");
+    uint64_t sum = 0;
+    *worst = 0;
+    for (uint64_t l : latency) {
+      sum += l;
+      *worst = std::max(*worst, l);
+    }
+    *mean = latency.empty() ? 0.0 : double(sum) / double(latency.size());
+  };
+
+  b.phase("4 KiB PRP Reads on three queues alone");
+  double alone = 0, beside = 0;
+  uint64_t alone_worst = 0, beside_worst = 0;
+  measure(false, &alone, &alone_worst);
+  b.phase("the same PRP Reads beside 16 KiB SGL Reads of one 1 KiB descriptor per segment");
+  measure(true, &beside, &beside_worst);
+  std::printf("[%10llu] MEASURE PRP Read completion latency: %.0f cycles mean (%llu worst) alone, %.0f mean (%llu "
+              "worst) beside the SGL walk, growth %.0f, bound %llu (one list read)\n",
+              (unsigned long long)b.cycle, alone, (unsigned long long)alone_worst, beside,
+              (unsigned long long)beside_worst, beside - alone, (unsigned long long)list_read);
+  if (beside - alone >= double(list_read))
+    Checker::get().fail(b.cycle, format("PRP Read latency grew by %.0f cycles beside the SGL walk", beside - alone));
+  finish(b);
+}
+
 const TopTest tests[] = {
     {"first_cycle", test_first_cycle},
     {"registers", test_registers},
@@ -1326,6 +1544,8 @@ const TopTest tests[] = {
     {"idle_power", test_idle_power},
     {"msix_agg", test_msix_agg},
     {"bank_ratio", test_bank_ratio},
+    {"sgl_short", test_sgl_short},
+    {"sgl_walk_latency", test_sgl_walk_latency},
 };
 
 }  // namespace
