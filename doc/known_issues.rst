@@ -43,8 +43,10 @@ Missed targets
        kh_regs -545.8 ps (the CQ free-space read port: a 129-way select, a compare and a three-input add between
        ports), kh_dmard -297.7 ps (its segment ready depended on the offered walker's stream lookup) and kh_cmdctx
        -236.2 ps (the entry take path into sqe_ready_o). kh_dmard now takes segments through a skid buffer, so
-       ``seg_ready_o`` comes from a flop, but the unit has not been synthesized again. kh_ptrwalk and kh_media were
-       not timed, the whole design did not finish synthesis in 40 minutes, and the lean build was not synthesized.
+       ``seg_ready_o`` comes from a flop, and ``make synth SYNTH_TOPS=kh_dmard`` then gave +98.3 ps with no failing
+       endpoint (speed mapping, where the earlier run used area mapping). The kh_dmard row of doc/synthesis.rst
+       still gives the earlier run. kh_ptrwalk and kh_media were not timed, the whole design did not finish
+       synthesis in 40 minutes, and the lean build was not synthesized.
    * - Place and route, and the gate-level checks of a release
      - Not run: ``make pnr`` has never run, and neither the netlist top-level test nor the Icarus run from unknown
        values has been done.
