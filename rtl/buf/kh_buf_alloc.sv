@@ -340,4 +340,46 @@ module kh_buf_alloc
     op_valid_i[ClientMediaAlloc] |-> op_code_i[ClientMediaAlloc] == OpAllocRd);
 `endif
 
+  // --------------------------------------------------------------------------
+  // Ownership twins of the formal proof
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // A held slot keeps its owner until it is freed
+  for (genvar s = 0; s < Slots; s++) begin : g_owner_asrt
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q[s] != SlotFreeSt && !clr_i |=> state_q[s] == SlotFreeSt || owner_q[s] == $past(
+        owner_q[s]
+    ));
+  end
+`endif
+
+`ifdef FORMAL
+  // Sum the free slots and map the free states
+  logic [ClassCntW-1:0] formal_free_count;
+  logic [Slots-1:0] formal_free_map;
+
+  for (genvar s = 0; s < Slots; s++) begin : g_formal_map
+    assign formal_free_map[s] = (state_q[s] == SlotFreeSt);
+  end
+
+  always_comb begin
+    formal_free_count = '0;
+    for (int s = 0; s < Slots; s++) begin
+      formal_free_count = formal_free_count + ClassCntW'(free_q[s]);
+    end
+  end
+
+  // Keep the free map and the class counts in step with the states
+  always_comb begin
+    if (rst_ni) begin
+      free_map : assert (free_q == formal_free_map);
+      slot_sum :
+      assert (32'(rd_count_q) + 32'(wr_count_q) + 32'(fw_count_q) +
+                         32'(formal_free_count) == Slots);
+      cand_range : assert (32'(cand_q) < Slots);
+    end
+  end
+`endif
+
 endmodule

@@ -174,4 +174,22 @@ module kh_cmdctx_tags
   ));
 `endif
 
+  // --------------------------------------------------------------------------
+  // Tag pool twins of the formal proof
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // An offered tag is not also in the free vector
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    io_valid_q |-> !io_free_q[IoIdxW'(32'(io_tag_q) - AdmTags)]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    adm_valid_q |-> !adm_free_q[AdmIdxW'(adm_tag_q)]);
+
+  // A free tag is offered in the next cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    (|io_free_q) && !io_valid_q |=> io_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    (|adm_free_q) && !adm_valid_q |=> adm_valid_q);
+`endif
+
 endmodule

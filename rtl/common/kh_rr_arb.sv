@@ -93,4 +93,35 @@ module kh_rr_arb #(
     (|(req_i & mask_q)) |-> (|(gnt_o & mask_q)));
 `endif
 
+  // --------------------------------------------------------------------------
+  // Grant bound twin of the formal proof
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Count the grants taken by others while each request waits
+  logic [N-1:0][IdxWidth:0] passed_q;
+  logic [N-1:0] passed_over;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < N; i++) begin
+        if (!req_i[i] || (advance_i && gnt_o[i])) begin
+          passed_q[i] <= '0;
+        end else if (advance_i && any_gnt) begin
+          passed_q[i] <= passed_q[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < N; i++) begin : g_passed
+    assign passed_over[i] = 32'(passed_q[i]) > N - 1;
+  end
+
+  // A waiting request is granted within N - 1 grants to others
+  assert property (@(posedge clk_i) disable iff (!rst_ni) passed_over == '0);
+`endif
+
 endmodule

@@ -844,4 +844,57 @@ module kh_cpl
   ));
 `endif
 
+  // --------------------------------------------------------------------------
+  // Staging and CQ space twins of the formal proof
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Track the staged tags, the staged entries of every SQ and the last
+  // reserved tail of every CQ. A tag can be staged again while the SQ return
+  // of its last use still waits, so SQ returns are counted per SQ.
+  logic [Cfg.num_tags-1:0] staged_tag_q;
+  logic [MaxQueues-1:0][PendW-1:0] staged_sq_q;
+  logic [NumQ-1:0][QptrW-1:0] resv_tail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staged_tag_q <= '0;
+      staged_sq_q  <= '0;
+      resv_tail_q  <= '0;
+    end else if (clr_i) begin
+      staged_tag_q <= '0;
+      staged_sq_q  <= '0;
+      resv_tail_q  <= '0;
+    end else begin
+      if (tag_ret_valid_o && tag_ret_ready_i) begin
+        staged_tag_q[TagIdxW'(tag_ret_o.tag)] <= 1'b0;
+      end
+      for (int unsigned q = 0; q < MaxQueues; q++) begin
+        staged_sq_q[q] <= staged_sq_q[q] + PendW'(req_take && cpl_req_i.sqid == QidW'(q)) -
+            PendW'(sq_ret_valid_o && sq_ret_ready_i && sq_ret_o.sqid == QidW'(q));
+      end
+      if (req_take) begin
+        staged_tag_q[TagIdxW'(cpl_req_i.tag)] <= 1'b1;
+      end
+      if (cq_tail_wr_o.valid) begin
+        resv_tail_q[cq_tail_wr_o.qid] <= cq_tail_wr_o.ptr;
+      end
+      if (cfg_create) begin
+        resv_tail_q[cq_cfg_i.qid] <= '0;
+      end
+    end
+  end
+
+  // Each staged tag is returned once, and each staged entry once to its SQ
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tag_ret_valid_o && tag_ret_ready_i |-> staged_tag_q[TagIdxW'(tag_ret_o.tag)]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sq_ret_valid_o && sq_ret_ready_i |->
+    32'(sq_ret_o.sqid) < MaxQueues && staged_sq_q[sq_ret_o.sqid] != '0);
+
+  // A burst is sized against the last reserved tail of its CQ
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    g4_issue |-> g4_tail_q == resv_tail_q[g4_cqid_q]);
+`endif
+
 endmodule

@@ -278,4 +278,30 @@ module kh_dmawr_trk
   ));
 `endif
 
+  // --------------------------------------------------------------------------
+  // Ordering twin of the formal proof
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Count the issued bursts of each tracker that have no write response yet
+  logic [NumTrk-1:0][IdxW:0] flight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q <= '0;
+    end else if (clr_i) begin
+      flight_q <= '0;
+    end else begin
+      for (int t = 0; t < NumTrk; t++) begin
+        flight_q[t] <= flight_q[t] + (IdxW + 1)'(idx_take_i && idx_trk_i == TrkW'(t)) -
+            (IdxW + 1)'(b_valid_i && b_trk == TrkW'(t));
+      end
+    end
+  end
+
+  // Host done only when every issued burst of the command has its response
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    evt_load && !evt_is_err |-> flight_q[done_idx] == '0);
+`endif
+
 endmodule
