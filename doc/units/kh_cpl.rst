@@ -176,4 +176,9 @@ Test                           What it checks
                                does not release, with the first AW held, the
                                second completion takes slot 1 and the third and
                                fourth wait
+``cpl_post_busy``              kh_cpl_post alone (``dv/unit/cpl/tb_cpl_post.sv``):
+                               ``busy_o`` is high in every cycle in which an
+                               accepted burst has entries or an event not yet
+                               returned, and low once all are returned, for lone
+                               and back-to-back bursts under random backpressure
 =============================  =====================================================
