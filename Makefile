@@ -55,6 +55,11 @@ model:
 mutants:
 	BUILD_DIR=$(BUILD_DIR) PYTHON=$(PYTHON) bash dv/mutants/run.sh
 
+# Run every proof and mutant equivalence check (PROOFS names a subset)
+.PHONY: formal
+formal:
+	$(PYTHON) dv/formal/run_formal.py --build-dir $(BUILD_DIR) $(PROOFS)
+
 # Synthesize and time each top (KH_BUILD=lean for the lean build)
 synth:
 	BUILD_DIR=$(BUILD_DIR) KH_BUILD=$(KH_BUILD) NUM_CORES=$(NUM_CORES) bash syn/synth.sh $(SYNTH_TOPS)

@@ -20,6 +20,8 @@ Target             What it does
                    looks for latches, loops, undriven and multiply driven nets
 ``make mutants``   runs the planted faults of the enabled units
 ``make model``     runs the Murphi models (not part of CI)
+``make formal``    runs the SymbiYosys proofs and the mutant equivalence
+                   checks (see ``doc/formal.rst``)
 ``make synth``     synthesizes and times the design for ASAP7 with the
                    OpenROAD flow (see ``doc/synthesis.rst``)
 ``make pnr``       places and routes one top (see ``doc/synthesis.rst``)

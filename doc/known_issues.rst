@@ -55,9 +55,9 @@ Features not built
 
    * - Feature
      - Status
-   * - Coverage and formal targets
+   * - Coverage target
      - Every unit now runs at the top level, so CI should also run ``make coverage`` (90% of lines and branches,
-       the test plan's cover points) and ``make formal`` (SymbiYosys proofs with SVA twins). Neither target exists.
+       the test plan's cover points). The target does not exist. ``make formal`` exists but is not yet in CI.
    * - Top-level tests of some scenarios
      - No top-level test covers the SQ fetch and CQ write SLVERR halts, shutdown, quiesce by the firmware bit,
        ``dft_test_en_i``, the buffer slave's SLVERR cases, per-vector MSI-X masks and the PBA, or stale-epoch
@@ -97,6 +97,14 @@ Weaknesses found by reasoning
        had already been reused. No handshake excludes it, although the window is far shorter than a completion.
    * - Mutants
      - Row M019 of ``dv/mutants/table.tsv`` is waived as equivalent by reasoning, not by an eqy or mcy proof.
+   * - Formal proofs
+     - ``cpl`` holds only to depth 18 and ``dmawr_trk`` only to depth 8 (``make formal``). Neither closed
+       unbounded, so a fault that needs a tag to be reused in kh_cpl, or two commands to interleave over many
+       bursts in kh_dmawr_trk, is not excluded by proof. No proof bounds the kh_cpl drain.
+   * - kh_buf
+     - A free in kh_buf_alloc checks the slot's state but not its owner tag, so a client that names a wrong slot
+       in the MEDIA or READY state frees another command's slot. The ``buf_alloc`` proof leaves client behaviour
+       free and shows only that a held slot keeps its owner until some free.
    * - Doorbell measure
      - The doorbell target is measured from the W handshake to the rise of ``pm_clk_en_o[0]`` (1 cycle), not to
        kh_sqarb's internal request vector, which has no port.

@@ -1,0 +1,183 @@
+Formal proofs
+=============
+
+``make formal`` proves a handful of invariants that simulation reaches only by chance: exclusive slot ownership,
+tags that are neither lost nor duplicated, write responses before host done, CQ space before a completion is
+reserved, and grant bounds. Each proof is a SymbiYosys task in ``dv/formal``. Its wrapper instantiates one unit at
+a reduced configuration (its own ``kh_cfg_t`` value), drives the inputs freely within the assumptions listed
+below, keeps a small model of what the unit's neighbours hold, and checks immediate assertions over the unit's
+ports and that model. Yosys reads the RTL with ``read_slang -DSYNTHESIS -DFORMAL``, so the concurrent assertions of
+the RTL are left out of the proofs.
+
+Every property also has a concurrent SVA twin in the assertion section at the end of the unit, in a block headed
+"twins of the formal proof". The twins run in every Verilator test that instantiates the unit, at full size.
+Where k-induction needs an invariant of the unit's own state, the unit carries it as an immediate assertion in a
+``FORMAL`` block at its end.
+
+Running
+-------
+
+::
+
+    make formal
+    make formal PROOFS='buf_alloc cmdctx_tags'
+
+The runner ``dv/formal/run_formal.py`` starts the proofs four at a time (``KH_FORMAL_JOBS``), prints a line as
+each one starts and ends, and then one line per property with its result:
+
+* ``proved (unbounded)`` for a proof by k-induction or PDR;
+* ``holds to depth N (bounded)`` for a bounded model check of N steps from reset;
+* ``FAIL``, ``ERROR``, ``UNKNOWN`` or ``TIMEOUT`` otherwise.
+
+The target fails on anything but the first two, unless the proof is listed by name (for example
+``cpl``) in the failing-tests table of ``doc/known_issues.rst``, in which case it is reported apart as a known
+issue. A proof that runs past ``KH_FORMAL_TIMEOUT`` seconds (600 unless you set it) is a time-out. Logs,
+counterexample traces and the sby work folders are kept in ``BUILD_DIR/formal``. You need ``sby``, ``eqy``, Yosys
+with ``read_slang``, ``yosys-abc``, Yices, Boolector and Bitwuzla on your ``PATH``. The runner checks for them and
+fails if one is missing.
+
+Properties
+----------
+
+=================  ===============  ================================================================================
+Proof              Property         Statement
+=================  ===============  ================================================================================
+``buf_alloc``      ``alloc_free``   An allocation of kh_buf_alloc hands out only a slot in the FREE state.
+``buf_alloc``      ``owner_held``   A slot keeps the tag it was allocated to until it is freed, so no slot is owned
+                                    by two commands.
+``buf_alloc``      ``class_count``  The read, write and firmware counts equal the held slots of each class and stay
+                                    within their caps.
+``buf_alloc``      ``free_map``,    Helpers in kh_buf_alloc: the free map matches the states, the counts and the
+                   ``slot_sum``,    free slots add up to the slot count, and the candidate is a real slot.
+                   ``cand_range``
+``cmdctx_tags``    ``offer_free``   A tag offered by kh_cmdctx_tags is of its kind (admin or I/O) and held by no
+                                    command.
+``cmdctx_tags``    ``offer_bound``  A kind that has a tag at home offers one after at most one idle cycle, so no tag
+                                    is lost.
+``cpl``            ``tag_once``     kh_cpl returns on ``tag_ret_o`` only a staged tag, and each staged tag once.
+``cpl``            ``sq_once``      The same for ``sq_ret_o``.
+``cpl``            ``cq_space``     A tail reservation on ``cq_tail_wr_o`` takes at least one entry and no more than
+                                    the host has released, judged against the pointer file's head at that cycle.
+``cpl``            ``aw_resv``      Each completion AW of a CQ starts at the beat of the next reservation of that
+                                    CQ and has the beat count of its entries, so a burst writes only reserved
+                                    entries.
+``dmawr_trk``      ``done_after_b`` kh_dmawr_trk reports host done for a command only after its end mark, with every
+                                    counted burst issued and every issued burst answered on B.
+``dmawr_trk``      ``evt_live``     Every event names a command that is live.
+``dmawr_trk``      ``idx_free``     A burst index is offered only while no burst holds it.
+``rr_arb_n5``,     ``grant_bound``  In kh_rr_arb, a request that stays up is granted before N grants to others.
+``rr_arb_n8``
+``rr_arb_n5``,     ``grant_valid``  The grant is one-hot, requested, and present whenever a request is.
+``rr_arb_n8``
+=================  ===============  ================================================================================
+
+The ``cq_space`` and ``aw_resv`` pair is the CQ overwrite property: a reservation never passes the host's head,
+and every entry written belongs to a reservation. ``done_after_b`` is the ordering property on the kh_dmawr side.
+kh_cmdctx forms a completion only after the host-done event, and that step is not part of any proof.
+
+SVA twins
+---------
+
+======================  =================================================================================
+Unit                    Twin
+======================  =================================================================================
+kh_buf_alloc            A held slot keeps ``owner_q`` until it is freed. ``alloc_free`` and the counts
+                        were already asserted there.
+kh_cmdctx_tags          The offered tag is not also in the free vector, and a free tag is offered in the
+                        next cycle.
+kh_cpl                  A model of the staged tags checks that each return names a staged tag, on both
+                        return channels, and a burst in G4 is sized against the last tail reserved for
+                        its CQ.
+kh_dmawr_trk            A count of issued and unanswered bursts per tracker is zero at host done.
+kh_rr_arb               A count per request of the grants taken by others stays below N.
+======================  =================================================================================
+
+Sizes and assumptions
+---------------------
+
+The sizes are the smallest at which the requests meet. The assumptions describe what the unit's neighbours
+guarantee, and each one is the subject of another proof or of the neighbour's own assertions.
+
+``buf_alloc``
+    Four slots, caps of 3, 3 and 1 with a walker reserve of 1, five clients. Clients name slots below four,
+    because the slot field is wider than the table. The media allocation client only allocates read slots, as in
+    kh_buf. Every other input, including ``clr_i`` and the reset, is free.
+
+``cmdctx_tags``
+    Six tags, two of them for admin. A tag is taken only while it is offered, nothing is taken during a clear,
+    and only a tag that a command holds is returned. The last one is what ``tag_once`` proves for kh_cpl.
+
+``cpl``
+    Two CQs of two to four entries in page 0, four tags, bursts of up to two entries. The firmware window only
+    writes RESUME. kh_cmdctx sends a tag only while kh_cpl does not hold it, and only for a created CQ. A CQ is
+    created once per clear and never deleted. The host moves a head only within the reserved entries, as the
+    doorbell check in kh_regs allows, and ``cq_room_i`` is registered from the next pointers as in kh_regs. The
+    host answers B only after a burst's AW and last W, in AW order for each AWID, with OKAY or SLVERR, and holds
+    AW ready low while eight AWs wait for their W. Payload fields (DW0, CID, status, SQHD, stamps, base address)
+    are tied to zero because no property reads them.
+
+``dmawr_trk``
+    Two trackers, two burst indices, two commands, up to three bursts per segment. The planner opens a tracker
+    with ``free_id_o`` for a command that is not live, adds segments only to a live tracker before its end mark,
+    takes a burst index only while one is offered and bursts remain counted, drops no more bursts than remain
+    counted, and moves nothing during a clear. A write response names a burst index in use.
+
+``rr_arb_n5``, ``rr_arb_n8``
+    Five and eight requesters. Requests and ``advance_i`` are free.
+
+Every wrapper starts in reset and lets reset return at any later cycle.
+
+Results
+-------
+
+The figures below were measured with ``make formal`` on a shared machine under heavy load, so the wall times
+include waiting for a core.
+
+===============  ================  ======================  ========
+Proof            Engine            Result                  Time
+===============  ================  ======================  ========
+``buf_alloc``    smtbmc yices      proved (k-induction,    11 s
+                                   depth 6)
+``cmdctx_tags``  abc pdr           proved                  11 s
+``cpl``          abc bmc3          holds to depth 18       129 s
+``dmawr_trk``    abc bmc3          holds to depth 8        78 s
+``rr_arb_n5``    abc pdr           proved                  7 s
+``rr_arb_n8``    abc pdr           proved                  7 s
+``eqy_M013``     eqy, smtbmc       not equivalent, as      295 s
+                 yices             the table lists
+===============  ================  ======================  ========
+
+The whole target took 320 s of wall time with three proofs at a time (``KH_FORMAL_JOBS=3``).
+
+Two proofs are bounded. ``cpl`` holds to depth 18. The first tag return is reachable at step 17, so the depth
+covers the first round trip of a tag and not its reuse. ``dmawr_trk`` holds to depth 8, which covers a command
+with two bursts but not every interleaving of two commands. Neither closed under k-induction, because the proof
+needs the relation between the unit's counters and the wrapper's model, which the wrapper cannot see through the
+ports, and PDR did not converge within ten minutes. Each further step of ``dmawr_trk`` costs about four times the
+solver time of the one before, so the depth cannot simply be raised.
+
+Not proved
+----------
+
+A bound on the kh_cpl drain (every issued burst returns and ``busy_o`` falls within a stated number of cycles)
+was not built. The link from host done in kh_cmdctx to the completion request in kh_cpl is covered by simulation
+only.
+
+Mutant equivalence
+------------------
+
+``dv/mutants/eqy_row.sh`` applies one row of the mutant table to a copy of its file and runs eqy on the mutated
+module against the original at the ports, with every net in one partition and the sby strategy (k-induction,
+depth 8). A module with a wrapper ``dv/mutants/eqy_<module>.sv`` is compared at the wrapper's reduced size. The
+kh_cpl_post wrapper has four tags, bursts of up to two entries and four burst slots, and ties the entry fields and the
+stamp, which only pass through to W data and events, to zero. eqy's default partitioning made about 7,000
+partitions of kh_cpl_post and did not finish within ten minutes, which is why everything is grouped. ``make formal`` runs the rows listed in ``dv/mutants/eqy.txt`` and checks the verdict
+against the table: a row whose waiver names the eqy check must come out equivalent, and a row without a waiver
+must not.
+
+Row M013 (``busy_o`` of kh_cpl_post with ``||`` turned into ``&&``) was waived as equivalent by reasoning. eqy
+finds a base-case counterexample on ``busy_o`` at the kh_cpl_post ports, so the mutant is not equivalent there: in
+the cycle after a burst descriptor is queued and before its walk starts, the original ``busy_o`` is high and the
+mutant's is low. The waiver is replaced by the
+test ``cpl_post_busy``, which checks ``busy_o`` of kh_cpl_post against the work it holds and kills the mutant. At
+the kh_cpl ports the mask bits still hide the difference, which is why the ``cpl`` test could not catch it.

@@ -1,0 +1,179 @@
+// Buffer slot ownership
+
+module fv_buf_alloc
+  import kh_pkg::*;
+#(
+    parameter int unsigned NumClients = 5,
+    localparam kh_cfg_t Cfg = '{
+        num_queues: 2,
+        num_tags: 8,
+        admin_tags: 2,
+        fetch_slots: 2,
+        fetch_max: 2,
+        walkers: 2,
+        rd_tags: 4,
+        rd_tags_per_walker: 1,
+        wr_bursts: 4,
+        banks: 4,
+        bank_rows: 8,
+        slots: 4,
+        rd_slot_cap: 3,
+        wr_slot_cap: 3,
+        fw_slot_cap: 1,
+        walker_reserve: 1,
+        rd_lookahead: 2,
+        vectors: 2,
+        namespaces: 1,
+        mdts_default: 7,
+        cpl_merge: 2,
+        port_queue: 2,
+        pi_en: 1'b0,
+        sgl_en: 1'b0
+    },
+    localparam int unsigned Slots = Cfg.slots,
+    localparam int unsigned ClassCntW = $clog2(Slots + 1)
+) (
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             clr_i,
+    input logic [NumClients-1:0]            op_valid_i,
+    input logic [NumClients-1:0][      3:0] op_code_i,
+    input logic [NumClients-1:0][SlotW-1:0] op_slot_i,
+    input logic [NumClients-1:0][ TagW-1:0] op_tag_i,
+    input logic [NumClients-1:0]            op_flag_i
+);
+
+  localparam logic [3:0] OpAllocWr = 4'd0;
+  localparam logic [3:0] OpAllocRd = 4'd1;
+  localparam logic [3:0] OpAllocFw = 4'd2;
+  localparam logic [2:0] SlotFreeSt = 3'd0;
+  localparam int unsigned ClientMediaAlloc = 4;
+
+  logic [NumClients-1:0] op_ready;
+  logic op_ok;
+  logic [SlotW-1:0] op_slot;
+  logic [Slots-1:0][2:0] state;
+  logic [Slots-1:0][1:0] class_id;
+  logic [Slots-1:0][TagW-1:0] owner;
+  logic [ClassCntW-1:0] rd_count;
+  logic [ClassCntW-1:0] wr_count;
+  logic [ClassCntW-1:0] fw_count;
+  logic [Slots-1:0] be_write_ok;
+  logic [Slots-1:0] be_read_ok;
+
+  kh_buf_alloc #(
+      .Cfg       (Cfg),
+      .NumClients(NumClients)
+  ) u_dut (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clr_i        (clr_i),
+      .op_valid_i   (op_valid_i),
+      .op_ready_o   (op_ready),
+      .op_code_i    (op_code_i),
+      .op_slot_i    (op_slot_i),
+      .op_tag_i     (op_tag_i),
+      .op_flag_i    (op_flag_i),
+      .op_ok_o      (op_ok),
+      .op_slot_o    (op_slot),
+      .be_write_ok_o(be_write_ok),
+      .be_read_ok_o (be_read_ok),
+      .state_o      (state),
+      .class_o      (class_id),
+      .owner_o      (owner),
+      .rd_count_o   (rd_count),
+      .wr_count_o   (wr_count),
+      .fw_count_o   (fw_count)
+  );
+
+  logic init_q = 1'b1;
+
+  // Start in reset
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (init_q) assume (!rst_ni);
+  end
+
+  // Clients name real slots, and the media client only allocates read slots
+  always_comb begin
+    for (int c = 0; c < NumClients; c++) begin
+      assume (32'(op_slot_i[c]) < Slots);
+    end
+    if (op_valid_i[ClientMediaAlloc]) assume (op_code_i[ClientMediaAlloc] == OpAllocRd);
+  end
+
+  // Decode the granted operation at the ports
+  logic [TagW-1:0] gnt_tag;
+  logic [3:0] gnt_code;
+  logic alloc;
+
+  always_comb begin
+    gnt_tag  = '0;
+    gnt_code = '1;
+    for (int c = 0; c < NumClients; c++) begin
+      if (op_ready[c] && op_valid_i[c]) begin
+        gnt_tag  = op_tag_i[c];
+        gnt_code = op_code_i[c];
+      end
+    end
+  end
+
+  assign alloc = (|(op_ready & op_valid_i)) && op_ok &&
+      (gnt_code == OpAllocWr || gnt_code == OpAllocRd || gnt_code == OpAllocFw);
+
+  // Record the owner of each slot at its allocation
+  logic [Slots-1:0][TagW-1:0] owner_q;
+
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      owner_q[op_slot] <= gnt_tag;
+    end
+  end
+
+  // Count the held slots of each class from the state table
+  logic [ClassCntW-1:0] held_rd;
+  logic [ClassCntW-1:0] held_wr;
+  logic [ClassCntW-1:0] held_fw;
+
+  always_comb begin
+    held_rd = '0;
+    held_wr = '0;
+    held_fw = '0;
+    for (int s = 0; s < Slots; s++) begin
+      if (state[s] != SlotFreeSt) begin
+        if (class_id[s] == 2'd0) held_rd = held_rd + 1'b1;
+        else if (class_id[s] == 2'd1) held_wr = held_wr + 1'b1;
+        else held_fw = held_fw + 1'b1;
+      end
+    end
+  end
+
+  logic [Slots-1:0] owner_kept;
+
+  for (genvar s = 0; s < Slots; s++) begin : g_owner
+    assign owner_kept[s] = (state[s] == SlotFreeSt) || (owner[s] == owner_q[s]);
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      // Allocate only a free slot
+      alloc_free : assert (!alloc || (32'(op_slot) < Slots && state[op_slot] == SlotFreeSt));
+
+      // A held slot keeps the owner it was allocated to
+      owner_held : assert (&owner_kept);
+
+      // Class counts match the held slots and stay under the caps
+      class_count :
+      assert (rd_count == held_rd && wr_count == held_wr && fw_count == held_fw &&
+                            32'(rd_count) <= Cfg.rd_slot_cap && 32'(wr_count) <= Cfg.wr_slot_cap &&
+                            32'(fw_count) <= Cfg.fw_slot_cap);
+    end
+  end
+
+  logic unused;
+  assign unused = ^{be_write_ok, be_read_ok};
+
+endmodule
