@@ -27,13 +27,17 @@ each one starts and ends, and then one line per property with its result:
 
 * ``proved (unbounded)`` for a proof by k-induction or PDR;
 * ``holds to depth N (bounded)`` for a bounded model check of N steps from reset;
+* ``equivalent`` or ``not equivalent (as listed)`` for a mutant equivalence check that agrees with the mutant
+  table;
 * ``FAIL``, ``ERROR``, ``UNKNOWN`` or ``TIMEOUT`` otherwise.
 
-The target fails on anything but the first two, unless the proof is listed by name (for example
+The target fails on any of the last, unless the proof is listed by name (for example
 ``cpl``) in the failing-tests table of ``doc/known_issues.rst``, in which case it is reported apart as a known
 issue. A proof that runs past ``KH_FORMAL_TIMEOUT`` seconds (600 unless you set it) is a time-out. Logs,
-counterexample traces and the sby work folders are kept in ``BUILD_DIR/formal``. You need ``sby``, ``eqy``, Yosys
-with ``read_slang``, ``yosys-abc``, Yices, Boolector and Bitwuzla on your ``PATH``. The runner checks for them and
+counterexample traces and the sby work folders are kept in ``BUILD_DIR/formal``. When ``abc bmc3`` finds a
+failure, yosys-witness fails to convert its trace for these designs, so the runner reports the failing step and
+you get the trace by running the task again with ``smtbmc yices`` as its engine. You need ``sby``, ``eqy``, Yosys
+with ``read_slang``, ``yosys-abc`` and Yices (``yices-smt2``) on your ``PATH``. The runner checks for them and
 fails if one is missing.
 
 Properties
@@ -95,8 +99,9 @@ kh_rr_arb               A count per request of the grants taken by others stays 
 Sizes and assumptions
 ---------------------
 
-The sizes are the smallest at which the requests meet. The assumptions describe what the unit's neighbours
-guarantee, and each one is the subject of another proof or of the neighbour's own assertions.
+The sizes keep at least two of everything that is arbitrated or tracked, so that requests can meet. The
+assumptions describe what the unit's neighbours guarantee. Each one is the subject of another proof or of the
+neighbour's own assertions.
 
 ``buf_alloc``
     Four slots, caps of 3, 3 and 1 with a walker reserve of 1, five clients. Clients name slots below four,
@@ -109,7 +114,8 @@ guarantee, and each one is the subject of another proof or of the neighbour's ow
 
 ``cpl``
     Two CQs of two to four entries in page 0, four tags, bursts of up to two entries. The firmware window only
-    writes RESUME. kh_cmdctx sends a tag only while kh_cpl does not hold it, and only for a created CQ. A CQ is
+    writes RESUME. kh_cmdctx sends a tag again only after kh_cpl has returned it on ``tag_ret_o`` (the SQ return
+of its last use may still wait), and only for a created CQ. A CQ is
     created once per clear and never deleted. The host moves a head only within the reserved entries, as the
     doorbell check in kh_regs allows, and ``cq_room_i`` is registered from the next pointers as in kh_regs. The
     host answers B only after a burst's AW and last W, in AW order for each AWID, with OKAY or SLVERR, and holds
@@ -130,31 +136,34 @@ Every wrapper starts in reset and lets reset return at any later cycle.
 Results
 -------
 
-The figures below were measured with ``make formal`` on a shared machine under heavy load, so the wall times
-include waiting for a core.
+The figures below come from two runs of ``make formal`` with three proofs at a time (``KH_FORMAL_JOBS=3``) on a
+shared machine under heavy load, so the wall times include waiting for a core.
 
-===============  ================  ======================  ========
-Proof            Engine            Result                  Time
-===============  ================  ======================  ========
-``buf_alloc``    smtbmc yices      proved (k-induction,    11 s
+===============  ================  ======================  ==========  ==========
+Proof            Engine            Result                  First run   Second run
+===============  ================  ======================  ==========  ==========
+``buf_alloc``    smtbmc yices      proved (k-induction,    11 s        9 s
                                    depth 6)
-``cmdctx_tags``  abc pdr           proved                  11 s
-``cpl``          abc bmc3          holds to depth 18       129 s
-``dmawr_trk``    abc bmc3          holds to depth 8        78 s
-``rr_arb_n5``    abc pdr           proved                  7 s
-``rr_arb_n8``    abc pdr           proved                  7 s
-``eqy_M013``     eqy, smtbmc       not equivalent, as      295 s
+``cmdctx_tags``  abc pdr           proved                  11 s        11 s
+``cpl``          abc bmc3          holds to depth 18       129 s       125 s
+``dmawr_trk``    abc bmc3          holds to depth 8        78 s        65 s
+``rr_arb_n5``    abc pdr           proved                  7 s         5 s
+``rr_arb_n8``    abc pdr           proved                  7 s         5 s
+``eqy_M013``     eqy, smtbmc       not equivalent, as      295 s       413 s
                  yices             the table lists
-===============  ================  ======================  ========
+whole target                                               320 s       434 s
+===============  ================  ======================  ==========  ==========
 
-The whole target took 320 s of wall time with three proofs at a time (``KH_FORMAL_JOBS=3``).
+The eqy check is the longest. Most of its time goes into the Yosys preparation of the grouped miter, not into
+the solver, and the per-proof limit of 600 s leaves less margin for it than for the others.
 
 Two proofs are bounded. ``cpl`` holds to depth 18. The first tag return is reachable at step 17, so the depth
 covers the first round trip of a tag and not its reuse. ``dmawr_trk`` holds to depth 8, which covers a command
-with two bursts but not every interleaving of two commands. Neither closed under k-induction, because the proof
-needs the relation between the unit's counters and the wrapper's model, which the wrapper cannot see through the
-ports, and PDR did not converge within ten minutes. Each further step of ``dmawr_trk`` costs about four times the
-solver time of the one before, so the depth cannot simply be raised.
+with two bursts but not every interleaving of two commands. Both properties depend on how the unit's internal
+counters and lists relate to the wrapper's model, which the wrapper cannot see through the ports. PDR did not
+converge on ``dmawr_trk`` within ten minutes, k-induction was not tried on either, and neither was PDR on
+``cpl``. Each further step of ``dmawr_trk`` costs about four times the solver time of the one before, and each
+step of ``cpl`` past 17 about twice, so the depths cannot simply be raised within the time budget of CI.
 
 Not proved
 ----------
@@ -169,15 +178,16 @@ Mutant equivalence
 ``dv/mutants/eqy_row.sh`` applies one row of the mutant table to a copy of its file and runs eqy on the mutated
 module against the original at the ports, with every net in one partition and the sby strategy (k-induction,
 depth 8). A module with a wrapper ``dv/mutants/eqy_<module>.sv`` is compared at the wrapper's reduced size. The
-kh_cpl_post wrapper has four tags, bursts of up to two entries and four burst slots, and ties the entry fields and the
-stamp, which only pass through to W data and events, to zero. eqy's default partitioning made about 7,000
-partitions of kh_cpl_post and did not finish within ten minutes, which is why everything is grouped. ``make formal`` runs the rows listed in ``dv/mutants/eqy.txt`` and checks the verdict
-against the table: a row whose waiver names the eqy check must come out equivalent, and a row without a waiver
-must not.
+kh_cpl_post wrapper has four tags, bursts of up to two entries and four burst slots, and ties the entry fields
+and the stamp, which only pass through to W data and events, to zero. eqy's default partitioning made about 7,000
+partitions of kh_cpl_post and did not finish within ten minutes, which is why everything is grouped.
+
+``make formal`` runs the rows listed in ``dv/mutants/eqy.txt`` and checks the verdict against the table. A row
+whose waiver names the eqy check must come out equivalent, and a row without a waiver must not.
 
 Row M013 (``busy_o`` of kh_cpl_post with ``||`` turned into ``&&``) was waived as equivalent by reasoning. eqy
-finds a base-case counterexample on ``busy_o`` at the kh_cpl_post ports, so the mutant is not equivalent there: in
-the cycle after a burst descriptor is queued and before its walk starts, the original ``busy_o`` is high and the
-mutant's is low. The waiver is replaced by the
-test ``cpl_post_busy``, which checks ``busy_o`` of kh_cpl_post against the work it holds and kills the mutant. At
-the kh_cpl ports the mask bits still hide the difference, which is why the ``cpl`` test could not catch it.
+finds a base-case counterexample on ``busy_o`` at the kh_cpl_post ports, so the mutant is not equivalent there.
+In the cycle after a burst descriptor is queued and before its walk starts, the original ``busy_o`` is high and
+the mutant's is low. The waiver is replaced by the test ``cpl_post_busy``, which checks ``busy_o`` of kh_cpl_post
+against the work it holds and kills the mutant. The old waiver argued that the CQ mask bits hide the difference
+at the kh_cpl ports, which would explain why the ``cpl`` test did not catch it. That argument was not proved.

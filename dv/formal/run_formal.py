@@ -137,7 +137,14 @@ def run_sby(job, out, timeout):
         if traces:
             job.detail += f" (trace {traces[0]})"
     elif status != "PASS":
-        job.detail = f"see {log}"
+        # abc bmc3 finds the failure, and yosys-witness may then fail on the trace
+        frame = re.search(r"was asserted in frame (\d+)", text)
+        if frame:
+            job.status = "FAIL"
+            job.detail = (f"an assertion fails at step {frame.group(1)}; rerun the task with "
+                          f"smtbmc for a trace, see {log}")
+        else:
+            job.detail = f"see {log}"
     return job
 
 
@@ -193,7 +200,7 @@ def main():
     parser.add_argument("names", nargs="*", help="proofs to run (default: all)")
     args = parser.parse_args()
 
-    for tool in ("sby", "eqy", "yosys", "yices-smt2", "boolector", "bitwuzla", "yosys-abc"):
+    for tool in ("sby", "eqy", "yosys", "yosys-abc", "yices-smt2"):
         if shutil.which(tool) is None:
             print(f"formal: FAIL, {tool} is not on PATH")
             return 1
