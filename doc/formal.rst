@@ -43,37 +43,38 @@ fails if one is missing.
 Properties
 ----------
 
-=================  ===============  ================================================================================
-Proof              Property         Statement
-=================  ===============  ================================================================================
-``buf_alloc``      ``alloc_free``   An allocation of kh_buf_alloc hands out only a slot in the FREE state.
-``buf_alloc``      ``owner_held``   A slot keeps the tag it was allocated to until it is freed, so no slot is owned
-                                    by two commands.
-``buf_alloc``      ``class_count``  The read, write and firmware counts equal the held slots of each class and stay
-                                    within their caps.
-``buf_alloc``      ``free_map``,    Helpers in kh_buf_alloc: the free map matches the states, the counts and the
-                   ``slot_sum``,    free slots add up to the slot count, and the candidate is a real slot.
+=================  ==================  ================================================================================
+Proof              Property            Statement
+=================  ==================  ================================================================================
+``buf_alloc``      ``alloc_free``      An allocation of kh_buf_alloc hands out only a slot in the FREE state.
+``buf_alloc``      ``owner_held``      A slot keeps the tag it was allocated to until it is freed, so no slot is owned
+                                       by two commands.
+``buf_alloc``      ``class_count``     The read, write and firmware counts equal the held slots of each class and stay
+                                       within their caps.
+``buf_alloc``      ``free_map``,       Helpers in kh_buf_alloc: the free map matches the states, the counts and the
+                   ``slot_sum``,       free slots add up to the slot count, and the candidate is a real slot.
                    ``cand_range``
-``cmdctx_tags``    ``offer_free``   A tag offered by kh_cmdctx_tags is of its kind (admin or I/O) and held by no
-                                    command.
-``cmdctx_tags``    ``offer_bound``  A kind that has a tag at home offers one after at most one idle cycle, so no tag
-                                    is lost.
-``cpl``            ``tag_once``     kh_cpl returns on ``tag_ret_o`` only a staged tag, and each staged tag once.
-``cpl``            ``sq_once``      The same for ``sq_ret_o``.
-``cpl``            ``cq_space``     A tail reservation on ``cq_tail_wr_o`` takes at least one entry and no more than
-                                    the host has released, judged against the pointer file's head at that cycle.
-``cpl``            ``aw_resv``      Each completion AW of a CQ starts at the beat of the next reservation of that
-                                    CQ and has the beat count of its entries, so a burst writes only reserved
-                                    entries.
-``dmawr_trk``      ``done_after_b`` kh_dmawr_trk reports host done for a command only after its end mark, with every
-                                    counted burst issued and every issued burst answered on B.
-``dmawr_trk``      ``evt_live``     Every event names a command that is live.
-``dmawr_trk``      ``idx_free``     A burst index is offered only while no burst holds it.
-``rr_arb_n5``,     ``grant_bound``  In kh_rr_arb, a request that stays up is granted before N grants to others.
+``cmdctx_tags``    ``offer_free``      A tag offered by kh_cmdctx_tags is of its kind (admin or I/O) and held by no
+                                       command.
+``cmdctx_tags``    ``offer_bound``     A kind that has a tag at home offers one after at most one idle cycle, so no tag
+                                       is lost.
+``cpl``            ``tag_once``        kh_cpl returns on ``tag_ret_o`` only a staged tag, and each staged tag once.
+``cpl``            ``sq_once``         Each return on ``sq_ret_o`` belongs to a staged entry of its SQ, one return per
+                                       entry. A tag can be staged again before the SQ return of its last use.
+``cpl``            ``cq_space``        A tail reservation on ``cq_tail_wr_o`` takes at least one entry and no more than
+                                       the host has released, judged against the pointer file's head at that cycle.
+``cpl``            ``aw_resv``         Each completion AW of a CQ starts at the beat of the next reservation of that
+                                       CQ and has the beat count of its entries, so a burst writes only reserved
+                                       entries.
+``dmawr_trk``      ``done_after_b``    kh_dmawr_trk reports host done for a command only after its end mark, with every
+                                       counted burst issued and every issued burst answered on B.
+``dmawr_trk``      ``evt_live``        Every event names a command that is live.
+``dmawr_trk``      ``idx_free``        A burst index is offered only while no burst holds it.
+``rr_arb_n5``,     ``grant_bound``     In kh_rr_arb, a request that stays up is granted before N grants to others.
 ``rr_arb_n8``
-``rr_arb_n5``,     ``grant_valid``  The grant is one-hot, requested, and present whenever a request is.
+``rr_arb_n5``,     ``grant_valid``     The grant is one-hot, requested, and present whenever a request is.
 ``rr_arb_n8``
-=================  ===============  ================================================================================
+=================  ==================  ================================================================================
 
 The ``cq_space`` and ``aw_resv`` pair is the CQ overwrite property: a reservation never passes the host's head,
 and every entry written belongs to a reservation. ``done_after_b`` is the ordering property on the kh_dmawr side.
