@@ -3,11 +3,11 @@ Formal proofs
 
 ``make formal`` proves a handful of invariants that simulation reaches only by chance: exclusive slot ownership,
 tags that are neither lost nor duplicated, write responses before host done, CQ space before a completion is
-reserved, and grant bounds. Each proof is a SymbiYosys task in ``dv/formal``. Its wrapper instantiates one unit at
-a reduced configuration (its own ``kh_cfg_t`` value), drives the inputs freely within the assumptions listed
-below, keeps a small model of what the unit's neighbours hold, and checks immediate assertions over the unit's
-ports and that model. Yosys reads the RTL with ``read_slang -DSYNTHESIS -DFORMAL``, so the concurrent assertions of
-the RTL are left out of the proofs.
+reserved, grant bounds and the drain of the completion engine. Each proof is a SymbiYosys task in ``dv/formal``. Its
+wrapper instantiates one unit at a reduced configuration (its own ``kh_cfg_t`` value), drives the inputs freely
+within the assumptions listed below, keeps a small model of what the unit's neighbours hold, and checks immediate
+assertions over the unit's ports and that model. Yosys reads the RTL with ``read_slang -DSYNTHESIS -DFORMAL``, so
+the concurrent assertions of the RTL are left out of the proofs.
 
 Every property also has a concurrent SVA twin in the assertion section at the end of the unit, in a block headed
 "twins of the formal proof". The twins run in every Verilator test that instantiates the unit, at full size.
@@ -66,6 +66,9 @@ Proof              Property            Statement
 ``cpl``            ``aw_resv``         Each completion AW of a CQ starts at the beat of the next reservation of that
                                        CQ and has the beat count of its entries, so a burst writes only reserved
                                        entries.
+``cpl_post``       ``drain_bound``     With every consumer and the host taking each transfer at once, kh_cpl_post
+                                       writes, answers and returns every burst, and drops ``busy_o``, within 20
+                                       cycles of the last burst it was given.
 ``dmawr_trk``      ``done_after_b``    kh_dmawr_trk reports host done for a command only after its end mark, with every
                                        counted burst issued and every issued burst answered on B.
 ``dmawr_trk``      ``evt_live``        Every event names a command that is live.
@@ -93,6 +96,8 @@ kh_cmdctx_tags          The offered tag is not also in the free vector, and a fr
 kh_cpl                  A model of the staged tags checks that each return names a staged tag, on both
                         return channels, and a burst in G4 is sized against the last tail reserved for
                         its CQ.
+kh_cpl_post             ``busy_o`` is low once 20 cycles have passed since the last burst in which no
+                        AW, W or output was refused and no burst waited for its B.
 kh_dmawr_trk            A count of issued and unanswered bursts per tracker is zero at host done.
 kh_rr_arb               A count per request of the grants taken by others stays below N.
 ======================  =================================================================================
@@ -123,6 +128,14 @@ of its last use may still wait), and only for a created CQ. A CQ is
     AW ready low while eight AWs wait for their W. Payload fields (DW0, CID, status, SQHD, stamps, base address)
     are tied to zero because no property reads them.
 
+``cpl_post``
+    kh_cpl_post alone with four tags, four burst entries and bursts of up to two entries. kh_cpl gives a burst
+    only while the queue has room, with a free burst entry and within the 4 KiB page. AW, W and every output are
+    always ready, and the host answers each burst with OKAY in the cycle after its AW and last W are in, in AW
+    order. Reset is applied only at the start. Entry fields are tied to zero. This is the part of the kh_cpl
+    drain that must finish on its own: during a drain kh_cpl grants nothing, and the bursts already given to
+    kh_cpl_post complete with their returns. A bound of 12 cycles fails at step 16, so 20 is close to tight.
+
 ``dmawr_trk``
     Two trackers, two burst indices, two commands, up to three bursts per segment. The planner opens a tracker
     with ``free_id_o`` for a command that is not live, adds segments only to a live tracker before its end mark,
@@ -137,41 +150,44 @@ Every wrapper starts in reset and lets reset return at any later cycle.
 Results
 -------
 
-The figures below come from two runs of ``make formal`` with three proofs at a time (``KH_FORMAL_JOBS=3``) on a
-shared machine under heavy load, so the wall times include waiting for a core.
+The figures below come from ``make formal`` with three proofs at a time (``KH_FORMAL_JOBS=3``) on a shared
+machine under heavy load, so the wall times include waiting for a core. Two earlier runs of the same proofs
+without ``cpl_post`` took 320 s and 434 s in total.
 
-===============  ================  ======================  ==========  ==========
-Proof            Engine            Result                  First run   Second run
-===============  ================  ======================  ==========  ==========
-``buf_alloc``    smtbmc yices      proved (k-induction,    11 s        9 s
+===============  ================  ======================  ========
+Proof            Engine            Result                  Time
+===============  ================  ======================  ========
+``buf_alloc``    smtbmc yices      proved (k-induction,    7 s
                                    depth 6)
-``cmdctx_tags``  abc pdr           proved                  11 s        11 s
-``cpl``          abc bmc3          holds to depth 18       129 s       125 s
-``dmawr_trk``    abc bmc3          holds to depth 8        78 s        65 s
-``rr_arb_n5``    abc pdr           proved                  7 s         5 s
-``rr_arb_n8``    abc pdr           proved                  7 s         5 s
-``eqy_M013``     eqy, smtbmc       not equivalent, as      295 s       413 s
+``cmdctx_tags``  abc pdr           proved                  9 s
+``cpl``          abc bmc3          holds to depth 18       101 s
+``cpl_post``     abc bmc3          holds to depth 26       98 s
+``dmawr_trk``    abc bmc3          holds to depth 8        50 s
+``rr_arb_n5``    abc pdr           proved                  3 s
+``rr_arb_n8``    abc pdr           proved                  3 s
+``eqy_M013``     eqy, smtbmc       not equivalent, as      238 s
                  yices             the table lists
-whole target                                               320 s       434 s
-===============  ================  ======================  ==========  ==========
+whole target                                               303 s
+===============  ================  ======================  ========
 
 The eqy check is the longest. Most of its time goes into the Yosys preparation of the grouped miter, not into
 the solver, and the per-proof limit of 600 s leaves less margin for it than for the others.
 
-Two proofs are bounded. ``cpl`` holds to depth 18. The first tag return is reachable at step 17, so the depth
-covers the first round trip of a tag and not its reuse. ``dmawr_trk`` holds to depth 8, which covers a command
-with two bursts but not every interleaving of two commands. Both properties depend on how the unit's internal
+Three proofs are bounded. ``cpl_post`` holds to depth 26, which lets the last of four bursts be given as late as
+step 6 and still be checked 20 cycles on. ``cpl`` holds to depth 18. The first tag return is reachable at step 17,
+so the depth covers the first round trip of a tag and not its reuse. ``dmawr_trk`` holds to depth 8, which covers a
+command with two bursts but not every interleaving of two commands. These two depend on how the unit's internal
 counters and lists relate to the wrapper's model, which the wrapper cannot see through the ports. PDR did not
-converge on ``dmawr_trk`` within ten minutes, k-induction was not tried on either, and neither was PDR on
-``cpl``. Each further step of ``dmawr_trk`` costs about four times the solver time of the one before, and each
-step of ``cpl`` past 17 about twice, so the depths cannot simply be raised within the time budget of CI.
+converge on ``dmawr_trk`` within ten minutes, k-induction was not tried on either, and neither was PDR on ``cpl``.
+Each further step of ``dmawr_trk`` costs about four times the solver time of the one before, and each step of
+``cpl`` past 17 about twice, so the depths cannot simply be raised within the time budget of CI.
 
 Not proved
 ----------
 
-A bound on the kh_cpl drain (every issued burst returns and ``busy_o`` falls within a stated number of cycles)
-was not built. The link from host done in kh_cmdctx to the completion request in kh_cpl is covered by simulation
-only.
+The drain bound is proved for kh_cpl_post with a host and consumers that never stall, not for kh_cpl as a whole
+and not with backpressure, where no bound exists. The link from host done in kh_cmdctx to the completion request
+in kh_cpl is covered by simulation only.
 
 Mutant equivalence
 ------------------

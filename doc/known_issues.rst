@@ -100,7 +100,8 @@ Weaknesses found by reasoning
    * - Formal proofs
      - ``cpl`` holds only to depth 18 and ``dmawr_trk`` only to depth 8 (``make formal``). Neither closed
        unbounded, so a fault that needs a tag to be reused in kh_cpl, or two commands to interleave over many
-       bursts in kh_dmawr_trk, is not excluded by proof. No proof bounds the kh_cpl drain.
+       bursts in kh_dmawr_trk, is not excluded by proof. The drain bound is proved only for kh_cpl_post, to depth
+       26, with a host and consumers that never stall.
    * - kh_buf
      - A free in kh_buf_alloc checks the slot's state but not its owner tag, so a client that names a wrong slot
        in the MEDIA or READY state frees another command's slot. The ``buf_alloc`` proof leaves client behaviour

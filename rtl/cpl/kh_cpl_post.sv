@@ -632,4 +632,35 @@ module kh_cpl_post
   ));
 `endif
 
+  // --------------------------------------------------------------------------
+  // Drain bound twin of the formal proof
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Count the cycles since the last burst in which nothing waited on a
+  // neighbour: no refused AW, W or output, and no burst waiting for its B
+  localparam int unsigned DrainBound = 20;
+
+  logic drain_stall;
+  logic [5:0] drain_quiet_q;
+
+  assign drain_stall = (aw_valid && !axi_wr_rsp_i.aw_ready) || (w_valid && !axi_wr_rsp_i.w_ready) ||
+      (tag_ret_valid_o && !tag_ret_ready_i) || (sq_ret_valid_o && !sq_ret_ready_i) ||
+      (irq_evt_valid_o && !irq_evt_ready_i) || ((|id_valid_q) && !b_take);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_quiet_q <= '0;
+    end else if (clr_i || desc_valid_i) begin
+      drain_quiet_q <= '0;
+    end else if (!drain_stall && drain_quiet_q != '1) begin
+      drain_quiet_q <= drain_quiet_q + 1'b1;
+    end
+  end
+
+  // A burst is written, answered and returned within the bound
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(drain_quiet_q) >= DrainBound |-> !busy_o);
+`endif
+
 endmodule
