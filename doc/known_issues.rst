@@ -15,15 +15,6 @@ Test                         Reason
 top_perf_seq                 128 KiB sequential Reads carry payload on 85.1% and Writes
                              on 85.7% of host data-bus cycles, against 90%.
 top_perf_seq_lean            85.1% for Reads and 85.1% for Writes, against 90%.
-cmdctx_random_idle           The random test of kh_cmdctx with its three fence inputs
-                             drawn from the testbench's main random stream
-                             (``+idle_rand``). After the reset in mid traffic,
-                             command 2192 completes with success although an error
-                             event (status 04h) for it was taken. The same stimulus
-                             also fails on kh_cmdctx without the fence and the
-                             set-up rule, so the cause is older. Whether the unit or
-                             the testbench's event order is at fault has not been
-                             found.
 ===========================  ==========================================================
 
 Missed targets

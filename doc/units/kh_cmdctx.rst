@@ -227,7 +227,11 @@ per-tag flops in one cycle.
 
 * EvHostDone and EvMediaDone set the phase bits of a tag in flight.
 * EvError sets the cancel bit and, if the tag has no error yet, writes the
-  status into the error RAM. The first error wins.
+  status into the error RAM. The first error wins. Every source must send a
+  command's error events before the done event of its last phase, as
+  kh_media and kh_dmawr do. A later error can miss the completion,
+  because the command may already have retired, and once the tag is reused
+  it would be taken for the next command.
 * EvChunk0Ready of a Read marks the tag as ready for its walk job, unless
   the command is cancelled or a drain runs, in which case its host phase is
   done at once. A round-robin arbiter over the marked tags reads the Read job
@@ -374,7 +378,8 @@ status, the jobs and the completion of every entry independently from the
 entry and its own copy of the namespace table, and tracks the CID table
 occupancy per set. It checks every job and completion field, that a command
 retires only after both phases were reported, that each command completes
-exactly once, the cancel level at each completion, that ``busy_o`` is high
+exactly once, the cancel level at each completion, that its stimulus
+sends no error event after both done events of a command, that ``busy_o`` is high
 while I/O commands are in flight and low when idle, and that no port is
 active in reset. A cycle watchdog ends a hung run. Every test runs in both
 builds from random initial state.
@@ -410,8 +415,7 @@ cmdctx_random(_seed3)  all of the above mixed, with aborts and admin
                        traffic, then a reset in mid traffic and an entry in
                        the first cycle after it
 cmdctx_random_idle     cmdctx_random with the fence inputs drawn from the
-                       main random stream, which shifts the stimulus (a
-                       listed known issue)
+                       main random stream, which shifts the stimulus
 =====================  ====================================================
 
 Limits

@@ -143,6 +143,7 @@ module tb_kh_cmdctx;
     bit slow;
     bit hold;
     bit sent_c0;
+    bit errors_sent;
     // Observed
     bit accepted;
     bit media_seen;
@@ -758,12 +759,19 @@ module tb_kh_cmdctx;
     repeat (3) @(posedge clk_i);
   endtask
 
-  task automatic send_errors(Cmd c);
+  task automatic send_errors(Cmd c, bit host_side = 1'b0);
     int srcs[4] = '{EvSrcPtrwalk, EvSrcPi, EvSrcBuf, EvSrcMedia};
+    int my_epoch;
+    my_epoch = tb_epoch;
+    // Use a host-side source once kh_media has sent its done event
+    if (host_side) srcs[3] = EvSrcDmawr;
     send_ev(c, srcs[$urandom_range(3)], EvError, c.tag, c.err_a);
+    if (tb_epoch != my_epoch) return;
     if (c.err_count > 1) begin
       send_ev(c, srcs[$urandom_range(3)], EvError, c.tag, c.err_b);
     end
+    if (tb_epoch != my_epoch) return;
+    c.errors_sent = 1'b1;
   endtask
 
   task automatic wait_cycles(int n);
@@ -789,7 +797,7 @@ module tb_kh_cmdctx;
           send_ev(c, EvSrcMedia, EvChunk0Ready, c.tag, StatusOk);
         end
         if (tb_epoch != my_epoch) return;
-        if (c.err_where == 2) send_errors(c);
+        if (c.err_where == 2) send_errors(c, 1'b1);
         return;
       end
       if (c.err_where != 1 || c.c0_late) begin
@@ -809,6 +817,12 @@ module tb_kh_cmdctx;
     int my_epoch;
     my_epoch = tb_epoch;
     wait_cycles($urandom_range(1, 40));
+
+    // Hold the done event of the last phase until the errors of the command are in. The host phase of
+    // a Read is the last one when its media phase is already done.
+    while (c.media_first && c.err_where == 2 && !c.errors_sent && tb_epoch == my_epoch) begin
+      @(posedge clk_i);
+    end
     if (tb_epoch != my_epoch) return;
     if (c.err_where == 3) send_errors(c);
     if (tb_epoch != my_epoch) return;
@@ -992,6 +1006,9 @@ module tb_kh_cmdctx;
     if (c == null) return;
     case (r.ev.kind)
       EvError: begin
+        if (c.media_done_acc && (c.host_done_acc || c.cls == ClsFlush || c.cls == ClsZeroes)) begin
+          fail($sformatf("error event of command %0d sent after both of its phases", c.id));
+        end
         if (!c.has_err && !c.abort_issued) begin
           c.has_err   = 1'b1;
           c.first_err = r.ev.status;
@@ -1904,7 +1921,7 @@ module tb_kh_cmdctx;
     c = m.good_cmd(ClsRead, 2);
     c.media_first = 1;
     send(c);
-    // Read: media phase done, then an error, then chunk 0
+    // Read: media phase done, then chunk 0, then an error
     c = m.good_cmd(ClsRead, 2);
     c.media_first = 1;
     c.err_where = 2;
