@@ -90,6 +90,7 @@ module tb_kh_dmard;
     bit err_inj;
     bit do_cancel;
     bit silent_stop;
+    bit stop_on_start;
   endclass
 
   class Cmd;
@@ -115,6 +116,7 @@ module tb_kh_dmard;
     longint unsigned cancel_at;
     bit cancelled;
     bit silent_stop;
+    bit stop_on_start;
     longint unsigned stop_cycle;
     bit released;
     bit aborted;
@@ -233,7 +235,8 @@ module tb_kh_dmard;
     c.err_burst = $urandom % c.bursts_total;
     c.err_pos = c.bursts[c.err_burst].stream_pos;
     c.cancel_pending = p.do_cancel | p.silent_stop;
-    c.silent_stop = p.silent_stop;
+    c.silent_stop = p.silent_stop | p.stop_on_start;
+    c.stop_on_start = p.stop_on_start;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -542,6 +545,11 @@ module tb_kh_dmard;
           walker_cmd[seg_owner] = null;
         end else begin
           walker_seg[seg_owner]++;
+          // Stop at once after the first segment of a chunk, without a cancel
+          if (c.stop_on_start && !c.cancelled && seg.chunk_start && !seg.chunk_end) begin
+            c.cancelled = 1'b1;
+            c.stop_cycle = MaxCycles;
+          end
         end
         // The walkers' channel carries one chunk at a time
         if (seg.end_mark || seg.chunk_end) begin
@@ -853,6 +861,17 @@ module tb_kh_dmard;
     wait_idle("stops inside a chunk");
     $display("[%0d] %0d walkers stopped inside a chunk", cycle, silent_mid_chunk);
     if (silent_mid_chunk == 0) $fatal(1, "no walker stopped inside a chunk");
+
+    // Walkers that stop right after the first segment of a chunk
+    $display("[%0d] walkers stopping after the first segment of a chunk", cycle);
+    silent_mid_chunk = 0;
+    for (int i = 0; i < 8; i++) begin
+      add_short_spec(longint'(i + 160) << 24, 4 * i, 8192, 64, 0);
+      specs[$].stop_on_start = 1'b1;
+    end
+    wait_idle("stops after a chunk start");
+    $display("[%0d] %0d walkers stopped after a chunk start", cycle, silent_mid_chunk);
+    if (silent_mid_chunk != 8) $fatal(1, "%0d of 8 walkers stopped after a chunk start", silent_mid_chunk);
     set_knobs(20, 60, 20, 70, 70, 70, 70, 20);
 
     // Random traffic with interleaved R, latency and backpressure everywhere
