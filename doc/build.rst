@@ -41,6 +41,44 @@ runs in full even when one before it fails, and its time is printed. CI sets
 of them (at least 2) and ``CCACHE_DIR`` to ``build/ccache``, so every build of
 the run shares one compiler cache.
 
+Time in CI
+----------
+
+CI aims at half an hour for the whole of ``.ci/run`` on an 8-core machine.
+Most of the time goes to the Verilator builds (37 distinct builds, of which the
+two top-level builds of ``kh_nvme`` are the largest) and to the top-level
+tests. The following keep the total down:
+
+* ``make test`` and ``make coverage`` share one coverage build per test
+  configuration and one run of the table;
+* the runner starts the largest builds first, runs a test as soon as its build
+  is done and its longest tests first, and uses every core in CI;
+* every build of a CI run shares one ``ccache`` folder, so the Verilator
+  runtime is compiled once for all of them, the mutant copies included;
+* the baseline of ``make mutants`` runs all its tests in one call of the
+  runner, in the build folder of ``make test``, so it reuses those builds.
+
+Each target was timed once, one after another, from an empty build folder,
+with ``KH_TEST_JOBS=3`` and ``KH_BUILD_JOBS=3``, on an 8-core machine with
+24 GiB of memory that other jobs kept at a load average of 35 to 60, and
+without ``ccache``, which that machine does not have. These runs used the
+flow as it was before the list above (``make test`` without coverage builds,
+115 tests).
+
+=================  ===========  =============================================
+Target             Time         Note
+=================  ===========  =============================================
+``make lint``      45 s
+``make test``      4,891 s      all 111 tests passed, 4 known issues
+``make elab``      267 s
+``make mutants``   not timed    stopped during its baselines, for lack of
+                                time on the shared machine
+=================  ===========  =============================================
+
+The whole of ``.ci/run`` has not been timed with the list above in place, so
+it is not known yet whether CI meets its half hour. On that loaded machine a
+coverage build of ``kh_nvme`` took 800 to 860 s with three build jobs.
+
 The two builds
 --------------
 
@@ -115,9 +153,11 @@ that a long top-level test does not start last.
 
 ``make test`` passes ``--coverage`` to the runner, which builds every test with
 ``--coverage-line --coverage-user`` and has each run write its coverage file
-next to its log. The coverage counters only count, so a test passes or fails
-exactly as it would without them, and ``make coverage`` then needs no build or
-run of its own. Without ``--coverage`` the runner builds without the
+next to its log. The coverage counters do not change what a test does, so its
+checks judge it exactly as before, and ``make coverage`` then needs no build
+or run of its own. The counters make the runs slower (the top-level tests
+took about 1.5 times as long in the runs measured for this page), which
+matters only against a test's wall-clock time-out. Without ``--coverage`` the runner builds without the
 counters, as ``make mutants`` does. You can name tests or
 patterns, either on the command line or through ``TESTS``::
 
@@ -240,7 +280,9 @@ in its Missed targets table with a row that reads, for example,
 total). A listed miss is reported apart and does not fail. The target also
 fails when a run of the table wrote no coverage file (a crash, a time-out or a
 build error), when ``verilator_coverage`` fails, or on a line of the merged
-file that it cannot read. A run that failed its checks but wrote its file is
+file that it cannot read. A test that is listed as failing in
+``doc/known_issues.rst`` and wrote no file is reported apart, with its
+status, because its failure is already known. A run that failed its checks but wrote its file is
 counted, with a note.
 
 The cover points of the test plan (``doc/verification.rst``, Cover points) are

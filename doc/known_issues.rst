@@ -22,6 +22,19 @@ top_host_ooo_lean            The same Flush fault in the lean build (SQ 2 CID 82
 top_perf_seq                 128 KiB sequential Reads carry payload on 85.1% and Writes
                              on 85.7% of host data-bus cycles, against 90%.
 top_perf_seq_lean            85.1% for Reads and 85.1% for Writes, against 90%.
+top_cover_sgl                Every Write whose entry holds a refused SGL descriptor
+                             never completes (150,000 cycles each): a data block with
+                             a nonzero subtype, a bit bucket, a data block shorter
+                             than the transfer and a last segment of length 0, where
+                             0h/11h, 0h/0Fh and 0h/0Dh are specified. Each case starts
+                             from reset. The Read with a segment length that is not a
+                             multiple of 16 completes as specified.
+top_cover_sgl_reserved       A Write whose entry holds an SGL descriptor of the
+                             reserved type 5 never completes (600,000 cycles). When
+                             the next command follows without a reset, the kh_nvme
+                             assertion that a busy unit keeps its clock fails for
+                             kh_media (unit 7), and the run stops without a coverage
+                             file.
 ===========================  ==========================================================
 
 Missed targets
@@ -45,6 +58,54 @@ Missed targets
    * - Place and route, and the gate-level checks of a release
      - Not run: ``make pnr`` has never run, and neither the netlist top-level test nor the Icarus run from unknown
        values has been done.
+   * - CI within about half an hour
+     - Not shown: the whole of ``.ci/run`` has not been timed with coverage builds, the new scheduling and the shared
+       compiler cache. The targets timed one by one on a loaded machine are listed in doc/build.rst.
+   * - Cover point ``error.internal`` in the default build
+     - Never hit. No completion with Internal Error was seen; the unknown media code of top_media_errors does not produce it in these runs.
+   * - Cover point ``error.sgl_length`` in the default build
+     - Never hit. The only test that asks for it, top_cover_sgl, hangs on that case (a known failing test).
+   * - Cover point ``error.sgl_type`` in the default build
+     - Never hit. The tests that ask for it, top_cover_sgl and top_cover_sgl_reserved, hang on those cases (known failing tests).
+   * - Cover point ``error.fetch_slverr`` in the default build
+     - Never hit. No test answers an SQ fetch with SLVERR (the queue halt is not tested at the top level).
+   * - Cover point ``error.data_read_slverr`` in the default build
+     - Never hit. No top-level test injects SLVERR on a data read.
+   * - Cover point ``error.data_write_slverr`` in the default build
+     - Never hit. No top-level test injects SLVERR on a data write.
+   * - Cover point ``error.cq_write_slverr`` in the default build
+     - Never hit. No test answers a CQ write with SLVERR (the queue halt is not tested at the top level).
+   * - Cover point ``cpl.merge_5`` in the default build
+     - Never hit. No test has led kh_cpl to merge that many entries into one CQ burst.
+   * - Cover point ``cpl.merge_6`` in the default build
+     - Never hit. No test has led kh_cpl to merge that many entries into one CQ burst.
+   * - Cover point ``cpl.merge_7`` in the default build
+     - Never hit. No test has led kh_cpl to merge that many entries into one CQ burst.
+   * - Cover point ``cpl.merge_8`` in the default build
+     - Never hit. No test has led kh_cpl to merge that many entries into one CQ burst.
+   * - Coverage of ``rtl/ptrwalk/`` lines in the lean build
+     - 87.2% (95 of 109 points). The SGL code of kh_ptrwalk_walker is elaborated in the lean build but cannot run
+       there, because ``Cfg.sgl_en`` ties ``sgl_mode`` low, and the exclusion file has no entries for one build.
+   * - Coverage of ``rtl/ptrwalk/`` branches in the lean build
+     - 86.7% (195 of 225 points), for the same reason.
+   * - Cover point ``error.unrecovered_read`` in the lean build
+     - Never hit. No completion with Unrecovered Read Error was seen in the lean build.
+   * - Cover point ``error.fetch_slverr`` in the lean build
+     - Never hit. No test answers an SQ fetch with SLVERR (the queue halt is not tested at the top level).
+   * - Cover point ``error.data_read_slverr`` in the lean build
+     - Never hit. No top-level test injects SLVERR on a data read.
+   * - Cover point ``error.data_write_slverr`` in the lean build
+     - Never hit. No top-level test injects SLVERR on a data write.
+   * - Cover point ``error.cq_write_slverr`` in the lean build
+     - Never hit. No test answers a CQ write with SLVERR (the queue halt is not tested at the top level).
+   * - Cover point ``cpl.merge_5`` in the lean build
+     - Never hit. No test has led kh_cpl to merge that many entries into one CQ burst.
+   * - Cover point ``cpl.merge_6`` in the lean build
+     - Never hit. No test has led kh_cpl to merge that many entries into one CQ burst.
+   * - Cover point ``cpl.merge_7`` in the lean build
+     - Never hit. No test has led kh_cpl to merge that many entries into one CQ burst.
+   * - Cover point ``cpl.merge_8`` in the lean build
+     - Never hit. No test has led kh_cpl to merge that many entries into one CQ burst.
 
 Features not built
 ------------------

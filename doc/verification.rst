@@ -232,8 +232,29 @@ The status is the result of the last run of the named test. A failing test is li
        with PI
      - DR-11, DR-14
      - failing (known issue)
+   * - ``top_cover_pi``
+     - Writes then Reads of 9 blocks with every PRINFO value on 512+8 namespaces of PI types 1, 2 and 3 and of
+       type 0, then application and reference tag mismatches on Reads (default build)
+     - PI cover points
+     - passing
+   * - ``top_cover_sgl``
+     - SGL data pointers in the entry that break the rules (nonzero subtype, bit bucket on a Write, a data block
+       shorter than the transfer, a last segment of length 0, a segment length not a multiple of 16), each from reset
+       (default build)
+     - SGL errors
+     - failing (known issue)
+   * - ``top_cover_sgl_reserved``
+     - a Write whose entry holds an SGL descriptor of reserved type 5 (default build)
+     - SGL errors
+     - failing (known issue)
+   * - ``top_cover_resets``
+     - ``rst_ni``, FLR and CC.EN to 0, each started in the first cycle in which the harness sees the controller
+       idle, or with an SQ fetch, a data burst, a media request or a CQ write open, then traffic
+     - reset cover points
+     - passing
 
-Every top-level test except ``top_sgl`` and ``top_pi`` also runs in the lean build as ``top_NAME_lean``.
+Every top-level test except ``top_sgl``, ``top_pi`` and the ``top_cover_pi`` and ``top_cover_sgl`` tests also runs
+in the lean build as ``top_NAME_lean``.
 
 Cover points
 ------------
@@ -368,6 +389,45 @@ doorbell to ``pm_clk_en_o[0]``, worst 1     4 cycles        ``top_idle_power``
 
 Note that the doorbell measure sees the clock-enable request, not the arbiter's registered request vector inside
 kh_sqarb, which is not visible at the ports.
+
+Coverage figures
+----------------
+
+The figures below were counted by ``dv/coverage.py`` (the script of ``make coverage``), with its rules and
+exclusions, from the coverage files of every test in ``dv/tests.txt``: 71 runs in the default build and 49 in the
+lean build, all built with ``--coverage-line --coverage-user``. The runs were made in several calls of
+``dv/run_tests.py --coverage`` on a shared machine and merged with ``verilator_coverage``, because one call of
+``make coverage`` over the whole table did not finish in the time available there. The target is 90% of the lines
+and of the branches of each unit in each build.
+
+================  ==========  ==========  ==========  ==========
+Unit              Lines       Branches    Lines       Branches
+                  (default)   (default)   (lean)      (lean)
+================  ==========  ==========  ==========  ==========
+``rtl/``          100.0%      100.0%      100.0%      100.0%
+``rtl/buf/``      98.3%       96.5%       98.3%       94.9%
+``rtl/cmdctx/``   98.5%       97.0%       98.5%       96.7%
+``rtl/common/``   100.0%      100.0%      100.0%      98.6%
+``rtl/cpl/``      100.0%      100.0%      100.0%      100.0%
+``rtl/dmard/``    100.0%      100.0%      100.0%      100.0%
+``rtl/dmawr/``    100.0%      100.0%      100.0%      100.0%
+``rtl/irq/``      98.4%       95.7%       98.4%       95.7%
+``rtl/media/``    100.0%      97.4%       100.0%      97.8%
+``rtl/pi/``       100.0%      99.4%       100.0%      100.0%
+``rtl/pm/``       100.0%      100.0%      100.0%      100.0%
+``rtl/ptrwalk/``  99.1%       98.4%       87.2%       86.7%
+``rtl/regs/``     97.8%       98.8%       97.8%       98.8%
+``rtl/sqarb/``    100.0%      97.2%       100.0%      97.2%
+total             99.2%       98.1%       98.1%       96.6%
+================  ==========  ==========  ==========  ==========
+
+Every unit meets 90% in the default build. In the lean build ``rtl/ptrwalk/`` does not, as listed in
+``doc/known_issues.rst``. The cover points of the test plan were hit as follows: 99 of 110 bins in the default build
+and 41 of 50 in the lean build. The bins never hit are the SLVERR bins other than the list read
+(``error.fetch_slverr``, ``error.data_read_slverr``, ``error.data_write_slverr`` and ``error.cq_write_slverr``),
+``cpl.merge_5`` to ``cpl.merge_8``, and in the default build ``error.internal``, ``error.sgl_length`` and
+``error.sgl_type``, and in the lean build ``error.unrecovered_read``. Each is listed in ``doc/known_issues.rst``
+with its reason.
 
 Choices where the specification is silent
 -----------------------------------------

@@ -293,9 +293,10 @@ def main():
             raise CoverageError("verilator_coverage is not on PATH")
         exclusions = read_exclusions(args.exclusions)
         known_figures, known_bins = read_known_misses(args.known)
+        known_tests = run_tests.parse_known(args.known)
         plan_bins = read_plan(args.plan)
         manifest = current_runs(os.path.join(build_dir))
-    except (CoverageError, OSError, ValueError) as error:
+    except (CoverageError, run_tests.TableError, OSError, ValueError) as error:
         print(f"coverage: FAIL, {error}")
         return 1
 
@@ -306,7 +307,11 @@ def main():
         files = []
         for label, run in sorted(runs.items()):
             if not run["coverage"] or not os.path.isfile(run["coverage"]):
-                failures.append(f"{label} wrote no coverage file ({run['status']})")
+                text = f"{label} wrote no coverage file ({run['status']})"
+                if label in known_tests or label.split("[")[0] in known_tests:
+                    known_misses.append(text + ", a known failing test")
+                else:
+                    failures.append(text)
             else:
                 files.append(run["coverage"])
                 if run["status"] != "PASS":

@@ -150,9 +150,9 @@ Pending transfer(Bench& b, uint8_t opcode, uint32_t nsid, uint64_t slba, uint32_
   return p;
 }
 
-bool drain(Bench& b, const char* what) {
+bool drain(Bench& b, const char* what, uint64_t limit = 600000) {
   b.driver.ring_sq(1);
-  return b.run_until([&] { return b.driver.outstanding() == 0; }, 600000, what);
+  return b.run_until([&] { return b.driver.outstanding() == 0; }, limit, what);
 }
 
 void finish(Bench& b) {
@@ -194,42 +194,57 @@ void test_cover_pi(Bench& b) {
   finish(b);
 }
 
-// SQE data pointers that break the SGL rules
+// One SQE data pointer that breaks the SGL rules, as a Write or a Read of 8 blocks
+struct SglCase {
+  const char* what;
+  uint8_t type_byte;
+  uint32_t length_bytes;
+  bool read;
+};
+
+void run_sgl_case(Bench& b, const SglCase& k) {
+  b.phase(k.what);
+  Pending p;
+  Command& c = p.command;
+  c.opcode = k.read ? OpRead : OpWrite;
+  c.cid = b.driver.next_cid();
+  c.nsid = 1;
+  c.slba = 300;
+  c.nlb = 7;
+  c.psdt = 1;
+  const uint64_t page = b.driver.alloc_page();
+  p.pages.push_back(page);
+  c.dptr1 = page;
+  c.dptr2 = uint64_t(k.length_bytes) | (uint64_t(k.type_byte) << 56);
+  if (!k.read) b.driver.fill_write_stream(p);
+  b.driver.submit(1, std::move(p), false);
+
+  // Eight blocks complete within 20,000 cycles, so a shorter limit keeps a hang from eating the time-out
+  drain(b, k.what, 150000);
+}
+
+// Each case starts from reset, so that a case that hangs leaves the next one a clean controller
 void test_cover_sgl(Bench& b) {
-  if (!bring_up(b, formats())) return;
-  b.phase("SGL descriptor errors in the entry");
-  struct Case {
-    const char* what;
-    uint8_t type_byte;
-    uint32_t length_bytes;
-    bool read;
-  };
-  const Case cases[] = {
-      {"reserved descriptor type", 0x50, 4096, false},
+  const SglCase cases[] = {
       {"data block with a nonzero subtype", 0x01, 4096, false},
       {"bit bucket on a Write", 0x10, 4096, false},
       {"data block shorter than the transfer", 0x00, 2048, false},
       {"last segment of length 0", 0x30, 0, false},
       {"segment of a length that is not a multiple of 16", 0x20, 24, true},
   };
-  for (const Case& k : cases) {
-    b.phase(k.what);
-    Pending p;
-    Command& c = p.command;
-    c.opcode = k.read ? OpRead : OpWrite;
-    c.cid = b.driver.next_cid();
-    c.nsid = 1;
-    c.slba = 300;
-    c.nlb = 7;
-    c.psdt = 1;
-    const uint64_t page = b.driver.alloc_page();
-    p.pages.push_back(page);
-    c.dptr1 = page;
-    c.dptr2 = uint64_t(k.length_bytes) | (uint64_t(k.type_byte) << 56);
-    if (!k.read) b.driver.fill_write_stream(p);
-    b.driver.submit(1, std::move(p), false);
-    drain(b, k.what);
+  for (const SglCase& k : cases) {
+    b.driver.discard_all(false);
+    if (!b.ok() || !bring_up(b, formats())) return;
+    run_sgl_case(b, k);
   }
+  finish(b);
+}
+
+// A descriptor type that the specification reserves, on its own because it
+// has been seen to hang the command
+void test_cover_sgl_reserved(Bench& b) {
+  if (!bring_up(b, formats())) return;
+  run_sgl_case(b, {"reserved descriptor type 5 in the entry", 0x50, 4096, false});
   finish(b);
 }
 
@@ -296,6 +311,7 @@ void test_cover_resets(Bench& b) {
 const TopTest tests[] = {
     {"cover_pi", test_cover_pi},
     {"cover_sgl", test_cover_sgl},
+    {"cover_sgl_reserved", test_cover_sgl_reserved},
     {"cover_resets", test_cover_resets},
 };
 
