@@ -53,8 +53,10 @@ tests. The following keep the total down:
   configuration and one run of the table;
 * the runner starts the largest builds first, runs a test as soon as its build
   is done and its longest tests first, and uses every core in CI;
-* every build of a CI run shares one ``ccache`` folder, so the Verilator
-  runtime is compiled once for all of them, the mutant copies included;
+* every build of a CI run shares one ``ccache`` folder, so that compiles
+  that do not depend on the build folder, such as the Verilator runtime, can
+  come from the cache (not measured, because the machine used for the times
+  below has no ``ccache``);
 * the baseline of ``make mutants`` runs all its tests in one call of the
   runner, in the build folder of ``make test``, so it reuses those builds.
 
