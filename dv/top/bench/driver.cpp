@@ -107,6 +107,18 @@ size_t Driver::fetched_outstanding() const {
   return n;
 }
 
+size_t Driver::fetched_outstanding(uint16_t sqid) const {
+  size_t n = 0;
+  for (const auto& entry : pending_) n += entry.first.sqid == sqid && entry.second.fetched;
+  return n;
+}
+
+size_t Driver::tagged_outstanding() const {
+  size_t n = 0;
+  for (const auto& entry : pending_) n += !entry.second.admin && entry.second.tag >= 0;
+  return n;
+}
+
 bool Driver::lba_free(uint8_t ns, uint64_t lba, uint32_t blocks) const {
   for (const auto& entry : pending_) {
     const Command& c = entry.second.command;
@@ -421,7 +433,11 @@ void Driver::consume(uint64_t cycle, QueueState& q) {
     done = std::move(it->second);
     pending_.erase(it);
   }
-  if (done.tag >= 0) tags_.erase(uint16_t(done.tag));
+  if (done.tag >= 0) {
+    auto owner = tags_.find(uint16_t(done.tag));
+    if (owner != tags_.end() && owner->second.sqid == done.sqid && owner->second.cid == done.command.cid)
+      tags_.erase(owner);
+  }
   for (uint64_t page : done.pages) free_page(page);
   ++stats.completed;
   if (done.done) done.done(c);
@@ -442,6 +458,7 @@ void Driver::check_completion(uint64_t cycle, const Completion& c, Pending& p) {
     check.fail(cycle, format("SQ %u CID %u: SQHD %u outside %u..%u", p.sqid, p.command.cid, c.sqhd, low,
                              s.sq_db_tail));
   if (p.admin || p.any_status) return;
+  if (p.command.opcode == OpFlush && !p.expect.entry_failure) take_flush(cycle, c, p);
 
   // Status
   bool allowed = c.status == p.expect.status;
@@ -492,6 +509,29 @@ void Driver::check_completion(uint64_t cycle, const Completion& c, Pending& p) {
       }
     }
   }
+}
+
+void Driver::take_flush(uint64_t cycle, const Completion& c, Pending& p) {
+  const uint8_t ns = uint8_t(p.command.nsid - 1);
+  auto pick = flushes_.end();
+  for (auto it = flushes_.begin(); it != flushes_.end(); ++it) {
+    if (!it->done || it->ns != ns) continue;
+    if (pick == flushes_.end()) pick = it;
+    if (kh::media_status(it->code) == c.status) {
+      pick = it;
+      break;
+    }
+  }
+  if (pick == flushes_.end()) {
+    if (c.status.ok())
+      Checker::get().fail(cycle, format("SQ %u CID %u Flush: completed with success but no Flush request of its "
+                                        "namespace has returned its status", p.sqid, p.command.cid));
+    return;
+  }
+  p.tag = pick->tag;
+  p.chunks_seen.insert(0);
+  if (pick->code) p.also_allowed.push_back(kh::media_status(pick->code));
+  flushes_.erase(pick);
 }
 
 // Bus observers
@@ -708,6 +748,31 @@ void Driver::bar_w(uint64_t cycle, uint16_t address, uint32_t value) {
 void Driver::media_request(uint64_t cycle, const MediaRequest& r) {
   Checker& check = Checker::get();
   if (r.opcode == OpDsm) return;  // matched by its slot contents
+  if (r.opcode == OpFlush) {
+    size_t commands = 0, requests = 0;
+    for (const auto& entry : pending_) {
+      const Pending& p = entry.second;
+      if (!p.admin && p.command.opcode == OpFlush && p.fetched && !p.expect.entry_failure &&
+          uint8_t(p.command.nsid - 1) == r.ns)
+        ++commands;
+    }
+    for (const FlushRequest& f : flushes_) {
+      requests += f.ns == r.ns;
+      if (!f.done && f.tag == r.tag) check.fail(cycle, format("Flush request tag %u while a Flush with that tag is in "
+                                                              "flight", r.tag));
+    }
+    auto used = tags_.find(r.tag);
+    if (used != tags_.end())
+      check.fail(cycle, format("Flush request tag %u while SQ %u CID %u holds it", r.tag, used->second.sqid,
+                               used->second.cid));
+    if (requests >= commands)
+      check.fail(cycle, format("Flush request tag %u ns %u: %zu fetched Flushes of that namespace already have a "
+                               "request", r.tag, r.ns, commands));
+    if (!r.last || r.chunk != 0) check.fail(cycle, format("Flush request tag %u: chunk %u last %d", r.tag, r.chunk,
+                                                         r.last));
+    flushes_.push_back({r.tag, r.ns, false, 0});
+    return;
+  }
   for (auto& entry : pending_) {
     Pending& p = entry.second;
     const Command& c = p.command;
@@ -766,6 +831,16 @@ void Driver::media_request(uint64_t cycle, const MediaRequest& r) {
 
 void Driver::media_status(uint64_t cycle, const MediaRequest& r, uint8_t code) {
   (void)cycle;
+  if (r.opcode == OpFlush) {
+    for (FlushRequest& f : flushes_) {
+      if (!f.done && f.tag == r.tag) {
+        f.done = true;
+        f.code = code;
+        break;
+      }
+    }
+    return;
+  }
   if (code == 0) return;
   auto it = tags_.find(r.tag);
   if (it == tags_.end()) return;
@@ -816,6 +891,7 @@ void Driver::discard_all(bool keep_admin_config) {
   pending_.clear();
   conflicts_.clear();
   tags_.clear();
+  flushes_.clear();
   data_bursts_.clear();
   cq_bursts_.clear();
   cq_doorbells_.clear();
@@ -840,6 +916,10 @@ void Driver::discard_all(bool keep_admin_config) {
 
 void Driver::final_check(uint64_t cycle, bool expect_idle) {
   Checker& check = Checker::get();
+  for (const FlushRequest& f : flushes_) {
+    check.fail(cycle, format("Flush request tag %u ns %u (%s) matched no completion", f.tag, f.ns,
+                             f.done ? "status returned" : "no status"));
+  }
   for (const auto& entry : conflicts_) {
     for (const Pending& p : entry.second)
       check.fail(cycle, format("SQ %u CID %u: the entry sent with a CID in flight never completed", p.sqid,

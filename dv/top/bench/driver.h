@@ -123,6 +123,10 @@ class Driver {
 
   // Queues
   QueueState& queue(uint16_t id) { return queues_[id]; }
+  const QueueState* find_queue(uint16_t id) const {
+    auto it = queues_.find(id);
+    return it == queues_.end() ? nullptr : &it->second;
+  }
   void define_queue(uint16_t id, uint16_t sq_size, uint16_t cq_size, uint16_t cqid, uint16_t vector);
   uint64_t alloc_queue_memory(uint32_t bytes);
 
@@ -148,6 +152,9 @@ class Driver {
   }
   size_t outstanding(uint16_t sqid) const;
   size_t fetched_outstanding() const;
+  size_t fetched_outstanding(uint16_t sqid) const;
+  // I/O commands that have named their tag in a media request
+  size_t tagged_outstanding() const;
   bool lba_free(uint8_t ns, uint64_t lba, uint32_t blocks) const;
 
   // Observer hooks wired by the bench
@@ -192,6 +199,17 @@ class Driver {
   std::map<Key, Pending> pending_;
   std::map<Key, std::deque<Pending>> conflicts_;
   std::map<uint16_t, Key> tags_;
+  // A Flush request names no LBA, so with several Flushes of one namespace in flight it cannot be tied to one
+  // command. Requests are pooled per namespace, and each successful Flush completion takes one whose status has
+  // returned.
+  struct FlushRequest {
+    uint16_t tag;
+    uint8_t ns;
+    bool done;
+    uint8_t code;
+  };
+  std::deque<FlushRequest> flushes_;
+  void take_flush(uint64_t cycle, const Completion& c, Pending& p);
   std::map<std::pair<uint64_t, uint8_t>, Key> data_bursts_;  // (AW cycle, id) to command
   std::map<std::pair<uint64_t, uint8_t>, std::pair<uint16_t, unsigned>> cq_bursts_;  // CQ and entries
   std::vector<uint64_t> free_pages_;
