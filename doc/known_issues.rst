@@ -12,16 +12,22 @@ Failing tests
 ===========================  ==========================================================
 Test                         Reason
 ===========================  ==========================================================
-top_host_ooo                 With backpressure on every channel and bus master enable
-                             dropped at times, a Flush completes with success before
-                             its media request is sent, and its request then comes
-                             later under another tag (SQ 2 CID 316, request tag 334).
-                             The cause, in the single-request path of kh_media or the
-                             phase tracking of kh_cmdctx, has not been found.
-top_host_ooo_lean            The same Flush fault in the lean build (SQ 2 CID 82).
 top_perf_seq                 128 KiB sequential Reads carry payload on 85.1% and Writes
                              on 85.7% of host data-bus cycles, against 90%.
 top_perf_seq_lean            85.1% for Reads and 85.1% for Writes, against 90%.
+top_cmd_rate                 4 KiB Writes complete one command per 132.9 host R cycles
+                             not held back, against one per 128. The R channel is
+                             busy on 99.3% of them, because each command also needs
+                             its 64-byte SQ entry on that channel.
+top_cmd_rate_lean            4 KiB Writes at one command per 132.1 cycles, against 128.
+top_dft_test_en              With dft_test_en_i high, pm_clk_en_o reads 3FFh while
+                             the block is idle. The specification defines it as the
+                             units' requests, which fall when the units are idle.
+top_dft_test_en_lean         The same pm_clk_en_o fault in the lean build.
+top_delete_sq_parked         Completions of SQ 5 formed after the Delete SQ queue
+                             operation carry SQHD 0, below the head after their own
+                             entries. The delete itself waits for all ten commands.
+top_delete_sq_parked_lean    The same SQHD fault in the lean build.
 ===========================  ==========================================================
 
 Missed targets

@@ -42,8 +42,34 @@ uint8_t Backend::error_code(uint8_t opcode, uint8_t ns, uint64_t lba, uint32_t b
   return 0;
 }
 
+void Backend::probe(const BufferProbe& p) {
+  OpenProbe open;
+  open.request = p;
+  probes_[next_probe_] = open;
+  Burst burst{0, p.address, p.beats, 0, 0, 0, next_probe_};
+  (p.write ? aw_queue_ : ar_queue_).push_back(burst);
+  ++next_probe_;
+}
+
+void Backend::answer_probe(uint64_t cycle, int64_t index) {
+  auto it = probes_.find(index);
+  OpenProbe& open = it->second;
+  const BufferProbe& p = open.request;
+  ++probes_answered;
+  if (open.error != p.expect_error)
+    Checker::get().fail(cycle, format("buffer probe %s %05x: %s, expected %s", p.write ? "write" : "read", p.address,
+                                      open.error ? "SLVERR" : "OKAY", p.expect_error ? "SLVERR" : "OKAY"));
+  if (open.held_job >= 0) {
+    auto job = jobs_.find(uint64_t(open.held_job));
+    if (job != jobs_.end() && job->second.held) --job->second.held;
+  }
+  if (p.done) p.done(cycle, open.error, open.data);
+  probes_.erase(it);
+}
+
 void Backend::reset() {
   jobs_.clear();
+  probes_.clear();
   slot_owner_.clear();
   read_chunks_.clear();
   have_first_ = false;
@@ -141,22 +167,28 @@ void Backend::drive(MediaPins& media, BufPins& buf) {
   buf.awburst = 1;
   buf.awid = uint8_t(aw_id_ | 0x20);
   w_valid_ = !w_queue_.empty();
+  buf.wstrb = 0xFFFFFFFFu;
   if (w_valid_) {
     const Burst& b = w_queue_.front();
-    const Job& job = jobs_.at(b.job);
-    const uint32_t offset = b.offset + 32 * w_beat_;
-    for (unsigned i = 0; i < 32; ++i) set_beat_byte(buf.wdata, i, job.data[offset + i]);
+    if (b.probe >= 0) {
+      const BufferProbe& p = probes_.at(b.probe).request;
+      buf.wdata = p.data;
+      buf.wstrb = p.strobe;
+    } else {
+      const Job& job = jobs_.at(b.job);
+      const uint32_t offset = b.offset + 32 * w_beat_;
+      for (unsigned i = 0; i < 32; ++i) set_beat_byte(buf.wdata, i, job.data[offset + i]);
+    }
     buf.wlast = w_beat_ + 1 == b.beats;
   }
   buf.wvalid = w_valid_;
-  buf.wstrb = 0xFFFFFFFFu;
   buf.bready = rng_.chance(config.b_ready);
 
   // Status
   if (!sts_valid_) {
     std::vector<uint64_t> done;
     for (auto& entry : jobs_) {
-      if (entry.second.phase == Phase::Done) done.push_back(entry.first);
+      if (entry.second.phase == Phase::Done && !entry.second.held) done.push_back(entry.first);
     }
     if (!done.empty() && rng_.chance(config.sts_valid)) {
       sts_job_ = done[rng_.below(uint32_t(done.size()))];
@@ -215,7 +247,7 @@ void Backend::sample(uint64_t cycle, const MediaPins& media, const BufPins& buf)
       }
       Job job;
       job.request = r;
-      job.due = cycle + rng_.range(config.latency_min, config.latency_max);
+      job.due = cycle + (latency ? latency(r) : rng_.range(config.latency_min, config.latency_max));
       job.code = error_code(r.opcode, r.ns, r.lba, r.nblocks);
       if (!job.code && rng_.chance(config.error_chance)) job.code = config.error_code_random;
       jobs_[next_job_++] = job;
@@ -237,21 +269,38 @@ void Backend::sample(uint64_t cycle, const MediaPins& media, const BufPins& buf)
       check.fail(cycle, format("buffer R: id %u has no burst", buf.rid));
     } else {
       Burst& b = it->second.front();
-      Job& job = jobs_.at(b.job);
-      if (buf.rresp != 0)
-        check.fail(cycle, format("buffer R: response %u for slot %u tag %u", buf.rresp, job.request.slot,
-                                 job.request.tag));
-      for (unsigned i = 0; i < 32; ++i) job.data[b.offset + 32 * b.done + i] = uint8_t(beat_byte(buf.rdata, i));
-      ++b.done;
-      ++buffer_beats;
-      const bool last = b.done == b.beats;
-      if (buf.rlast != last) check.fail(cycle, format("buffer R: RLAST %d on beat %u of %u", buf.rlast, b.done, b.beats));
-      if (last) {
-        it->second.pop_front();
-        if (--job.bursts_left == 0) {
-          job.phase = Phase::Done;
-          std::vector<uint8_t> content(job.data.begin(), job.data.begin() + job.data_bytes + job.meta_bytes);
-          if (on_slot_read) on_slot_read(cycle, job.request, content);
+      if (b.probe >= 0) {
+        OpenProbe& open = probes_.at(b.probe);
+        open.error |= buf.rresp != 0;
+        open.data.push_back(buf.rdata);
+        if (buf.rresp != 0 && buf.rdata != Beat{})
+          check.fail(cycle, format("buffer probe read %05x: SLVERR beat with nonzero data", open.request.address));
+        const bool last = ++b.done == b.beats;
+        if (buf.rlast != last) check.fail(cycle, format("buffer R: RLAST %d on probe beat %u of %u", buf.rlast, b.done,
+                                                        b.beats));
+        if (last) {
+          const int64_t index = b.probe;
+          it->second.pop_front();
+          answer_probe(cycle, index);
+        }
+      } else {
+        Job& job = jobs_.at(b.job);
+        if (buf.rresp != 0)
+          check.fail(cycle, format("buffer R: response %u for slot %u tag %u", buf.rresp, job.request.slot,
+                                   job.request.tag));
+        for (unsigned i = 0; i < 32; ++i) job.data[b.offset + 32 * b.done + i] = uint8_t(beat_byte(buf.rdata, i));
+        ++b.done;
+        ++buffer_beats;
+        const bool last = b.done == b.beats;
+        if (buf.rlast != last) check.fail(cycle, format("buffer R: RLAST %d on beat %u of %u", buf.rlast, b.done,
+                                                        b.beats));
+        if (last) {
+          it->second.pop_front();
+          if (--job.bursts_left == 0) {
+            job.phase = Phase::Done;
+            std::vector<uint8_t> content(job.data.begin(), job.data.begin() + job.data_bytes + job.meta_bytes);
+            if (on_slot_read) on_slot_read(cycle, job.request, content);
+          }
         }
       }
     }
@@ -265,7 +314,7 @@ void Backend::sample(uint64_t cycle, const MediaPins& media, const BufPins& buf)
     aw_valid_ = false;
   }
   if (w_valid_ && buf.wready) {
-    ++buffer_beats;
+    if (w_queue_.front().probe < 0) ++buffer_beats;
     if (++w_beat_ == w_queue_.front().beats) {
       w_queue_.pop_front();
       w_beat_ = 0;
@@ -275,13 +324,33 @@ void Backend::sample(uint64_t cycle, const MediaPins& media, const BufPins& buf)
     auto it = b_wait_.find(buf.bid);
     if (it == b_wait_.end() || it->second.empty()) {
       check.fail(cycle, format("buffer B: id %u has no burst", buf.bid));
+    } else if (it->second.front().probe >= 0) {
+      const int64_t index = it->second.front().probe;
+      it->second.pop_front();
+      probes_.at(index).error = buf.bresp != 0;
+      answer_probe(cycle, index);
     } else {
-      Job& job = jobs_.at(it->second.front().job);
+      const uint64_t job_id = it->second.front().job;
+      Job& job = jobs_.at(job_id);
       it->second.pop_front();
       if (buf.bresp != 0)
         check.fail(cycle, format("buffer B: response %u for slot %u tag %u", buf.bresp, job.request.slot,
                                  job.request.tag));
-      if (--job.bursts_left == 0) job.phase = Phase::Done;
+      if (--job.bursts_left == 0) {
+        job.phase = Phase::Done;
+        // Write one partial-strobe beat of garbage into the filled slot; the status waits for its SLVERR
+        if (job.request.opcode == OpRead && partial_strobe_probes) {
+          --partial_strobe_probes;
+          BufferProbe p;
+          p.write = true;
+          p.address = (uint32_t(job.request.slot) << 12) + 32 * rng_.below(std::max(1u, job.data_bytes / 32));
+          p.strobe = 0xFFFFFFFFu >> (1 + rng_.below(31));
+          for (auto& word : p.data) word = uint32_t(rng_.next());
+          probe(p);
+          probes_.at(next_probe_ - 1).held_job = int64_t(job_id);
+          ++job.held;
+        }
+      }
     }
   }
 

@@ -33,12 +33,30 @@ struct MediaError {
   uint8_t code;
 };
 
+// An access of the buffer slave made on its own, outside any media request
+struct BufferProbe {
+  bool write = false;
+  uint32_t address = 0;
+  unsigned beats = 1;
+  uint32_t strobe = 0xFFFFFFFFu;
+  Beat data{};  // written on every beat
+  bool expect_error = true;
+  std::function<void(uint64_t cycle, bool error, const std::vector<Beat>& data)> done;
+};
+
 class Backend : public MediaView {
  public:
   Backend(Rng& rng, const CtrlConfig& ctrl) : rng_(rng), ctrl_(ctrl) {}
 
   BackendConfig config;
   std::vector<MediaError> errors;
+  // Latency of one request in cycles, in place of the configured range when set
+  std::function<uint32_t(const MediaRequest&)> latency;
+  // Read slots that get one partial-strobe beat after their data and before their status
+  unsigned partial_strobe_probes = 0;
+  uint64_t probes_answered = 0;
+
+  void probe(const BufferProbe& p);
 
   // Observers
   std::function<void(uint64_t, const MediaRequest&)> on_request;
@@ -54,7 +72,7 @@ class Backend : public MediaView {
   void drive(MediaPins& media, BufPins& buf);
   void sample(uint64_t cycle, const MediaPins& media, const BufPins& buf);
   void reset();
-  bool idle() const { return jobs_.empty() && !have_first_; }
+  bool idle() const { return jobs_.empty() && !have_first_ && probes_.empty(); }
   size_t in_flight() const { return jobs_.size(); }
   const std::map<uint8_t, uint16_t>& slots_in_flight() const { return slot_owner_; }
 
@@ -76,6 +94,7 @@ class Backend : public MediaView {
     unsigned bursts_left = 0;
     unsigned issued = 0;
     unsigned total_bursts = 0;
+    unsigned held = 0;  // probes that must be answered before the status
   };
   struct Burst {
     uint64_t job;
@@ -84,7 +103,15 @@ class Backend : public MediaView {
     unsigned done;
     uint32_t offset;  // into Job::data
     uint32_t useful;  // bytes of Job::data this burst carries
+    int64_t probe = -1;
   };
+  struct OpenProbe {
+    BufferProbe request;
+    int64_t held_job = -1;
+    bool error = false;
+    std::vector<Beat> data;
+  };
+  void answer_probe(uint64_t cycle, int64_t index);
 
   const NsFormat& ns_format(uint8_t ns) const { return ctrl_.ns[ns & 7]; }
   void plan(Job& job);
@@ -97,6 +124,8 @@ class Backend : public MediaView {
   uint64_t next_job_ = 0;
   std::map<uint8_t, uint16_t> slot_owner_;
   std::map<uint16_t, unsigned> read_chunks_;
+  std::map<int64_t, OpenProbe> probes_;
+  int64_t next_probe_ = 0;
 
   // Request assembly
   bool have_first_ = false;

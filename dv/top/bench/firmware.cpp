@@ -67,8 +67,9 @@ void Firmware::step(uint64_t cycle, bool irq) {
       apb_.write(fwreg::CtrlAck, accept_enable ? 1 : 2);
     }
     if (value & 2) {
+      ++shutdown_events;
       apb_.write(fwreg::FwIrqStatus, 2);
-      apb_.write(fwreg::CtrlAck, 4);
+      if (!hold_shutdown) apb_.write(fwreg::CtrlAck, 4);
     }
     if (value & 4) {
       apb_.read(fwreg::DbEvt, [this](uint64_t, uint32_t event, bool) {
@@ -99,6 +100,7 @@ void Firmware::step(uint64_t cycle, bool irq) {
     if (error) Checker::get().fail(c, "firmware: PSLVERR on the kh_sqarb EVENT register");
     if (value >> 31) {
       ++fetch_halts;
+      fetch_halt_log.push_back(value);
       apb_.write(fwreg::SqEventPop, 1);
     }
   });

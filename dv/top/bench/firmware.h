@@ -101,12 +101,16 @@ class Firmware {
 
   bool accept_enable = true;
   uint32_t poll_interval = 64;
+  // Leave a shutdown event unanswered; the test writes the shutdown complete bit itself
+  bool hold_shutdown = false;
 
   // What firmware has seen and done
   unsigned enable_events = 0;
   unsigned reset_events = 0;
   unsigned doorbell_events = 0;
   unsigned fetch_halts = 0;
+  unsigned shutdown_events = 0;
+  std::vector<uint32_t> fetch_halt_log;  // EVENT of every fetch halt
   unsigned cq_halts = 0;
   unsigned admin_served = 0;
   unsigned aer_held = 0;
@@ -116,6 +120,12 @@ class Firmware {
   void step(uint64_t cycle, bool irq);
   void reset();
   bool idle() const { return !serving_ && later_.empty() && apb_.idle(); }
+  // Tags of the Asynchronous Event Requests firmware holds
+  std::vector<uint16_t> held_aer_tags() const {
+    std::vector<uint16_t> tags;
+    for (const AdminEntry& entry : aer_) tags.push_back(entry.tag);
+    return tags;
+  }
 
   // Settings
   bool set_namespaces();

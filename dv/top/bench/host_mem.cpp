@@ -225,7 +225,10 @@ void HostMemory::sample(uint64_t cycle, const HostPins& pins, bool bus_master_en
     ReadBurst& burst = reads_[r_id_].front();
     ++burst.sent;
     if (window_) ++r_beats_;
-    if (burst.sent == burst.beats) reads_[r_id_].pop_front();
+    if (burst.sent == burst.beats) {
+      if (on_read_done) on_read_done(cycle, burst.id, burst.address);
+      reads_[r_id_].pop_front();
+    }
     r_valid_ = false;
   }
 

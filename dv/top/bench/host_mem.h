@@ -56,6 +56,7 @@ class HostMemory : public HostView {
 
   // Observers
   std::function<void(uint64_t, uint8_t, uint64_t, unsigned, bool)> on_read;  // cycle, id, address, beats, error
+  std::function<void(uint64_t, uint8_t, uint64_t)> on_read_done;  // cycle, id, address at the last R beat
   std::function<void(uint64_t, const WriteBurst&)> on_aw;
   std::function<void(uint64_t, const WriteBurst&)> on_write;  // after WLAST, before memory is updated
   std::function<void(uint64_t, const WriteBurst&)> on_b;

@@ -2,19 +2,12 @@
 
 #include "top_tests.h"
 
+#include "top_common.h"
+
 #include <algorithm>
 #include <cstring>
 
 namespace kh {
-namespace {
-
-constexpr uint32_t CcEnable = 1;
-constexpr uint32_t CcQueueSizes = (6u << 16) | (4u << 20);
-constexpr uint32_t CcWrr = 1u << 11;
-constexpr uint32_t CapMqesCqr = 0x0001FFFF;  // MQES FFFFh, CQR
-constexpr uint32_t MsixAddressBase = 0xFEE00000;
-constexpr uint32_t MsixDataBase = 0x4000;
-constexpr unsigned CyclesPerMicrosecond = 480;
 
 // Blocking accesses
 uint32_t bar_read(Bench& b, uint16_t address) {
@@ -58,28 +51,22 @@ uint32_t apb_access(Bench& b, bool write, uint16_t address, uint32_t value, uint
   return data;
 }
 
-struct QueueSpec {
-  uint16_t id;
-  uint16_t sq_size;
-  uint16_t cq_size;
-  uint16_t vector;
-  uint8_t priority;
-};
+uint32_t apb_read(Bench& b, uint16_t address, bool* error) {
+  bool flag = false;
+  const uint32_t value = apb_access(b, false, address, 0, 0, &flag);
+  if (error) *error = flag;
+  return value;
+}
 
-struct Setup {
-  uint16_t admin_size = 32;
-  std::vector<QueueSpec> queues{{1, 64, 64, 1, 2}};
-  bool wrr = false;
-  std::array<NsFormat, 8> ns{};
-  Setup() {
-    ns[0] = {true, 512, 0, 0, 1u << 22};
-    ns[1] = {true, 4096, 0, 0, 1u << 19};
-  }
-};
+void apb_write(Bench& b, uint16_t address, uint32_t value, bool* error) {
+  bool flag = false;
+  apb_access(b, true, address, value, 0xF, &flag);
+  if (error) *error = flag;
+}
 
 // Admin command through SQ 0; returns the completion
 bool admin(Bench& b, uint8_t opcode, uint32_t nsid, uint32_t cdw10, uint32_t cdw11, uint64_t prp1, Status expected,
-           Completion* out = nullptr, uint64_t limit = 400000) {
+           Completion* out, uint64_t limit) {
   Pending p;
   p.admin = true;
   p.command.opcode = opcode;
@@ -188,24 +175,6 @@ bool bring_up(Bench& b, const Setup& s) {
   return true;
 }
 
-// Traffic of random commands
-struct Traffic {
-  std::vector<uint16_t> queues{1};
-  unsigned depth = 8;
-  uint64_t commands = 100;
-  unsigned read = 50, write = 50, flush = 0, zeroes = 0, dsm = 0;
-  uint32_t min_blocks = 1;
-  uint32_t max_blocks = 16;
-  uint32_t nsid = 1;
-  bool sequential = false;
-  uint64_t lba_base = 0;
-  uint64_t lba_span = 1u << 16;
-  std::vector<PtrMode> modes{PtrMode::Prp, PtrMode::PrpOffset, PtrMode::PrpChain};
-  uint8_t prinfo = 0;
-  uint64_t limit = 3000000;
-  bool stop_on_full = false;
-};
-
 bool make_command(Bench& b, const Traffic& t, uint64_t& next_lba, Pending& p) {
   const NsFormat& f = b.model.config().ns[t.nsid - 1];
   const unsigned total = t.read + t.write + t.flush + t.zeroes + t.dsm;
@@ -293,7 +262,84 @@ bool run_traffic(Bench& b, const Traffic& t) {
          b.driver.outstanding() == 0;
 }
 
-void finish(Bench& b, bool idle = true) {
+void Pump::step() {
+  for (uint16_t q : t_.queues) {
+    if (std::find(paused_.begin(), paused_.end(), q) != paused_.end()) continue;
+    while (submitted_ < t_.commands && b_.driver.outstanding(q) < t_.depth && !b_.driver.sq_full(q)) {
+      Pending p;
+      if (!make_command(b_, t_, next_lba_, p)) break;
+      b_.driver.submit(q, std::move(p), false);
+      ++submitted_;
+    }
+    b_.driver.ring_sq(q);
+  }
+  b_.step();
+}
+
+bool Pump::run_until(const std::function<bool()>& done, uint64_t limit, const char* what) {
+  const uint64_t end = b_.cycle + limit;
+  while (!done()) {
+    if (b_.cycle >= end || b_.cycle >= b_.watchdog) {
+      Checker::get().fail(b_.cycle, format("watchdog: %s not reached within %llu cycles", what,
+                                           (unsigned long long)limit));
+      return false;
+    }
+    if (!b_.ok()) return false;
+    step();
+  }
+  return true;
+}
+
+void Pump::run(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles && b_.ok(); ++i) step();
+}
+
+void Pump::pause(uint16_t queue, bool paused) {
+  auto it = std::find(paused_.begin(), paused_.end(), queue);
+  if (paused && it == paused_.end()) paused_.push_back(queue);
+  if (!paused && it != paused_.end()) paused_.erase(it);
+}
+
+FetchWatch::FetchWatch(Bench& bench) : b_(bench), observer_(bench.host.on_read), last_(bench.cycle) {
+  b_.host.on_read = [this](uint64_t c, uint8_t id, uint64_t a, unsigned n, bool e) {
+    observer_(c, id, a, n, e);
+    if ((id >> 6) != 1) return;
+    ++fetches_;
+    entries_ += n / 2;
+    last_ = c;
+    for (uint16_t q = 0; q <= 128; ++q) {
+      const QueueState* state = b_.driver.find_queue(q);
+      if (state && state->live && state->sq_size && a >= state->sq_base && a < state->sq_base + 64ull * state->sq_size)
+        ++per_queue_[q];
+    }
+  };
+}
+
+FetchWatch::~FetchWatch() { b_.host.on_read = observer_; }
+
+uint64_t FetchWatch::of(uint16_t sqid) const { return per_queue_.at(sqid); }
+
+bool FetchWatch::quiet(uint64_t cycles) const { return b_.cycle - last_ >= cycles; }
+
+void print_fill(Bench& b, const std::vector<uint16_t>& queues) {
+  std::string inflight;
+  unsigned sum = 0;
+  for (uint16_t q : queues) {
+    const uint32_t n = apb_read(b, fwreg::sq_inflight(q)) & 0x3FF;
+    sum += n;
+    inflight += format(" %u", n);
+  }
+  const uint32_t contexts = apb_read(b, 0x4000);
+  const uint32_t outstanding = apb_read(b, 0x401C);
+  const uint32_t admin_state = apb_read(b, 0x104C);
+  std::printf("[%10llu] %zu I/O entries fetched and outstanding, %llu completed; INFLIGHT%s (sum %u); media "
+              "contexts %u read, %u other, %u requests outstanding; ADM_STATE %08x\n",
+              (unsigned long long)b.cycle, b.driver.fetched_outstanding(),
+              (unsigned long long)b.driver.stats.completed, inflight.c_str(), sum, contexts & 0xFF,
+              (contexts >> 8) & 0xFF, outstanding, admin_state);
+}
+
+void finish(Bench& b, bool idle) {
   b.phase("drain and final checks");
   b.run(4000);
   b.driver.final_check(b.cycle, idle);
@@ -306,6 +352,23 @@ void finish(Bench& b, bool idle = true) {
               (unsigned long long)b.backend.requests,
               (unsigned long long)(b.host.read_bursts + b.host.write_bursts));
 }
+
+void set_perf_host(Bench& b) {
+  HostMemConfig& h = b.host.config;
+  h.read_latency_min = h.read_latency_max = CyclesPerMicrosecond;
+  h.write_latency_min = h.write_latency_max = CyclesPerMicrosecond;
+  h.interleave = true;
+  h.ar_ready = 0.9;
+  h.aw_ready = 0.9;
+  h.w_ready = 0.95;
+  h.r_stall = 0.05;
+  b.backend.config.latency_min = CyclesPerMicrosecond;
+  b.backend.config.latency_max = 4 * CyclesPerMicrosecond;
+  b.driver.check_data = true;
+  b.progress_every = 20000;
+}
+
+namespace {
 
 // Tests
 
@@ -1041,20 +1104,6 @@ void test_reset_mid(Bench& b) {
 
 // Measurements
 
-void set_perf_host(Bench& b) {
-  HostMemConfig& h = b.host.config;
-  h.read_latency_min = h.read_latency_max = CyclesPerMicrosecond;
-  h.write_latency_min = h.write_latency_max = CyclesPerMicrosecond;
-  h.interleave = true;
-  h.ar_ready = 0.9;
-  h.aw_ready = 0.9;
-  h.w_ready = 0.95;
-  h.r_stall = 0.05;
-  b.backend.config.latency_min = CyclesPerMicrosecond;
-  b.backend.config.latency_max = 4 * CyclesPerMicrosecond;
-  b.driver.check_data = true;
-  b.progress_every = 20000;
-}
 
 void test_perf_seq(Bench& b) {
   Setup s;
@@ -1326,6 +1375,16 @@ const TopTest tests[] = {
     {"idle_power", test_idle_power},
     {"msix_agg", test_msix_agg},
     {"bank_ratio", test_bank_ratio},
+    {"disable_full", test_disable_full},
+    {"shutdown", test_shutdown},
+    {"stale_epoch", test_stale_epoch},
+    {"quiesce_fw", test_quiesce_fw},
+    {"dft_test_en", test_dft_test_en},
+    {"sq_fetch_error", test_sq_fetch_error},
+    {"buf_slverr", test_buf_slverr},
+    {"delete_sq_parked", test_delete_sq_parked},
+    {"arb_wrr", test_arb_wrr},
+    {"cmd_rate", test_cmd_rate},
 };
 
 }  // namespace

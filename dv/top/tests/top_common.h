@@ -1,0 +1,136 @@
+// Shared steps of the kh_nvme tests
+#pragma once
+
+#include <array>
+#include <functional>
+#include <vector>
+
+#include "bench.h"
+
+namespace kh {
+
+constexpr uint32_t CcEnable = 1;
+constexpr uint32_t CcQueueSizes = (6u << 16) | (4u << 20);
+constexpr uint32_t CcWrr = 1u << 11;
+constexpr uint32_t CapMqesCqr = 0x0001FFFF;  // MQES FFFFh, CQR
+constexpr uint32_t MsixAddressBase = 0xFEE00000;
+constexpr uint32_t MsixDataBase = 0x4000;
+constexpr unsigned CyclesPerMicrosecond = 480;
+
+struct QueueSpec {
+  uint16_t id;
+  uint16_t sq_size;
+  uint16_t cq_size;
+  uint16_t vector;
+  uint8_t priority;
+};
+
+struct Setup {
+  uint16_t admin_size = 32;
+  std::vector<QueueSpec> queues{{1, 64, 64, 1, 2}};
+  bool wrr = false;
+  std::array<NsFormat, 8> ns{};
+  Setup() {
+    ns[0] = {true, 512, 0, 0, 1u << 22};
+    ns[1] = {true, 4096, 0, 0, 1u << 19};
+  }
+};
+
+// Traffic of random commands
+struct Traffic {
+  std::vector<uint16_t> queues{1};
+  unsigned depth = 8;
+  uint64_t commands = 100;
+  unsigned read = 50, write = 50, flush = 0, zeroes = 0, dsm = 0;
+  uint32_t min_blocks = 1;
+  uint32_t max_blocks = 16;
+  uint32_t nsid = 1;
+  bool sequential = false;
+  uint64_t lba_base = 0;
+  uint64_t lba_span = 1u << 16;
+  std::vector<PtrMode> modes{PtrMode::Prp, PtrMode::PrpOffset, PtrMode::PrpChain};
+  uint8_t prinfo = 0;
+  uint64_t limit = 3000000;
+  bool stop_on_full = false;
+};
+
+// Blocking accesses
+uint32_t bar_read(Bench& b, uint16_t address);
+void bar_write(Bench& b, uint16_t address, uint32_t value);
+void bar_write64(Bench& b, uint16_t address, uint64_t value);
+// APB access, returning the data and the error flag
+uint32_t apb_access(Bench& b, bool write, uint16_t address, uint32_t value, uint8_t strobe, bool* error);
+uint32_t apb_read(Bench& b, uint16_t address, bool* error = nullptr);
+void apb_write(Bench& b, uint16_t address, uint32_t value, bool* error = nullptr);
+
+// Admin command through SQ 0; returns the completion
+bool admin(Bench& b, uint8_t opcode, uint32_t nsid, uint32_t cdw10, uint32_t cdw11, uint64_t prp1, Status expected,
+           Completion* out = nullptr, uint64_t limit = 400000);
+void program_vector(Bench& b, uint16_t vector, bool coalesce);
+bool create_queue(Bench& b, const QueueSpec& q);
+// Reset, first access, namespaces, MSI-X table, admin queue, enable, I/O queues
+bool bring_up(Bench& b, const Setup& s);
+
+bool make_command(Bench& b, const Traffic& t, uint64_t& next_lba, Pending& p);
+bool run_traffic(Bench& b, const Traffic& t);
+void finish(Bench& b, bool idle = true);
+// 1 us host latency, light backpressure, back end at 1 to 4 us
+void set_perf_host(Bench& b);
+
+// Keeps every queue of a traffic mix at its depth while a test waits for something else
+class Pump {
+ public:
+  Pump(Bench& bench, const Traffic& traffic) : b_(bench), t_(traffic), next_lba_(traffic.lba_base) {}
+  // Submit up to the depth of each queue that is not paused, then run one cycle
+  void step();
+  bool run_until(const std::function<bool()>& done, uint64_t limit, const char* what);
+  void run(uint64_t cycles);
+  void pause(uint16_t queue, bool paused);
+  uint64_t submitted() const { return submitted_; }
+  Traffic& traffic() { return t_; }
+
+ private:
+  Bench& b_;
+  Traffic t_;
+  uint64_t next_lba_;
+  uint64_t submitted_ = 0;
+  std::vector<uint16_t> paused_;
+};
+
+// Counts SQ fetch reads. No port shows the tag pool, so a test that needs it full fetches more than 504 I/O
+// entries while none completes: fetched entries then wait for tags, and the hand-off waits only when none is free.
+class FetchWatch {
+ public:
+  explicit FetchWatch(Bench& bench);
+  ~FetchWatch();
+  uint64_t fetches() const { return fetches_; }
+  uint64_t entries() const { return entries_; }
+  uint64_t last() const { return last_; }
+  uint64_t of(uint16_t sqid) const;
+  bool quiet(uint64_t cycles) const;
+
+ private:
+  Bench& b_;
+  std::function<void(uint64_t, uint8_t, uint64_t, unsigned, bool)> observer_;
+  uint64_t fetches_ = 0;
+  uint64_t entries_ = 0;
+  uint64_t last_ = 0;
+  std::vector<uint64_t> per_queue_ = std::vector<uint64_t>(129, 0);
+};
+
+// Print what the fetch, media and completion units hold, for a test that fills the block
+void print_fill(Bench& b, const std::vector<uint16_t>& queues);
+
+// Tests in other files
+void test_disable_full(Bench& b);
+void test_shutdown(Bench& b);
+void test_stale_epoch(Bench& b);
+void test_quiesce_fw(Bench& b);
+void test_dft_test_en(Bench& b);
+void test_sq_fetch_error(Bench& b);
+void test_buf_slverr(Bench& b);
+void test_delete_sq_parked(Bench& b);
+void test_arb_wrr(Bench& b);
+void test_cmd_rate(Bench& b);
+
+}  // namespace kh
