@@ -7,7 +7,7 @@
 namespace kh {
 namespace {
 
-constexpr uint32_t CsstRdy = 1;
+constexpr uint32_t CstsRdy = 1;
 constexpr uint32_t ShnNormal = 1u << 14;
 constexpr uint32_t ShnAbrupt = 2u << 14;
 constexpr uint16_t AdmState = 0x104C;
@@ -44,14 +44,14 @@ void submit_aer(Bench& b) {
 // Clear CC.EN and wait for CSTS.RDY to fall; the firmware responder acknowledges the reset event
 bool disable(Bench& b) {
   bar_write(b, RegCc, CcQueueSizes);
-  const bool fell = wait_csts(b, CsstRdy, 0, 4000, "RDY falling after CC.EN cleared");
+  const bool fell = wait_csts(b, CstsRdy, 0, 4000, "RDY falling after CC.EN cleared");
   b.driver.discard_all(true);
   return fell;
 }
 
 bool enable_again(Bench& b, const Setup& s) {
   bar_write(b, RegCc, CcEnable | CcQueueSizes | (s.wrr ? CcWrr : 0));
-  if (!wait_csts(b, CsstRdy, CsstRdy, 400, "RDY after CC.EN set")) return false;
+  if (!wait_csts(b, CstsRdy, CstsRdy, 400, "RDY after CC.EN set")) return false;
   for (const QueueSpec& q : s.queues) {
     if (!create_queue(b, q)) return false;
   }
@@ -202,7 +202,7 @@ void test_disable_full(Bench& b) {
       pm_done = true;
     });
     if (!b.run_until([&] { return csts_done && pm_done; }, 2000, "CSTS and PM_STATUS")) return;
-    if (!(csts & CsstRdy)) {
+    if (!(csts & CstsRdy)) {
       check.fail(b.cycle, format("CSTS.RDY fell before the reset event was acknowledged (PM_STATUS %08x)", pm));
       break;
     }
@@ -245,7 +245,7 @@ void test_disable_full(Bench& b) {
   for (int i = 0; i < 4000 && !fell_at && b.ok(); ++i) {
     bool done = false;
     b.bar.read32(RegCsts, [&](uint64_t c, uint32_t v) {
-      if (!(v & CsstRdy)) fell_at = c;
+      if (!(v & CstsRdy)) fell_at = c;
       done = true;
     });
     b.run_until([&] { return done; }, 2000, "CSTS read");
