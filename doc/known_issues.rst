@@ -38,6 +38,21 @@ top_cover_sgl_reserved       A Write whose entry holds an SGL descriptor of the
                              assertion that a busy unit keeps its clock fails for
                              kh_media (unit 7), and the run stops without a coverage
                              file.
+
+top_perf_seq_lean            85.1% for Reads and 85.1% for Writes, against 90%.
+top_cmd_rate                 4 KiB Writes complete one command per 132.9 host R cycles
+                             not held back, against one per 128. The R channel is
+                             busy on 99.3% of them, because each command also needs
+                             its 64-byte SQ entry on that channel.
+top_cmd_rate_lean            4 KiB Writes at one command per 132.1 cycles, against 128.
+top_dft_test_en              With dft_test_en_i high, pm_clk_en_o reads 3FFh while
+                             the block is idle. The specification defines it as the
+                             units' requests, which fall when the units are idle.
+top_dft_test_en_lean         The same pm_clk_en_o fault in the lean build.
+top_delete_sq_parked         Completions of SQ 5 formed after the Delete SQ queue
+                             operation carry SQHD 0, below the head after their own
+                             entries. The delete itself waits for all ten commands.
+top_delete_sq_parked_lean    The same SQHD fault in the lean build.
 ===========================  ==========================================================
 
 Missed targets

@@ -107,6 +107,18 @@ size_t Driver::fetched_outstanding() const {
   return n;
 }
 
+size_t Driver::fetched_outstanding(uint16_t sqid) const {
+  size_t n = 0;
+  for (const auto& entry : pending_) n += entry.first.sqid == sqid && entry.second.fetched;
+  return n;
+}
+
+size_t Driver::tagged_outstanding() const {
+  size_t n = 0;
+  for (const auto& entry : pending_) n += !entry.second.admin && entry.second.tag >= 0;
+  return n;
+}
+
 bool Driver::lba_free(uint8_t ns, uint64_t lba, uint32_t blocks) const {
   for (const auto& entry : pending_) {
     const Command& c = entry.second.command;
@@ -421,7 +433,11 @@ void Driver::consume(uint64_t cycle, QueueState& q) {
     done = std::move(it->second);
     pending_.erase(it);
   }
-  if (done.tag >= 0) tags_.erase(uint16_t(done.tag));
+  if (done.tag >= 0) {
+    auto owner = tags_.find(uint16_t(done.tag));
+    if (owner != tags_.end() && owner->second.sqid == done.sqid && owner->second.cid == done.command.cid)
+      tags_.erase(owner);
+  }
   for (uint64_t page : done.pages) free_page(page);
   ++stats.completed;
   if (done.done) done.done(c);
@@ -430,7 +446,6 @@ void Driver::consume(uint64_t cycle, QueueState& q) {
 
 void Driver::check_completion(uint64_t cycle, const Completion& c, Pending& p) {
   Checker& check = Checker::get();
-  if (!p.admin && p.command.opcode == OpFlush && p.tag < 0) claim_flush(p, c);
   const QueueState& s = queues_.at(p.sqid);
   if (!p.fetched) check.fail(cycle, format("SQ %u CID %u: completed but never fetched", p.sqid, p.command.cid));
 
@@ -443,6 +458,7 @@ void Driver::check_completion(uint64_t cycle, const Completion& c, Pending& p) {
     check.fail(cycle, format("SQ %u CID %u: SQHD %u outside %u..%u", p.sqid, p.command.cid, c.sqhd, low,
                              s.sq_db_tail));
   if (p.admin || p.any_status) return;
+  if (p.command.opcode == OpFlush && !p.expect.entry_failure) take_flush(cycle, c, p);
 
   // Status
   bool allowed = c.status == p.expect.status;
@@ -493,6 +509,29 @@ void Driver::check_completion(uint64_t cycle, const Completion& c, Pending& p) {
       }
     }
   }
+}
+
+void Driver::take_flush(uint64_t cycle, const Completion& c, Pending& p) {
+  const uint8_t ns = uint8_t(p.command.nsid - 1);
+  auto pick = flushes_.end();
+  for (auto it = flushes_.begin(); it != flushes_.end(); ++it) {
+    if (!it->done || it->ns != ns) continue;
+    if (pick == flushes_.end()) pick = it;
+    if (kh::media_status(it->code) == c.status) {
+      pick = it;
+      break;
+    }
+  }
+  if (pick == flushes_.end()) {
+    if (c.status.ok())
+      Checker::get().fail(cycle, format("SQ %u CID %u Flush: completed with success but no Flush request of its "
+                                        "namespace has returned its status", p.sqid, p.command.cid));
+    return;
+  }
+  p.tag = pick->tag;
+  p.chunks_seen.insert(0);
+  if (pick->code) p.also_allowed.push_back(kh::media_status(pick->code));
+  flushes_.erase(pick);
 }
 
 // Bus observers
@@ -710,7 +749,28 @@ void Driver::media_request(uint64_t cycle, const MediaRequest& r) {
   Checker& check = Checker::get();
   if (r.opcode == OpDsm) return;  // matched by its slot contents
   if (r.opcode == OpFlush) {
-    flush_request(cycle, r);
+    size_t commands = 0, requests = 0;
+    for (const auto& entry : pending_) {
+      const Pending& p = entry.second;
+      if (!p.admin && p.command.opcode == OpFlush && p.fetched && !p.expect.entry_failure &&
+          uint8_t(p.command.nsid - 1) == r.ns)
+        ++commands;
+    }
+    for (const FlushRequest& f : flushes_) {
+      requests += f.ns == r.ns;
+      if (!f.done && f.tag == r.tag) check.fail(cycle, format("Flush request tag %u while a Flush with that tag is in "
+                                                              "flight", r.tag));
+    }
+    auto used = tags_.find(r.tag);
+    if (used != tags_.end())
+      check.fail(cycle, format("Flush request tag %u while SQ %u CID %u holds it", r.tag, used->second.sqid,
+                               used->second.cid));
+    if (requests >= commands)
+      check.fail(cycle, format("Flush request tag %u ns %u: %zu fetched Flushes of that namespace already have a "
+                               "request", r.tag, r.ns, commands));
+    if (!r.last || r.chunk != 0) check.fail(cycle, format("Flush request tag %u: chunk %u last %d", r.tag, r.chunk,
+                                                         r.last));
+    flushes_.push_back({r.tag, r.ns, false, 0});
     return;
   }
   for (auto& entry : pending_) {
@@ -769,71 +829,19 @@ void Driver::media_request(uint64_t cycle, const MediaRequest& r) {
                            (unsigned long long)r.lba));
 }
 
-// A Flush request names no LBA, so it tells nothing about its command but its namespace. It is
-// matched at once only when a single fetched Flush of that namespace waits for its request. Otherwise it
-// is held until one of those completes, which then takes a held request of its namespace.
-void Driver::flush_request(uint64_t cycle, const MediaRequest& r) {
-  Checker& check = Checker::get();
-  auto used = tags_.find(r.tag);
-  if (used != tags_.end())
-    check.fail(cycle, format("Flush request tag %u while SQ %u CID %u holds the tag", r.tag, used->second.sqid,
-                             used->second.cid));
-  for (const FlushSeen& f : flush_held_) {
-    if (f.tag == r.tag) check.fail(cycle, format("Flush request tag %u while an earlier one is unmatched", r.tag));
-  }
-  if (r.chunk != 0 || !r.last)
-    check.fail(cycle, format("Flush request tag %u: chunk %u last %d, expected chunk 0 last 1", r.tag, r.chunk, r.last));
-  Pending* only = nullptr;
-  Key only_key{};
-  unsigned candidates = 0;
-  for (auto& entry : pending_) {
-    Pending& p = entry.second;
-    const Command& c = p.command;
-    if (p.admin || c.opcode != OpFlush || !p.fetched || p.tag >= 0 || p.expect.entry_failure) continue;
-    if (c.nsid != 0xFFFFFFFFu && uint8_t(c.nsid - 1) != r.ns) continue;
-    ++candidates;
-    only = &p;
-    only_key = entry.first;
-  }
-  if (candidates == 0) {
-    check.fail(cycle, format("media request opcode %02x tag %u lba %llu matches no outstanding command", r.opcode,
-                             r.tag, (unsigned long long)r.lba));
-    return;
-  }
-  if (candidates == 1) {
-    only->tag = r.tag;
-    only->chunks_seen.insert(0);
-    tags_[r.tag] = only_key;
-    return;
-  }
-  flush_held_.push_back({r.tag, r.ns, 0});
-}
-
-// A Flush that completes without a matched request takes a held request of its namespace, the one with
-// the matching media status first
-void Driver::claim_flush(Pending& p, const Completion& c) {
-  auto pick = flush_held_.end();
-  for (auto f = flush_held_.begin(); f != flush_held_.end(); ++f) {
-    if (p.command.nsid != 0xFFFFFFFFu && uint8_t(p.command.nsid - 1) != f->ns) continue;
-    if (pick == flush_held_.end()) pick = f;
-    if (!c.status.ok() && f->code != 0 && kh::media_status(f->code) == c.status) {
-      pick = f;
-      break;
-    }
-  }
-  if (pick == flush_held_.end()) return;
-  p.tag = pick->tag;
-  p.chunks_seen.insert(0);
-  if (pick->code != 0) p.also_allowed.push_back(kh::media_status(pick->code));
-  flush_held_.erase(pick);
-}
-
 void Driver::media_status(uint64_t cycle, const MediaRequest& r, uint8_t code) {
   (void)cycle;
-  if (code == 0) return;
-  for (FlushSeen& f : flush_held_) {
-    if (r.opcode == OpFlush && f.tag == r.tag) f.code = code;
+  if (r.opcode == OpFlush) {
+    for (FlushRequest& f : flushes_) {
+      if (!f.done && f.tag == r.tag) {
+        f.done = true;
+        f.code = code;
+        break;
+      }
+    }
+    return;
   }
+  if (code == 0) return;
   auto it = tags_.find(r.tag);
   if (it == tags_.end()) return;
   auto p = pending_.find(it->second);
@@ -883,7 +891,7 @@ void Driver::discard_all(bool keep_admin_config) {
   pending_.clear();
   conflicts_.clear();
   tags_.clear();
-  flush_held_.clear();
+  flushes_.clear();
   data_bursts_.clear();
   cq_bursts_.clear();
   cq_doorbells_.clear();
@@ -908,8 +916,10 @@ void Driver::discard_all(bool keep_admin_config) {
 
 void Driver::final_check(uint64_t cycle, bool expect_idle) {
   Checker& check = Checker::get();
-  for (const FlushSeen& f : flush_held_)
-    check.fail(cycle, format("media request opcode %02x tag %u matches no outstanding command", OpFlush, f.tag));
+  for (const FlushRequest& f : flushes_) {
+    check.fail(cycle, format("Flush request tag %u ns %u (%s) matched no completion", f.tag, f.ns,
+                             f.done ? "status returned" : "no status"));
+  }
   for (const auto& entry : conflicts_) {
     for (const Pending& p : entry.second)
       check.fail(cycle, format("SQ %u CID %u: the entry sent with a CID in flight never completed", p.sqid,
