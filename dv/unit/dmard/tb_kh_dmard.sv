@@ -117,6 +117,7 @@ module tb_kh_dmard;
     bit cancelled;
     bit silent_stop;
     bit stop_on_start;
+    int unsigned starts_taken;
     longint unsigned stop_cycle;
     bit released;
     bit aborted;
@@ -545,8 +546,11 @@ module tb_kh_dmard;
           walker_cmd[seg_owner] = null;
         end else begin
           walker_seg[seg_owner]++;
-          // Stop at once after the first segment of a chunk, without a cancel
-          if (c.stop_on_start && !c.cancelled && seg.chunk_start && !seg.chunk_end) begin
+          // Stop at once after the first segment of the second chunk, without a cancel. The
+          // first chunk opens the stream, which takes another path.
+          if (seg.chunk_start) c.starts_taken++;
+          if (c.stop_on_start && !c.cancelled && seg.chunk_start && !seg.chunk_end &&
+              c.starts_taken == 2) begin
             c.cancelled = 1'b1;
             c.stop_cycle = MaxCycles;
           end
@@ -862,7 +866,7 @@ module tb_kh_dmard;
     $display("[%0d] %0d walkers stopped inside a chunk", cycle, silent_mid_chunk);
     if (silent_mid_chunk == 0) $fatal(1, "no walker stopped inside a chunk");
 
-    // Walkers that stop right after the first segment of a chunk
+    // Walkers that stop right after the first segment of their second chunk
     $display("[%0d] walkers stopping after the first segment of a chunk", cycle);
     silent_mid_chunk = 0;
     for (int i = 0; i < 8; i++) begin
