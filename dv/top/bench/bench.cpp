@@ -4,6 +4,104 @@
 
 namespace kh {
 
+namespace {
+
+// Codes as kh_nvme assigns them in its probe block
+const char* const ArCauseNames[IdleBreakdown::NumCauses] = {
+    "AR taken (not a cause)",
+    "host AR backpressure",
+    "AR multiplexer (other client or bus master enable)",
+    "burst issued, AR queue not yet valid",
+    "no read tag, drain held by kh_pi or kh_buf port 0",
+    "no read tag, drain waits for the burst at its head",
+    "no read tag, drain moving",
+    "kh_dmard intake full",
+    "segment in transit to the issue stage",
+    "walker waits on a PRP list read",
+    "no Write command on a walker",
+    "walker busy (size, load, calculate, emit)",
+    "segment channel locked to another walker",
+    "unused code 13",
+    "unused code 14",
+    "unused code 15"};
+
+const char* const WCauseNames[IdleBreakdown::NumCauses] = {
+    "W taken (not a cause)",
+    "W waits for its AW (host AW backpressure)",
+    "W multiplexer (completion burst or AW order)",
+    "no write burst index (64 outstanding)",
+    "AW queue full",
+    "planner (segment queued, no burst yet)",
+    "kh_dmawr intake full",
+    "no ready chunk from kh_media (lookahead)",
+    "walker waits on a PRP list read",
+    "no Read command on a walker",
+    "walker busy (size, load, calculate, emit)",
+    "kh_buf port 1 has not taken the chunk read",
+    "kh_buf port 1 data not back (bank conflict, latency)",
+    "kh_pi read pipeline",
+    "realignment bubble",
+    "segment in transit to kh_dmawr"};
+
+}  // namespace
+
+void IdleBreakdown::r_idle(uint64_t cycle, uint64_t latency, bool backpressure) {
+  if (backpressure) {
+    ++r_backpressure;
+    return;
+  }
+  // An AR taken at cycle c is due from cycle c + latency + 1, so an idle R cycle
+  // must follow a cycle without any AR; anything else goes to other
+  if (latency == 0 || latency + 1 >= RingSize || cycle < latency + 1) {
+    ++r_other;
+    return;
+  }
+  const uint8_t cause = ar_ring_[(cycle - latency - 1) % RingSize];
+  if (cause == 0 || cause >= NumCauses) {
+    ++r_other;
+  } else {
+    ++r_[cause];
+  }
+}
+
+void IdleBreakdown::w_idle(uint8_t cause) {
+  if (cause == 0 || cause >= NumCauses) {
+    ++w_other;
+  } else {
+    ++w_[cause];
+  }
+}
+
+void IdleBreakdown::report(uint64_t cycle, bool r_channel, uint64_t open, uint64_t beats) const {
+  const std::array<uint64_t, NumCauses>& counts = r_channel ? r_ : w_;
+  const char* const* names = r_channel ? ArCauseNames : WCauseNames;
+  const uint64_t idle_cycles = open > beats ? open - beats : 0;
+  const double scale = open ? 100.0 / double(open) : 0.0;
+  std::printf("[%10llu] BREAKDOWN host %s: %llu idle of %llu open cycles (%.1f%%)\n", (unsigned long long)cycle,
+              r_channel ? "R" : "W", (unsigned long long)idle_cycles, (unsigned long long)open,
+              scale * double(idle_cycles));
+  uint64_t sum = 0;
+  for (unsigned i = 1; i < NumCauses; ++i) {
+    sum += counts[i];
+    if (counts[i] == 0) continue;
+    std::printf("[%10llu]   %-56s %7llu  %5.2f%%\n", (unsigned long long)cycle, names[i],
+                (unsigned long long)counts[i], scale * double(counts[i]));
+  }
+  if (r_channel) {
+    sum += r_backpressure;
+    std::printf("[%10llu]   %-56s %7llu  %5.2f%%\n", (unsigned long long)cycle, "R backpressure from the design",
+                (unsigned long long)r_backpressure, scale * double(r_backpressure));
+  }
+  const uint64_t other = r_channel ? r_other : w_other;
+  sum += other;
+  std::printf("[%10llu]   %-56s %7llu  %5.2f%%\n", (unsigned long long)cycle, "other", (unsigned long long)other,
+              scale * double(other));
+  if (sum != idle_cycles)
+    Checker::get().fail(cycle, format("host %s idle breakdown adds up to %llu, not %llu idle cycles",
+                                      r_channel ? "R" : "W", (unsigned long long)sum,
+                                      (unsigned long long)idle_cycles));
+}
+
 Bench::Bench(DutPort& dut_port, uint64_t seed, bool lean_build)
     : dut(dut_port),
       rng(seed),
@@ -84,6 +182,23 @@ void Bench::step() {
     if (!high.empty() && !reset_output_reported) {
       Checker::get().fail(cycle, "high while rst_ni is low: " + high);
       reset_output_reported = true;
+    }
+  }
+
+  // Probes of this cycle
+  Probes probe;
+  have_probes = dut.probes(probe);
+  if (have_probes && pins.ctrl.rst_n) {
+    idle.note_ar(cycle, probe.ar_cause);
+    if (probe.db_done) doorbell_request.push_back(probe.db_cycles);
+    if (probe.db_drop) ++doorbell_masked;
+    if (host.window_open()) {
+      const HostPins& h = pins.host;
+      if (!host.r_held_now() && !(h.rvalid && h.rready)) {
+        idle.r_idle(cycle, host.config.read_latency_min == host.config.read_latency_max ?
+                    host.config.read_latency_min : 0, h.rvalid);
+      }
+      if (!host.w_held_now() && !(h.wvalid && h.wready)) idle.w_idle(probe.w_cause);
     }
   }
 

@@ -17,6 +17,43 @@
 
 namespace kh {
 
+// Probe values of one cycle, as kh_nvme computes them
+struct Probes {
+  uint8_t ar_cause = 0;
+  uint8_t w_cause = 0;
+  bool db_done = false;
+  bool db_drop = false;
+  uint8_t db_cycles = 0;
+};
+
+// Host data-bus cycles without payload, by cause
+class IdleBreakdown {
+ public:
+  static constexpr unsigned NumCauses = 16;
+  static constexpr unsigned RingSize = 4096;
+  // Record the AR cause of every cycle, in or out of the window
+  void note_ar(uint64_t cycle, uint8_t cause) { ar_ring_[cycle % RingSize] = cause; }
+  void start() {
+    r_.fill(0);
+    w_.fill(0);
+    r_other = w_other = r_backpressure = 0;
+  }
+  // Idle R cycle: the cause of the last AR that could have filled it
+  void r_idle(uint64_t cycle, uint64_t latency, bool backpressure);
+  void w_idle(uint8_t cause);
+  // Print one direction and check that its causes add up to its idle cycles
+  void report(uint64_t cycle, bool r_channel, uint64_t open, uint64_t beats) const;
+
+  uint64_t r_other = 0;
+  uint64_t w_other = 0;
+  uint64_t r_backpressure = 0;
+
+ private:
+  std::array<uint8_t, RingSize> ar_ring_{};
+  std::array<uint64_t, NumCauses> r_{};
+  std::array<uint64_t, NumCauses> w_{};
+};
+
 // The design under test, one clock edge at a time
 class DutPort {
  public:
@@ -25,6 +62,11 @@ class DutPort {
   virtual void low(Pins& pins) = 0;
   // Raise the clock
   virtual void high() = 0;
+  // Read the probes of this cycle, after low(); false where the model has none
+  virtual bool probes(Probes& out) {
+    (void)out;
+    return false;
+  }
 };
 
 constexpr unsigned NumGated = 10;
@@ -63,6 +105,13 @@ class Bench {
   uint64_t last_sq_doorbell_w = 0;
   bool sq_doorbell_armed = false;
   std::vector<uint64_t> doorbell_latency;
+  // Doorbell to kh_sqarb's own request for that SQ, and doorbells a mask held off
+  std::vector<uint64_t> doorbell_request;
+  unsigned doorbell_masked = 0;
+
+  // Idle cause probes; false when the model under test has none
+  bool have_probes = false;
+  IdleBreakdown idle;
 
   // Declared last, so that it writes the coverage file before the models go
   PlanCover cover;

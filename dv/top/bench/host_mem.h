@@ -80,6 +80,9 @@ class HostMemory : public HostView {
   uint64_t w_beats() const { return w_beats_; }
   uint64_t r_held() const { return r_held_; }
   uint64_t w_held() const { return w_held_; }
+  bool window_open() const { return window_; }
+  bool r_held_now() const { return r_held_now_; }
+  bool w_held_now() const { return w_held_now_; }
 
   uint64_t read_bursts = 0;
   uint64_t write_bursts = 0;

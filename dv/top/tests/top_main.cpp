@@ -6,6 +6,7 @@
 #include <string>
 
 #include "Vkh_nvme.h"
+#include "Vkh_nvme___024root.h"
 #include "bench.h"
 #include "fake_nvme.h"
 #include "top_cover.h"
@@ -179,6 +180,16 @@ class VerilatedDut : public DutPort {
   void high() override {
     top->clk_i = 1;
     top->eval();
+  }
+
+  bool probes(Probes& out) override {
+    const auto& r = *top->rootp;
+    out.ar_cause = uint8_t(r.kh_nvme__DOT__probe_ar_cause);
+    out.w_cause = uint8_t(r.kh_nvme__DOT__probe_w_cause);
+    out.db_done = r.kh_nvme__DOT__probe_db_done;
+    out.db_drop = r.kh_nvme__DOT__probe_db_drop;
+    out.db_cycles = uint8_t(r.kh_nvme__DOT__probe_db_cycles);
+    return true;
   }
 
   std::unique_ptr<Vkh_nvme> top;

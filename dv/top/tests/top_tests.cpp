@@ -1056,6 +1056,15 @@ void set_perf_host(Bench& b) {
   b.progress_every = 20000;
 }
 
+// Print where the idle cycles of one host data channel went
+void report_idle(Bench& b, bool r_channel, uint64_t open, uint64_t beats) {
+  if (!b.have_probes) {
+    Checker::get().fail(b.cycle, "no idle cause probes in this model, breakdown not measured");
+    return;
+  }
+  b.idle.report(b.cycle, r_channel, open, beats);
+}
+
 void test_perf_seq(Bench& b) {
   Setup s;
   s.queues = {{1, 64, 64, 1, 2}, {2, 64, 64, 2, 2}, {3, 64, 64, 3, 2}, {4, 64, 64, 4, 2}};
@@ -1090,6 +1099,7 @@ void test_perf_seq(Bench& b) {
       b.step();
       if (b.cycle >= warm_end) {
         b.host.start_window();
+        b.idle.start();
         for (int i = 0; i < 20000 && b.ok(); ++i) {
           for (uint16_t q : t.queues) {
             while (b.driver.outstanding(q) < t.depth && !b.driver.sq_full(q)) {
@@ -1112,6 +1122,7 @@ void test_perf_seq(Bench& b) {
     std::printf("[%10llu] MEASURE sequential %s: %llu payload beats over %llu cycles not held back, %.1f%%, target 90%%\n",
                 (unsigned long long)b.cycle, reads ? "Read (host W)" : "Write (host R)", (unsigned long long)beats,
                 (unsigned long long)open, 100.0 * share);
+    report_idle(b, !reads, open, beats);
     if (share < 0.90) Checker::get().fail(b.cycle, format("sequential payload %.1f%% below 90%%", 100 * share));
     b.run_until([&] { return b.driver.outstanding() == 0; }, 2000000, "drain");
   }
@@ -1150,6 +1161,7 @@ void test_perf_rand(Bench& b) {
     b.step();
     if (!window && b.cycle >= warm_end) {
       b.host.start_window();
+      b.idle.start();
       window = true;
       window_end = b.cycle + 20000;
     }
@@ -1162,6 +1174,7 @@ void test_perf_rand(Bench& b) {
               "target 85%%\n",
               (unsigned long long)b.cycle, (unsigned long long)b.host.w_beats(), (unsigned long long)open,
               100.0 * share);
+  report_idle(b, false, open, b.host.w_beats());
   if (share < 0.85) Checker::get().fail(b.cycle, format("random read payload %.1f%% below 85%%", 100 * share));
   b.run_until([&] { return b.driver.outstanding() == 0; }, 2000000, "drain");
   finish(b);
@@ -1202,7 +1215,17 @@ void test_idle_power(Bench& b) {
               "target 4\n",
               (unsigned long long)b.cycle, (unsigned long long)worst, b.doorbell_latency.size());
   if (b.doorbell_latency.empty()) Checker::get().fail(b.cycle, "no doorbell found kh_sqarb gated, nothing measured");
-  if (worst > 4) Checker::get().fail(b.cycle, format("doorbell to request %llu cycles", (unsigned long long)worst));
+  if (worst > 4) Checker::get().fail(b.cycle, format("doorbell to clock enable %llu cycles", (unsigned long long)worst));
+  uint64_t worst_request = 0;
+  for (uint64_t l : b.doorbell_request) worst_request = std::max(worst_request, l);
+  std::printf("[%10llu] MEASURE doorbell W handshake to kh_sqarb request: worst %llu cycles over %zu doorbells "
+              "(%u held off by a mask), target 4\n",
+              (unsigned long long)b.cycle, (unsigned long long)worst_request, b.doorbell_request.size(),
+              b.doorbell_masked);
+  if (!b.have_probes) Checker::get().fail(b.cycle, "no doorbell probe in this model, request not measured");
+  else if (b.doorbell_request.empty()) Checker::get().fail(b.cycle, "no doorbell reached kh_sqarb's request");
+  if (worst_request > 4)
+    Checker::get().fail(b.cycle, format("doorbell to kh_sqarb request %llu cycles", (unsigned long long)worst_request));
   finish(b);
 }
 
