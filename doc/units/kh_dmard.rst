@@ -41,8 +41,13 @@ never cross a 512-byte host address boundary, so no burst touches more than
 16 bus words. Each burst takes the lowest free tag, and ARID [5:0] is the tag.
 Each context keeps 2 of the 64 tags for itself and the other 48 are shared.
 The context the drain waits on has drained every burst it issued, so it can
-always use its own two tags to issue its next burst. Issue is round-robin
-between contexts, one burst per cycle at most, through a two-entry AR queue.
+always use its own two tags to issue its next burst. Issue is one burst per
+cycle at most, through a two-entry AR queue. Once a context has issued a burst
+of a chunk, it keeps the issue slot until the chunk's last burst is issued, as
+long as it can issue. Otherwise issue is round-robin between contexts. A
+chunk's bursts therefore leave together and are complete at about the same
+time, so the drain does not wait on bursts spread between other chunks while
+finished bursts hold their tags.
 
 Reorder RAM
 -----------

@@ -92,6 +92,9 @@ module kh_dmard_issue
   burst_t     [NumStreams-1:0]                  burst;
   logic       [NumStreams-1:0]                  tag_ok;
   logic       [NumStreams-1:0]                  issue_req;
+  logic       [NumStreams-1:0]                  arb_req;
+  logic                                         hold_q;
+  logic       [   StreamW-1:0]                  hold_stream_q;
   logic       [NumStreams-1:0]                  issue_gnt;
   logic       [   StreamW-1:0]                  issue_idx;
   logic                                         issue_any;
@@ -139,12 +142,33 @@ module kh_dmard_issue
                           (seg_head_i[s].end_mark | dropping_i[s] | (tag_ok[s] & ar_room & tag_avail));
   end
 
+  // Stay on a stream until its chunk is fully issued, while it can issue. The
+  // drain takes a chunk's bursts in order, so spreading them between other
+  // streams' bursts leaves it waiting on late ones while finished bursts hold
+  // their tags.
+  assign arb_req = (hold_q && issue_req[hold_stream_q]) ? NumStreams'(1) << hold_stream_q : issue_req;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+      hold_stream_q <= '0;
+    end else if (clr_i) begin
+      hold_q <= 1'b0;
+      hold_stream_q <= '0;
+    end else if (issue_burst) begin
+      hold_q <= ~issue_info.chunk_end;
+      hold_stream_q <= issue_idx;
+    end else if (issue_any && issue_idx == hold_stream_q) begin
+      hold_q <= 1'b0;
+    end
+  end
+
   kh_rr_arb #(
       .N(NumStreams)
   ) u_issue_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (issue_req),
+      .req_i    (arb_req),
       .gnt_o    (issue_gnt),
       .gnt_idx_o(issue_idx),
       .advance_i(issue_any)
