@@ -19,9 +19,6 @@ top_host_ooo                 With backpressure on every channel and bus master e
                              The cause, in the single-request path of kh_media or the
                              phase tracking of kh_cmdctx, has not been found.
 top_host_ooo_lean            The same Flush fault in the lean build (SQ 2 CID 82).
-top_perf_seq                 128 KiB sequential Reads carry payload on 85.1% and Writes
-                             on 85.7% of host data-bus cycles, against 90%.
-top_perf_seq_lean            85.1% for Reads and 85.1% for Writes, against 90%.
 ===========================  ==========================================================
 
 Missed targets
@@ -33,8 +30,6 @@ Missed targets
 
    * - Target
      - Status
-   * - 90% payload on 128 KiB sequential reads and writes
-     - Missed: 85.1% and 85.7% in ``top_perf_seq`` (``make test``). The 4 KiB random read target is met at 99.3%.
    * - 480 MHz at the ASAP7 slow corner
      - Missed in four units, measured unit by unit before placement by ``make synth`` (one attempt):
        kh_buf -1248.8 ps (a tag-indexed cancel lookup and the slot allocator feed port 0's ready in one cycle),
@@ -68,6 +63,23 @@ Features not built
      - kh_ptrwalk_walker (about 1,150 lines), kh_dmard (about 930) and kh_media (about 660) are not split at about
        600 lines of logic.
 
+Thin margins
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Margin
+   * - 90% payload on 128 KiB sequential reads and writes
+     - Met in ``top_perf_seq`` and ``top_perf_seq_lean`` (``make test``), with almost nothing to spare on Reads.
+       Reads carry payload on 90.03% of open host W cycles in both builds (17,126 beats over 19,023 cycles). Of
+       the open W cycles, 8.9% wait for a ready chunk from kh_media and 0.7% are realignment bubbles. Writes
+       reach 95.0% in the default build and 96.3% in the lean build. Their largest remaining cause is a read
+       tag shortage while the kh_dmard drain waits for the burst at the head of its chunk (4.1% and 2.4% of
+       open R cycles). Each figure comes from one seed.
+
 Weaknesses found by reasoning
 -----------------------------
 
@@ -96,8 +108,11 @@ Weaknesses found by reasoning
    * - kh_media
      - A fill that arrives after a cancelled Write has reported done would be counted for a new command if its tag
        had already been reused. No handshake excludes it, although the window is far shorter than a completion.
+   * - Idle cause probes
+     - The probes at the end of kh_nvme read internal signals of kh_ptrwalk, kh_dmard, kh_dmawr, kh_regs and
+       kh_sqarb by name, and compare the walker state with its encoding (4 for the list load, 5 for the chunk
+       wait). A renamed signal stops the top-level build, but a new encoding would move cycles between causes
+       without an error. The R mapping needs a fixed host read latency, and puts every idle R cycle in
+       ``other`` without one. The doorbell assertion has not been run against a planted fault.
    * - Mutants
      - Row M019 of ``dv/mutants/table.tsv`` is waived as equivalent by reasoning, not by an eqy or mcy proof.
-   * - Doorbell measure
-     - The doorbell target is measured from the W handshake to the rise of ``pm_clk_en_o[0]`` (1 cycle), not to
-       kh_sqarb's internal request vector, which has no port.

@@ -213,7 +213,7 @@ The status is the result of the last run of the named test. A failing test is li
    * - ``top_perf_seq``
      - sequential payload target
      - targets
-     - failing (known issue)
+     - passing
    * - ``top_perf_rand``
      - random read payload target
      - targets
@@ -221,7 +221,7 @@ The status is the result of the last run of the named test. A failing test is li
    * - ``top_idle_power``
      - clock-enable fall and doorbell-to-request targets
      - targets
-     - failing (known issue)
+     - passing
    * - ``top_msix_agg``
      - aggregation threshold 8 and the aggregation time, then the function mask set for a third of the time with
        every entry still signalled after it clears
@@ -346,9 +346,9 @@ bank accesses at 1.05x      ``top_bank_ratio``  BANK_SEL + META_SEL from the kh_
 clock enables low in 32     ``top_idle_power``  cycles from the B of the last completion entry to the cycle in
                                                 which every ``pm_clk_en_o`` bit is low, over 30 single commands,
                                                 with firmware answering its interrupt only
-doorbell to request in 4    ``top_idle_power``  cycles from the W handshake of an SQ tail doorbell to the rise of
-                                                ``pm_clk_en_o[0]``, the kh_sqarb clock-enable request, counted
-                                                only when that bit was low at the doorbell
+doorbell to request in 4    ``top_idle_power``  cycles from the W handshake of an SQ tail doorbell that finds its
+                                                SQ empty to kh_sqarb's request bit for that SQ, read by a probe in
+                                                kh_nvme; doorbells that a mask holds off are counted apart
 MSI-X at threshold 8        ``top_msix_agg``    per vector, messages at most one per eight entries; every entry
                                                 reported within the aggregation time from the AW of its burst
 ==========================  ==================  ==================================================================
@@ -359,15 +359,42 @@ by its test, for the reason given in ``doc/known_issues.rst``.
 ==========================================  ==============  ==========================
 Figure                                      Target          Measured by
 ==========================================  ==============  ==========================
-sequential Read payload (host W), 85.1%     at least 90%    ``top_perf_seq``
-sequential Write payload (host R), 85.3%    at least 90%    ``top_perf_seq``
+sequential Read payload (host W), 90.0%     at least 90%    ``top_perf_seq``
+sequential Write payload (host R), 95.0%    at least 90%    ``top_perf_seq``
+random Read payload (host W), 99.3%         at least 85%    ``top_perf_rand``
 bank selects, 512-byte blocks, 1.000x       at most 1.05x   ``top_bank_ratio``
 clock enables low, worst 15 cycles          32 cycles       ``top_idle_power``
-doorbell to ``pm_clk_en_o[0]``, worst 1     4 cycles        ``top_idle_power``
+doorbell to kh_sqarb request, worst 2       4 cycles        ``top_idle_power``
 ==========================================  ==============  ==========================
 
-Note that the doorbell measure sees the clock-enable request, not the arbiter's registered request vector inside
-kh_sqarb, which is not visible at the ports.
+A concurrent assertion in kh_nvme checks the doorbell target in every top-level test. A W handshake of an SQ
+tail doorbell that makes an empty SQ non-empty must raise kh_sqarb's request for that SQ within 4 cycles, unless
+fetch is stopped (quiesce, drain or disable), a clear runs, or the SQ is disabled, halted, has a fetch in flight or
+waits for CQ credit. ``top_idle_power`` also still prints the older measure, from the doorbell to the rise of
+``pm_clk_en_o[0]``.
+
+Idle cycle breakdown
+--------------------
+
+The performance tests print, after each ``MEASURE`` line, where the idle cycles of the measured channel went
+(``BREAKDOWN`` lines). Probes at the end of kh_nvme give every cycle exactly one cause per channel, by a fixed
+priority from the host pins inward. An idle W cycle takes the W cause of the same cycle. An idle R cycle takes
+the AR cause of the cycle one host latency earlier, because that is the last AR that could have filled it, so
+this mapping needs a fixed host read latency. The causes, with an ``other`` line, must add up to the idle
+cycles, or the test fails.
+
+=========  ====================================================================================================
+Channel    Causes, in priority order
+=========  ====================================================================================================
+R (AR)     host AR backpressure; AR multiplexer; burst issued but AR queue not yet valid; no read tag, split by
+           the drain (held by kh_pi or kh_buf port 0, waiting for the burst at its head, or moving); kh_dmard
+           intake full; segment in transit; walker waiting on a PRP list read; no Write command on a walker;
+           segment channel locked to another walker; walker busy; and R backpressure from the design
+W          W waiting for its AW; W multiplexer; no write burst index; AW queue full; planner; kh_dmawr intake
+           full; segment in transit; no ready chunk from kh_media; walker waiting on a PRP list read; no Read
+           command on a walker; walker busy; kh_pi read pipeline; kh_buf port 1 chunk read not taken; kh_buf
+           port 1 data not back; realignment bubble
+=========  ====================================================================================================
 
 Choices where the specification is silent
 -----------------------------------------
