@@ -1062,6 +1062,9 @@ module kh_nvme
 
   cover property (@(posedge clk_i) disable iff (!rst_n) |db_fill);
 
+  // Keep the probes out of coverage, because they measure the design and are not part of it
+  // verilator coverage_off
+
   // Doorbell latency probe
   logic            probe_db_armed_q;
   logic [QidW-1:0] probe_db_qid_q;
@@ -1260,6 +1263,7 @@ module kh_nvme
       probe_w_cause = WAlign;
     end
   end
+  // verilator coverage_on
 `endif
 
 endmodule
