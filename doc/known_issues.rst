@@ -53,6 +53,7 @@ top_delete_sq_parked         Completions of SQ 5 formed after the Delete SQ queu
                              operation carry SQHD 0, below the head after their own
                              entries. The delete itself waits for all ten commands.
 top_delete_sq_parked_lean    The same SQHD fault in the lean build.
+
 ===========================  ==========================================================
 
 Missed targets
@@ -68,6 +69,7 @@ Missed targets
      - Missed for Reads: 85.1% in ``top_perf_seq`` (``make test``), while Writes reach 91.8%. The lean build's
        figures (``top_perf_seq_lean``) were last measured before the kh_dmard drain change. The 4 KiB random read
        target is met at 99.3%.
+
    * - 480 MHz at the ASAP7 slow corner
      - Missed in four units, measured unit by unit before placement by ``make synth`` (one attempt):
        kh_buf -1248.8 ps (a tag-indexed cancel lookup and the slot allocator feed port 0's ready in one cycle),
@@ -160,6 +162,23 @@ Features not built
    * - Module size
      - kh_media (about 660 lines) is not split at about 600 lines of logic.
 
+Thin margins
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Margin
+   * - 90% payload on 128 KiB sequential reads and writes
+     - Met in ``top_perf_seq`` and ``top_perf_seq_lean`` (``make test``), with almost nothing to spare on Reads.
+       Reads carry payload on 90.03% of open host W cycles in both builds (17,126 beats over 19,023 cycles). Of
+       the open W cycles, 8.9% wait for a ready chunk from kh_media and 0.7% are realignment bubbles. Writes
+       reach 95.0% in the default build and 96.3% in the lean build. Their largest remaining cause is a read
+       tag shortage while the kh_dmard drain waits for the burst at the head of its chunk (4.1% and 2.4% of
+       open R cycles). Each figure comes from one seed.
+
 Weaknesses found by reasoning
 -----------------------------
 
@@ -216,3 +235,12 @@ Weaknesses found by reasoning
    * - Doorbell measure
      - The doorbell target is measured from the W handshake to the rise of ``pm_clk_en_o[0]`` (1 cycle), not to
        kh_sqarb's internal request vector, which has no port.
+
+   * - Idle cause probes
+     - The probes at the end of kh_nvme read internal signals of kh_ptrwalk, kh_dmard, kh_dmawr, kh_regs and
+       kh_sqarb by name, and compare the walker state with its encoding (4 for the list load, 5 for the chunk
+       wait). A renamed signal stops the top-level build, but a new encoding would move cycles between causes
+       without an error. The R mapping needs a fixed host read latency, and puts every idle R cycle in
+       ``other`` without one. The doorbell assertion has not been run against a planted fault.
+   * - Mutants
+     - Row M019 of ``dv/mutants/table.tsv`` is waived as equivalent by reasoning, not by an eqy or mcy proof.
