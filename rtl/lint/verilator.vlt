@@ -10,3 +10,6 @@ lint_off -rule SYNCASYNCNET -file "*/kh_nvme.sv" -match "*kh_nvme.rst_n'*"
 
 // An output left open on purpose is written as an empty connection, as in .count_o()
 lint_off -rule PINCONNECTEMPTY
+
+// The port 0 chunk header is decoded whole for an assertion that reads only its tag and firmware-slot fields
+lint_off -rule UNUSEDSIGNAL -file "*/kh_nvme.sv" -match "*'p0_hdr'*"
