@@ -57,7 +57,8 @@ mutants:
 
 # Synthesize and time each top (KH_BUILD=lean for the lean build)
 synth:
-	BUILD_DIR=$(BUILD_DIR) KH_BUILD=$(KH_BUILD) NUM_CORES=$(NUM_CORES) bash syn/synth.sh $(SYNTH_TOPS)
+	BUILD_DIR=$(BUILD_DIR) KH_BUILD=$(KH_BUILD) NUM_CORES=$(NUM_CORES) SYNTH_JOBS=$(SYNTH_JOBS) \
+	  KH_FLAT=$(KH_FLAT) SYNTH_REUSE=$(SYNTH_REUSE) bash syn/synth.sh $(SYNTH_TOPS)
 
 # Place and route one top
 pnr:

@@ -14,18 +14,34 @@ Running synthesis
 You need the OpenROAD flow scripts in ``FLOW_HOME``, with Yosys (and its
 ``read_slang`` frontend) and ``sta`` on your ``PATH``. Run::
 
-    make synth
+    make synth SYNTH_JOBS=4 NUM_CORES=1
     make synth SYNTH_TOPS='kh_irq kh_buf'
-    make synth KH_BUILD=lean
+    make synth KH_BUILD=lean SYNTH_JOBS=4 NUM_CORES=1
 
-``make synth`` synthesizes ``kh_nvme`` in the default build. ``SYNTH_TOPS``
-names one or more tops, which are run one after the other, and
-``KH_BUILD=lean`` selects the lean build (``-DKH_LEAN_BUILD``). The flow uses
-``NUM_CORES`` cores, two unless you set it. ``syn/synth.sh`` first copies
-``rtl/`` once, so that edits made during a long run do not reach it, and
-prints a digest of that copy. For each top it then runs the flow's ``synth``
-step and times the netlist. It fails if the flow fails, if the netlist or the
-Yosys statistics are missing, or if a line of the summary is missing.
+``make synth`` synthesizes and times the whole design, ``kh_nvme``, in the
+default build. Because a flat run of the whole design does not finish in
+reasonable time, each of the twelve units is synthesized by the flow as its
+own top, ``SYNTH_JOBS`` at a time (one unless you set it). The top level is
+then mapped with every unit left as a black box (``syn/glue.tcl``), and
+OpenSTA links the glue and the twelve unit netlists into one ``kh_nvme`` and
+times it in a single run at the slow corner (``syn/stitch_report.tcl``). That
+run sees the clock gates of the top, every path between units and every path
+inside them, so its figures are the ones that count. The figures of a unit on
+its own depend on the port budget below and are only an estimate.
+
+``SYNTH_TOPS`` names one or more tops to synthesize and time alone, and
+``KH_BUILD=lean`` selects the lean build (``-DKH_LEAN_BUILD``).
+``KH_FLAT=1`` synthesizes ``kh_nvme`` flat through the flow instead.
+``SYNTH_REUSE=1`` skips the unit runs and stitches the unit netlists already
+in the build folder, for example after you have run one unit again; the
+stitched summary then warns about every unit synthesized from other RTL. The
+flow uses ``NUM_CORES`` cores per top, two unless you set it.
+
+``syn/synth.sh`` first copies ``rtl/`` once, so that edits made during a long
+run do not reach it, and prints a digest of that copy. It fails if the flow
+fails for any top, if a netlist or the Yosys statistics are missing, if a
+line of a summary is missing, or if any register of the stitched design is
+not clocked by ``clk``.
 
 Every top gets its own folder, ``build/synth/<top>_<build>/`` (below
 ``BUILD_DIR``):
@@ -40,6 +56,22 @@ File                     Contents
 ``summary.txt``          the figures that ``make synth`` prints
 ``timing_paths.txt``     the ten worst setup paths in full, and five hold
                          paths
+``sta.log``              output of OpenSTA
+=======================  ====================================================
+
+The whole-design folder, ``build/synth/kh_nvme_<build>/``, holds instead:
+
+=======================  ====================================================
+File                     Contents
+=======================  ====================================================
+``glue.v``               the top level mapped with the units as black boxes
+``glue_stat.txt``        Yosys statistics of the glue
+``glue.log``             output of Yosys for the glue
+``units.txt``            cells, flops, macros, area, time, mapping and RTL
+                         digest of every unit
+``summary.txt``          the whole-design figures
+``timing_paths.txt``     the ten worst setup paths in full, the ten worst
+                         between flops, and five hold paths
 ``sta.log``              output of OpenSTA
 =======================  ====================================================
 
