@@ -3,7 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and who had only the requirements and
 the plan. They worked concrete cases through it (operations meeting on the same state, full queues, errors and resets
-in mid-operation) and recomputed its budgets. A second review of the plan added the cases R2-1 to R2-5. Each row gives
+in mid-operation) and recomputed its budgets. A second review of the plan added the cases R2-1 to R2-5, and the review
+of the timing changes (the held write slot and the registered cancel lookup in kh_buf, and the registered free count
+of kh_regs) added TM-1 to TM-4. Each row gives
 the failing case, its severity, the fix now in the design, and the test or run that covers it. A test that fails
 today is listed in doc/known_issues.rst, and the row then stands on its unit test alone.
 
@@ -148,3 +150,30 @@ today is listed in doc/known_issues.rst, and the row then stands on its unit tes
      - high
      - Host read bursts are also cut at 512-byte address boundaries.
      - ``dmard`` (512-byte cuts at offsets such as 1004h), ``dmawr``
+   * - TM-1
+     - The allocator takes slot 5, its registered candidate, as port 0's held slot. In the next cycle the candidate
+       is still slot 5, and a read allocation granted then would take it, so port 0 and the read would own one slot.
+     - high
+     - None needed: every allocation and the held slot test the candidate against the free map of their own cycle,
+       which no longer holds slot 5. Assertions in kh_buf_alloc check both.
+     - ``buf`` (assertions on every allocation)
+   * - TM-2
+     - A path that allocates a named slot and tests its state for FREE could take the held slot, which stays FREE.
+     - low
+     - None needed: no allocation names its slot. Read and firmware allocations take the candidate, and moves and
+       frees of the held slot are refused because it is FREE. Assertions check both.
+     - ``buf``
+   * - TM-3
+     - If stage E of kh_sqarb held a grant for a second cycle, the registered free count would already belong to the
+       CQ of the grant behind it in stage D, and a full CQ could pass the credit check.
+     - medium
+     - None needed: the grant pipeline never holds. An assertion checks that the count in stage E was named for the
+       CQ of that stage.
+     - ``sqarb``, ``sqarb_lag``
+   * - TM-4
+     - The registered cancel bit and the registered free count load in every cycle, while datapath flops should have
+       an enable.
+     - low
+     - The cancel bit loads only while the chunk-end FIFO has a head. The free count still loads in every cycle,
+       because kh_regs has no valid from kh_sqarb for it (listed in doc/known_issues.rst).
+     - none

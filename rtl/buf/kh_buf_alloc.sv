@@ -370,6 +370,11 @@ module kh_buf_alloc
       (free_q[s] || (resv_valid_q && resv_slot_q == SlotW'(s))) == (state_q[s] == SlotFreeSt));
   end
 
+  // Every allocation and the held slot take a slot that is in the free map
+  // in that cycle, so a candidate one cycle old is never taken twice
+  assert property (@(posedge clk_i) disable iff (!rst_ni) do_alloc |-> free_q[cand_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resv_take |-> free_q[cand_q]);
+
   // A claim takes the held slot, which stays free of other operations
   assert property (@(posedge clk_i) disable iff (!rst_ni) claim_i |-> resv_valid_q && !clr_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)

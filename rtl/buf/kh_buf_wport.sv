@@ -300,7 +300,9 @@ module kh_buf_wport
   end
 
   always_ff @(posedge clk_i) begin
-    end_cancel_q <= cancel_i[end_head.tag];
+    if (end_valid) begin
+      end_cancel_q <= cancel_i[end_head.tag];
+    end
   end
 
   assign end_granted = end_valid && end_fresh_q && (granted_q != '0);

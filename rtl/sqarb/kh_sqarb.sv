@@ -848,6 +848,13 @@ module kh_sqarb
     sq_cfg_valid_i && !sq_cfg_ready_o && !clr_i |=> sq_cfg_valid_i && $stable(
       sq_cfg_i
   ));
+
+  // Stage E never holds, so the registered free count belongs to its CQ
+  assert property (@(posedge clk_i) disable iff (!rst_ni) e_valid_q && !$past(
+      clr_i
+  ) |-> $past(
+      cq_free_qid_o
+  ) == e_cqid_q);
 `endif
 
 endmodule
