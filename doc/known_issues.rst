@@ -36,12 +36,14 @@ Missed targets
    * - 90% payload on 128 KiB sequential reads and writes
      - Missed: 85.1% and 85.7% in ``top_perf_seq`` (``make test``). The 4 KiB random read target is met at 99.3%.
    * - 480 MHz at the ASAP7 slow corner
-     - Missed in four units, measured unit by unit before placement by ``make synth`` (one attempt):
+     - Not yet measured on the whole design: the stitched run of ``make synth`` had not finished (see
+       doc/synthesis.rst). The last complete figures are of the units alone, before the register and port-0
+       changes in kh_regs, kh_sqarb and kh_buf, measured by ``make synth SYNTH_TOPS=...`` (one attempt):
        kh_buf -1248.8 ps (a tag-indexed cancel lookup and the slot allocator feed port 0's ready in one cycle),
        kh_regs -545.8 ps (the CQ free-space read port: a 129-way select, a compare and a three-input add between
        ports), kh_dmard -297.7 ps (its segment ready depends on the offered walker's stream lookup) and kh_cmdctx
-       -236.2 ps (the entry take path into sqe_ready_o). kh_ptrwalk and kh_media were not timed, the whole design
-       did not finish synthesis in 40 minutes, and the lean build was not synthesized.
+       -236.2 ps (the entry take path into sqe_ready_o). kh_ptrwalk and kh_media were not timed, and the lean build
+       was not synthesized.
    * - Place and route, and the gate-level checks of a release
      - Not run: ``make pnr`` has never run, and neither the netlist top-level test nor the Icarus run from unknown
        values has been done.
@@ -84,6 +86,19 @@ Weaknesses found by reasoning
        walkers' end marks wait too (about 1,000 cycles seen with one descriptor per SGL segment).
    * - kh_sqarb
      - An SQ whose CQ has no credit is retried every 64 cycles, so the unit's clock stays on while a CQ is full.
+   * - kh_regs
+     - The registered reads of the pointer file (``cq_free_q``, ``sq_rd_tail_q``, ``sq_rd_head_q``) load in every
+       cycle, because kh_sqarb gives kh_regs no valid with the queue it names. The read ports toward kh_cpl
+       (``cq_rd``, ``sqhd``) and the firmware view are still combinational from a port to a port. The pointer file
+       (129 queues of six 16-bit pointers, 12,384 flops) is still in flops behind 129-way selects.
+   * - kh_buf
+     - ``slot_req_ready_o`` depends on the offered operation and on the allocator's arbitration in the same cycle,
+       because a set-ready must have taken effect at the handshake. The slot held for port 0 is one slot fewer for
+       read allocations when the buffer is nearly full, and the first chunk header after a clear waits about two
+       cycles for it.
+   * - kh_cmdctx
+     - ``sqe_ready_o`` and ``evt_ready_o`` still depend on ``clr_i`` and on the lookup and tag state in the same
+       cycle. ``clr_o`` of kh_pm is already a flop, so the path starts at a flop at the top level.
    * - kh_cpl
      - A completion for a CQ that was never created is staged forever and its tag never returns. After a CQ write
        SLVERR the reserved entries stay reserved.

@@ -171,9 +171,9 @@ clock uncertainty              none
 
 The port budget leaves 60% of the period for a path from an input port to a
 flop or from a flop to an output, and 20% (416.6 ps) for a path from an
-input straight to an output. The units are timed alone with the same
-budget, so a path that crosses two units at the top must fit the sum of
-their shares.
+input straight to an output. A unit timed alone gets the same budget on
+every port. The stitched run of the whole design has no such budget inside:
+a path between units is timed from its start flop to its end flop.
 
 The clock gates need no constraint of their own. OpenSTA carries the clock
 through each ICG cell, so every gated unit clock is timed as ``clk``, and
@@ -195,16 +195,54 @@ at the top (``kh_nvme``) only   at once and is released through it, and in
 Results
 -------
 
-The figures below were measured by ``make synth`` as of this run, on the
-RTL whose copy has the digest ``359ea4efdeff`` (default build, slow corner,
-before placement). The whole design (``make synth``, top ``kh_nvme``) did not
-finish: it was stopped after 40 minutes on a shared machine, in the Yosys
-optimization that comes before ABC mapping, on an earlier copy of the RTL
-(digest ``ca28f36f3db6``). The units were therefore run one at a time as
-their own tops, with ``make synth SYNTH_TOPS=...``. ABC with the speed script
-took over 40 minutes on ``kh_regs`` alone and was stopped, so every unit but
-``kh_pm`` and ``kh_irq`` was mapped with the area script (``ABC_AREA=1``).
-Slack from the area script is lower than the speed script would give.
+Whole design
+~~~~~~~~~~~~
+
+The whole design has not yet been timed. The flat run (``KH_FLAT=1``) was
+stopped after 40 minutes in the Yosys optimization before ABC mapping, and
+was then replaced by the stitched run. The stitched run of the RTL with the
+digest ``b832c7162206`` (the changes described under "Worst paths") was
+started with ``make synth SYNTH_JOBS=4 NUM_CORES=1 ABC_AREA=1`` on a machine
+with a load average of 30 to 50 on 8 cores. In the first 35 minutes each
+unit process got about a tenth of a core. The four largest units had reached
+ABC mapping, and none had finished it, when this page was last written, so
+there are no whole-design cells, area, worst and total negative slack or
+worst paths yet. An earlier start of the same run with the speed script was
+stopped after its four largest units had spent 25 minutes of wall time, and
+about 1.5 minutes of processor time each, in ABC.
+
+Top-level glue
+~~~~~~~~~~~~~~
+
+The glue is what ``kh_nvme`` holds outside the twelve units: the reset
+synchronizer, the ten clock gates, the host AXI read and write multiplexers
+and the ready masks of gated units. ``syn/glue.tcl`` maps it in about three
+minutes of wall time on a loaded machine (RTL digest ``36767ff5f0ab``, ABC
+speed script). OpenSTA linked it with empty modules in place of the units,
+which checks the stitching (every port of every unit connects, every
+register is clocked through its gate) and times the glue alone.
+
+=============================  =========================================
+Figure                         Value
+=============================  =========================================
+cells                          4,338, of which 765 flops and 10 ICG cells
+area                           605.8 um2
+setup WNS at WC, glue alone    929.5 ps, no failing endpoint
+worst path between flops       1644.2 ps of slack
+unclocked registers            0
+=============================  =========================================
+
+Units alone, before the timing changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures below were measured by ``make synth SYNTH_TOPS=...`` with each
+unit as its own top, on the RTL whose copy has the digest ``359ea4efdeff``
+(default build, slow corner, before placement), before the changes described
+under "Worst paths". They are the last complete unit figures. ABC with the
+speed script took over 40 minutes on ``kh_regs`` alone and was stopped, so
+every unit but ``kh_pm`` and ``kh_irq`` was mapped with the area script
+(``ABC_AREA=1``). Slack from the area script is lower than the speed script
+would give.
 
 ==============  =======  ============  ======  ======  =================  ========  =======  ============
 Unit            Mapping  Cells         Flops   Macros  Area (um2),        WNS (ps)  Failing  Flop to flop
@@ -236,7 +274,25 @@ Worst paths
 Every unit was timed alone, so most of its worst paths run from an input
 port to an output port through the port budget of 20% of the period. At the
 top, the same paths start at a flop in a neighbouring unit and may end in
-one, so they are real, but their slack there depends on the neighbours.
+one, so they are real, but their slack there depends on the neighbours. The
+table gives the paths as they were measured, and the changes that have been
+made to them since:
+
+* ``kh_buf``: port 0 takes a header only with a write slot already held by
+  the allocator, and claims it in the handshake cycle, so
+  ``wr_beat_ready_o`` depends only on flops of kh_buf. The cancel bit of the
+  chunk-end head is registered. Chunk reads enter port 1 through a skid
+  buffer. See doc/units/kh_buf.rst.
+* ``kh_regs``: the CQ free count and the SQ head and tail reads are
+  registered in kh_regs, and kh_sqarb reads them one stage later in place of
+  its own registers, so the credit check is unchanged.
+* ``kh_cmdctx``: ``clr_o`` of kh_pm is already a flop (``clr_q``), so at the
+  top this path starts at a flop in kh_pm and crosses kh_cmdctx into
+  kh_sqarb. Its ready still depends on ``clr_i`` and on the take logic, which
+  has to change in kh_cmdctx itself.
+* ``kh_dmard``: not changed here.
+
+None of these changes has been measured by a finished ``make synth`` yet.
 
 .. list-table::
    :header-rows: 1
@@ -312,14 +368,129 @@ one, so they are real, but their slack there depends on the neighbours.
      - ``rb_req_i[43]`` to ``prescale_q``
      - The register-bus address decode that loads the time-base prescaler.
 
+Where the cells are
+~~~~~~~~~~~~~~~~~~~
+
+The table below comes from a hierarchical Yosys run of each unit up to the
+coarse netlist (``read_slang --keep-hierarchy`` and ``synth -run begin:fine``,
+then ``stat -width``), on the RTL before the changes of this run. Flop bits
+and select bits are summed over the word-level cells of each module, so they
+show where the logic is, not the mapped cell count. kh_fifo storage is
+counted as memory there and does not appear in the flop bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 10 10 10 34
+
+   * - Unit
+     - Module
+     - Flop bits
+     - Select bits
+     - Compare bits
+     - What it holds
+   * - ``kh_regs``
+     - ``kh_regs_ptr``
+     - 12,945
+     - 34,562
+     - 11,312
+     - the pointer file, 129 queues of six 16-bit pointers, with 18 read
+       selects of 129 entries and next-state logic for every queue
+   * - ``kh_regs``
+     - the rest
+     - 792
+     - 1,930
+     - 524
+     - BAR0 slave, controller state, firmware window
+   * - ``kh_buf``
+     - ``kh_buf_xbar``
+     - 8,914
+     - 9,021
+     - 902
+     - the bank stage, a 256-bit data register and row per bank
+   * - ``kh_buf``
+     - ``kh_buf_alloc``
+     - 1,952
+     - 4,364
+     - 705
+     - state, class and owner of 128 slots, read at one slot per cycle
+   * - ``kh_cmdctx``
+     - ``kh_cmdctx_retire``
+     - 4,569
+     - 26,927
+     - 30
+     - eight 512-bit status vectors with next-state logic for every tag,
+       and two 512-way arbiters
+   * - ``kh_cmdctx``
+     - ``kh_rr_arb`` (3 of 512 ways)
+     - 1,528
+     - 6,110
+     - 13,725
+     - a grant compare and a mask compare per requester (counted as
+       adder bits by Yosys)
+   * - ``kh_dmard``
+     - ``kh_dmard_reorder``
+     - 1,609
+     - 5,025
+     - 8,928
+     - per-tag state of 64 bursts compared every cycle, 4,108 adder bits
+
+The tables that are read at one entry per cycle but kept in flops behind
+wide selects, and where they should go:
+
+* ``kh_regs_ptr``: the six pointer arrays belong in 1R1W register files, one
+  copy per read port (SQ fetch, CQ posting, SQ head, CQ free count, doorbell
+  check, firmware), with ``sq_nonempty`` and ``cq_room`` kept in flops and
+  updated from each write, because kh_sqarb and kh_cpl need those flags for
+  every queue at once. The update then reads the other pointer of the
+  written queue a cycle ahead, which changes when a doorbell shows in
+  ``sq_nonempty_o``, so it needs the contract with kh_sqarb to change first.
+* ``kh_buf_alloc``: class and owner (11 bits per slot) are read at one slot
+  per cycle and fit one 128-entry register file. The state field stays in
+  flops, because the back-end checks and the free map need every slot.
+* ``kh_buf_xbar``: the bank stage needs its own data register only for the
+  write data. A shared register per port, steered by the grant, would save
+  most of the 8,192 data flops, but changes the crossbar's stages.
+* ``kh_cmdctx_retire`` (not owned here): the per-tag done, error and pending
+  bits change for one or two tags per cycle and can move to a 512-entry
+  register file with a read-modify-write pipeline on the event's tag. Only
+  ``cancel_o``, ``inflight`` and the retire request vector need every tag.
+* ``kh_rr_arb`` (common): the mask after a grant can be built by a prefix OR
+  of the one-hot grant instead of a compare per requester.
+* ``kh_dmard_reorder`` (not owned here): the per-burst state compared every
+  cycle should be reduced to what the drain needs at once (the next tag of
+  each stream), and the rest moved to a 64-entry register file.
+
+Run time of the speed script
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The speed script repeats ``&syn2``, ``&if -g`` (delay-driven SOP balancing),
+``&synch2`` and ``&nf`` five times on the whole flattened unit, after a
+``&dch`` choice pass. Its run time grows much faster than the cell count on
+logic with wide, reconvergent cones. ``kh_regs_ptr`` is that case: 94% of
+``kh_regs``, where the doorbell check (seven 129-way selects of the
+addressed queue and the window compares) feeds the next state of all 129
+queues, and ``sq_nonempty`` and ``cq_room`` of every queue are computed from
+those next-state values in the same cycle, so every flag's cone contains the
+whole check. This is the likely cause, but it has not been confirmed by a
+run: no speed-script run of a large unit finished on this machine (see
+"Whole design"). Registering the free-count and SQ pointer reads removes
+three of the 18 selects from the cones that end at ports, but not the
+doorbell cone. Registering the doorbell check before the write would cut
+it, at the cost of one more cycle from a doorbell to ``sq_nonempty_o``,
+which changes the contract with kh_sqarb (it is still within the 4-cycle
+doorbell target).
+
 Not run
 ~~~~~~~
 
-* Synthesis of the whole design (``kh_nvme``) did not finish, as described
-  above, so the clock gates of the top and the paths between units have not
-  been timed.
-* ``kh_ptrwalk`` and ``kh_media`` were stopped during ABC mapping, before
-  they finished, so they have no figures.
+* The whole design has no figures yet, as described under "Whole design",
+  so the clock gates of the top and the paths between units have not been
+  timed with the units in place. The stitched flow itself has only been run
+  on the glue with empty units.
+* ``kh_ptrwalk`` and ``kh_media`` have no figures yet. They are part of the
+  stitched run.
+* The timing changes of this page have not been measured by a finished
+  ``make synth``.
 * The lean build was not synthesized.
 * ``make pnr`` was not run, so no unit has been placed or routed, and the
   hold and fast-corner figures are not known.
