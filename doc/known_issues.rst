@@ -37,9 +37,11 @@ Missed targets
      - Missed: 85.1% and 85.7% in ``top_perf_seq`` (``make test``). The 4 KiB random read target is met at 99.3%.
    * - 480 MHz at the ASAP7 slow corner
      - Not yet measured on the whole design: the stitched run of ``make synth`` had not finished (see
-       doc/synthesis.rst). kh_buf alone after the port-0 changes is at -331.7 ps (640 failing ends, all from
-       ``clr_i`` under the port budget, +385.5 ps between flops), measured by ``make synth`` with the area script.
-       The other figures are of the units alone before the changes, measured by ``make synth SYNTH_TOPS=...``:
+       doc/synthesis.rst). After the changes, measured by ``make synth`` with the area script, kh_buf alone is at
+       -331.7 ps (640 failing ends, all from ``clr_i`` under the port budget, +385.5 ps between flops) and kh_regs
+       alone at -204.9 ps (52 failing ends, all between ports: ``clr_i`` to ``bar_rsp_o``, the doorbell pulse and
+       the read ports toward kh_cpl, +905.6 ps between flops). The figures before the changes, measured by
+       ``make synth SYNTH_TOPS=...``, were:
        kh_buf -1248.8 ps (a tag-indexed cancel lookup and the slot allocator feed port 0's ready in one cycle),
        kh_regs -545.8 ps (the CQ free-space read port: a 129-way select, a compare and a three-input add between
        ports), kh_dmard -297.7 ps (its segment ready depends on the offered walker's stream lookup) and kh_cmdctx

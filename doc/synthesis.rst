@@ -205,8 +205,8 @@ digest ``b832c7162206`` (the changes described under "Worst paths") was
 started with ``make synth SYNTH_JOBS=4 NUM_CORES=1 ABC_AREA=1`` on a machine
 with a load average of 30 to 50 on 8 cores. In the first 35 minutes each
 unit process got about a tenth of a core. The four largest units had reached
-ABC mapping, and two of them (``kh_buf`` and ``kh_dmard``, below) had
-finished, when this page was last written, so there are no whole-design
+ABC mapping, and three of them (below) had finished, when this page was
+last written, so there are no whole-design
 cells, area, worst and total negative slack or worst paths yet. An earlier start of the same run with the speed script was
 stopped after its four largest units had spent 25 minutes of wall time, and
 about 1.5 minutes of processor time each, in ABC.
@@ -217,22 +217,32 @@ Units alone, after the timing changes
 These units of the stitched run had finished when this page was last
 written. They are timed alone with the port budget, on the RTL with the
 digest ``b832c7162206``, mapped with the area script (``make synth
-SYNTH_JOBS=4 NUM_CORES=1 ABC_AREA=1``, 2,383 s each, four at a time).
+SYNTH_JOBS=4 NUM_CORES=1 ABC_AREA=1``, from 1,683 s for ``kh_cpl`` to
+2,781 s for ``kh_regs``, four at a time).
 
 ==============  =======  ======  ======  =================  ========  ============  =======  ============
 Unit            Cells    Flops   Macros  Area (um2),        WNS (ps)  TNS (ps)      Failing  Flop to flop
                                          macros in ( )                              ends     WNS (ps)
 ==============  =======  ======  ======  =================  ========  ============  =======  ============
+``kh_regs``     156,220  14,152  0       18,675 (0)         -204.9    -5,926.0      52       905.6
 ``kh_buf``      147,340  19,300  65      197,693 (178,872)  -331.7    -140,554.4    640      385.5
 ``kh_dmard``    128,188  21,062  4       28,365 (11,008)    -287.4    -1,588.2      236      683.9
+``kh_cpl``      89,632   13,619  11      16,058 (3,784)     205.3     0.0           0        854.5
 ==============  =======  ======  ======  =================  ========  ============  =======  ============
 
 In ``kh_buf`` every failing path now starts at ``clr_i``, which arrives at
 833 ps under the port budget and gates the allocator's operation port
 before the slot counts (worst: ``clr_i`` to ``u_alloc.rd_count_o[7]``). At
 the top ``clr_i`` comes from the ``clr_q`` flop of kh_pm. No path between
-flops of kh_buf fails. ``kh_dmard`` is unchanged, and its worst path is
-still ``seg_i`` to ``seg_ready_o``.
+flops of kh_buf fails. In ``kh_regs`` the CQ free count no longer appears
+among the failing paths. What fails is still between ports: ``clr_i`` to
+``bar_rsp_o`` (-204.9 ps), ``bar_req_i`` to the doorbell pulse ``sq_db_o``
+(-171.9 ps), and the read ports toward kh_cpl, ``cq_rd_qid_i`` to
+``cq_rd_head_o`` and ``cq_rd_tail_o`` (-143.6 ps) and ``sqhd_qid_i`` to
+``sqhd_o`` (-128.2 ps). No path between flops of kh_regs fails.
+``kh_dmard`` is unchanged, and its worst path is still ``seg_i`` to
+``seg_ready_o``. The speed script was not used, so its run time on
+``kh_regs`` was not measured again.
 
 Top-level glue
 ~~~~~~~~~~~~~~
