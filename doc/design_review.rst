@@ -6,6 +6,10 @@ the plan. They worked concrete cases through it (operations meeting on the same 
 in mid-operation) and recomputed its budgets. A second review of the plan added the cases R2-1 to R2-5. The cases
 L-1 and L-2 were found later by reasoning, and their fix changed the kh_dmard drain. That change was reviewed from
 its design note in the same way, which added DR2-1 to DR2-4. Each row gives
+
+in mid-operation) and recomputed its budgets. A second review of the plan added the cases R2-1 to R2-5, and the review
+of the timing changes (the held write slot and the registered cancel lookup in kh_buf, and the registered free count
+of kh_regs) added TM-1 to TM-4. Each row gives
 the failing case, its severity, the fix now in the design, and the test or run that covers it. A test that fails
 today is listed in doc/known_issues.rst, and the row then stands on its unit test alone.
 
@@ -217,3 +221,31 @@ today is listed in doc/known_issues.rst, and the row then stands on its unit tes
        its walker queue later. A walker that has sent nothing would need a new tracker, so it waits. Only the
        channel toward the host keeps the per-walker flag.
      - ``ptrwalk`` (end marks inside a chunk of another walker)
+
+   * - TM-1
+     - The allocator takes slot 5, its registered candidate, as port 0's held slot. In the next cycle the candidate
+       is still slot 5, and a read allocation granted then would take it, so port 0 and the read would own one slot.
+     - high
+     - None needed: every allocation and the held slot test the candidate against the free map of their own cycle,
+       which no longer holds slot 5. Assertions in kh_buf_alloc check both.
+     - ``buf`` (assertions on every allocation)
+   * - TM-2
+     - A path that allocates a named slot and tests its state for FREE could take the held slot, which stays FREE.
+     - low
+     - None needed: no allocation names its slot. Read and firmware allocations take the candidate, and moves and
+       frees of the held slot are refused because it is FREE. Assertions check both.
+     - ``buf``
+   * - TM-3
+     - If stage E of kh_sqarb held a grant for a second cycle, the registered free count would already belong to the
+       CQ of the grant behind it in stage D, and a full CQ could pass the credit check.
+     - medium
+     - None needed: the grant pipeline never holds. An assertion checks that the count in stage E was named for the
+       CQ of that stage.
+     - ``sqarb``, ``sqarb_lag``
+   * - TM-4
+     - The registered cancel bit and the registered free count load in every cycle, while datapath flops should have
+       an enable.
+     - low
+     - The cancel bit loads only while the chunk-end FIFO has a head. The free count still loads in every cycle,
+       because kh_regs has no valid from kh_sqarb for it (listed in doc/known_issues.rst).
+     - none
