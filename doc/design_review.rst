@@ -4,14 +4,12 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and who had only the requirements and
 the plan. They worked concrete cases through it (operations meeting on the same state, full queues, errors and resets
 in mid-operation) and recomputed its budgets. A second review of the plan added the cases R2-1 to R2-5. The cases
-L-1 and L-2 were found later by reasoning, and their fix changed the kh_dmard drain. That change was reviewed from
-its design note in the same way, which added DR2-1 to DR2-4. Each row gives
-
-in mid-operation) and recomputed its budgets. A second review of the plan added the cases R2-1 to R2-5, and the review
-of the timing changes (the held write slot and the registered cancel lookup in kh_buf, and the registered free count
-of kh_regs) added TM-1 to TM-4. Each row gives
-the failing case, its severity, the fix now in the design, and the test or run that covers it. A test that fails
-today is listed in doc/known_issues.rst, and the row then stands on its unit test alone.
+L-1 and L-2 were found later by reasoning, and their fix changed the kh_dmard drain. Three later changes were
+reviewed from their design notes in the same way, by a reviewer who had only the requirements, the plan and the
+note: the kh_dmard drain (DR2-1 to DR2-7), the fence that holds the tag of a cancelled Write (TR-1 to TR-5), and the
+timing changes of kh_buf and kh_regs (TM-1 to TM-5). Each row gives the failing case, its severity, the fix now in
+the design, and the test or run that covers it. A test that fails today is listed in doc/known_issues.rst, and the
+row then stands on its unit test alone.
 
 .. list-table::
    :header-rows: 1
@@ -173,7 +171,27 @@ today is listed in doc/known_issues.rst, and the row then stands on its unit tes
      - Each step vector is the old vector less the tags that move, plus the arrivals, and the pool is a bitmap, so
        any number of tags can return in one cycle. kh_cmdctx_tags asserts that no fenced tag is free or offered.
      - ``cmdctx_random``, ``top_stale_fill``
-
+   * - TR-2
+     - The fence waits for kh_pi and kh_buf to be idle as whole units, read side included, so under mixed traffic
+       fenced tags can pile up until the pool runs dry and fetch pauses until the units go idle.
+     - low
+     - None yet. There is no hang, because fetch stops, the commands in flight finish and the fence opens. Write-side
+       idle outputs of kh_pi and kh_buf would shorten the wait (listed in doc/known_issues.rst).
+     - ``top_stale_fill``
+   * - TR-4
+     - An admin transfer to a firmware slot is cancelled by an R SLVERR, firmware completes the admin tag early, the
+       tag is reused, and the old transfer's end report reaches firmware as the new command's.
+     - medium
+     - None needed: a completion of an admin tag is refused while a transfer of that tag runs (window 1), so firmware
+       can complete the tag only after the transfer's end is reported in XFER_EVT.
+     - ``cmdctx_mailbox``
+   * - TR-5
+     - A cancelled command's walker is released while one of its PRP list or SGL segment reads is still
+       outstanding, and the late data reaches the walker's next command.
+     - medium
+     - None needed: a walker returns to idle only when its list reads in flight have all returned (its list
+       unit's busy output is part of the release condition).
+     - ``ptrwalk``, ``top_prp_list_error``
    * - L-1
      - Four walkers each send a 4 KiB Write chunk of 64 SGL data blocks of 64 bytes. kh_dmard drains a chunk only
        when its last segment is queued, but a stream queues 8 segments and holds at most 50 issued bursts, so no
@@ -221,7 +239,28 @@ today is listed in doc/known_issues.rst, and the row then stands on its unit tes
        its walker queue later. A walker that has sent nothing would need a new tracker, so it waits. Only the
        channel toward the host keeps the per-walker flag.
      - ``ptrwalk`` (end marks inside a chunk of another walker)
-
+   * - DR2-5
+     - An end mark of walker B passes the channel toward the host while it is held by walker A, and finds B's queue
+       in kh_dmawr full. The end mark sits in the channel's output register and blocks A's next segment.
+     - high if it could happen
+     - None needed: the channel is held by A only after B's chunks have all been sent, so B's queue holds only
+       segments of complete chunks that kh_dmawr serves before A's chunk, and it drains without A. The end mark
+       then enters.
+     - ``ptrwalk``, ``top_sgl_walk_latency``
+   * - DR2-6
+     - A walker is released when its end mark enters kh_dmawr, ahead of its command's queued chunks, so per-walker
+       state in kh_dmawr could be taken by the next command.
+     - medium
+     - None needed: every entry of a walker queue carries its own tag and tracker, and the tracker binding of a
+       walker is cleared by the end mark and taken afresh by the next command's first segment. This release point
+       is the plan's, not new with the drain change.
+     - ``dmawr``, ``top_random_prp``
+   * - DR2-7
+     - The 17-bit count of bytes held wraps on SGL data blocks of 128 KiB or more, so the walker waits for a list
+       read it does not need.
+     - low
+     - None. A chunk is never opened early by the wrap, only late.
+     - none
    * - TM-1
      - The allocator takes slot 5, its registered candidate, as port 0's held slot. In the next cycle the candidate
        is still slot 5, and a read allocation granted then would take it, so port 0 and the read would own one slot.
@@ -249,3 +288,10 @@ today is listed in doc/known_issues.rst, and the row then stands on its unit tes
      - The cancel bit loads only while the chunk-end FIFO has a head. The free count still loads in every cycle,
        because kh_regs has no valid from kh_sqarb for it (listed in doc/known_issues.rst).
      - none
+   * - TM-5
+     - A chunk read of slot 9 waits in the new skid of port 1 when tag 70 is cancelled, kh_media frees the READY
+       slot, and a new Read takes it. Port 1 would then read and free a slot with a new owner.
+     - high if the slot state moved late
+     - None needed: kh_media's cancel drain frees only window entries still in the READY state, and an entry
+       leaves that state when its chunk is delivered to the walker, before any chunk read of it can be issued.
+     - ``buf``, ``media``

@@ -548,7 +548,9 @@ QOP_ATTR holds 8 bits of the interrupt vector, so you must refuse a vector above
 are tracked from the accepted commands, and every clear removes the I/O queues. Reasons 3 and 5 together keep every
 created SQ bound to a created CQ, so a completion can only name a CQ that exists. Complete a Delete I/O Submission
 Queue command only when INFLIGHT of window 2 shows no command of the SQ, as described there, so that no completion
-of the SQ is still staged when you delete its CQ.
+of the SQ is still staged when you delete its CQ. A delete of an SQ stops its fetch and leaves its head and tail
+pointers as they were, so the completions of its commands that are still in flight carry in SQHD the head that their
+entries left. A create sets both pointers to 0.
 
 Every refused doorbell beat becomes one event, so a 64-bit beat that fails in both halves gives one event with both
 kinds set. An event that finds the 8-entry queue full is dropped and sets FW_IRQ_STATUS bit 3. Every clear empties
@@ -1124,7 +1126,8 @@ Power management
 Every unit except the register unit and the power unit has its own clock gate, whose enable request is visible on
 ``pm_clk_en_o``. A request is high while its unit has work or a neighbour offers it a transfer, and falls at most 4
 cycles after both end, so every request is low within 32 cycles of the last completion. ``dft_test_en_i`` forces every
-gate open.
+gate open. It also forces every request high from the cycle after it rises, so ``pm_clk_en_o`` and UNIT_CLK_EN read
+3FFh while it is high, and the requests follow their units again from the cycle after it falls.
 
 A quiesce request stops fetching, waits until every command that hardware owns has completed and every unit is idle,
 and then raises ``pm_quiesce_ack_o``. Admin commands held by firmware, such as an outstanding Asynchronous Event

@@ -228,11 +228,15 @@ module kh_regs_ptr
         sq_tail_d = '0;
         sq_head_d = '0;
         sq_size_d = '0;
-      end else if (sq_cfg_sel) begin
-        sq_en_d   = sq_cfg_i.create;
+      end else if (sq_cfg_sel && sq_cfg_i.create) begin
+        sq_en_d   = 1'b1;
         sq_tail_d = '0;
         sq_head_d = '0;
         sq_size_d = sq_cfg_i.qsize;
+      end else if (sq_cfg_sel) begin
+        // Keep the pointers of a deleted SQ, so that completions of its commands that are
+        // still in flight report the head their entries left
+        sq_en_d = 1'b0;
       end else begin
         if (sq_write && db_sel) begin
           sq_tail_d = sq_new;

@@ -514,7 +514,7 @@ void test_quiesce_fw(Bench& b) {
   finish(b, false);
 }
 
-// dft_test_en_i: reset synchronizer bypassed, clock gates forced open with the requests unchanged
+// dft_test_en_i: reset synchronizer bypassed, clock gates and requests forced open
 void test_dft_test_en(Bench& b) {
   Checker& check = Checker::get();
   b.fw_polling = false;
@@ -556,8 +556,21 @@ void test_dft_test_en(Bench& b) {
   t.dsm = 5;
   run_traffic(b, t);
 
-  b.phase("requests still fall when idle: single commands with gaps");
+  b.phase("every request held high while the test enable is high, even when idle");
   b.fw.poll_interval = 1u << 30;
+  for (int i = 0; i < 4 && b.ok(); ++i) {
+    Traffic one;
+    one.commands = 1;
+    one.depth = 1;
+    run_traffic(b, one);
+    b.run(600);
+    if (b.pins.ctrl.clk_en != 0x3FF)
+      check.fail(b.cycle, format("pm_clk_en_o %03x with dft_test_en_i high, expected 3ff", b.pins.ctrl.clk_en));
+  }
+
+  b.phase("test enable low: requests fall when idle, single commands with gaps");
+  b.pins.ctrl.dft_test_en = false;
+  b.run(8);
   uint64_t worst = 0;
   for (int i = 0; i < 10 && b.ok(); ++i) {
     Traffic one;
@@ -571,7 +584,7 @@ void test_dft_test_en(Bench& b) {
     }
     worst = std::max(worst, b.clk_en_all_low > b.last_entry_b ? b.clk_en_all_low - b.last_entry_b : 0);
   }
-  std::printf("[%10llu] MEASURE clock-enable requests with dft_test_en_i high: low %llu cycles after the last "
+  std::printf("[%10llu] MEASURE clock-enable requests after dft_test_en_i fell: low %llu cycles after the last "
               "completion B, target 32\n", (unsigned long long)b.cycle, (unsigned long long)worst);
   if (worst > 32) check.fail(b.cycle, format("requests fell %llu cycles after the last B", (unsigned long long)worst));
   b.fw.poll_interval = 64;
