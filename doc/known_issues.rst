@@ -12,19 +12,6 @@ Failing tests
 ===========================  ==========================================================
 Test                         Reason
 ===========================  ==========================================================
-top_perf_seq                 128 KiB sequential Reads carry payload on 85.1% and Writes
-                             on 85.7% of host data-bus cycles, against 90%.
-
-top_host_ooo                 With backpressure on every channel and bus master enable
-                             dropped at times, a Flush completes with success before
-                             its media request is sent, and its request then comes
-                             later under another tag (SQ 2 CID 316, request tag 334).
-                             The cause, in the single-request path of kh_media or the
-                             phase tracking of kh_cmdctx, has not been found.
-top_host_ooo_lean            The same Flush fault in the lean build (SQ 2 CID 82).
-top_perf_seq                 128 KiB sequential Reads carry payload on 85.1% of host
-                             data-bus cycles, against 90%. Writes reach 91.8%.
-top_perf_seq_lean            85.1% for Reads and 85.1% for Writes, against 90%.
 top_cover_sgl                Every Write whose entry holds a refused SGL descriptor
                              never completes (150,000 cycles each): a data block with
                              a nonzero subtype, a bit bucket, a data block shorter
@@ -38,22 +25,15 @@ top_cover_sgl_reserved       A Write whose entry holds an SGL descriptor of the
                              assertion that a busy unit keeps its clock fails for
                              kh_media (unit 7), and the run stops without a coverage
                              file.
-
-top_perf_seq_lean            85.1% for Reads and 85.1% for Writes, against 90%.
-top_cmd_rate                 4 KiB Writes complete one command per 132.9 host R cycles
+top_cmd_rate                 4 KiB Writes complete one command per 132.0 host R cycles
                              not held back, against one per 128. The R channel is
-                             busy on 99.3% of them, because each command also needs
-                             its 64-byte SQ entry on that channel.
-top_cmd_rate_lean            4 KiB Writes at one command per 132.1 cycles, against 128.
-top_dft_test_en              With dft_test_en_i high, pm_clk_en_o reads 3FFh while
-                             the block is idle. The specification defines it as the
-                             units' requests, which fall when the units are idle.
-top_dft_test_en_lean         The same pm_clk_en_o fault in the lean build.
-top_delete_sq_parked         Completions of SQ 5 formed after the Delete SQ queue
-                             operation carry SQHD 0, below the head after their own
-                             entries. The delete itself waits for all ten commands.
-top_delete_sq_parked_lean    The same SQHD fault in the lean build.
-
+                             busy on 98.8% of those cycles, because each command
+                             needs its 64-byte SQ entry on that channel as well as
+                             its 128 payload beats, so the bus allows one command per
+                             130 cycles at best. 512-byte Reads and Writes pass at one
+                             command per 45.8 cycles.
+top_cmd_rate_lean            4 KiB Writes at one command per 132.1 cycles, for the
+                             same reason.
 ===========================  ==========================================================
 
 Missed targets
@@ -65,81 +45,68 @@ Missed targets
 
    * - Target
      - Status
-   * - 90% payload on 128 KiB sequential reads and writes
-     - Missed for Reads: 85.1% in ``top_perf_seq`` (``make test``), while Writes reach 91.8%. The lean build's
-       figures (``top_perf_seq_lean``) were last measured before the kh_dmard drain change. The 4 KiB random read
-       target is met at 99.3%.
-
+   * - One command per 128 cycles on 4 KiB Writes
+     - Missed in ``top_cmd_rate`` (``make test``): one per 132.0 cycles, because the SQ entries share the host R
+       channel with the payload. The command path itself sustains one command per 45.8 cycles on 512-byte commands.
    * - 480 MHz at the ASAP7 slow corner
-     - Not yet measured on the whole design: the stitched run of ``make synth`` had not finished (see
-       doc/synthesis.rst). After the changes, measured by ``make synth`` with the area script, kh_buf alone is at
-       -331.7 ps (640 failing ends, all from ``clr_i`` under the port budget, +385.5 ps between flops) and kh_regs
-       alone at -204.9 ps (52 failing ends, all between ports: ``clr_i`` to ``bar_rsp_o``, the doorbell pulse and
-       the read ports toward kh_cpl, +905.6 ps between flops). The figures before the changes, measured by
-       ``make synth SYNTH_TOPS=...``, were:
-       kh_buf -1248.8 ps (a tag-indexed cancel lookup and the slot allocator feed port 0's ready in one cycle),
-       kh_regs -545.8 ps (the CQ free-space read port: a 129-way select, a compare and a three-input add between
-       ports), kh_dmard -297.7 ps (its segment ready depended on the offered walker's stream lookup) and kh_cmdctx
-       -236.2 ps (the entry take path into sqe_ready_o). kh_dmard now takes segments through a skid buffer, so
-       ``seg_ready_o`` comes from a flop, and ``make synth SYNTH_TOPS=kh_dmard`` then gave +98.3 ps with no failing
-       endpoint (speed mapping, where the earlier run used area mapping). The kh_dmard row of doc/synthesis.rst
-       still gives the earlier run. kh_ptrwalk and kh_media were not timed, the whole design did not finish
-       synthesis in 40 minutes, and the lean build was not synthesized.
-
-       ports), kh_dmard -297.7 ps (its segment ready depends on the offered walker's stream lookup) and kh_cmdctx
-       -236.2 ps (the entry take path into sqe_ready_o). kh_ptrwalk and kh_media were not timed, and the lean build
-       was not synthesized.
+     - Not measured on the whole design. ``make synth`` now synthesizes the units apart and times the stitched
+       design in one OpenSTA run, and that run has not finished on this machine (see doc/synthesis.rst). Each unit
+       timed alone by ``make synth`` with the area script: kh_buf -331.7 ps (640 failing ends, all from ``clr_i``
+       under the port budget, +385.5 ps between flops), kh_regs -204.9 ps (52 failing ends, all between ports),
+       kh_dmard +98.3 ps after its intake skid (speed script), kh_cmdctx -236.2 ps (``clr_i`` to ``sqe_ready_o``,
+       not changed). The figures before the changes were kh_buf -1248.8 ps and kh_regs -545.8 ps. kh_ptrwalk and
+       kh_media have no figures, and the lean build was not synthesized. Two attempts were made at kh_buf and
+       kh_regs (the registered reads and the held write slot, then the registered cancel lookup and the review
+       cases).
    * - Place and route, and the gate-level checks of a release
      - Not run: ``make pnr`` has never run, and neither the netlist top-level test nor the Icarus run from unknown
        values has been done.
-   * - CI within about half an hour
-     - Not shown: the whole of ``.ci/run`` has not been timed with coverage builds, the new scheduling and the shared
-       compiler cache. The targets timed one by one on a loaded machine are listed in doc/build.rst.
-   * - Cover point ``error.internal`` in the default build
-     - Never hit. No completion with Internal Error was seen; the unknown media code of top_media_errors does not produce it in these runs.
-   * - Cover point ``error.sgl_length`` in the default build
-     - Never hit. The only test that asks for it, top_cover_sgl, hangs on that case (a known failing test).
-   * - Cover point ``error.sgl_type`` in the default build
-     - Never hit. The tests that ask for it, top_cover_sgl and top_cover_sgl_reserved, hang on those cases (known failing tests).
-   * - Cover point ``error.fetch_slverr`` in the default build
-     - Never hit. No test answers an SQ fetch with SLVERR (the queue halt is not tested at the top level).
-   * - Cover point ``error.data_read_slverr`` in the default build
-     - Never hit. No top-level test injects SLVERR on a data read.
-   * - Cover point ``error.data_write_slverr`` in the default build
-     - Never hit. No top-level test injects SLVERR on a data write.
-   * - Cover point ``error.cq_write_slverr`` in the default build
-     - Never hit. No test answers a CQ write with SLVERR (the queue halt is not tested at the top level).
-   * - Cover point ``cpl.merge_5`` in the default build
-     - Never hit. No test has led kh_cpl to merge that many entries into one CQ burst.
-   * - Cover point ``cpl.merge_6`` in the default build
-     - Never hit. No test has led kh_cpl to merge that many entries into one CQ burst.
-   * - Cover point ``cpl.merge_7`` in the default build
-     - Never hit. No test has led kh_cpl to merge that many entries into one CQ burst.
-   * - Cover point ``cpl.merge_8`` in the default build
-     - Never hit. No test has led kh_cpl to merge that many entries into one CQ burst.
    * - Coverage of ``rtl/ptrwalk/`` lines in the lean build
      - 87.2% (95 of 109 points). The SGL code of kh_ptrwalk_walker is elaborated in the lean build but cannot run
        there, because ``Cfg.sgl_en`` ties ``sgl_mode`` low, and the exclusion file has no entries for one build.
    * - Coverage of ``rtl/ptrwalk/`` branches in the lean build
      - 86.7% (195 of 225 points), for the same reason.
+   * - Cover point ``error.internal`` in the default build
+     - Not hit in the last measured run. The unknown media code of top_media_errors did not produce an Internal
+       Error completion.
+   * - Cover point ``error.sgl_length`` in the default build
+     - Not hit. The only test that asks for it, top_cover_sgl, hangs on that case (a known failing test).
+   * - Cover point ``error.sgl_type`` in the default build
+     - Not hit. The tests that ask for it, top_cover_sgl and top_cover_sgl_reserved, hang on those cases.
+   * - Cover point ``error.fetch_slverr`` in the default build
+     - Not hit in the last measured run, which came before ``top_sq_fetch_error`` was added.
+   * - Cover point ``error.data_read_slverr`` in the default build
+     - Not hit. No top-level test injects SLVERR on a data read.
+   * - Cover point ``error.data_write_slverr`` in the default build
+     - Not hit. No top-level test injects SLVERR on a data write.
+   * - Cover point ``error.cq_write_slverr`` in the default build
+     - Not hit in the last measured run, which came before ``top_cq_write_error`` was added.
+   * - Cover point ``cpl.merge_5`` in the default build
+     - Not hit. No test has led kh_cpl to merge that many entries into one CQ burst.
+   * - Cover point ``cpl.merge_6`` in the default build
+     - Not hit, as for ``cpl.merge_5``.
+   * - Cover point ``cpl.merge_7`` in the default build
+     - Not hit, as for ``cpl.merge_5``.
+   * - Cover point ``cpl.merge_8`` in the default build
+     - Not hit, as for ``cpl.merge_5``.
    * - Cover point ``error.unrecovered_read`` in the lean build
-     - Never hit. No completion with Unrecovered Read Error was seen in the lean build.
+     - Not hit. No completion with Unrecovered Read Error was seen in the lean build.
    * - Cover point ``error.fetch_slverr`` in the lean build
-     - Never hit. No test answers an SQ fetch with SLVERR (the queue halt is not tested at the top level).
+     - Not hit in the last measured run, as in the default build.
    * - Cover point ``error.data_read_slverr`` in the lean build
-     - Never hit. No top-level test injects SLVERR on a data read.
+     - Not hit, as in the default build.
    * - Cover point ``error.data_write_slverr`` in the lean build
-     - Never hit. No top-level test injects SLVERR on a data write.
+     - Not hit, as in the default build.
    * - Cover point ``error.cq_write_slverr`` in the lean build
-     - Never hit. No test answers a CQ write with SLVERR (the queue halt is not tested at the top level).
+     - Not hit in the last measured run, as in the default build.
    * - Cover point ``cpl.merge_5`` in the lean build
-     - Never hit. No test has led kh_cpl to merge that many entries into one CQ burst.
+     - Not hit, as in the default build.
    * - Cover point ``cpl.merge_6`` in the lean build
-     - Never hit. No test has led kh_cpl to merge that many entries into one CQ burst.
+     - Not hit, as in the default build.
    * - Cover point ``cpl.merge_7`` in the lean build
-     - Never hit. No test has led kh_cpl to merge that many entries into one CQ burst.
+     - Not hit, as in the default build.
    * - Cover point ``cpl.merge_8`` in the lean build
-     - Never hit. No test has led kh_cpl to merge that many entries into one CQ burst.
+     - Not hit, as in the default build.
 
 Features not built
 ------------------
@@ -150,26 +117,12 @@ Features not built
 
    * - Feature
      - Status
-   * - Formal target
-     - CI runs ``make formal`` (SymbiYosys proofs with SVA twins), which does not exist yet, so that step of CI
-       fails.
-
-   * - Coverage target
-     - Every unit now runs at the top level, so CI should also run ``make coverage`` (90% of lines and branches,
-       the test plan's cover points). The target does not exist. ``make formal`` exists but is not yet in CI.
-   * - Top-level tests of some scenarios
-     - No top-level test covers the SQ fetch SLVERR halt, the RESUME of a halted CQ, shutdown, quiesce by the
-       firmware bit, ``dft_test_en_i``, the buffer slave's SLVERR cases, or stale-epoch refusals. A completion
-       for a CQ that does not exist, and an interrupt event for a vector above 128, are checked in the ``cpl``
-       and ``irq`` unit tests only, because the queue checks of window 0 keep both from happening at the top
-       level. Each top-level test runs on one seed only.
-
-     - No top-level test covers the SQ fetch and CQ write SLVERR halts, shutdown, quiesce by the firmware bit,
-       ``dft_test_en_i``, the buffer slave's SLVERR cases, per-vector MSI-X masks and the PBA, or stale-epoch
-       refusals (kh_cmdctx's unit test covers them). ``top_host_ooo`` runs on seeds 1 to 3, and every other
-       top-level test on one seed only.
    * - Module size
-     - kh_media (about 660 lines) is not split at about 600 lines of logic.
+     - kh_media (about 660 lines of logic) is not split at about 600 lines.
+   * - Tables in RAM
+     - The pointer file of kh_regs (129 queues of six 16-bit pointers, 12,384 flops) and the per-tag and per-queue
+       tables of kh_cmdctx, kh_dmard and kh_buf that are read one entry per cycle are still held in flops behind
+       wide selects. doc/synthesis.rst lists them by submodule.
 
 Thin margins
 ------------
@@ -188,8 +141,8 @@ Thin margins
        tag shortage while the kh_dmard drain waits for the burst at the head of its chunk (4.1% and 2.4% of
        open R cycles). Each figure comes from one seed.
 
-Weaknesses found by reasoning
------------------------------
+Weaknesses found by reasoning or by probes
+------------------------------------------
 
 .. list-table::
    :header-rows: 1
@@ -197,6 +150,10 @@ Weaknesses found by reasoning
 
    * - Unit
      - Weakness
+   * - Tag use under mixed traffic
+     - With Reads and Writes mixed, a probe run saw the block stop taking new entries at 216 commands in flight with
+       the host's AW channel held off, and at 152 with the back end at 120 µs, far below the 504 I/O tags. The cause
+       was not looked for. ``top_disable_full`` therefore fills every tag with Flush and Write Zeroes commands.
    * - kh_ptrwalk
      - A chunk that needs more SGL descriptors than a walker may hold (data blocks shorter than about 1 KiB with one
        per segment, or a chunk spread over more than about 4 segments) is opened before all of them are read. The
@@ -207,62 +164,52 @@ Weaknesses found by reasoning
        ``pm_ctl_i.drain``, so these readies are not from the unit's own flops alone. A skid buffer on the ready
        chunks would delay them by a cycle against the 4-cycle window in which a stopping walker still takes its
        chunks, which has not been worked through.
+   * - kh_ptrwalk
+     - In the lean build the SGL logic of the walker is elaborated and tied off by ``Cfg.sgl_en``, not left out by
+       a generate block, so synthesis removes it only by constant propagation.
    * - kh_dmard
      - The drain design for chunks of any number of segments relies on kh_ptrwalk keeping each chunk together on the
-       segment channel. It was reviewed from its design note (DR2-1 to DR2-4 in doc/design_review.rst) and is covered
+       segment channel. It was reviewed from its design note (DR2-1 to DR2-7 in doc/design_review.rst) and is covered
        by ``dmard`` and ``top_sgl_short``, but it has not been model-checked.
    * - kh_sqarb
      - An SQ whose CQ has no credit is retried every 64 cycles, so the unit's clock stays on while a CQ is full.
    * - kh_regs
      - The registered reads of the pointer file (``cq_free_q``, ``sq_rd_tail_q``, ``sq_rd_head_q``) load in every
        cycle, because kh_sqarb gives kh_regs no valid with the queue it names. The read ports toward kh_cpl
-       (``cq_rd``, ``sqhd``) and the firmware view are still combinational from a port to a port. The pointer file
-       (129 queues of six 16-bit pointers, 12,384 flops) is still in flops behind 129-way selects.
+       (``cq_rd``, ``sqhd``) and the firmware view are still combinational from a port to a port.
    * - kh_buf
      - ``slot_req_ready_o`` depends on the offered operation and on the allocator's arbitration in the same cycle,
        because a set-ready must have taken effect at the handshake. The slot held for port 0 is one slot fewer for
        read allocations when the buffer is nearly full, and the first chunk header after a clear waits about two
        cycles for it.
+   * - kh_buf
+     - A free in kh_buf_alloc checks the slot's state but not its owner tag, so a client that names a wrong slot
+       in the MEDIA or READY state frees another command's slot. The ``buf_alloc`` proof leaves client behaviour
+       free and shows only that a held slot keeps its owner until some free.
    * - kh_cmdctx
      - ``sqe_ready_o`` and ``evt_ready_o`` still depend on ``clr_i`` and on the lookup and tag state in the same
        cycle. ``clr_o`` of kh_pm is already a flop, so the path starts at a flop at the top level.
+   * - kh_cmdctx
+     - A tag of a cancelled Write or DSM waits in a fence until kh_pi and kh_buf have each been idle as whole units,
+       so under steady traffic it can be kept out of the pool until a pause (TR-2).
+   * - kh_cmdctx
+     - An abort of an admin command is reported as not aborted, so firmware must abort admin commands itself.
+   * - kh_cmdctx
+     - The unit relies on every error event of a command arriving before that command's last done event, and does
+       not check it. The unit documents of kh_media and kh_dmawr state this order; those of kh_pi, kh_buf,
+       kh_ptrwalk and kh_dmard do not, and no top-level check looks for a late error.
    * - kh_cpl
      - After a CQ write error, the entries reserved by the failed burst are never written. If firmware writes
        RESUME instead of resetting the controller, the later entries of that CQ are posted behind a gap that the
        host cannot pass, which is why the specification leaves the CQ unusable until a controller reset.
-   * - kh_cmdctx
-     - An abort of an admin command is reported as not aborted, so firmware must abort admin commands itself. A tag
-       of a cancelled Write or DSM waits in a fence until kh_pi and kh_buf have each been idle, whole unit, so under
-       steady traffic it can be kept out of the pool until a pause.
-   * - Mutants
-     - Row M019 of ``dv/mutants/table.tsv`` is waived as equivalent by reasoning, not by an eqy or mcy proof.
-
-     - The enable epoch is 8 bits, so a stale operation from exactly 256 clears earlier would be accepted. An abort of
-       an admin command is reported as not aborted, so firmware must abort admin commands itself.
-   * - kh_media
-     - A fill that arrives after a cancelled Write has reported done would be counted for a new command if its tag
-       had already been reused. No handshake excludes it, although the window is far shorter than a completion.
-
-   * - Mutants
-     - Row M019 of ``dv/mutants/table.tsv`` is waived as equivalent by reasoning, not by an eqy or mcy proof.
    * - Formal proofs
      - ``cpl`` holds only to depth 18 and ``dmawr_trk`` only to depth 8 (``make formal``). Neither closed
        unbounded, so a fault that needs a tag to be reused in kh_cpl, or two commands to interleave over many
        bursts in kh_dmawr_trk, is not excluded by proof. The drain bound is proved only for kh_cpl_post, to depth
        26, with a host and consumers that never stall.
-   * - kh_buf
-     - A free in kh_buf_alloc checks the slot's state but not its owner tag, so a client that names a wrong slot
-       in the MEDIA or READY state frees another command's slot. The ``buf_alloc`` proof leaves client behaviour
-       free and shows only that a held slot keeps its owner until some free.
-   * - Doorbell measure
-     - The doorbell target is measured from the W handshake to the rise of ``pm_clk_en_o[0]`` (1 cycle), not to
-       kh_sqarb's internal request vector, which has no port.
-
    * - Idle cause probes
      - The probes at the end of kh_nvme read internal signals of kh_ptrwalk, kh_dmard, kh_dmawr, kh_regs and
        kh_sqarb by name, and compare the walker state with its encoding (4 for the list load, 5 for the chunk
        wait). A renamed signal stops the top-level build, but a new encoding would move cycles between causes
        without an error. The R mapping needs a fixed host read latency, and puts every idle R cycle in
        ``other`` without one. The doorbell assertion has not been run against a planted fault.
-   * - Mutants
-     - Row M019 of ``dv/mutants/table.tsv`` is waived as equivalent by reasoning, not by an eqy or mcy proof.

@@ -1003,11 +1003,14 @@ module tb_kh_regs;
     m_state = next_state;
 
     // Config channels
+    // A delete keeps the SQ pointers for completions still in flight
     if (sq_apply) begin
       m_sq_en[sq_cfg.qid] = sq_cfg.create;
-      m_sq_tail[sq_cfg.qid] = 0;
-      m_sq_head[sq_cfg.qid] = 0;
-      m_sq_size[sq_cfg.qid] = sq_cfg.qsize;
+      if (sq_cfg.create) begin
+        m_sq_tail[sq_cfg.qid] = 0;
+        m_sq_head[sq_cfg.qid] = 0;
+        m_sq_size[sq_cfg.qid] = sq_cfg.qsize;
+      end
       m_sq_valid = 0;
     end
     if (cq_apply) begin
