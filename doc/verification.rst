@@ -113,159 +113,190 @@ violations that are provoked on purpose and must be reported.
 Test plan
 ---------
 
-The status is the result of the last run of the named test. A failing test is listed in
-``doc/known_issues.rst``.
+Every test below is run by ``make test``. A test that fails is listed in ``doc/known_issues.rst`` with its reason,
+and the runner reports it apart.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 52 14 16
+   :widths: 20 60 20
 
    * - Test
      - What it checks
      - Covers
-     - Status
    * - ``dv_selftest``
      - models against hand-computed cases and provoked violations
      - harness
-     - passing
    * - ``top_first_cycle``
      - BAR0 and APB accesses in the first cycle after each of three resets, reset values, outputs low in reset and
        idle, clock enables low when idle
      - reset rules
-     - failing (known issue)
    * - ``top_registers``
      - CAP, VS, CC, AQA, ASQ and ACQ, unlisted registers, BAR0 INCR and FIXED bursts with strobes per 32-bit
        half, the MSI-X table with its masks after reset, entry 129 and the PBA, reset values, read back, strobes,
        read-only and unmapped offsets of windows 2, 5 and 6
      - register rules
-     - failing (known issue)
    * - ``top_enable``
      - enable, admin queue, Identify with a firmware transfer, Set Features, unknown admin opcode, delete and
        create of an I/O queue pair
      - first steps
-     - failing (known issue)
    * - ``top_io_basic``
      - Read, Write, Flush, Write Zeroes and Dataset Management by phase tag, write then read back, every entry
        check in its order
      - commands
-     - failing (known issue)
    * - ``top_queue_wrap``
      - SQ of 5 and CQ of 3 entries wrapping many times, admin ring of 4
      - queue rules
-     - failing (known issue)
    * - ``top_cq_full_late``
      - CQ of 4 entries full while its head doorbells come 3,000 cycles late, a second queue pair unblocked
      - DR-6, R2-3
-     - failing (known issue)
    * - ``top_bad_doorbell``
      - doorbells of missing queues, values not below the size, heads outside the posted range; the queues still
        work
      - doorbell errors
-     - failing (known issue)
    * - ``top_random_prp``
      - random Reads and Writes up to 150 KiB through PRP1, PRP2, lists and chained lists with nonzero offsets,
        512 B and 4 KiB formats, random latency
      - PRP, DR-2, R2-5
-     - failing (known issue)
    * - ``top_host_ooo``
      - all five commands with out-of-order and interleaved host data, random latency and backpressure on every
        channel, W after AW on BAR0, ``bus_master_en_i`` low for 600 of every 7,000 cycles
      - AXI rules
-     - failing (known issue)
    * - ``top_media_errors``
      - media codes 01h to 04h and an unknown code mapped to NVMe status, then clean traffic with no slot lost
      - media errors, R2-2
-     - failing (known issue)
    * - ``top_prp_list_error``
      - SLVERR on the PRP list entry of page 20 of 128 KiB Reads and Writes, then heavy traffic
      - DR-8
-     - failing (known issue)
    * - ``top_write_fill_slots``
      - 512 KiB Writes that need more than the write-class slots, with slow media
      - DR-3
-     - failing (known issue)
    * - ``top_qd512``
      - 512 commands in flight over 64 queues under weighted round robin
      - 512 in flight
-     - failing (known issue)
    * - ``top_sgl``
      - SGL data blocks, bit buckets on Reads and chained segments (default build)
      - SGL
-     - failing (known issue)
    * - ``top_pi``
      - 512+8 type 1 with PI straddling 4 KiB pages, PRACT 0 and 1, 4096+8 type 2, bad guard on a Write with the
        failing chunk kept from media (default build)
      - PI, DR-8
-     - failing (known issue)
    * - ``top_abort``
      - Abort of a 512 KiB Read at six points of its life through the abort registers, the Read completing with
        success or Command Abort Requested, and an Abort of a CID not in flight reporting "not aborted"
      - DR-7
-     - failing (known issue)
    * - ``top_disable``
      - CC.EN to 0 with 400 commands submitted, CSTS.RDY falling after every burst and request ends, AQA kept,
        enable again and traffic
      - CC.EN drain
-     - failing (known issue)
    * - ``top_flr``
      - FLR in mid-traffic, ``flr_done_o`` handshake, BAR0 and APB access in the first cycle after it, BAR0 and
        MSI-X table cleared, bring-up again
      - FLR
-     - failing (known issue)
    * - ``top_quiesce``
      - quiesce with traffic and an Asynchronous Event Request held by firmware, doorbells recorded while quiesced,
        resume
      - DR-9
-     - failing (known issue)
    * - ``top_reset_mid``
      - ``rst_ni`` in mid-traffic, first access after it, bring-up again
      - reset rules
-     - failing (known issue)
    * - ``top_perf_seq``
      - sequential payload target
      - targets
-     - passing
    * - ``top_perf_rand``
      - random read payload target
      - targets
-     - failing (known issue)
    * - ``top_idle_power``
      - clock-enable fall and doorbell-to-request targets
      - targets
-     - passing
    * - ``top_msix_agg``
      - aggregation threshold 8 and the aggregation time, then the function mask set for a third of the time with
        every entry still signalled after it clears
      - DR-5, DR-13
-     - failing (known issue)
    * - ``top_bank_ratio``
      - bank accesses against the payload minimum, on 512-byte blocks and, in the default build, on 512+8 blocks
        with PI
      - DR-11, DR-14
-     - failing (known issue)
    * - ``top_cover_pi``
      - Writes then Reads of 9 blocks with every PRINFO value on 512+8 namespaces of PI types 1, 2 and 3 and of
        type 0, then application and reference tag mismatches on Reads (default build)
      - PI cover points
-     - passing
    * - ``top_cover_sgl``
      - SGL data pointers in the entry that break the rules (nonzero subtype, bit bucket on a Write, a data block
        shorter than the transfer, a last segment of length 0, a segment length not a multiple of 16), each from reset
        (default build)
      - SGL errors
-     - failing (known issue)
    * - ``top_cover_sgl_reserved``
      - a Write whose entry holds an SGL descriptor of reserved type 5 (default build)
      - SGL errors
-     - failing (known issue)
    * - ``top_cover_resets``
      - ``rst_ni``, FLR and CC.EN to 0, each started in the first cycle in which the harness sees the controller
        idle, or with an SQ fetch, a data burst, a media request or a CQ write open, then traffic
      - reset cover points
-     - passing
+   * - ``top_disable_full``
+     - eight Asynchronous Event Requests held by firmware (ADM_STATE all set) and 560 Flush and Write Zeroes
+       commands fetched with host AW held off, so none completes and every tag is in use; CC.EN to 0; CSTS.RDY
+       polled back to back stays set until the drain reaches its acknowledge state with every media status and host
+       burst done; BAR0 and APB answered in the first cycle after RESET_ACK and after CSTS.RDY falls; no AR or AW
+       for 6,000 cycles after it falls; enable again and traffic
+     - 512 in flight, CC.EN drain
+   * - ``top_shutdown``
+     - normal shutdown (CC.SHN 01b) and abrupt shutdown (10b), each with 80 fetched commands in flight: SHST 01b and
+       the shutdown event, SHST held at 01b until firmware writes the shutdown complete bit (normal) or written at
+       once (abrupt), SHST 10b in CSTS and CTRL_STATUS, every command completed exactly once, then a controller
+       reset and traffic
+     - shutdown
+   * - ``top_stale_epoch``
+     - an admin tag held and a firmware slot owned, then CC.EN to 0 (first round) or an FLR (second round): both
+       epochs step by one, CPL_GO, XFER_GO and ABORT_GO with the old epoch set their stale bits, slot free,
+       allocation and beat commands with the old epoch are refused as stale, the slot reads FREE, and CPL_GO with
+       the new epoch for the released tag is refused as a bad completion
+     - epochs
+   * - ``top_quiesce_fw``
+     - four rounds of quiesce under traffic, alternately by PM_CTRL.QUIESCE and by ``pm_quiesce_req_i``, with an
+       Asynchronous Event Request held: no fetched command outstanding at the acknowledge, PM_STATUS quiesced,
+       doorbells rung while quiesced seen in PTR_SQ, no fetch and no completion while quiesced, fetching again
+       after the release
+     - DR-9, quiesce
+   * - ``top_dft_test_en``
+     - the first BAR0 AR handshake after ``rst_ni`` rises comes earlier with ``dft_test_en_i`` high than without
+       (synchronizer bypassed); traffic of all five commands with the test enable high; clock-enable requests
+       still low within 32 cycles of the last completion
+     - test enable
+   * - ``top_sq_fetch_error``
+     - SLVERR on an SQ 2 fetch in mid-traffic on three queues: halt event for SQ 2, ``fw_irq_o``, HALT bit 2, no
+       SQ 2 fetch for 20,000 cycles while SQ 1 and 3 complete, SQ head left at the first entry not fetched,
+       INFLIGHT(2) zero once its fetched commands are done; after RESUME the same slot is fetched again and every
+       command completes once
+     - fetch SLVERR
+   * - ``top_buf_slverr``
+     - with Reads and Writes running, back-end reads and writes of a firmware slot, a partial write of it, and
+       accesses past the metadata and at the top of the map answer SLVERR with zero read data; 40 partial-strobe
+       beats of random data into Read slots between their data and their status answer SLVERR and the Reads still
+       return the model's data; ERR_STATUS bit 0 and the window 3 level in FW_IRQ_STATUS; the firmware slot's
+       beat 0 unchanged
+     - buffer slave errors
+   * - ``top_delete_sq_parked``
+     - with host AW held off, two Reads of SQ 5 and 520 Flushes of SQ 1 to 4 are fetched and none completes, so
+       every tag is in use; eight more Reads of SQ 5 are fetched (INFLIGHT(5) reads 10); Delete SQ 5 is taken by
+       firmware and AW is released; the delete completes only after all ten SQ 5 commands, no SQ 5 completion or
+       data write follows it, then the queue is created again and used
+     - R2-1
+   * - ``top_arb_wrr``
+     - 4 urgent, 16 high, 12 medium and 8 low priority SQs kept full of Flushes with one entry per grant, so that
+       fetch slots are the limit: no weighted grant while an urgent SQ has waited more than 256 cycles after its
+       previous fetch's data; then, urgent queues drained, at least 2,400 grants whose class shares must each be
+       within 10% of the weight share for HPW 7, MPW 3 and LPW 1 (57.1%, 28.6% and 14.3%)
+     - WRR, urgent class
+   * - ``top_cmd_rate``
+     - command-rate target, 4 KiB Writes and 512-byte Reads and Writes
+     - targets
 
-Every top-level test except ``top_sgl``, ``top_pi`` and the ``top_cover_pi`` and ``top_cover_sgl`` tests also runs
-in the lean build as ``top_NAME_lean``.
+Every top-level test except ``top_sgl``, ``top_pi``, ``top_sgl_short``, ``top_sgl_walk_latency`` and the
+``top_cover_pi`` and ``top_cover_sgl`` tests also runs in the lean build as ``top_NAME_lean``. The random
+tests ``top_random_prp``, ``top_qd512``, ``top_sgl``, ``top_pi`` and ``top_media_errors`` also run on seeds 2 and
+3 as ``top_NAME_seed2`` and ``top_NAME_seed3`` (``top_NAME_lean_seed2`` and ``top_NAME_lean_seed3`` in the lean
+build). The harness takes its seed from ``+verilator+seed``, which the runner sets from the ``seed=`` column, and
+prints it on its first line.
 
 Cover points
 ------------
@@ -356,81 +387,6 @@ Bin                               Builds        Hit by
 ``pi.none.prchk``                 default       a Read or Write with a PRCHK bit on a namespace without PI
 ``pi.none.pract``                 default       a Read or Write with PRACT alone on a namespace without PI
 ================================  ============  ======================================================================
-
-   * - ``top_disable_full``
-     - eight Asynchronous Event Requests held by firmware (ADM_STATE all set) and 560 Flush and Write Zeroes
-       commands fetched with host AW held off, so none completes and every tag is in use; CC.EN to 0; CSTS.RDY
-       polled back to back stays set until the drain reaches its acknowledge state with every media status and host
-       burst done; BAR0 and APB answered in the first cycle after RESET_ACK and after CSTS.RDY falls; no AR or AW
-       for 6,000 cycles after it falls; enable again and traffic
-     - 512 in flight, CC.EN drain
-     - passing
-   * - ``top_shutdown``
-     - normal shutdown (CC.SHN 01b) and abrupt shutdown (10b), each with 80 fetched commands in flight: SHST 01b and
-       the shutdown event, SHST held at 01b until firmware writes the shutdown complete bit (normal) or written at
-       once (abrupt), SHST 10b in CSTS and CTRL_STATUS, every command completed exactly once, then a controller
-       reset and traffic
-     - shutdown
-     - passing
-   * - ``top_stale_epoch``
-     - an admin tag held and a firmware slot owned, then CC.EN to 0 (first round) or an FLR (second round): both
-       epochs step by one, CPL_GO, XFER_GO and ABORT_GO with the old epoch set their stale bits, slot free,
-       allocation and beat commands with the old epoch are refused as stale, the slot reads FREE, and CPL_GO with
-       the new epoch for the released tag is refused as a bad completion
-     - epochs
-     - passing
-   * - ``top_quiesce_fw``
-     - four rounds of quiesce under traffic, alternately by PM_CTRL.QUIESCE and by ``pm_quiesce_req_i``, with an
-       Asynchronous Event Request held: no fetched command outstanding at the acknowledge, PM_STATUS quiesced,
-       doorbells rung while quiesced seen in PTR_SQ, no fetch and no completion while quiesced, fetching again
-       after the release
-     - DR-9, quiesce
-     - passing
-   * - ``top_dft_test_en``
-     - the first BAR0 AR handshake after ``rst_ni`` rises comes earlier with ``dft_test_en_i`` high than without
-       (synchronizer bypassed); traffic of all five commands with the test enable high; clock-enable requests
-       still low within 32 cycles of the last completion
-     - test enable
-     - failing (known issue)
-   * - ``top_sq_fetch_error``
-     - SLVERR on an SQ 2 fetch in mid-traffic on three queues: halt event for SQ 2, ``fw_irq_o``, HALT bit 2, no
-       SQ 2 fetch for 20,000 cycles while SQ 1 and 3 complete, SQ head left at the first entry not fetched,
-       INFLIGHT(2) zero once its fetched commands are done; after RESUME the same slot is fetched again and every
-       command completes once
-     - fetch SLVERR
-     - passing
-   * - ``top_buf_slverr``
-     - with Reads and Writes running, back-end reads and writes of a firmware slot, a partial write of it, and
-       accesses past the metadata and at the top of the map answer SLVERR with zero read data; 40 partial-strobe
-       beats of random data into Read slots between their data and their status answer SLVERR and the Reads still
-       return the model's data; ERR_STATUS bit 0 and the window 3 level in FW_IRQ_STATUS; the firmware slot's
-       beat 0 unchanged
-     - buffer slave errors
-     - passing
-   * - ``top_delete_sq_parked``
-     - with host AW held off, two Reads of SQ 5 and 520 Flushes of SQ 1 to 4 are fetched and none completes, so
-       every tag is in use; eight more Reads of SQ 5 are fetched (INFLIGHT(5) reads 10); Delete SQ 5 is taken by
-       firmware and AW is released; the delete completes only after all ten SQ 5 commands, no SQ 5 completion or
-       data write follows it, then the queue is created again and used
-     - R2-1
-     - failing (known issue)
-   * - ``top_arb_wrr``
-     - 4 urgent, 16 high, 12 medium and 8 low priority SQs kept full of Flushes with one entry per grant, so that
-       fetch slots are the limit: no weighted grant while an urgent SQ has waited more than 256 cycles after its
-       previous fetch's data; then, urgent queues drained, at least 2,400 grants whose class shares must each be
-       within 10% of the weight share for HPW 7, MPW 3 and LPW 1 (57.1%, 28.6% and 14.3%)
-     - WRR, urgent class
-     - passing
-   * - ``top_cmd_rate``
-     - command-rate target, 4 KiB Writes and 512-byte Reads and Writes
-     - targets
-     - failing (known issue)
-
-Every top-level test except ``top_sgl`` and ``top_pi`` also runs in the lean build as ``top_NAME_lean``. The random
-tests ``top_random_prp``, ``top_qd512``, ``top_sgl``, ``top_pi`` and ``top_media_errors`` also run on seeds 2 and
-3 as ``top_NAME_seed2`` and ``top_NAME_seed3`` (``top_NAME_lean_seed2`` and ``top_NAME_lean_seed3`` in the lean
-build). The harness takes its seed from ``+verilator+seed``, which the runner sets from the ``seed=`` column, and
-prints it on its first line.
 
 Targets
 -------
