@@ -290,6 +290,28 @@ and the runner reports it apart.
    * - ``top_cmd_rate``
      - command-rate target, 4 KiB Writes and 512-byte Reads and Writes
      - targets
+   * - ``top_flush_two_sq``
+     - a Flush on SQ 1 left unrung while a Flush on SQ 2 completes, then six Flushes on both queues: each Flush
+       completes once, after its own media request and status
+     - Flush matching
+   * - ``top_stale_fill``
+     - media requests held, a one-chunk Write aborted while its fill waits, 490 failing entries to cycle the tags,
+       then 20 Writes: no chunk of the aborted Write reaches a later command on its tag
+     - TR-1, TR-3
+   * - ``top_cq_write_error``
+     - SLVERR on every CQ 1 write in mid-traffic: the halt event, HALT0, CQ 2 still completing, entries of SQ 1 left
+       staged, then CC.EN 1 to 0 (and FLR in a second round) drains and the block works again after enable
+     - CQ write SLVERR, drain
+   * - ``top_delete_cq_bound``
+     - Delete I/O CQ while an SQ is bound to it is refused with Invalid Queue Deletion and the SQ keeps working
+     - queue checks
+   * - ``top_cq_vector_range``
+     - Create I/O CQ with interrupt vector 129 and 255 is refused with Invalid Interrupt Vector
+     - queue checks
+   * - ``top_msix_mask``
+     - per-vector mask, function mask and MSI-X disable: a masked vector sets its PBA bit and sends nothing, and
+       sends one message when unmasked
+     - MSI-X masks, PBA
 
 Every top-level test except ``top_sgl``, ``top_pi``, ``top_sgl_short``, ``top_sgl_walk_latency`` and the
 ``top_cover_pi`` and ``top_cover_sgl`` tests also runs in the lean build as ``top_NAME_lean``. The random
