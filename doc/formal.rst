@@ -132,8 +132,9 @@ of its last use may still wait), and only for a created CQ. A CQ is
     kh_cpl_post alone with four tags, four burst entries and bursts of up to two entries. kh_cpl gives a burst
     only while the queue has room, with a free burst entry and within the 4 KiB page. AW, W and every output are
     always ready, and the host answers each burst with OKAY in the cycle after its AW and last W are in, in AW
-    order. Reset is applied only at the start. Entry fields are tied to zero. This is the part of the kh_cpl
-    drain that must finish on its own: during a drain kh_cpl grants nothing, and the bursts already given to
+    order. Reset is applied only at the start. Entry fields are tied to zero, and so is the input that returns a
+    completion dropped at intake, so the bound does not cover such returns. This is the part of the kh_cpl drain
+    that must finish on its own: during a drain kh_cpl grants nothing, and the bursts already given to
     kh_cpl_post complete with their returns. A bound of 12 cycles fails at step 16, so 20 is close to tight.
 
 ``dmawr_trk``

@@ -69,7 +69,7 @@ module fv_cpl_post
   logic irq_evt_valid;
   logic busy;
 
-  // Every consumer and the host take each transfer at once
+  // Every consumer and the host take each transfer at once, and no completion is dropped at intake
   kh_cpl_post #(
       .Cfg   (Cfg),
       .Bursts(Bursts)
@@ -118,6 +118,10 @@ module fv_cpl_post
       .irq_evt_o       (irq_evt),
       .irq_evt_valid_o (irq_evt_valid),
       .irq_evt_ready_i (1'b1),
+      .drop_valid_i    (1'b0),
+      .drop_ready_o    (),
+      .drop_tag_i      ('0),
+      .drop_sqid_i     ('0),
       .busy_o          (busy)
   );
 
