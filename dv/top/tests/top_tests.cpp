@@ -1668,6 +1668,8 @@ void test_msix_mask(Bench& b) {
   b.run(300);
   if (vector_messages(b, 1) != before1 + 1) check.fail(b.cycle, "no single message when MSI-X was enabled");
   b.irq.final_check(b.cycle, false);
+  finish(b);
+}
 
 // SGL data made of many short pieces
 enum class SglPieces { Blocks64, OddWithBuckets, Blocks1K, Mixed };
