@@ -160,7 +160,8 @@ Power and resets
 ----------------
 
 kh_pm raises a unit's clock-enable request while the unit is busy or offered a transfer, and drops it 4 cycles after
-both end. The top level masks every ready output of a gated unit with its enable, so that no transfer is accepted on
+both end. A cancel is a per-tag level, not a transfer, so kh_media is also woken while a cancelled command waits for
+its media phase, because it reads the cancel bits only while its clock runs. The top level masks every ready output of a gated unit with its enable, so that no transfer is accepted on
 an edge the unit does not receive. A controller reset or FLR drains every issued transfer, waits for firmware's
 acknowledge and then clears the units with a one-cycle synchronous clear.
 

@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
 the plan. They worked concrete cases through it (operations meeting on the same state, full queues, errors and resets
 in mid-operation) and recomputed its budgets. A second review of the plan added the cases R2-1 to R2-5. The cases
 L-1 and L-2 were found later by reasoning, and their fix changed the kh_dmard drain. That change was reviewed from
-its design note in the same way, which added DR2-1 to DR2-4. Each row gives
+its design note in the same way, which added DR2-1 to DR2-4. The case T-1 was found by a top-level test, and its
+fix added a wake source to the clock gating rule. Each row gives
 the failing case, its severity, the fix now in the design, and the test or run that covers it. A test that fails
 today is listed in doc/known_issues.rst, and the row then stands on its unit test alone.
 
@@ -217,3 +218,12 @@ today is listed in doc/known_issues.rst, and the row then stands on its unit tes
        its walker queue later. A walker that has sent nothing would need a new tracker, so it waits. Only the
        channel toward the host keeps the per-walker flag.
      - ``ptrwalk`` (end marks inside a chunk of another walker)
+   * - T-1
+     - A 4 KiB Write whose entry holds an SGL descriptor of type 5 opens a context in kh_media, which then has no
+       work and stops its clock. The walker reports SGL Descriptor Type Invalid and kh_cmdctx sets the cancel bit,
+       but kh_media reads cancel bits only with a scan on its gated clock, so it never sees it and the Write never
+       completes. The next command wakes kh_media with the stale cancel in hand.
+     - high
+     - kh_cmdctx raises ``media_cancel_o`` while a cancelled command waits for its media phase, and the top level
+       wakes kh_media with it. kh_nvme asserts that every kh_media context sees its cancel within 16 cycles.
+     - ``cmdctx`` (abort of a held command), ``top_cover_sgl``, ``top_cover_sgl_reserved``

@@ -25,19 +25,6 @@ top_host_ooo_lean            The same Flush fault in the lean build (SQ 2 CID 82
 top_perf_seq                 128 KiB sequential Reads carry payload on 85.1% of host
                              data-bus cycles, against 90%. Writes reach 91.8%.
 top_perf_seq_lean            85.1% for Reads and 85.1% for Writes, against 90%.
-top_cover_sgl                Every Write whose entry holds a refused SGL descriptor
-                             never completes (150,000 cycles each): a data block with
-                             a nonzero subtype, a bit bucket, a data block shorter
-                             than the transfer and a last segment of length 0, where
-                             0h/11h, 0h/0Fh and 0h/0Dh are specified. Each case starts
-                             from reset. The Read with a segment length that is not a
-                             multiple of 16 completes as specified.
-top_cover_sgl_reserved       A Write whose entry holds an SGL descriptor of the
-                             reserved type 5 never completes (600,000 cycles). When
-                             the next command follows without a reset, the kh_nvme
-                             assertion that a busy unit keeps its clock fails for
-                             kh_media (unit 7), and the run stops without a coverage
-                             file.
 ===========================  ==========================================================
 
 Missed targets
@@ -72,9 +59,11 @@ Missed targets
    * - Cover point ``error.internal`` in the default build
      - Never hit. No completion with Internal Error was seen; the unknown media code of top_media_errors does not produce it in these runs.
    * - Cover point ``error.sgl_length`` in the default build
-     - Never hit. The only test that asks for it, top_cover_sgl, hangs on that case (a known failing test).
+     - Never hit in the last ``make coverage`` run, in which top_cover_sgl hung on that case. The test now passes,
+       but coverage has not been measured again.
    * - Cover point ``error.sgl_type`` in the default build
-     - Never hit. The tests that ask for it, top_cover_sgl and top_cover_sgl_reserved, hang on those cases (known failing tests).
+     - Never hit in the last ``make coverage`` run, in which top_cover_sgl and top_cover_sgl_reserved hung on those
+       cases. Both tests now pass, but coverage has not been measured again.
    * - Cover point ``error.fetch_slverr`` in the default build
      - Never hit. No test answers an SQ fetch with SLVERR (the queue halt is not tested at the top level).
    * - Cover point ``error.data_read_slverr`` in the default build

@@ -361,6 +361,7 @@ module kh_nvme
   logic media_job_valid;
   logic media_job_ready;
   logic [NumT-1:0] cancel;
+  logic media_cancel;
 
   // Events into kh_cmdctx
   kh_evt_t [NumEvtSrc-1:0] evt;
@@ -644,6 +645,7 @@ module kh_nvme
       .tag_ret_valid_i   (tag_ret_valid),
       .tag_ret_ready_o (tag_ret_ready_raw),
       .cancel_o          (cancel),
+      .media_cancel_o    (media_cancel),
       .pi_idle_i         (!unit_busy[UnitPi]),
       .buf_idle_i        (!unit_busy[UnitBuf]),
       .fill_idle_i       (media_fill_idle),
@@ -1030,7 +1032,7 @@ module kh_nvme
       bs_req.w_valid | bs_req.ar_valid | win_req[ApbWinBuf].valid;
   assign unit_wake[UnitPi] = dmard_beat_valid | p1_beat_valid;
   assign unit_wake[UnitMedia] = media_job_valid | walker_bind_valid | slot_fill_valid |
-      slot_rsp_valid | s_msts_tvalid_i | win_req[ApbWinMedia].valid;
+      slot_rsp_valid | s_msts_tvalid_i | win_req[ApbWinMedia].valid | media_cancel;
   assign unit_wake[UnitCpl] = cq_db | cq_cfg_valid | cpl_req_valid | win_req[ApbWinCpl].valid;
   assign unit_wake[UnitIrq] = irq_evt_valid | (tb_tick & irq_timer_run) | msix_tbl_req.valid |
       win_req[ApbWinIrq].valid;
@@ -1061,6 +1063,24 @@ module kh_nvme
       (32'(p0_hdr.tag) >= Cfg.admin_tags) |->
       !u_cmdctx.u_tags.io_free_q[32'(p0_hdr.tag)-Cfg.admin_tags])
   else $error("port 0 chunk of tag %0d while the tag is free", p0_hdr.tag);
+
+  // kh_media sees the cancel of each of its commands within a bound, whatever its clock did
+  localparam int unsigned MediaCancelBound = 16;
+  localparam int unsigned MediaContexts = 32;
+
+  initial assert ($bits(u_media.u_ctx.valid_q) == MediaContexts);
+
+  for (genvar c = 0; c < MediaContexts; c++) begin : g_media_cancel_asrt
+    logic seen;
+    logic pending;
+
+    assign seen = u_media.u_ctx.cxl_q[c];
+    assign pending = u_media.u_ctx.valid_q[c] && cancel[u_media.u_ctx.tag_q[c]];
+
+    assert property (@(posedge clk_i) disable iff (!rst_n || unit_clr)
+      pending && !seen |-> ##[1:MediaCancelBound] seen || !pending)
+    else $error("kh_media context %0d missed the cancel of tag %0d", c, u_media.u_ctx.tag_q[c]);
+  end
 `endif
 
 endmodule

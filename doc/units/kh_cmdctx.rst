@@ -248,6 +248,12 @@ the error RAM, and sends ``cpl_req_o`` with the first error or success. The
 CID entry is freed as the completion is queued. ``cancel_o[tag]`` is a
 registered level that is cleared when the tag's next command commits.
 
+``media_cancel_o`` is high while any I/O command in flight is cancelled and
+its media phase is not yet done. It is registered from the per-tag flops, so
+it follows them by one cycle. The top level adds it to the wake of kh_media,
+which reads the cancel bits of its contexts only while its clock runs (see
+Cancel drain in kh_media).
+
 For an admin tag, EvHostDone ends a firmware transfer and EvError sets the
 cancel bit and records the transfer's first error.
 

@@ -148,6 +148,15 @@ The READY slots of a cancelled Read are freed, and each MEDIA slot is freed
 when its status returns. The done event follows when every request that was
 sent has its status.
 
+The cancel bits of the contexts are read by a scan that runs on the unit's
+gated clock. A Write that is waiting for its fills gives kh_media no work, so
+a cancel of that Write alone would never be seen. A Write whose data pointer
+is refused before its first chunk is handed over is that case, and without a
+wake it would never complete. kh_cmdctx therefore raises ``media_cancel_o`` while a cancelled
+command waits for its media phase, and the top level wakes kh_media with it.
+kh_nvme asserts that every context with a cancelled tag sets its cancel flag
+within 16 cycles.
+
 A fill can still arrive after the done event of a cancelled Write or DSM,
 because chunk ends of the command can be in kh_pi or kh_buf when kh_media
 reports done. Such a fill is freed like any fill of a cancelled tag, because

@@ -44,6 +44,7 @@ module kh_cmdctx
     output logic     tag_ret_ready_o,
 
     output logic [Cfg.num_tags-1:0] cancel_o,
+    output logic                    media_cancel_o,
 
     // Host-to-buffer path seen empty, stage by stage
     input logic pi_idle_i,
@@ -437,6 +438,7 @@ module kh_cmdctx
       .c0_valid_o     (wsrc_valid[1]),
       .c0_ready_i     (wsrc_ready[1]),
       .cancel_o       (cancel_o),
+      .media_cancel_o (media_cancel_o),
       .dirty_o        (dirty),
       .dirty_tag_o    (dirty_tag),
       .ab_commit_i    (ab_commit),

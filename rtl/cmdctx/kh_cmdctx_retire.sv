@@ -35,6 +35,7 @@ module kh_cmdctx_retire
     input  logic         c0_ready_i,
 
     output logic [Cfg.num_tags-1:0] cancel_o,
+    output logic                    media_cancel_o,
 
     // Cancelled Write or DSM retired
     output logic            dirty_o,
@@ -478,6 +479,23 @@ module kh_cmdctx_retire
 
   assign cancel_o    = cancel_q;
   assign xfer_busy_o = xbusy_q;
+
+  // Flag cancelled commands that still wait for their media phase
+  // kh_media reads the cancel bits with a scan that runs only on its own clock, and a
+  // Write that has handed it no chunk leaves it with no work, so this level wakes it.
+  logic media_cancel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      media_cancel_q <= 1'b0;
+    end else if (clr_i) begin
+      media_cancel_q <= 1'b0;
+    end else begin
+      media_cancel_q <= |(cancel_q & inflight_q & ~media_done_q);
+    end
+  end
+
+  assign media_cancel_o = media_cancel_q;
 
   // Report the end of a firmware transfer
   assign xd_valid_o  = ev_valid_q && ev_xd_push;

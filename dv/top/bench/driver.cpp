@@ -456,6 +456,12 @@ void Driver::check_completion(uint64_t cycle, const Completion& c, Pending& p) {
   if (p.expect.entry_failure && c.status == p.expect.status && !c.dnr)
     check.fail(cycle, format("SQ %u CID %u: entry check failure without DNR", p.sqid, p.command.cid));
   if (c.status.ok() && c.dnr) check.fail(cycle, format("SQ %u CID %u: DNR on success", p.sqid, p.command.cid));
+
+  // Check that a refused data pointer is not retried
+  const bool pointer_error = c.status == st::PrpOffsetInvalid || c.status == st::SglSegmentInvalid ||
+                             c.status == st::SglLengthInvalid || c.status == st::SglTypeInvalid;
+  if (pointer_error && !c.dnr)
+    check.fail(cycle, format("SQ %u CID %u: status %s without DNR", p.sqid, p.command.cid, c.status.text().c_str()));
   if (p.expect.entry_failure && p.tag >= 0)
     check.fail(cycle, format("SQ %u CID %u: media request for an entry that failed its checks", p.sqid,
                              p.command.cid));

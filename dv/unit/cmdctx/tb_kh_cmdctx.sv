@@ -73,6 +73,7 @@ module tb_kh_cmdctx;
   logic                          tag_ret_valid_i;
   logic                          tag_ret_ready_o;
   logic          [  NumTags-1:0] cancel_o;
+  logic                          media_cancel_o;
   kh_rb_req_t                    rb_req_i;
   kh_rb_rsp_t                    rb_rsp_o;
   logic                          irq_o;
@@ -107,6 +108,7 @@ module tb_kh_cmdctx;
       .tag_ret_valid_i  (tag_ret_valid_i),
       .tag_ret_ready_o  (tag_ret_ready_o),
       .cancel_o         (cancel_o),
+      .media_cancel_o   (media_cancel_o),
       .pi_idle_i        (pi_idle_i),
       .buf_idle_i       (buf_idle_i),
       .fill_idle_i      (fill_idle_i),
@@ -1980,8 +1982,11 @@ module tb_kh_cmdctx;
     abort_cmd(c);
     if (c.abort_reason != 0) fail("abort of a live command missed");
     if (!cancel_o[c.tag]) fail("cancel not set by an abort");
+    wait_cycles(2);
+    if (!media_cancel_o) fail("media_cancel_o low while an aborted command waits for its media phase");
     c.hold = 1'b0;
     wait_idle();
+    if (media_cancel_o) fail("media_cancel_o high with no command in flight");
 
     $display("abort: miss");
     fw_abort(11, 16'hbeef, reason, tag);
