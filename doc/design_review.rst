@@ -7,7 +7,8 @@ in mid-operation) and recomputed its budgets. A second review of the plan added 
 L-1 and L-2 were found later by reasoning, and their fix changed the kh_dmard drain. Three later changes were
 reviewed from their design notes in the same way, by a reviewer who had only the requirements, the plan and the
 note: the kh_dmard drain (DR2-1 to DR2-7), the fence that holds the tag of a cancelled Write (TR-1 to TR-5), and the
-timing changes of kh_buf and kh_regs (TM-1 to TM-5). Each row gives the failing case, its severity, the fix now in
+timing changes of kh_buf and kh_regs (TM-1 to TM-5). The case T-1 was found by a top-level test, and its fix added
+a wake source to the clock gating rule. Each row gives the failing case, its severity, the fix now in
 the design, and the test or run that covers it. A test that fails today is listed in doc/known_issues.rst, and the
 row then stands on its unit test alone.
 
@@ -295,3 +296,13 @@ row then stands on its unit test alone.
      - None needed: kh_media's cancel drain frees only window entries still in the READY state, and an entry
        leaves that state when its chunk is delivered to the walker, before any chunk read of it can be issued.
      - ``buf``, ``media``
+
+   * - T-1
+     - A 4 KiB Write whose entry holds an SGL descriptor of type 5 opens a context in kh_media, which then has no
+       work and stops its clock. The walker reports SGL Descriptor Type Invalid and kh_cmdctx sets the cancel bit,
+       but kh_media reads cancel bits only with a scan on its gated clock, so it never sees it and the Write never
+       completes. The next command wakes kh_media with the stale cancel in hand.
+     - high
+     - kh_cmdctx raises ``media_cancel_o`` while a cancelled command waits for its media phase, and the top level
+       wakes kh_media with it. kh_nvme asserts that every kh_media context sees its cancel within 16 cycles.
+     - ``cmdctx`` (abort of a held command), ``top_cover_sgl``, ``top_cover_sgl_reserved``

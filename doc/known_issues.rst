@@ -12,19 +12,6 @@ Failing tests
 ===========================  ==========================================================
 Test                         Reason
 ===========================  ==========================================================
-top_cover_sgl                Every Write whose entry holds a refused SGL descriptor
-                             never completes (150,000 cycles each): a data block with
-                             a nonzero subtype, a bit bucket, a data block shorter
-                             than the transfer and a last segment of length 0, where
-                             0h/11h, 0h/0Fh and 0h/0Dh are specified. Each case starts
-                             from reset. The Read with a segment length that is not a
-                             multiple of 16 completes as specified.
-top_cover_sgl_reserved       A Write whose entry holds an SGL descriptor of the
-                             reserved type 5 never completes (600,000 cycles). When
-                             the next command follows without a reset, the kh_nvme
-                             assertion that a busy unit keeps its clock fails for
-                             kh_media (unit 7), and the run stops without a coverage
-                             file.
 top_cmd_rate                 4 KiB Writes complete one command per 132.0 host R cycles
                              not held back, against one per 128. The R channel is
                              busy on 98.8% of those cycles, because each command
@@ -70,9 +57,10 @@ Missed targets
      - Not hit in the last measured run. The unknown media code of top_media_errors did not produce an Internal
        Error completion.
    * - Cover point ``error.sgl_length`` in the default build
-     - Not hit. The only test that asks for it, top_cover_sgl, hangs on that case (a known failing test).
+     - Not hit in the last measured run, in which top_cover_sgl still hung on that case. The test now passes.
    * - Cover point ``error.sgl_type`` in the default build
-     - Not hit. The tests that ask for it, top_cover_sgl and top_cover_sgl_reserved, hang on those cases.
+     - Not hit in the last measured run, in which top_cover_sgl and top_cover_sgl_reserved still hung. Both now
+       pass.
    * - Cover point ``error.fetch_slverr`` in the default build
      - Not hit in the last measured run, which came before ``top_sq_fetch_error`` was added.
    * - Cover point ``error.data_read_slverr`` in the default build
