@@ -655,8 +655,9 @@ module kh_cpl_post
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // Count the cycles since the last burst in which nothing waited on a
-  // neighbour: no refused AW, W or output, and no burst waiting for its B
+  // Count the cycles since the last burst or dropped completion in which
+  // nothing waited on a neighbour: no refused AW, W or output, and no burst
+  // waiting for its B
   localparam int unsigned DrainBound = 20;
 
   logic drain_stall;
@@ -669,7 +670,7 @@ module kh_cpl_post
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drain_quiet_q <= '0;
-    end else if (clr_i || desc_valid_i) begin
+    end else if (clr_i || desc_valid_i || drop_valid_i) begin
       drain_quiet_q <= '0;
     end else if (!drain_stall && drain_quiet_q != '1) begin
       drain_quiet_q <= drain_quiet_q + 1'b1;

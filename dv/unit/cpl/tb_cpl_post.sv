@@ -94,6 +94,10 @@ module tb_cpl_post;
       .irq_evt_o       (irq_evt),
       .irq_evt_valid_o (irq_evt_valid),
       .irq_evt_ready_i (irq_evt_ready),
+      .drop_valid_i    (1'b0),
+      .drop_ready_o    (),
+      .drop_tag_i      ('0),
+      .drop_sqid_i     ('0),
       .busy_o          (busy)
   );
 
