@@ -946,6 +946,39 @@ void test_prp_list_error(Bench& b) {
   finish(b);
 }
 
+// SLVERR on a data read of a Write and on a data write of a Read, in mid-transfer
+void test_data_errors(Bench& b) {
+  Setup s;
+  if (!bring_up(b, s)) return;
+  b.phase("SLVERR on data reads of Writes and data writes of Reads");
+  for (int i = 0; i < 16 && b.ok(); ++i) {
+    Pending p;
+    const bool is_read = i & 1;
+    p.command.opcode = is_read ? OpRead : OpWrite;
+    p.command.nsid = 1;
+    p.command.slba = 64 * i;
+    p.command.nlb = 63;  // 32 KiB
+    p.command.cid = b.driver.next_cid();
+    b.driver.build_pointer(p, b.model.stream_bytes(p.command), i & 2 ? PtrMode::PrpChain : PtrMode::PrpOffset,
+                           is_read);
+    if (!is_read) b.driver.fill_write_stream(p);
+    // Fault 32 bytes in the middle of the transfer
+    const Walk walk = walk_prp(b.host, p.command.dptr1, p.command.dptr2, b.model.stream_bytes(p.command));
+    const Segment& middle = walk.segments.at(walk.segments.size() / 2);
+    b.host.errors.push_back({middle.address, 32, !is_read, is_read});
+    b.driver.submit(1, std::move(p));
+    b.run_until([&] { return b.driver.outstanding() == 0; }, 400000, "faulted command");
+    b.host.errors.clear();
+  }
+  b.phase("clean traffic afterwards, no slot, tag or walker lost");
+  Traffic t;
+  t.commands = 200;
+  t.depth = 32;
+  t.max_blocks = 256;
+  run_traffic(b, t);
+  finish(b);
+}
+
 void test_write_fill_slots(Bench& b) {
   Setup s;
   s.queues = {{1, 64, 64, 1, 2}, {2, 64, 64, 2, 2}};
@@ -1967,6 +2000,7 @@ const TopTest tests[] = {
     {"stale_fill", test_stale_fill},
     {"media_errors", test_media_errors},
     {"prp_list_error", test_prp_list_error},
+    {"data_errors", test_data_errors},
     {"write_fill_slots", test_write_fill_slots},
     {"qd512", test_qd512},
     {"sgl", test_sgl},
