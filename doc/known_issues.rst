@@ -64,9 +64,9 @@ Missed targets
    * - Cover point ``error.fetch_slverr`` in the default build
      - Not hit in the last measured run, which came before ``top_sq_fetch_error`` was added.
    * - Cover point ``error.data_read_slverr`` in the default build
-     - Not hit. No top-level test injects SLVERR on a data read.
+     - Not hit in the last measured run, which came before ``top_data_errors`` was added.
    * - Cover point ``error.data_write_slverr`` in the default build
-     - Not hit. No top-level test injects SLVERR on a data write.
+     - Not hit in the last measured run, which came before ``top_data_errors`` was added.
    * - Cover point ``error.cq_write_slverr`` in the default build
      - Not hit in the last measured run, which came before ``top_cq_write_error`` was added.
    * - Cover point ``cpl.merge_5`` in the default build
@@ -82,9 +82,9 @@ Missed targets
    * - Cover point ``error.fetch_slverr`` in the lean build
      - Not hit in the last measured run, as in the default build.
    * - Cover point ``error.data_read_slverr`` in the lean build
-     - Not hit, as in the default build.
+     - Not hit in the last measured run, which came before ``top_data_errors`` was added.
    * - Cover point ``error.data_write_slverr`` in the lean build
-     - Not hit, as in the default build.
+     - Not hit in the last measured run, which came before ``top_data_errors`` was added.
    * - Cover point ``error.cq_write_slverr`` in the lean build
      - Not hit in the last measured run, as in the default build.
    * - Cover point ``cpl.merge_5`` in the lean build

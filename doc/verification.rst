@@ -290,6 +290,11 @@ and the runner reports it apart.
    * - ``top_cmd_rate``
      - command-rate target, 4 KiB Writes and 512-byte Reads and Writes
      - targets
+   * - ``top_data_errors``
+     - SLVERR on 32 bytes in the middle of the data of 16 commands of 32 KiB, on the host reads of Writes and the
+       host writes of Reads, with PRP offsets and chained lists: each completes with Data Transfer Error, then 200
+       clean commands
+     - data SLVERR
    * - ``top_flush_two_sq``
      - a Flush on SQ 1 left unrung while a Flush on SQ 2 completes, then six Flushes on both queues: each Flush
        completes once, after its own media request and status
