@@ -40,10 +40,11 @@ module fv_buf_alloc
     input logic [NumClients-1:0][      3:0] op_code_i,
     input logic [NumClients-1:0][SlotW-1:0] op_slot_i,
     input logic [NumClients-1:0][ TagW-1:0] op_tag_i,
-    input logic [NumClients-1:0]            op_flag_i
+    input logic [NumClients-1:0]            op_flag_i,
+    input logic                             claim_i,
+    input logic [      TagW-1:0]            claim_tag_i
 );
 
-  localparam logic [3:0] OpAllocWr = 4'd0;
   localparam logic [3:0] OpAllocRd = 4'd1;
   localparam logic [3:0] OpAllocFw = 4'd2;
   localparam logic [2:0] SlotFreeSt = 3'd0;
@@ -60,6 +61,8 @@ module fv_buf_alloc
   logic [ClassCntW-1:0] fw_count;
   logic [Slots-1:0] be_write_ok;
   logic [Slots-1:0] be_read_ok;
+  logic resv_valid;
+  logic [SlotW-1:0] resv_slot;
 
   kh_buf_alloc #(
       .Cfg       (Cfg),
@@ -76,6 +79,10 @@ module fv_buf_alloc
       .op_flag_i    (op_flag_i),
       .op_ok_o      (op_ok),
       .op_slot_o    (op_slot),
+      .resv_valid_o (resv_valid),
+      .resv_slot_o  (resv_slot),
+      .claim_i      (claim_i),
+      .claim_tag_i  (claim_tag_i),
       .be_write_ok_o(be_write_ok),
       .be_read_ok_o (be_read_ok),
       .state_o      (state),
@@ -105,6 +112,11 @@ module fv_buf_alloc
     if (op_valid_i[ClientMediaAlloc]) assume (op_code_i[ClientMediaAlloc] == OpAllocRd);
   end
 
+  // Port 0 claims only the slot held for it, and not during a clear
+  always_comb begin
+    if (claim_i) assume (resv_valid && !clr_i);
+  end
+
   // Decode the granted operation at the ports
   logic [TagW-1:0] gnt_tag;
   logic [3:0] gnt_code;
@@ -122,14 +134,17 @@ module fv_buf_alloc
   end
 
   assign alloc = (|(op_ready & op_valid_i)) && op_ok &&
-      (gnt_code == OpAllocWr || gnt_code == OpAllocRd || gnt_code == OpAllocFw);
+      (gnt_code == OpAllocRd || gnt_code == OpAllocFw);
 
-  // Record the owner of each slot at its allocation
+  // Record the owner of each slot at its allocation or claim
   logic [Slots-1:0][TagW-1:0] owner_q;
 
   always_ff @(posedge clk_i) begin
     if (alloc) begin
       owner_q[op_slot] <= gnt_tag;
+    end
+    if (claim_i) begin
+      owner_q[resv_slot] <= claim_tag_i;
     end
   end
 
@@ -159,16 +174,24 @@ module fv_buf_alloc
 
   always_comb begin
     if (rst_ni) begin
-      // Allocate only a free slot
-      alloc_free : assert (!alloc || (32'(op_slot) < Slots && state[op_slot] == SlotFreeSt));
+      // Allocate only a free slot that is not held for port 0
+      alloc_free :
+      assert (!alloc || (32'(op_slot) < Slots && state[op_slot] == SlotFreeSt &&
+                                        !(resv_valid && op_slot == resv_slot)));
+
+      // The held slot is a real slot that no command owns
+      resv_free :
+      assert (!resv_valid || (32'(resv_slot) < Slots && state[resv_slot] == SlotFreeSt));
 
       // A held slot keeps the owner it was allocated to
       owner_held : assert (&owner_kept);
 
-      // Class counts match the held slots and stay under the caps
+      // Class counts match the owned slots and stay under the caps, the slot
+      // held for port 0 included in the write cap
       class_count :
       assert (rd_count == held_rd && wr_count == held_wr && fw_count == held_fw &&
-                            32'(rd_count) <= Cfg.rd_slot_cap && 32'(wr_count) <= Cfg.wr_slot_cap &&
+                            32'(rd_count) <= Cfg.rd_slot_cap &&
+                            32'(wr_count) + 32'(resv_valid) <= Cfg.wr_slot_cap &&
                             32'(fw_count) <= Cfg.fw_slot_cap);
     end
   end

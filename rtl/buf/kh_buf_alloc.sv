@@ -408,15 +408,25 @@ module kh_buf_alloc
         owner_q[s]
     ));
   end
+
+  // The slot held for port 0 stays FREE and is never allocated
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    resv_valid_q |-> state_q[resv_slot_q] == SlotFreeSt);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    do_alloc |-> !(resv_valid_q && cand_q == resv_slot_q));
 `endif
 
 `ifdef FORMAL
   // Sum the free slots and map the free states
   logic [ClassCntW-1:0] formal_free_count;
   logic [Slots-1:0] formal_free_map;
+  logic [Slots-1:0] formal_resv_map;
+  logic [Slots-1:0] formal_class_ok;
 
   for (genvar s = 0; s < Slots; s++) begin : g_formal_map
     assign formal_free_map[s] = (state_q[s] == SlotFreeSt);
+    assign formal_resv_map[s] = resv_valid_q && (resv_slot_q == SlotW'(s));
+    assign formal_class_ok[s] = (class_q[s] != 2'd3);
   end
 
   always_comb begin
@@ -426,14 +436,17 @@ module kh_buf_alloc
     end
   end
 
-  // Keep the free map and the class counts in step with the states
+  // Keep the free map, the held slot and the class counts in step with the states
   always_comb begin
     if (rst_ni) begin
-      free_map : assert (free_q == formal_free_map);
+      free_map :
+      assert ((free_q | formal_resv_map) == formal_free_map && (free_q & formal_resv_map) == '0);
       slot_sum :
-      assert (32'(rd_count_q) + 32'(wr_count_q) + 32'(fw_count_q) +
+      assert (32'(rd_count_q) + 32'(wr_count_q) + 32'(fw_count_q) + 32'(resv_valid_q) +
                          32'(formal_free_count) == Slots);
       cand_range : assert (32'(cand_q) < Slots);
+      resv_range : assert (32'(resv_slot_q) < Slots);
+      class_range : assert (&formal_class_ok);
     end
   end
 `endif
