@@ -30,15 +30,21 @@ module fv_cmdctx_tags
         sgl_en: 1'b0
     },
     localparam int unsigned NumTags = Cfg.num_tags,
-    localparam int unsigned AdmTags = Cfg.admin_tags
+    localparam int unsigned AdmTags = Cfg.admin_tags,
+    localparam int unsigned IoTags = NumTags - AdmTags
 ) (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input logic        clr_i,
-    input logic        io_take_i,
-    input logic        adm_take_i,
-    input kh_tag_ret_t tag_ret_i,
-    input logic        tag_ret_valid_i
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic                   clr_i,
+    input logic                   io_take_i,
+    input logic                   adm_take_i,
+    input kh_tag_ret_t            tag_ret_i,
+    input logic                   tag_ret_valid_i,
+    input logic                   dirty_i,
+    input logic        [TagW-1:0] dirty_tag_i,
+    input logic                   pi_idle_i,
+    input logic                   buf_idle_i,
+    input logic                   fill_idle_i
 );
 
   logic            io_valid;
@@ -46,6 +52,7 @@ module fv_cmdctx_tags
   logic            adm_valid;
   logic [TagW-1:0] adm_tag;
   logic            tag_ret_ready;
+  logic            fence_busy;
 
   kh_cmdctx_tags #(
       .Cfg(Cfg)
@@ -61,7 +68,13 @@ module fv_cmdctx_tags
       .adm_take_i     (adm_take_i),
       .tag_ret_i      (tag_ret_i),
       .tag_ret_valid_i(tag_ret_valid_i),
-      .tag_ret_ready_o(tag_ret_ready)
+      .tag_ret_ready_o(tag_ret_ready),
+      .dirty_i        (dirty_i),
+      .dirty_tag_i    (dirty_tag_i),
+      .pi_idle_i      (pi_idle_i),
+      .buf_idle_i     (buf_idle_i),
+      .fill_idle_i    (fill_idle_i),
+      .fence_busy_o   (fence_busy)
   );
 
   logic init_q = 1'b1;
@@ -77,27 +90,37 @@ module fv_cmdctx_tags
 
   // Tags are taken only while offered, and the clear stops every taker.
   // Only a tag that is out comes back, which the kh_cpl proof shows for its
-  // returns.
+  // returns. The retire stage marks a cancelled Write's tag while the command
+  // holds it, and before kh_cpl can return it.
   always_comb begin
     if (init_q) assume (!rst_ni);
     if (io_take_i) assume (io_valid && !clr_i);
     if (adm_take_i) assume (adm_valid && !clr_i);
     if (tag_ret_valid_i) assume (32'(tag_ret_i.tag) < NumTags && out_q[tag_ret_i.tag]);
+    if (dirty_i) begin
+      assume (32'(dirty_tag_i) >= AdmTags && 32'(dirty_tag_i) < NumTags && out_q[dirty_tag_i]);
+      assume (!clr_i && !(tag_ret_valid_i && tag_ret_i.tag == dirty_tag_i));
+    end
   end
 
   assign io_take = io_take_i && io_valid;
   assign adm_take = adm_take_i && adm_valid;
   assign ret = tag_ret_valid_i && tag_ret_ready;
 
-  // Track the tags held by commands
+  // Track the tags held by commands and the marks of cancelled Writes
+  logic [NumTags-1:0] mark_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_q <= '0;
+      out_q  <= '0;
+      mark_q <= '0;
     end else if (clr_i) begin
-      out_q <= '0;
+      out_q  <= '0;
+      mark_q <= '0;
     end else begin
       if (ret) begin
-        out_q[tag_ret_i.tag] <= 1'b0;
+        out_q[tag_ret_i.tag]  <= 1'b0;
+        mark_q[tag_ret_i.tag] <= 1'b0;
       end
       if (io_take) begin
         out_q[io_tag] <= 1'b1;
@@ -105,16 +128,74 @@ module fv_cmdctx_tags
       if (adm_take) begin
         out_q[adm_tag] <= 1'b1;
       end
+      if (dirty_i) begin
+        mark_q[dirty_tag_i] <= 1'b1;
+      end
     end
   end
 
-  // Count the cycles in which a kind has a tag at home but offers none
+  // Follow each marked tag from its return through pi, buffer and fill idle,
+  // each seen in a cycle at or after the one before
+  localparam logic [1:0] StepNone = 2'd0;
+  localparam logic [1:0] StepPi = 2'd1;
+  localparam logic [1:0] StepBuf = 2'd2;
+  localparam logic [1:0] StepFill = 2'd3;
+
+  logic [NumTags-1:0][1:0] step_q;
+  logic [NumTags-1:0][1:0] step_d;
+  logic [NumTags-1:0] model_fenced;
+
+  always_comb begin
+    for (int t = 0; t < NumTags; t++) begin
+      step_d[t] = step_q[t];
+      if (step_d[t] == StepPi && pi_idle_i) step_d[t] = StepBuf;
+      if (step_d[t] == StepBuf && buf_idle_i) step_d[t] = StepFill;
+      if (step_d[t] == StepFill && fill_idle_i) step_d[t] = StepNone;
+      if (ret && 32'(tag_ret_i.tag) == t && mark_q[t]) step_d[t] = StepPi;
+      model_fenced[t] = (step_q[t] != StepNone);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= '0;
+    end else if (clr_i) begin
+      step_q <= '0;
+    end else begin
+      step_q <= step_d;
+    end
+  end
+
+  // Place every tag in the pool's free, offered and fence vectors
+  logic [NumTags-1:0] free_all;
+  logic [NumTags-1:0] offered;
+  logic [NumTags-1:0] fence_pi;
+  logic [NumTags-1:0] fence_buf;
+  logic [NumTags-1:0] fence_fill;
+  logic [NumTags-1:0] fenced;
+  logic [NumTags-1:0] placed_once;
+
+  assign free_all = {u_dut.io_free_q, u_dut.adm_free_q};
+  assign fence_pi = {u_dut.fence_pi_q, AdmTags'(0)};
+  assign fence_buf = {u_dut.fence_buf_q, AdmTags'(0)};
+  assign fence_fill = {u_dut.fence_fill_q, AdmTags'(0)};
+  assign fenced = fence_pi | fence_buf | fence_fill;
+
+  always_comb begin
+    for (int t = 0; t < NumTags; t++) begin
+      offered[t] = (io_valid && 32'(io_tag) == t) || (adm_valid && 32'(adm_tag) == t);
+      placed_once[t] = (3'(free_all[t]) + 3'(offered[t]) + 3'(fence_pi[t]) + 3'(fence_buf[t]) +
+                        3'(fence_fill[t]) + 3'(out_q[t])) == 3'd1;
+    end
+  end
+
+  // Count the cycles in which a kind has a tag neither held nor fenced but offers none
   logic [2:0] io_wait_q;
   logic [2:0] adm_wait_q;
   logic io_home;
   logic adm_home;
 
-  assign io_home  = ~&out_q[NumTags-1:AdmTags];
+  assign io_home  = |(~out_q[NumTags-1:AdmTags] & ~fenced[NumTags-1:AdmTags]);
   assign adm_home = ~&out_q[AdmTags-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -127,17 +208,52 @@ module fv_cmdctx_tags
     end
   end
 
-  always_comb begin
-    if (rst_ni) begin
-      // An offered tag is of its kind and held by no command
-      offer_free :
-      assert ((!io_valid || (32'(io_tag) >= AdmTags && 32'(io_tag) < NumTags &&
-                                          !out_q[io_tag])) &&
-                           (!adm_valid || (32'(adm_tag) < AdmTags && !out_q[adm_tag])));
+  // Count the cycles each tag stays fenced while the whole path is idle
+  logic path_idle;
+  logic [NumTags-1:0][2:0] fence_wait_q;
+  logic [NumTags-1:0] fence_short;
 
-      // A tag that no command holds is offered after at most one idle cycle
-      offer_bound : assert (io_wait_q <= 3'd1 && adm_wait_q <= 3'd1);
+  assign path_idle = pi_idle_i && buf_idle_i && fill_idle_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_wait_q <= '0;
+    end else begin
+      for (int t = 0; t < NumTags; t++) begin
+        fence_wait_q[t] <= (fenced[t] && path_idle && !clr_i) ? fence_wait_q[t] + 1'b1 : '0;
+      end
     end
   end
+
+  always_comb begin
+    for (int t = 0; t < NumTags; t++) begin
+      fence_short[t] = (fence_wait_q[t] <= 3'd3);
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      // Every tag is exactly once free, offered, in one fence step or held by a command
+      tag_place : assert (&placed_once);
+
+      // An offered tag is of its kind, held by no command and not fenced
+      offer_free :
+      assert ((!io_valid || (32'(io_tag) >= AdmTags && 32'(io_tag) < NumTags &&
+                                          !out_q[io_tag] && !fenced[io_tag])) &&
+                           (!adm_valid || (32'(adm_tag) < AdmTags && !out_q[adm_tag])));
+
+      // A marked tag stays fenced until pi, buffer and fill idle were seen in order
+      fence_order : assert ((model_fenced & ~fenced) == '0);
+
+      // A tag neither held nor fenced is offered after at most one idle cycle
+      offer_bound : assert (io_wait_q <= 3'd1 && adm_wait_q <= 3'd1);
+
+      // A fenced tag leaves the fence after three cycles of an idle path
+      fence_bound : assert (&fence_short);
+    end
+  end
+
+  logic unused;
+  assign unused = fence_busy;
 
 endmodule

@@ -255,6 +255,30 @@ module kh_cmdctx_tags
     (|io_free_q) && !io_valid_q |=> io_valid_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
     (|adm_free_q) && !adm_valid_q |=> adm_valid_q);
+
+  // A tag is in at most one fence step
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (fence_pi_q & fence_buf_q) == '0 && (fence_pi_q & fence_fill_q) == '0 &&
+    (fence_buf_q & fence_fill_q) == '0);
+
+  // A marked return enters the fence, and each step waits for its idle input
+  logic path_idle;
+  assign path_idle = pi_idle_i && buf_idle_i && fill_idle_i;
+
+  for (genvar t = 0; t < IoTags; t++) begin : g_fence_asrt
+    assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+      ret_dirty && ret_idx == IoIdxW'(t) |=> fence_pi_q[t]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+      fence_pi_q[t] && !pi_idle_i |=> fence_pi_q[t]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+      fence_buf_q[t] && !buf_idle_i |=> fence_buf_q[t]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+      fence_fill_q[t] && !fill_idle_i |=> fence_fill_q[t]);
+
+    // Leave the fence after three cycles of an idle path
+    assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+      fenced[t] && path_idle ##1 path_idle [* 2] |=> !fenced[t]);
+  end
 `endif
 
 endmodule
