@@ -170,7 +170,7 @@ row then stands on its unit test alone.
      - medium
      - Each step vector is the old vector less the tags that move, plus the arrivals, and the pool is a bitmap, so
        any number of tags can return in one cycle. kh_cmdctx_tags asserts that no fenced tag is free or offered.
-     - ``cmdctx_random``, ``top_stale_fill``
+     - ``cmdctx_random``, ``top_stale_fill``, ``cmdctx_tags`` proof (``make formal``)
    * - TR-2
      - The fence waits for kh_pi and kh_buf to be idle as whole units, read side included, so under mixed traffic
        fenced tags can pile up until the pool runs dry and fetch pauses until the units go idle.
@@ -267,13 +267,13 @@ row then stands on its unit test alone.
      - high
      - None needed: every allocation and the held slot test the candidate against the free map of their own cycle,
        which no longer holds slot 5. Assertions in kh_buf_alloc check both.
-     - ``buf`` (assertions on every allocation)
+     - ``buf`` (assertions on every allocation), ``buf_alloc`` proof (``make formal``)
    * - TM-2
      - A path that allocates a named slot and tests its state for FREE could take the held slot, which stays FREE.
      - low
      - None needed: no allocation names its slot. Read and firmware allocations take the candidate, and moves and
        frees of the held slot are refused because it is FREE. Assertions check both.
-     - ``buf``
+     - ``buf``, ``buf_alloc`` proof (``make formal``)
    * - TM-3
      - If stage E of kh_sqarb held a grant for a second cycle, the registered free count would already belong to the
        CQ of the grant behind it in stage D, and a full CQ could pass the credit check.

@@ -46,18 +46,29 @@ Properties
 =================  ==================  ================================================================================
 Proof              Property            Statement
 =================  ==================  ================================================================================
-``buf_alloc``      ``alloc_free``      An allocation of kh_buf_alloc hands out only a slot in the FREE state.
-``buf_alloc``      ``owner_held``      A slot keeps the tag it was allocated to until it is freed, so no slot is owned
-                                       by two commands.
-``buf_alloc``      ``class_count``     The read, write and firmware counts equal the held slots of each class and stay
-                                       within their caps.
-``buf_alloc``      ``free_map``,       Helpers in kh_buf_alloc: the free map matches the states, the counts and the
-                   ``slot_sum``,       free slots add up to the slot count, and the candidate is a real slot.
-                   ``cand_range``
-``cmdctx_tags``    ``offer_free``      A tag offered by kh_cmdctx_tags is of its kind (admin or I/O) and held by no
-                                       command.
-``cmdctx_tags``    ``offer_bound``     A kind that has a tag at home offers one after at most one idle cycle, so no tag
-                                       is lost.
+``buf_alloc``      ``alloc_free``      An allocation of kh_buf_alloc hands out only a slot in the FREE state that is
+                                       not the slot held for port 0.
+``buf_alloc``      ``resv_free``       The slot held for port 0 is a real slot in the FREE state, so no command owns
+                                       it until port 0 claims it.
+``buf_alloc``      ``owner_held``      A slot keeps the tag it was allocated or claimed with until it is freed, so no
+                                       slot is owned by two commands.
+``buf_alloc``      ``class_count``     The read, write and firmware counts equal the owned slots of each class and stay
+                                       within their caps, with the held slot counted against the write cap.
+``buf_alloc``      ``free_map``,       Helpers in kh_buf_alloc: the free map and the held slot are disjoint and
+                   ``slot_sum``,       together match the FREE states, the counts, the held slot and the free slots
+                   ``cand_range``,     add up to the slot count, the candidate and the held slot are real slots, and
+                   ``resv_range``,     no slot has the unused class code 3.
+                   ``class_range``
+``cmdctx_tags``    ``tag_place``       Every tag of kh_cmdctx_tags is in exactly one place: the free vector, the offer
+                                       register, one of the three fence steps, or a command.
+``cmdctx_tags``    ``offer_free``      An offered tag is of its kind (admin or I/O), held by no command and not fenced.
+``cmdctx_tags``    ``fence_order``     A tag returned with the cancelled-Write mark stays fenced until idle inputs of
+                                       kh_pi, kh_buf and the fill queue have been seen in that order, each in a cycle
+                                       at or after the one before, starting the cycle after the return.
+``cmdctx_tags``    ``offer_bound``     A kind that has a tag neither held nor fenced offers one after at most one idle
+                                       cycle, so no tag is lost.
+``cmdctx_tags``    ``fence_bound``     A fenced tag leaves the fence after at most three cycles in which all three idle
+                                       inputs are high.
 ``cpl``            ``tag_once``        kh_cpl returns on ``tag_ret_o`` only a staged tag, and each staged tag once.
 ``cpl``            ``sq_once``         Each return on ``sq_ret_o`` belongs to a staged entry of its SQ, one return per
                                        entry. A tag can be staged again before the SQ return of its last use.
@@ -89,10 +100,14 @@ SVA twins
 ======================  =================================================================================
 Unit                    Twin
 ======================  =================================================================================
-kh_buf_alloc            A held slot keeps ``owner_q`` until it is freed. ``alloc_free`` and the counts
-                        were already asserted there.
-kh_cmdctx_tags          The offered tag is not also in the free vector, and a free tag is offered in the
-                        next cycle.
+kh_buf_alloc            A slot in use keeps ``owner_q`` until it is freed, the slot held for port 0 stays
+                        FREE, and no allocation takes it. ``alloc_free``, the free map and the counts
+                        with the held slot were already asserted there.
+kh_cmdctx_tags          The offered tag is not also in the free vector, a free tag is offered in the
+                        next cycle, the fence steps are disjoint and each waits for its idle input, a
+                        marked return enters the first step, and a fenced tag leaves after three
+                        cycles of an idle path. The unit cannot see which tags commands hold, so the
+                        twin of ``tag_place`` covers the free vector, the offer and the fence only.
 kh_cpl                  A model of the staged tags checks that each return names a staged tag, on both
                         return channels, and a burst in G4 is sized against the last tail reserved for
                         its CQ.
@@ -112,11 +127,16 @@ neighbour's own assertions.
 ``buf_alloc``
     Four slots, caps of 3, 3 and 1 with a walker reserve of 1, five clients. Clients name slots below four,
     because the slot field is wider than the table. The media allocation client only allocates read slots, as in
-    kh_buf. Every other input, including ``clr_i`` and the reset, is free.
+    kh_buf. Port 0 raises ``claim_i`` only while a slot is held for it and not during a clear, with any tag.
+    Every other input, including ``clr_i`` and the reset, is free.
 
 ``cmdctx_tags``
     Six tags, two of them for admin. A tag is taken only while it is offered, nothing is taken during a clear,
-    and only a tag that a command holds is returned. The last one is what ``tag_once`` proves for kh_cpl.
+    and only a tag that a command holds is returned. The last one is what ``tag_once`` proves for kh_cpl. The
+    cancelled-Write mark names an I/O tag that a command holds, never during a clear and never in the cycle in
+    which that tag is returned, because the retire stage marks a tag before kh_cpl can return it. The three idle
+    inputs are free. The wrapper reads the free and fence vectors of the pool by hierarchical name, which
+    ``tag_place`` and the bounds need.
 
 ``cpl``
     Two CQs of two to four entries in page 0, four tags, bursts of up to two entries. The firmware window only
@@ -152,23 +172,22 @@ Results
 -------
 
 The figures below come from ``make formal`` with three proofs at a time (``KH_FORMAL_JOBS=3``) on a shared
-machine under heavy load, so the wall times include waiting for a core. Two earlier runs of the same proofs
-without ``cpl_post`` took 320 s and 434 s in total.
+machine, so the wall times include waiting for a core. Earlier runs under heavier load took up to 434 s in total.
 
 ===============  ================  ======================  ========
 Proof            Engine            Result                  Time
 ===============  ================  ======================  ========
-``buf_alloc``    smtbmc yices      proved (k-induction,    7 s
+``buf_alloc``    smtbmc yices      proved (k-induction,    5 s
                                    depth 6)
-``cmdctx_tags``  abc pdr           proved                  9 s
-``cpl``          abc bmc3          holds to depth 18       101 s
-``cpl_post``     abc bmc3          holds to depth 26       98 s
-``dmawr_trk``    abc bmc3          holds to depth 8        50 s
-``rr_arb_n5``    abc pdr           proved                  3 s
-``rr_arb_n8``    abc pdr           proved                  3 s
-``eqy_M013``     eqy, smtbmc       not equivalent, as      238 s
+``cmdctx_tags``  abc pdr           proved                  7 s
+``cpl``          abc bmc3          holds to depth 18       56 s
+``cpl_post``     abc bmc3          holds to depth 26       49 s
+``dmawr_trk``    abc bmc3          holds to depth 8        25 s
+``rr_arb_n5``    abc pdr           proved                  2 s
+``rr_arb_n8``    abc pdr           proved                  1 s
+``eqy_M013``     eqy, smtbmc       not equivalent, as      158 s
                  yices             the table lists
-whole target                                               303 s
+whole target                                               193 s
 ===============  ================  ======================  ========
 
 The eqy check is the longest. Most of its time goes into the Yosys preparation of the grouped miter, not into
@@ -189,6 +208,11 @@ Not proved
 The drain bound is proved for kh_cpl_post with a host and consumers that never stall, not for kh_cpl as a whole
 and not with backpressure, where no bound exists. The link from host done in kh_cmdctx to the completion request
 in kh_cpl is covered by simulation only.
+
+The ``cmdctx_tags`` proof takes the three idle inputs as given. That they are low whenever a chunk end of an old
+use is still in kh_pi, kh_buf or a fill queue, so that the fence is long enough, is checked only in simulation
+(``top_stale_fill``). In the ``buf_alloc`` proof port 0 claims with any tag, and the check that a chunk header
+names a tag that is not free in the pool is an assertion of kh_nvme, not part of a proof.
 
 Mutant equivalence
 ------------------
