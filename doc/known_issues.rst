@@ -12,6 +12,14 @@ Failing tests
 ===========================  ==========================================================
 Test                         Reason
 ===========================  ==========================================================
+ptrwalk_seed2[default]       Built with coverage, as ``make test`` builds it, the
+                             kh_ptrwalk unit test on seed 2 draws other random
+                             stimulus than the plain build and stops in its random
+                             phase with cancels and list errors: a command that the
+                             testbench holds neither cancelled nor failed ends with
+                             10 of its 18 segments (tag 227). Whether the walker or
+                             the testbench is at fault has not been found. The plain
+                             build and the lean build pass.
 top_cmd_rate                 4 KiB Writes complete one command per 132.0 host R cycles
                              not held back, against one per 128. The R channel is
                              busy on 98.8% of those cycles, because each command
