@@ -7,6 +7,7 @@ module tb_kh_ptrwalk;
   localparam int unsigned NumWalkers = Cfg.walkers;
   localparam longint unsigned MaxCycles = 3000000;
   localparam longint unsigned StallLimit = 20000;
+  localparam longint unsigned EventLimit = 1000;
 
   // --------------------------------------------------------------------------
   // Clock, reset and the design
@@ -148,6 +149,7 @@ module tb_kh_ptrwalk;
     bit bound;
     longint unsigned bound_cycle;
     bit done;
+    longint unsigned done_cycle;
   endclass
 
   function automatic int unsigned chunk_host(kh_walk_job_t j);
@@ -903,15 +905,23 @@ module tb_kh_ptrwalk;
           released = 1'b1;
           foreach (rel_queue_rd[k]) if (rel_queue_rd[k].tag == c.job.tag) released = 1'b0;
           foreach (rel_queue_wr[k]) if (rel_queue_wr[k].tag == c.job.tag) released = 1'b0;
-          if (released) c.done = 1'b1;
+          if (released) begin
+            c.done = 1'b1;
+            c.done_cycle = cycle;
+          end
         end
       end
       foreach (live[t]) begin
         Cmd c;
+        bit event_owed;
         c = live[t];
-        // An error event may trail the end mark, so wait for it
-        if (c.done && (c.walker < 0 || media_cmd[c.walker] != c) &&
-            !(c.err_expected && !c.err_seen && !c.cancelled)) begin
+        // Wait for the error event, which may trail the end mark and the release. A list
+        // read with a slave error stops the command with Data Transfer Error as surely
+        // as an error built into its pointers.
+        event_owed = (c.err_expected || c.list_err) && !c.err_seen && !c.cancelled;
+        if (c.done && event_owed && cycle - c.done_cycle > EventLimit)
+          $fatal(1, "tag %0d: error event never came", c.job.tag);
+        if (c.done && (c.walker < 0 || media_cmd[c.walker] != c) && !event_owed) begin
           // Every slot the media model handed over is used or dropped
           if (c.slots_used.size() != c.slots_given.size())
             $fatal(
@@ -923,8 +933,6 @@ module tb_kh_ptrwalk;
             );
           if (!c.cancelled && !c.err_seen && c.got != c.exp.size())
             $fatal(1, "tag %0d: %0d of %0d segments", c.job.tag, c.got, c.exp.size());
-          if (c.err_expected && !c.err_seen && !c.cancelled)
-            $fatal(1, "tag %0d: expected error never came", c.job.tag);
           cancel_next[c.job.tag] = 1'b0;
           live.delete(t);
           cmds_done++;
