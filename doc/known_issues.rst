@@ -12,14 +12,6 @@ Failing tests
 ===========================  ==========================================================
 Test                         Reason
 ===========================  ==========================================================
-ptrwalk_seed2[default]       Built with coverage, as ``make test`` builds it, the
-                             kh_ptrwalk unit test on seed 2 draws other random
-                             stimulus than the plain build and stops in its random
-                             phase with cancels and list errors: a command that the
-                             testbench holds neither cancelled nor failed ends with
-                             10 of its 18 segments (tag 227). Whether the walker or
-                             the testbench is at fault has not been found. The plain
-                             build and the lean build pass.
 top_cmd_rate                 4 KiB Writes complete one command per 132.0 host R cycles
                              not held back, against one per 128. The R channel is
                              busy on 98.8% of those cycles, because each command
@@ -194,6 +186,12 @@ Weaknesses found by reasoning or by probes
      - The unit relies on every error event of a command arriving before that command's last done event, and does
        not check it. The unit documents of kh_media and kh_dmawr state this order; those of kh_pi, kh_buf,
        kh_ptrwalk and kh_dmard do not, and no top-level check looks for a late error.
+   * - kh_ptrwalk
+     - A walker that stops on an error sends its end mark without waiting for its error event to be taken, so the
+       event can reach kh_cmdctx after the end mark (3 cycles later in the ``ptrwalk_seed2`` run). At the top level
+       the host phase's done event follows the end mark only after it has passed kh_dmard or kh_dmawr and every
+       issued burst has its response, so the error should come first, but nothing enforces it. If kh_cmdctx's
+       event intake stalled for that long, the command would complete without its error.
    * - kh_cpl
      - After a CQ write error, the entries reserved by the failed burst are never written. If firmware writes
        RESUME instead of resetting the controller, the later entries of that CQ are posted behind a gap that the
