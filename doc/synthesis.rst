@@ -513,6 +513,35 @@ it, at the cost of one more cycle from a doorbell to ``sq_nonempty_o``,
 which changes the contract with kh_sqarb (it is still within the 4-cycle
 doorbell target).
 
+Units of the stitched run
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A stitched run of ``make synth`` (``SYNTH_JOBS=3``, ``ABC_AREA=1``) was started on the RTL whose copy has the
+digest ``97976d40e7a7``, which holds the timing changes above. Its units are synthesized one after another, and the
+run had not reached the stitched timing when this page was written. The units that had finished gave the figures
+below (default build, slow corner, before placement, each unit alone with the port budget).
+
+==============  ============  ======  ======  =================  ========  =======  ============  ==========================
+Unit            Cells         Flops   Macros  Area (um2),        WNS (ps)  Failing  Flop to flop  Worst path
+                                              macros in ( )                ends     WNS (ps)
+==============  ============  ======  ======  =================  ========  =======  ============  ==========================
+``kh_buf``      147,340       19,300  65      197,693 (178,872)  -331.7    640      385.5         ``clr_i`` to the allocator
+                                                                                                  class counters
+``kh_cmdctx``   131,745       20,215  12      26,607 (9,030)     -262.9    7        712.5         ``clr_i`` to
+                                                                                                  ``sqe_ready_o``
+``kh_dmard``    130,471       21,517  4       28,679 (11,008)    37.1      0        674.4         ``pm_ctl_i`` to the
+                                                                                                  reorder written bits
+``kh_ptrwalk``  116,118       12,190  0       14,432 (0)         -325.4    55       444.1         ``axi_rd_rsp_i`` (R data)
+                                                                                                  to the walkers' held
+                                                                                                  entries
+``kh_regs``     164,440       15,445  0       19,906 (0)         -220.1    52       876.9         ``bar_req_i`` to
+                                                                                                  ``cq_db_o``
+==============  ============  ======  ======  =================  ========  =======  ============  ==========================
+
+kh_ptrwalk is timed here for the first time. Its failing paths run from the host R data port into the entries
+that each walker holds, through the list unit's beat selection, so the R data should be registered at the unit's
+input before it is unpacked.
+
 Not run
 ~~~~~~~
 
@@ -520,8 +549,8 @@ Not run
   so the clock gates of the top and the paths between units have not been
   timed with the units in place. The stitched flow itself has only been run
   on the glue with empty units.
-* ``kh_ptrwalk`` and ``kh_media`` have no figures yet. They are part of the
-  stitched run.
+* ``kh_media`` and the remaining units of the stitched run have no figures on
+  this RTL, and the stitched timing of the whole design has not run.
 * The timing changes of this page have not been measured by a finished
   ``make synth``.
 * The lean build was not synthesized.
