@@ -45,14 +45,14 @@ Missed targets
        channel with the payload. The command path itself sustains one command per 45.8 cycles on 512-byte commands.
    * - 480 MHz at the ASAP7 slow corner
      - Not measured on the whole design. ``make synth`` now synthesizes the units apart and times the stitched
-       design in one OpenSTA run, and that run has not finished on this machine (see doc/synthesis.rst). Each unit
-       timed alone by ``make synth`` with the area script: kh_buf -331.7 ps (640 failing ends, all from ``clr_i``
-       under the port budget, +385.5 ps between flops), kh_regs -204.9 ps (52 failing ends, all between ports),
-       kh_dmard +98.3 ps after its intake skid (speed script), kh_cmdctx -236.2 ps (``clr_i`` to ``sqe_ready_o``,
-       not changed). The figures before the changes were kh_buf -1248.8 ps and kh_regs -545.8 ps. kh_ptrwalk and
-       kh_media have no figures, and the lean build was not synthesized. Two attempts were made at kh_buf and
-       kh_regs (the registered reads and the held write slot, then the registered cancel lookup and the review
-       cases).
+       design in one OpenSTA run, and that run has not reached the stitched timing on this machine (see
+       doc/synthesis.rst). Units timed alone by ``make synth`` with the area script on the current RTL: kh_buf
+       -331.7 ps (640 failing ends, all from ``clr_i`` under the port budget), kh_ptrwalk -325.4 ps (host R data
+       into the walkers' held entries), kh_cmdctx -262.9 ps (``clr_i`` to ``sqe_ready_o``), kh_regs -220.1 ps (52
+       failing ends, between ports) and kh_dmard +37.1 ps. The figures before this release's changes were kh_buf
+       -1248.8 ps, kh_regs -545.8 ps and kh_dmard -297.7 ps. kh_media and the lean build have no figures. kh_buf and
+       kh_regs had one round of changes each (the registered reads and the held write slot, then the registered
+       cancel lookup and the review cases), and kh_cmdctx and kh_ptrwalk none.
    * - Place and route, and the gate-level checks of a release
      - Not run: ``make pnr`` has never run, and neither the netlist top-level test nor the Icarus run from unknown
        values has been done.
