@@ -12,14 +12,15 @@ Failing tests
 ===========================  ==========================================================
 Test                         Reason
 ===========================  ==========================================================
-top_buf_slverr               With Reads and Writes running, the firmware's beat read
+top_buf_slverr[default]      With Reads and Writes running, the firmware's beat read
                              of its slot stays busy through the test's 100 polls of
                              OP_STATUS, so the staging words read 0 and the slot free
                              that follows is refused. Firmware takes port 3 only in a
                              cycle with no back-end read waiting, so its access has
                              no bound under back-end traffic. The test passed on the
                              RTL before this release's kh_dmard and kh_buf changes,
-                             which raise the back end's read rate.
+                             which raise the back end's read rate. The lean build
+                             passes.
 top_cmd_rate                 4 KiB Writes complete one command per 132.0 host R cycles
                              not held back, against one per 128. The R channel is
                              busy on 98.8% of those cycles, because each command
