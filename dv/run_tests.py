@@ -354,8 +354,11 @@ def source_digest():
     digest = hashlib.sha1()
     for folder in ("rtl", "dv"):
         for base, dirs, files in os.walk(os.path.join(ROOT, folder)):
-            dirs.sort()
+            # Python's byte-code caches appear once make coverage imports this script
+            dirs[:] = sorted(d for d in dirs if d != "__pycache__")
             for name in sorted(files):
+                if name.endswith(".pyc"):
+                    continue
                 path = os.path.join(base, name)
                 digest.update(os.path.relpath(path, ROOT).encode() + b"\0")
                 with open(path, "rb") as handle:
