@@ -62,26 +62,27 @@ tests. The following keep the total down:
 * the baseline of ``make mutants`` runs all its tests in one call of the
   runner, in the build folder of ``make test``, so it reuses those builds.
 
-Each target was timed once, one after another, from an empty build folder,
-with ``KH_TEST_JOBS=3`` and ``KH_BUILD_JOBS=3``, on an 8-core machine with
-24 GiB of memory that other jobs kept at a load average of 35 to 60, and
-without ``ccache``, which that machine does not have. These runs used the
-flow as it was before the list above (``make test`` without coverage builds,
-115 tests).
+The figures below come from one run of ``.ci/run`` on a clean clone, on an 8-core machine with 24 GiB of memory
+(``KH_TEST_JOBS=8``, ``KH_BUILD_JOBS=4``), with other jobs on the machine for part of the time, and from ``make elab``
+and ``make formal`` run apart on the same sources with three jobs while that run went on. That run of ``make
+coverage`` did not reuse the runs of ``make test``, because the source digest then counted Python's byte-code
+cache, and it was stopped. The digest now leaves the cache out, and ``make coverage`` in reuse mode has not been
+timed.
 
 =================  ===========  =============================================
 Target             Time         Note
 =================  ===========  =============================================
-``make lint``      45 s
-``make test``      4,891 s      all 111 tests passed, 4 known issues
-``make elab``      267 s
-``make mutants``   not timed    stopped during its baselines, for lack of
-                                time on the shared machine
+``make lint``      77 s
+``make test``      2,418 s      178 tests, 174 passed, 3 known issues and one
+                                test listed as failing after the run
+``make coverage``  not timed    see above
+``make elab``      198 s        run apart, three jobs
+``make formal``    123 s        run apart, three jobs
+``make mutants``   not timed    its run apart had not finished
 =================  ===========  =============================================
 
-The whole of ``.ci/run`` has not been timed with the list above in place, so
-it is not known yet whether CI meets its half hour. On that loaded machine a
-coverage build of ``kh_nvme`` took 800 to 860 s with three build jobs.
+These add up to about 47 minutes without coverage and mutants, so CI misses its aim of half an hour, mainly in
+``make test`` (listed in doc/known_issues.rst). It stays well inside the two-hour limit.
 
 The two builds
 --------------

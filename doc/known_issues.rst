@@ -57,53 +57,18 @@ Missed targets
    * - Place and route, and the gate-level checks of a release
      - Not run: ``make pnr`` has never run, and neither the netlist top-level test nor the Icarus run from unknown
        values has been done.
-   * - Coverage of ``rtl/ptrwalk/`` lines in the lean build
-     - 87.2% (95 of 109 points). The SGL code of kh_ptrwalk_walker is elaborated in the lean build but cannot run
-       there, because ``Cfg.sgl_en`` ties ``sgl_mode`` low, and the exclusion file has no entries for one build.
-   * - Coverage of ``rtl/ptrwalk/`` branches in the lean build
-     - 86.7% (195 of 225 points), for the same reason.
-   * - Cover point ``error.internal`` in the default build
-     - Not hit in the last measured run. The unknown media code of top_media_errors did not produce an Internal
-       Error completion.
-   * - Cover point ``error.sgl_length`` in the default build
-     - Not hit in the last measured run, in which top_cover_sgl still hung on that case. The test now passes.
-   * - Cover point ``error.sgl_type`` in the default build
-     - Not hit in the last measured run, in which top_cover_sgl and top_cover_sgl_reserved still hung. Both now
-       pass.
-   * - Cover point ``error.fetch_slverr`` in the default build
-     - Not hit in the last measured run, which came before ``top_sq_fetch_error`` was added.
-   * - Cover point ``error.data_read_slverr`` in the default build
-     - Not hit in the last measured run, which came before ``top_data_errors`` was added.
-   * - Cover point ``error.data_write_slverr`` in the default build
-     - Not hit in the last measured run, which came before ``top_data_errors`` was added.
-   * - Cover point ``error.cq_write_slverr`` in the default build
-     - Not hit in the last measured run, which came before ``top_cq_write_error`` was added.
-   * - Cover point ``cpl.merge_5`` in the default build
-     - Not hit. No test has led kh_cpl to merge that many entries into one CQ burst.
+   * - CI within about half an hour
+     - Missed. In one run of ``.ci/run`` on 8 cores, ``make test`` alone took 2,418 s, and lint, elab and formal
+       add about 400 s (doc/build.rst). The top-level tests with the longest random traffic and their extra seeds
+       set the time.
    * - Cover point ``cpl.merge_6`` in the default build
-     - Not hit, as for ``cpl.merge_5``.
-   * - Cover point ``cpl.merge_7`` in the default build
-     - Not hit, as for ``cpl.merge_5``.
-   * - Cover point ``cpl.merge_8`` in the default build
-     - Not hit, as for ``cpl.merge_5``.
-   * - Cover point ``error.unrecovered_read`` in the lean build
-     - Not hit. No completion with Unrecovered Read Error was seen in the lean build.
-   * - Cover point ``error.fetch_slverr`` in the lean build
-     - Not hit in the last measured run, as in the default build.
-   * - Cover point ``error.data_read_slverr`` in the lean build
-     - Not hit in the last measured run, which came before ``top_data_errors`` was added.
-   * - Cover point ``error.data_write_slverr`` in the lean build
-     - Not hit in the last measured run, which came before ``top_data_errors`` was added.
-   * - Cover point ``error.cq_write_slverr`` in the lean build
-     - Not hit in the last measured run, as in the default build.
-   * - Cover point ``cpl.merge_5`` in the lean build
-     - Not hit, as in the default build.
+     - Not hit in the last measured run, while bursts of 5, 7 and 8 entries were. No test aims at a burst of exactly
+       6 entries.
    * - Cover point ``cpl.merge_6`` in the lean build
      - Not hit, as in the default build.
-   * - Cover point ``cpl.merge_7`` in the lean build
-     - Not hit, as in the default build.
-   * - Cover point ``cpl.merge_8`` in the lean build
-     - Not hit, as in the default build.
+   * - Cover point ``error.list_read_slverr`` in the lean build
+     - Not seen in the last measured run, in which the coverage file of ``top_prp_list_error_lean``, the test that
+       injects this error, was lost when the run was stopped. The default build hits it.
 
 Features not built
 ------------------
