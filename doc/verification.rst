@@ -512,40 +512,37 @@ Coverage figures
 ----------------
 
 The figures below were counted by ``dv/coverage.py`` (the script of ``make coverage``), with its rules and
-exclusions, from the coverage files of every test in ``dv/tests.txt``: 71 runs in the default build and 49 in the
-lean build, all built with ``--coverage-line --coverage-user``. The runs were made in several calls of
-``dv/run_tests.py --coverage`` on a shared machine and merged with ``verilator_coverage``, because one call of
-``make coverage`` over the whole table did not finish in the time available there. The target is 90% of the lines
-and of the branches of each unit in each build.
+exclusions, from the coverage files of one ``make test`` of ``.ci/run`` on a clean clone: 101 runs in the default
+build and 68 in the lean build. Nine further runs lost their coverage files when that run was stopped during its
+coverage step, so the figures can only be low. The target is 90% of the lines and of the branches of each unit in
+each build.
 
 ================  ==========  ==========  ==========  ==========
 Unit              Lines       Branches    Lines       Branches
                   (default)   (default)   (lean)      (lean)
 ================  ==========  ==========  ==========  ==========
 ``rtl/``          100.0%      100.0%      100.0%      100.0%
-``rtl/buf/``      98.3%       96.5%       98.3%       94.9%
-``rtl/cmdctx/``   98.5%       97.0%       98.5%       96.7%
-``rtl/common/``   100.0%      100.0%      100.0%      98.6%
+``rtl/buf/``      98.4%       97.0%       98.4%       95.5%
+``rtl/cmdctx/``   98.6%       97.0%       98.6%       97.0%
+``rtl/common/``   100.0%      100.0%      100.0%      100.0%
 ``rtl/cpl/``      100.0%      100.0%      100.0%      100.0%
 ``rtl/dmard/``    100.0%      100.0%      100.0%      100.0%
-``rtl/dmawr/``    100.0%      100.0%      100.0%      100.0%
-``rtl/irq/``      98.4%       95.7%       98.4%       95.7%
-``rtl/media/``    100.0%      97.4%       100.0%      97.8%
+``rtl/dmawr/``    98.6%       99.3%       98.6%       99.3%
+``rtl/irq/``      98.4%       96.5%       98.4%       96.5%
+``rtl/media/``    100.0%      97.9%       100.0%      98.3%
 ``rtl/pi/``       100.0%      99.4%       100.0%      100.0%
 ``rtl/pm/``       100.0%      100.0%      100.0%      100.0%
-``rtl/ptrwalk/``  99.1%       98.4%       87.2%       86.7%
-``rtl/regs/``     97.8%       98.8%       97.8%       98.8%
-``rtl/sqarb/``    100.0%      97.2%       100.0%      97.2%
-total             99.2%       98.1%       98.1%       96.6%
+``rtl/ptrwalk/``  98.1%       98.0%       97.2%       91.0%
+``rtl/regs/``     97.4%       98.5%       97.4%       98.5%
+``rtl/sqarb/``    100.0%      97.1%       100.0%      97.1%
+total             99.0%       98.1%       98.9%       97.3%
 ================  ==========  ==========  ==========  ==========
 
-Every unit meets 90% in the default build. In the lean build ``rtl/ptrwalk/`` does not, as listed in
-``doc/known_issues.rst``. The cover points of the test plan were hit as follows: 99 of 110 bins in the default build
-and 41 of 50 in the lean build. The bins never hit are the SLVERR bins other than the list read
-(``error.fetch_slverr``, ``error.data_read_slverr``, ``error.data_write_slverr`` and ``error.cq_write_slverr``),
-``cpl.merge_5`` to ``cpl.merge_8``, and in the default build ``error.internal``, ``error.sgl_length`` and
-``error.sgl_type``, and in the lean build ``error.unrecovered_read``. Each is listed in ``doc/known_issues.rst``
-with its reason.
+Every unit meets 90% of its lines and branches in both builds. The lean build's lowest unit is ``rtl/ptrwalk/``,
+whose SGL logic is elaborated but tied off there, at 91.0% of its branches, and the other units of the lean build
+are above that. Of the cover points of the test plan, 109 of 110 bins were hit in the default build and 48 of 50 in
+the lean build. ``cpl.merge_6`` was not hit in either build, and ``error.list_read_slverr`` not in the lean build,
+whose only test had lost its coverage file. Both are listed in ``doc/known_issues.rst``.
 
 Choices where the specification is silent
 -----------------------------------------
