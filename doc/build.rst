@@ -78,7 +78,8 @@ Target             Time         Note
 ``make coverage``  not timed    see above
 ``make elab``      198 s        run apart, three jobs
 ``make formal``    123 s        run apart, three jobs
-``make mutants``   not timed    its run apart had not finished
+``make mutants``   not timed    run apart in two calls at once (the last 15
+                                rows in the second); all 30 rows killed
 =================  ===========  =============================================
 
 These add up to about 47 minutes without coverage and mutants, so CI misses its aim of half an hour, mainly in
