@@ -2,39 +2,14 @@
 
 #include "top_cover.h"
 
+#include "top_common.h"
+
 #include <cstring>
 
 namespace kh {
 namespace {
 
-constexpr uint32_t CcEnable = 1;
-constexpr uint32_t CcQueueSizes = (6u << 16) | (4u << 20);
-constexpr uint32_t MsixAddressBase = 0xFEE00000;
-constexpr uint32_t MsixDataBase = 0x4000;
 constexpr uint16_t AdminSize = 32;
-
-uint32_t bar_read(Bench& b, uint16_t address) {
-  uint32_t value = 0;
-  bool done = false;
-  b.bar.read32(address, [&](uint64_t, uint32_t v) {
-    value = v;
-    done = true;
-  });
-  b.run_until([&] { return done; }, 20000, "BAR0 read");
-  return value;
-}
-
-void bar_write(Bench& b, uint16_t address, uint32_t value) {
-  bool done = false;
-  b.bar.write32(address, value, [&](uint64_t) { done = true; });
-  b.run_until([&] { return done; }, 20000, "BAR0 write");
-}
-
-void bar_write64(Bench& b, uint16_t address, uint64_t value) {
-  bool done = false;
-  b.bar.write64(address, value, [&](uint64_t) { done = true; });
-  b.run_until([&] { return done; }, 20000, "BAR0 write");
-}
 
 bool admin(Bench& b, uint8_t opcode, uint32_t cdw10, uint32_t cdw11, uint64_t prp1) {
   Pending p;
@@ -153,15 +128,6 @@ Pending transfer(Bench& b, uint8_t opcode, uint32_t nsid, uint64_t slba, uint32_
 bool drain(Bench& b, const char* what, uint64_t limit = 600000) {
   b.driver.ring_sq(1);
   return b.run_until([&] { return b.driver.outstanding() == 0; }, limit, what);
-}
-
-void finish(Bench& b) {
-  b.phase("drain and final checks");
-  b.run(4000);
-  b.driver.final_check(b.cycle, true);
-  b.irq.final_check(b.cycle, false);
-  if (!b.host.idle()) Checker::get().fail(b.cycle, "host memory model still has open bursts");
-  if (!b.backend.idle()) Checker::get().fail(b.cycle, "back end still has requests in flight");
 }
 
 // Every PI type with every PRINFO value, then tag mismatches
