@@ -19,6 +19,20 @@ fail() {
 # Check the tools
 [ -n "${FLOW_HOME:-}" ] && [ -f "$FLOW_HOME/Makefile" ] || fail "FLOW_HOME does not point to the OpenROAD flow"
 command -v openroad >/dev/null || fail "openroad is not on PATH"
+case "$build" in
+  default | lean | small) ;;
+  *) fail "KH_BUILD must be default, lean or small, not '$build'" ;;
+esac
+
+# Check that every timing exception has a comment above it
+sdc="$root/syn/kh_nvme.sdc"
+exceptions='^[ \t]*(set_false_path|set_multicycle_path|set_max_delay|set_min_delay|set_disable_timing|set_case_analysis|set_clock_groups)'
+bare=$(awk -v pattern="$exceptions" '
+  /^[ \t]*#/ { reason = 1; next }
+  /^[ \t]*(if|foreach) .*\{[ \t]*$/ { next }
+  $0 ~ pattern { if (!reason) print FNR; next }
+  { reason = 0 }' "$sdc")
+[ -z "$bare" ] || fail "timing exceptions without a reason above them, lines $(echo $bare) of $sdc"
 
 # Copy the RTL, so that edits made during the run do not reach it
 rm -rf "$work"
@@ -42,6 +56,31 @@ reports="$work/reports/asap7/$nick/base"
 drc_report="$reports/5_route_drc.rpt"
 [ -f "$drc_report" ] || fail "no router DRC report in $reports"
 drc_count=$(grep -c "violation type" "$drc_report" || true)
+route_log="$work/logs/asap7/$nick/base/5_2_route.log"
+[ -f "$route_log" ] || fail "no router log $route_log"
+route_count=$(sed -n 's/.*Number of violations = \([0-9]*\).*/\1/p' "$route_log" | tail -n 1)
+[ -n "$route_count" ] || fail "no final violation count in $route_log"
+[ "$route_count" = "$drc_count" ] ||
+  fail "the router log counts $route_count violations, $drc_report has $drc_count"
+
+# Read the flow's own figures of the final design
+metrics="$work/logs/asap7/$nick/base/6_report.json"
+[ -f "$metrics" ] || fail "no final metrics $metrics"
+figures=$(python3 - "$metrics" <<'PY'
+import json, sys
+data = json.load(open(sys.argv[1]))
+keys = [("cells", "finish__design__instance__count__stdcell", "{:.0f}"),
+        ("macros", "finish__design__instance__count__macros", "{:.0f}"),
+        ("cell area", "finish__design__instance__area__stdcell", "{:.1f} um2"),
+        ("macro area", "finish__design__instance__area__macros", "{:.1f} um2"),
+        ("core area", "finish__design__core__area", "{:.1f} um2"),
+        ("utilization", "finish__design__instance__utilization", "{:.3f}")]
+for label, key, form in keys:
+    if key not in data:
+        sys.exit(f"no {key} in {sys.argv[1]}")
+    print(f"{label:<15}" + form.format(float(data[key])))
+PY
+) || fail "the final metrics lack a figure"
 
 # Time both corners on the extracted parasitics
 libs() {
@@ -57,12 +96,21 @@ KH_WC_LIBS="$(libs WC)" KH_BC_LIBS="$(libs BC)" KH_RESULTS="$results" KH_OUT="$w
 {
   echo "top            $top"
   echo "build          $build"
+  echo "$figures"
   echo "router drc     $drc_count"
   cat "$work/slack.txt"
 } | tee "$work/summary.txt"
 status=0
 [ "$drc_count" -eq 0 ] || {
   echo "pnr: $drc_count router DRC violations"
+  status=1
+}
+ports=$(sed -n 's/^ports  *\([0-9]*\)$/\1/p' "$work/slack.txt")
+bare=$(sed -n 's/^ports bare *\([0-9]*\).*/\1/p' "$work/slack.txt")
+[ -n "$ports" ] && [ -n "$bare" ] || fail "no port delay count in $work/slack.txt"
+[ "$ports" -gt 0 ] || fail "no signal ports found in the final design"
+[ "$bare" -eq 0 ] || {
+  echo "pnr: $bare ports without a minimum and a maximum delay"
   status=1
 }
 for key in "setup WC" "setup BC" "hold WC" "hold BC"; do
