@@ -140,7 +140,46 @@ package kh_pkg;
       sgl_en: 1'b0
   };
 
+  // Layout size only: the same logic with few queues, tags, slots and
+  // vectors, so that the whole design can be placed and routed in one run.
+  // kh_buf takes the bank from beat address bits 4:0 and sizes the metadata
+  // rows for 128 slots, so the bank count stays 32 and each bank keeps 256
+  // rows, of which 16 slots use 64. PI and SGL follow the build.
+  localparam kh_cfg_t KhCfgSmall = '{
+      num_queues: 5,
+      num_tags: 32,
+      admin_tags: 8,
+      fetch_slots: 4,
+      fetch_max: 8,
+      walkers: 4,
+      rd_tags: 8,
+      rd_tags_per_walker: 2,
+      wr_bursts: 8,
+      banks: 32,
+      bank_rows: 256,
+      slots: 16,
+      rd_slot_cap: 12,
+      wr_slot_cap: 12,
+      fw_slot_cap: 2,
+      walker_reserve: 2,
+      rd_lookahead: 2,
+      vectors: 5,
+      namespaces: 2,
+      mdts_default: 7,
+      cpl_merge: 8,
+      port_queue: 4,
 `ifdef KH_LEAN_BUILD
+      pi_en: 1'b0,
+      sgl_en: 1'b0
+`else
+      pi_en: 1'b1,
+      sgl_en: 1'b1
+`endif
+  };
+
+`ifdef KH_SMALL_BUILD
+  localparam kh_cfg_t KhCfg = KhCfgSmall;
+`elsif KH_LEAN_BUILD
   localparam kh_cfg_t KhCfg = KhCfgLean;
 `else
   localparam kh_cfg_t KhCfg = KhCfgDefault;

@@ -6,8 +6,8 @@ KH_BUILD ?= default
 KH_SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 KH_RTL_DIR ?= $(abspath $(KH_SYN_DIR)/../rtl)
 
-ifeq ($(filter default lean,$(KH_BUILD)),)
-  $(error KH_BUILD must be default or lean, not '$(KH_BUILD)')
+ifeq ($(filter default lean small,$(KH_BUILD)),)
+  $(error KH_BUILD must be default, lean or small, not '$(KH_BUILD)')
 endif
 
 export PLATFORM = asap7
@@ -25,6 +25,9 @@ export SDC_FILE = $(KH_SYN_DIR)/kh_nvme.sdc
 export VERILOG_DEFINES = -DSYNTHESIS
 ifeq ($(KH_BUILD),lean)
   export VERILOG_DEFINES += -DKH_LEAN_BUILD
+endif
+ifeq ($(KH_BUILD),small)
+  export VERILOG_DEFINES += -DKH_SMALL_BUILD
 endif
 
 # Synthesize with slang and keep adders out of ABC

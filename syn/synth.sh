@@ -25,8 +25,8 @@ fail() {
 command -v sta >/dev/null || fail "sta is not on PATH"
 command -v yosys >/dev/null || fail "yosys is not on PATH"
 case "$build" in
-  default | lean) ;;
-  *) fail "KH_BUILD must be default or lean, not '$build'" ;;
+  default | lean | small) ;;
+  *) fail "KH_BUILD must be default, lean or small, not '$build'" ;;
 esac
 [[ "$jobs" =~ ^[1-9][0-9]*$ ]] || fail "SYNTH_JOBS must be a positive number, not '$jobs'"
 
@@ -138,6 +138,7 @@ stitch() {
     "$(flow_var "$top" "$work" ABC_LOAD_IN_FF)" >"$objects/abc.constr"
   local defines="-DSYNTHESIS"
   [ "$build" = lean ] && defines="$defines -DKH_LEAN_BUILD"
+  [ "$build" = small ] && defines="$defines -DKH_SMALL_BUILD"
   local abc_script="$FLOW_HOME/scripts/abc_speed.script"
   [ "${ABC_AREA:-0}" != 0 ] && abc_script="$FLOW_HOME/scripts/abc_area.script"
   echo "synth: mapping the glue of $top"

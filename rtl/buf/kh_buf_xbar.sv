@@ -289,8 +289,11 @@ module kh_buf_xbar
           .rdata_o(bank_rdata[t])
       );
 
-      logic unused_row;
-      assign unused_row = ^bank_row_q[t][RowW-1:MetaRowW];
+      // Leave the upper row bits of a deeper bank unused
+      if (RowW > MetaRowW) begin : g_unused_row
+        logic unused_row;
+        assign unused_row = ^bank_row_q[t][RowW-1:MetaRowW];
+      end
     end else if (t == MetaTgt) begin : g_no_meta_ram
       // Without PI no port addresses the metadata target
       assign bank_rdata[t] = '0;

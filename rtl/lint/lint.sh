@@ -3,6 +3,7 @@
 #
 # Usage: rtl/lint/lint.sh TOP SOURCE_ARGS...
 # SOURCE_ARGS are passed to both tools, for example -F rtl/kh_nvme.f.
+# KH_SIZE=small lints the layout size (KH_SMALL_BUILD) instead.
 
 set -u
 here="$(cd "$(dirname "$0")" && pwd)"
@@ -10,6 +11,9 @@ top="${1:?top module missing}"
 shift
 sources=("$@")
 failed=0
+size="${KH_SIZE:-full}"
+verilator_extra=()
+slang_extra=()
 
 # Check tools
 for tool in verilator slang; do
@@ -31,6 +35,19 @@ for ((i = 0; i < ${#sources[@]}; i++)); do
   fi
 done
 
+# Select the layout size
+case "$size" in
+  full) ;;
+  small)
+    verilator_extra=(+define+KH_SMALL_BUILD "$here/verilator_small.vlt")
+    slang_extra=(-DKH_SMALL_BUILD -Wno-port-width-trunc)
+    ;;
+  *)
+    echo "lint: FAIL, KH_SIZE must be full or small, not '$size'"
+    exit 1
+    ;;
+esac
+
 run() {
   local label="$1"
   shift
@@ -43,15 +60,17 @@ run() {
   fi
 }
 
-run "verilator, default build, top $top" \
-  verilator --lint-only -Wall --quiet --top-module "$top" "$here/verilator.vlt" "${sources[@]}"
-run "verilator, lean build, top $top" \
-  verilator --lint-only -Wall --quiet --top-module "$top" +define+KH_LEAN_BUILD "$here/verilator.vlt" \
+run "verilator, default build, $size size, top $top" \
+  verilator --lint-only -Wall --quiet --top-module "$top" "$here/verilator.vlt" "${verilator_extra[@]}" \
   "${sources[@]}"
-run "slang, default build, top $top" \
-  slang -q --error-limit 50 -f "$here/slang.f" --top "$top" "${sources[@]}"
-run "slang, lean build, top $top" \
-  slang -q --error-limit 50 -f "$here/slang.f" --top "$top" -DKH_LEAN_BUILD "${sources[@]}"
+run "verilator, lean build, $size size, top $top" \
+  verilator --lint-only -Wall --quiet --top-module "$top" +define+KH_LEAN_BUILD "$here/verilator.vlt" \
+  "${verilator_extra[@]}" "${sources[@]}"
+run "slang, default build, $size size, top $top" \
+  slang -q --error-limit 50 -f "$here/slang.f" --top "$top" "${slang_extra[@]}" "${sources[@]}"
+run "slang, lean build, $size size, top $top" \
+  slang -q --error-limit 50 -f "$here/slang.f" --top "$top" -DKH_LEAN_BUILD "${slang_extra[@]}" \
+  "${sources[@]}"
 
 if [[ $failed -ne 0 ]]; then
   echo "lint: FAIL"

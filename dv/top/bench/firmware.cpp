@@ -326,7 +326,7 @@ void Firmware::fill_beat(unsigned slot, unsigned beat, const AdminEntry& entry) 
 }
 
 bool Firmware::set_namespaces() {
-  for (unsigned n = 0; n < 8; ++n) {
+  for (unsigned n = 0; n < model_.config().namespaces; ++n) {
     const NsFormat& f = model_.config().ns[n];
     apb_.write(fwreg::ns_size_lo(n), uint32_t(f.size_blocks));
     apb_.write(fwreg::ns_size_hi(n), uint32_t(f.size_blocks >> 32));

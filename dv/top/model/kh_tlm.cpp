@@ -310,7 +310,7 @@ Status Model::check_entry(const Command& c, bool cid_conflict) const {
   if (c.fuse != 0 || c.psdt == 3 || (c.psdt != 0 && config_.lean)) return st::InvalidField;
 
   // Flush of every namespace is not supported, so FFFFFFFFh is refused like any other NSID
-  if (c.nsid == 0 || c.nsid > 8 || !config_.ns[c.nsid - 1].valid) return st::InvalidNamespace;
+  if (c.nsid == 0 || c.nsid > config_.namespaces || !config_.ns[c.nsid - 1].valid) return st::InvalidNamespace;
 
   const bool has_lba = c.opcode == OpRead || c.opcode == OpWrite || c.opcode == OpWriteZeroes;
   const NsFormat& format = config_.ns[c.nsid - 1];

@@ -76,6 +76,7 @@ struct NsFormat {
 struct CtrlConfig {
   bool lean = false;
   uint32_t mdts_bytes = 512 * 1024;
+  uint32_t namespaces = 8;
   std::array<NsFormat, 8> ns{};
 };
 
