@@ -11,7 +11,7 @@ UNIT ?=
 UNIT_TOP = $(if $(filter kh_nvme,$(TOP)),kh_$(UNIT),$(TOP))
 UNIT_SOURCES = rtl/kh_pkg.sv -F rtl/common/kh_common.f $(sort $(wildcard rtl/$(UNIT)/*.sv))
 
-.PHONY: lint test coverage elab model mutants synth pnr lint-unit elab-unit design-files unit-files
+.PHONY: lint test coverage elab model mutants synth pnr gates lint-unit elab-unit design-files unit-files
 
 # Check the top-level files
 design-files:
@@ -23,8 +23,9 @@ unit-files:
 	@if [ -z "$(UNIT)" ]; then echo "error: set UNIT, for example UNIT=buf"; exit 1; fi
 	@if [ -z "$(wildcard rtl/$(UNIT)/*.sv)" ]; then echo "error: no files in rtl/$(UNIT)"; exit 1; fi
 
+# KH_BUILD=small lints the layout size instead of the full size
 lint: design-files
-	bash rtl/lint/lint.sh $(TOP) -F $(FLIST)
+	KH_SIZE=$(if $(filter small,$(KH_BUILD)),small,full) bash rtl/lint/lint.sh $(TOP) -F $(FLIST)
 
 lint-unit: unit-files
 	bash rtl/lint/lint.sh $(UNIT_TOP) $(UNIT_SOURCES)
@@ -69,6 +70,10 @@ synth:
 	BUILD_DIR=$(BUILD_DIR) KH_BUILD=$(KH_BUILD) NUM_CORES=$(NUM_CORES) SYNTH_JOBS=$(SYNTH_JOBS) \
 	  KH_FLAT=$(KH_FLAT) SYNTH_REUSE=$(SYNTH_REUSE) bash syn/synth.sh $(SYNTH_TOPS)
 
-# Place and route one top
+# Place and route one top (KH_BUILD=small for the layout size)
 pnr:
 	BUILD_DIR=$(BUILD_DIR) KH_BUILD=$(KH_BUILD) NUM_CORES=$(NUM_CORES) bash syn/pnr.sh $(PNR_TOP)
+
+# Run the netlist of make synth from unknown state through reset, and one top-level test on it
+gates:
+	BUILD_DIR=$(BUILD_DIR) KH_BUILD=$(KH_BUILD) GATES_DIR=$(GATES_DIR) bash dv/gates/run_gates.sh $(GATES_CHECKS)

@@ -6,7 +6,9 @@
 #include <string>
 
 #include "Vkh_nvme.h"
+#ifndef KH_GATES
 #include "Vkh_nvme___024root.h"
+#endif
 #include "bench.h"
 #include "fake_nvme.h"
 #include "top_cover.h"
@@ -182,6 +184,10 @@ class VerilatedDut : public DutPort {
     top->eval();
   }
 
+#ifdef KH_GATES
+  // A netlist keeps no probe signals, so the tests that need them fail
+  bool probes(Probes&) override { return false; }
+#else
   bool probes(Probes& out) override {
     const auto& r = *top->rootp;
     out.ar_cause = uint8_t(r.kh_nvme__DOT__probe_ar_cause);
@@ -191,6 +197,7 @@ class VerilatedDut : public DutPort {
     out.db_cycles = uint8_t(r.kh_nvme__DOT__probe_db_cycles);
     return true;
   }
+#endif
 
   std::unique_ptr<Vkh_nvme> top;
 };
@@ -234,6 +241,14 @@ int main(int argc, char** argv) {
     dut.reset(new kh::VerilatedDut(context.get()));
   }
   kh::Bench bench(*dut, seed, lean);
+#ifdef KH_SMALL_BUILD
+  // Match the namespace count of the layout size
+  bench.model.config().namespaces = 2;
+  std::printf("layout size: 2 namespaces\n");
+#endif
+#ifdef KH_GATES
+  std::printf("synthesized netlist\n");
+#endif
   if (stand_in) {
     stand_in->host = &bench.host;
     stand_in->model = &bench.model;
