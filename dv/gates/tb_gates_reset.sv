@@ -287,14 +287,18 @@ module tb_gates_reset;
 
   initial begin
     string bad;
-    int unsigned failures = 0;
-    int unsigned payload_max = 0;
+    int unsigned failures;
+    int unsigned payload_max;
+
+    failures = 0;
+    payload_max = 0;
 
     // Run from unknown state with rst_ni high
     rst_n = 1'b1;
     repeat (CyclesBefore) @(posedge clk);
-    $display("gates: %0d cycles from unknown state, control outputs:%s", CyclesBefore,
-             unknown_controls() == "" ? " all known" : unknown_controls());
+    bad = unknown_controls();
+    if (bad == "") bad = " none";
+    $display("gates: %0d cycles from unknown state, unknown control outputs:%s", CyclesBefore, bad);
 
     // Assert reset and check that it clears the control outputs
     @(negedge clk);
