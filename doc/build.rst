@@ -27,7 +27,13 @@ Target             What it does
 ``make synth``     synthesizes and times the design for ASAP7 with the
                    OpenROAD flow (see ``doc/synthesis.rst``)
 ``make pnr``       places and routes one top (see ``doc/synthesis.rst``)
+``make gates``     runs the synthesized netlist from unknown state through
+                   reset in Icarus, and one top-level test on it (see
+                   ``doc/synthesis.rst``)
 =================  ==========================================================
+
+``make lint KH_BUILD=small`` lints the layout size of ``make pnr`` instead of
+the full size, in both builds.
 
 Every target writes below ``BUILD_DIR``, which is ``build`` unless you set it,
 so you can keep your own folder (``make test BUILD_DIR=build/mine``). A

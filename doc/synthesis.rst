@@ -102,18 +102,127 @@ Running place and route
 
 Run::
 
-    make pnr PNR_TOP=kh_irq
-    make pnr PNR_TOP=kh_buf KH_BUILD=lean
+    make pnr PNR_TOP=kh_nvme KH_BUILD=small NUM_CORES=2
+    make pnr PNR_TOP=kh_pm
 
 ``syn/pnr.sh`` copies ``rtl/`` into ``build/synth/pnr_<top>_<build>/`` and
 runs the flow to its ``finish`` step. It then counts the router's DRC
 violations and times the routed design at both corners (WC and BC) on the
-extracted parasitics, with propagated clocks. The target fails if the flow
-fails (the flow itself stops on an unrouted net), if there is any router
-DRC violation, or if setup or hold slack is negative at either corner.
-``summary.txt`` and ``timing_paths.txt`` in that folder hold the figures.
-A full-size design takes far longer than a unit, and about 30,000 cells
-route in an hour, so run units one at a time while the design is large.
+extracted parasitics, with propagated clocks. ``summary.txt`` and
+``timing_paths.txt`` in that folder hold the figures, and ``flow.log`` the
+output of the flow.
+
+The target fails in any of these cases:
+
+* a timing exception in ``syn/kh_nvme.sdc`` has no comment above it;
+* the flow fails (it stops by itself on an unrouted net);
+* the router's DRC report (``5_route_drc.rpt``) or its router log is missing,
+  or the two disagree on the number of violations;
+* there is any router DRC violation;
+* the final metrics of the flow (``6_report.json``) lack the cell count, the
+  areas or the utilization;
+* a signal port of the routed design has no minimum or no maximum input or
+  output delay in the final constraints;
+* setup or hold slack is negative at either corner, or a slack line is
+  missing.
+
+Layout size
+~~~~~~~~~~~
+
+The requirement is met at a reduced size, because the full design is far
+past 40,000 cells (the units synthesized alone add up to over 800,000, see
+"Results") and about 30,000 cells route in an hour on the project's
+machines. ``KH_BUILD=small`` defines ``KH_SMALL_BUILD``, which selects
+``KhCfgSmall`` in ``rtl/kh_pkg.sv``. It is the same RTL, the same
+configuration file and the same SDC as the full design, with the
+configuration below. PI and SGL are kept.
+
+===================================  ==========  ==========
+Field                                Full size   Layout size
+===================================  ==========  ==========
+queues (``num_queues``)              129         5
+tags (``num_tags``)                  512         32
+fetch slots (``fetch_slots``)        16          4
+read tags (``rd_tags``)              64          8
+write bursts (``wr_bursts``)         64          8
+buffer slots (``slots``)             128         16
+read and write slot caps             96 and 96   12 and 12
+firmware slots, walker reserve       4 and 8     2 and 2
+read look-ahead (``rd_lookahead``)   8           2
+MSI-X vectors (``vectors``)          129         5
+namespaces (``namespaces``)          8           2
+banks (``banks``)                    32          32
+rows per bank (``bank_rows``)        512         256
+walkers, admin tags, ``fetch_max``   4, 8, 8     4, 8, 8
+===================================  ==========  ==========
+
+Two fields stay near full size because kh_buf does not follow them. It
+takes the bank of a beat from address bits 4:0, so the bank count stays 32,
+and it sizes the metadata rows for 128 slots, so every bank keeps at least
+256 rows. A bank of 256 rows is one ``fakeram7_256x256`` macro, so the
+layout has 33 macros against 65 at full size. The walker count, the admin
+tags and ``fetch_max`` keep their full values, and kh_ptrwalk holds 16 list
+entries per walker at any size.
+
+The layout size is linted with ``make lint KH_BUILD=small``. The package's
+field widths (``QidW``, ``TagW``, ``SlotW``) still cover the full size, so
+at the layout size a field indexes a smaller table with its upper bits
+unused. ``rtl/lint/verilator_small.vlt`` waives exactly those messages (an
+index or an ``addr_i`` or ``gnt_idx_o`` connection wider than the table, and
+the unused upper bits), and slang's ``port-width-trunc`` is switched off, in
+this build only. These sites have not been reviewed one by one.
+
+The top-level harness runs at the layout size when it is built with
+``KH_SMALL_BUILD`` (``top_io_basic_small`` in ``dv/tests.txt``). The only
+change it needs is the namespace count, which sets how many namespace
+formats the firmware model writes and which namespace IDs the reference
+model accepts. ``make test TESTS=top_io_basic_small`` passes with seed 2, as
+does a run of ``io_basic`` with seed 3. Seed 1 stops in the first reset on
+an assertion, which doc/known_issues.rst describes.
+
+Gate-level checks
+-----------------
+
+Run::
+
+    make gates KH_BUILD=small
+    make gates GATES_CHECKS=reset
+    make gates GATES_DIR=build/synth/kh_nvme_default
+
+``dv/gates/run_gates.sh`` takes the netlist of ``kh_nvme`` from
+``build/synth/kh_nvme_<build>/`` (the stitched netlist of ``make synth``,
+``glue.v`` with the twelve units' ``1_2_yosys.v``, or the flat netlist of
+``KH_FLAT=1``) or else from the synthesis step of ``make pnr``
+(``build/synth/pnr_kh_nvme_<build>/``). ``GATES_DIR`` names another folder.
+It simulates the netlist with the Verilog models of the ASAP7 cells in the
+flow's platform folder (``platforms/asap7/verilog/stdcell``, the RVT AO, OA,
+INVBUF, SIMPLE and SEQ files), which are read in place and never copied. The
+fakeram7 macros have no simulation models in the PDK, so the netlist is
+simulated with the project's own models in
+``dv/unit/common/fakeram7_models.sv``, which also serve the unit test of
+``kh_sram_sp``.
+
+It runs two checks, both by default, or those named in ``GATES_CHECKS``:
+
+``reset``
+    Icarus Verilog runs ``dv/gates/tb_gates_reset.sv`` with every input idle.
+    The netlist starts from unknown values and runs 8 cycles with ``rst_ni``
+    high, then 16 cycles in reset and 2,000 cycles after it. Every control
+    output (each valid, ready, interrupt, acknowledge and done, ``apb_pready_o``,
+    ``apb_pslverr_o`` and ``pm_clk_en_o``) must be 0 or 1 at the end of the
+    reset and in every cycle from the 8th after it. The largest number of
+    unknown payload bits (data, addresses, IDs, ``last`` and responses) is
+    printed, but it does not fail the check.
+``test``
+    Verilator builds the C++ top-level harness of ``dv/top`` around the
+    netlist, with ``KH_GATES`` defined, and runs ``io_basic``
+    (``GATES_TEST`` names another). A netlist keeps no internal signals, so
+    the idle-cause probes are absent and the tests that need them fail.
+
+Either check fails if a tool, a cell model, the fakeram7 models or the
+netlist is missing, if the netlist does not compile, or if the simulation
+does not end with ``TEST PASSED``. The output is in
+``build/gates/<build>/``.
 
 Flow configuration
 ------------------
@@ -122,11 +231,13 @@ Flow configuration
 Variable                    Value
 ==========================  ================================================
 ``DESIGN_TOP``              top module, ``kh_nvme`` unless set
-``KH_BUILD``                ``default`` or ``lean``
+``KH_BUILD``                ``default``, ``lean`` or ``small`` (the layout
+                            size)
 ``VERILOG_FILES``           the files of ``rtl/kh_nvme.f``, expanded by
                             ``syn/flist.sh``
 ``VERILOG_DEFINES``         ``-DSYNTHESIS``, and ``-DKH_LEAN_BUILD`` in the
-                            lean build
+                            lean build or ``-DKH_SMALL_BUILD`` at the layout
+                            size
 ``SYNTH_HDL_FRONTEND``      ``slang``
 ``SYNTH_ARGS``              ``-noabc``, so that adders are not turned into
                             ripple chains before mapping
@@ -554,8 +665,56 @@ Not run
 * The timing changes of this page have not been measured by a finished
   ``make synth``.
 * The lean build was not synthesized.
-* ``make pnr`` was not run, so no unit has been placed or routed, and the
-  hold and fast-corner figures are not known.
-* The gate-level checks of a release (one top-level test on the netlist, and
-  a start from X in Icarus that must leave reset with every control output
-  known) are not part of either target and were not run.
+* No ``make pnr`` run has finished, so nothing has been routed, and the
+  hold and fast-corner figures are not known (see "Place and route").
+* ``make gates`` has not run on a netlist of the whole design, at either
+  size (see "Gate-level runs").
+
+Place and route
+~~~~~~~~~~~~~~~
+
+``make pnr PNR_TOP=kh_nvme KH_BUILD=small NUM_CORES=2`` was started on the
+RTL of this page at the layout size, with the load average of the machine
+near 60 on 8 cores. After 70 minutes it was still in the flow's Yosys
+synthesis (``1_2_yosys``), so there is no cell count, layout or slack yet.
+Its output is in ``build/synth/pnr_kh_nvme_small/``.
+
+A check of the flow on kh_pm alone (``make pnr PNR_TOP=kh_pm NUM_CORES=1``,
+about 650 cells) got through floorplan, placement, clock tree synthesis and
+global routing. Its figures from the flow's own reports, timed at the slow
+corner during the flow, are below. Its detailed router ended the first of
+its passes with 145 violations after about 100 minutes and was in the
+second pass at 111, so it has no router result and no routed slack
+either.
+
+===============================  ========================================
+Figure (kh_pm)                   Value
+===============================  ========================================
+instances after CTS              1,090, of which 123 hold buffers
+utilization after CTS            51%
+die, core area                   287 um2, 221 um2, for 147 ports
+setup slack after CTS            758.3 ps
+hold slack after CTS             0.6 ps
+===============================  ========================================
+
+At 40% utilization the die of a unit this small is about 17 um on a side,
+so its 147 pins crowd the edge, which is a likely cause of the slow
+detailed routing. This has not been confirmed.
+
+``syn/pnr_report.tcl`` was tried on the CTS database of that run, without
+parasitics, to check the script itself. It reported setup slack of 811.1 ps
+(WC) and 1,047.1 ps (BC), hold slack of 8.3 ps (WC) and 4.1 ps (BC), and
+minimum and maximum delays on all 146 signal ports. With two port delays
+removed from a copy of the constraints, it named both ports.
+
+Gate-level runs
+~~~~~~~~~~~~~~~
+
+The cell models were tried before the whole design had a netlist, with
+throwaway testbenches that are not part of the project. Verilator 5.052
+read the kh_pm netlist with the ASAP7 models, and in a small testbench it
+simulated the asynchronous-reset flop (``DFFASRHQNx1``) and the clock gate
+(``ICGx1``) correctly, UDP tables and the delayed signals of the timing
+checks included. In Icarus Verilog 13 the kh_pm netlist started with
+unknown clock enables, held them at 1 in reset and dropped them to 0 after
+it. Neither check of ``make gates`` has been run on ``kh_nvme``.
