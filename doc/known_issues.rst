@@ -30,6 +30,9 @@ top_cmd_rate                 4 KiB Writes complete one command per 132.0 host R 
                              command per 45.8 cycles.
 top_cmd_rate_lean            4 KiB Writes at one command per 132.1 cycles, for the
                              same reason.
+top_io_basic_small           Stops in cycle 0 on the address assertion of ``kh_sram_sp``
+                             in ``u_sqarb.u_cfg_ram`` at the layout size (see the
+                             layout size weakness below).
 ===========================  ==========================================================
 
 Missed targets
@@ -201,7 +204,7 @@ Weaknesses found by reasoning or by probes
        exceed its table at that size would not be reported.
    * - Layout size
      - ``io_basic`` at the layout size with seed 1 stops in cycle 0, during the first reset, on the address
-       assertion of ``kh_sram_sp`` in ``u_sqarb.u_cfg_ram`` (5 entries), so ``top_io_basic_small`` runs with seed 2.
-       Seeds 2 and 3 pass that point. The assertion has no reset term and the RAM address is narrower than the
+       assertion of ``kh_sram_sp`` in ``u_sqarb.u_cfg_ram`` (5 entries) (``top_io_basic_small``).
+       ``top_io_basic_small_seed2`` and seed 3 pass that point. The assertion has no reset term and the RAM address is narrower than the
        queue ID at that size, so a random initial value before the reset is the likely trigger, but the cause was
        not found.

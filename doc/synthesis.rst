@@ -173,12 +173,13 @@ the unused upper bits), and slang's ``port-width-trunc`` is switched off, in
 this build only. These sites have not been reviewed one by one.
 
 The top-level harness runs at the layout size when it is built with
-``KH_SMALL_BUILD`` (``top_io_basic_small`` in ``dv/tests.txt``). The only
+``KH_SMALL_BUILD`` (``top_io_basic_small`` and ``top_io_basic_small_seed2``
+in ``dv/tests.txt``). The only
 change it needs is the namespace count, which sets how many namespace
 formats the firmware model writes and which namespace IDs the reference
-model accepts. ``make test TESTS=top_io_basic_small`` passes with seed 2, as
-does a run of ``io_basic`` with seed 3. Seed 1 stops in the first reset on
-an assertion, which doc/known_issues.rst describes.
+model accepts. ``top_io_basic_small_seed2`` passes, as does a run of
+``io_basic`` with seed 3. ``top_io_basic_small`` (seed 1) stops in the first
+reset on an assertion, and is listed in doc/known_issues.rst.
 
 Gate-level checks
 -----------------
