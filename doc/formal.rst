@@ -54,6 +54,8 @@ Proof              Property            Statement
                                        slot is owned by two commands.
 ``buf_alloc``      ``class_count``     The read, write and firmware counts equal the owned slots of each class and stay
                                        within their caps, with the held slot counted against the write cap.
+``buf_alloc``      ``free_owner``      A free is carried out only on a slot in use and only for the tag that the slot
+                                       was allocated or claimed with.
 ``buf_alloc``      ``free_map``,       Helpers in kh_buf_alloc: the free map and the held slot are disjoint and
                    ``slot_sum``,       together match the FREE states, the counts, the held slot and the free slots
                    ``cand_range``,     add up to the slot count, the candidate and the held slot are real slots, and
@@ -100,9 +102,9 @@ SVA twins
 ======================  =================================================================================
 Unit                    Twin
 ======================  =================================================================================
-kh_buf_alloc            A slot in use keeps ``owner_q`` until it is freed, the slot held for port 0 stays
-                        FREE, and no allocation takes it. ``alloc_free``, the free map and the counts
-                        with the held slot were already asserted there.
+kh_buf_alloc            A slot in use keeps ``owner_q`` until it is freed, only the owner tag frees it,
+                        the slot held for port 0 stays FREE, and no allocation takes it. ``alloc_free``,
+                        the free map and the counts with the held slot were already asserted there.
 kh_cmdctx_tags          The offered tag is not also in the free vector, a free tag is offered in the
                         next cycle, the fence steps are disjoint and each waits for its idle input, a
                         marked return enters the first step, and a fenced tag leaves after three

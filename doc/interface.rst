@@ -806,7 +806,8 @@ Window 3: data buffer
      - SLOT_OP
      - WO
      - n/a
-     - 31:24 epoch, 21:20 operation (1 allocate, 2 free), 18:10 owner tag of an allocation, 6:0 slot to free.
+     - 31:24 epoch, 21:20 operation (1 allocate, 2 free), 18:10 owner tag, given to an allocation and checked by a
+       free, 6:0 slot to free.
    * - 008h
      - BEAT_OP
      - WO
@@ -876,8 +877,9 @@ replaces all eight words when it ends.
 
 A slot or beat command runs while OP_STATUS.busy is set, and a command written during that time is refused. A
 command is also refused when its epoch is stale, for an unknown operation, for a beat command on a slot that is not
-FW_OWNED, for a metadata row in the build without PI, and for an allocation beyond the 4 firmware slots. Poll
-OP_STATUS until busy is clear, and then check bits 1 and 2. A successful allocation gives its slot in bits 14:8.
+FW_OWNED, for a metadata row in the build without PI, for an allocation beyond the 4 firmware slots, and for a free
+of a slot that is not FW_OWNED by the tag in bits 18:10. Poll OP_STATUS until busy is clear, and then check bits 1
+and 2. A successful allocation gives its slot in bits 14:8.
 
 The counters are 32 bits and wrap. The buffer-activity figure compares BANK_SEL + META_SEL with
 PAYLOAD_WR + PAYLOAD_RD, since every payload beat needs one write and one read. A clear frees every slot, clears

@@ -145,9 +145,9 @@ Weaknesses found by reasoning or by probes
        read allocations when the buffer is nearly full, and the first chunk header after a clear waits about two
        cycles for it.
    * - kh_buf
-     - A free in kh_buf_alloc checks the slot's state but not its owner tag, so a client that names a wrong slot
-       in the MEDIA or READY state frees another command's slot. The ``buf_alloc`` proof leaves client behaviour
-       free and shows only that a held slot keeps its owner until some free.
+     - ``SlotSetReady`` checks the slot's state and class but not its owner tag. kh_media sends it only for a slot
+       that its window holds for the status's command, so a status that names another command's slot is dropped
+       there, and kh_buf does not check it again.
    * - kh_cmdctx
      - ``sqe_ready_o`` and ``evt_ready_o`` still depend on ``clr_i`` and on the lookup and tag state in the same
        cycle. ``clr_o`` of kh_pm is already a flop, so the path starts at a flop at the top level.

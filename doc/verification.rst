@@ -273,7 +273,8 @@ and the runner reports it apart.
        accesses past the metadata and at the top of the map answer SLVERR with zero read data; 40 partial-strobe
        beats of random data into Read slots between their data and their status answer SLVERR and the Reads still
        return the model's data; ERR_STATUS bit 0 and the window 3 level in FW_IRQ_STATUS; the firmware slot's
-       beat 0 unchanged
+       beat 0 unchanged, read back by a beat command while the traffic runs; a free of the firmware slot by a tag
+       that does not own it is refused and leaves the slot FW_OWNED, and the owner's free is done
      - buffer slave errors
    * - ``top_delete_sq_parked``
      - with host AW held off, two Reads of SQ 5 and 520 Flushes of SQ 1 to 4 are fetched and none completes, so

@@ -111,9 +111,11 @@ HOST_DRAIN   port 1 chunk read               free by port 1
 FW_OWNED     firmware allocation             free by firmware
 ===========  ==============================  ===================================
 
-A free from any other state, or from a path that does not own the state, is
-refused. A refused operation from kh_media is reported as an event (see
-Errors).
+A free from any other state, from a path that does not own the state, or
+with a tag other than the slot's owner, is refused. A refused operation from
+kh_media is reported as an event (see Errors), a refused firmware free sets
+OP_STATUS bit 1, and port 0 and port 1 assert that their final frees are
+never refused.
 
 Port 0: host writes
 -------------------
@@ -244,8 +246,9 @@ Offset  Name           Access  Reset    Fields
 ======  =============  ======  =======  =====================================
 0x000   EPOCH          RO      0        [7:0] enable epoch
 0x004   SLOT_OP        WO      0        [31:24] epoch, [21:20] op (1 allocate,
-                                        2 free), [18:10] owner tag for
-                                        allocate, [6:0] slot for free
+                                        2 free), [18:10] owner tag (given on
+                                        allocate, checked on free), [6:0]
+                                        slot for free
 0x008   BEAT_OP        WO      0        [31:24] epoch, [20] write (1 staging
                                         to slot, 0 slot to staging), [19]
                                         metadata row, [13:7] slot, [6:0] beat
@@ -275,7 +278,8 @@ Offset  Name           Access  Reset    Fields
 ======  =============  ======  =======  =====================================
 
 A command written while OP_STATUS.busy is set is refused. A beat command on a
-slot that is not FW_OWNED, or on a metadata row in the lean build, is refused.
+slot that is not FW_OWNED, or on a metadata row in the lean build, is refused,
+and so is a free whose tag does not own the slot.
 An allocation over the firmware cap is refused, and firmware tries again.
 The counters are 32 bits and wrap. The buffer-activity target compares
 ``BANK_SEL + META_SEL`` with two accesses (one write, one read) per payload
@@ -284,9 +288,10 @@ beat, ``PAYLOAD_WR + PAYLOAD_RD``. Any other offset answers with an error.
 Errors, reset and busy
 ----------------------
 
-A failed check on port 0 or port 1 (a chunk read of a slot that is not READY
-or is owned by another tag, a firmware chunk on a slot that is not FW_OWNED),
-and a refused ``SlotSetReady`` or ``SlotFree`` from kh_media, raise one
+A failed check on port 0 or port 1 (a chunk read or a drop of a slot that is
+not READY or is owned by another tag, a firmware chunk on a slot that is not
+FW_OWNED), and a refused ``SlotSetReady`` or ``SlotFree`` from kh_media
+(a free of another owner's slot included), raise one
 ``EvError`` event with Internal Error (SCT 0h, SC 06h) for the tag, and set
 ERR_STATUS.
 
@@ -330,6 +335,11 @@ caps                           write cap stalls the header, full buffer,
                                open reads stop at 88, walker reads at 96
 err, cancel, drop              slot freed and nothing handed on
 foreign chunk read             Internal Error event for the tag
+free by another tag            kh_media frees of a MEDIA write slot, a MEDIA
+                               read slot and a READY slot, a port 1 drop and
+                               a firmware free, each by a tag that does not
+                               own the slot: refused, event or OP_STATUS
+                               bit 1, slot unchanged; the owner then frees it
 buffer activity                streaming traffic on all four ports: bank and
                                payload counters equal the testbench's own
                                counts, and the accesses per payload beat stay

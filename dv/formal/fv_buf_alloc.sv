@@ -47,6 +47,7 @@ module fv_buf_alloc
 
   localparam logic [3:0] OpAllocRd = 4'd1;
   localparam logic [3:0] OpAllocFw = 4'd2;
+  localparam logic [3:0] OpFree = 4'd6;
   localparam logic [2:0] SlotFreeSt = 3'd0;
   localparam int unsigned ClientMediaAlloc = 4;
 
@@ -120,21 +121,26 @@ module fv_buf_alloc
   // Decode the granted operation at the ports
   logic [TagW-1:0] gnt_tag;
   logic [3:0] gnt_code;
+  logic [SlotW-1:0] gnt_slot;
   logic alloc;
+  logic free;
 
   always_comb begin
     gnt_tag  = '0;
     gnt_code = '1;
+    gnt_slot = '0;
     for (int c = 0; c < NumClients; c++) begin
       if (op_ready[c] && op_valid_i[c]) begin
         gnt_tag  = op_tag_i[c];
         gnt_code = op_code_i[c];
+        gnt_slot = op_slot_i[c];
       end
     end
   end
 
   assign alloc = (|(op_ready & op_valid_i)) && op_ok &&
       (gnt_code == OpAllocRd || gnt_code == OpAllocFw);
+  assign free = (|(op_ready & op_valid_i)) && op_ok && (gnt_code == OpFree);
 
   // Record the owner of each slot at its allocation or claim
   logic [Slots-1:0][TagW-1:0] owner_q;
@@ -185,6 +191,10 @@ module fv_buf_alloc
 
       // A held slot keeps the owner it was allocated to
       owner_held : assert (&owner_kept);
+
+      // A free is carried out only for the tag the slot was allocated to
+      free_owner :
+      assert (!free || (state[gnt_slot] != SlotFreeSt && gnt_tag == owner_q[gnt_slot]));
 
       // Class counts match the owned slots and stay under the caps, the slot
       // held for port 0 included in the write cap

@@ -192,7 +192,7 @@ module kh_buf_alloc
         ok = (cur_state == SlotFwOwned) && (cur_owner == tag);
       end
       OpFree: begin
-        ok = free_legal;
+        ok = free_legal && (cur_owner == tag);
         do_free = ok;
       end
       default: ok = 1'b0;
@@ -408,6 +408,10 @@ module kh_buf_alloc
         owner_q[s]
     ));
   end
+
+  // Only the owner tag frees a slot
+  assert property (@(posedge clk_i) disable iff (!rst_ni) do_free |-> tag == owner_q[slot])
+  else $error("slot %0d freed by tag %0d, owner %0d", slot, tag, owner_q[slot]);
 
   // The slot held for port 0 stays FREE and is never allocated
   assert property (@(posedge clk_i) disable iff (!rst_ni)

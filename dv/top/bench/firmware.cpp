@@ -308,7 +308,7 @@ void Firmware::fill_beat(unsigned slot, unsigned beat, const AdminEntry& entry) 
       const uint32_t status = (v >> 16) & 0x7FFF;
       if ((v & 0x1FF) != entry.tag)
         Checker::get().fail(now_, format("firmware: transfer event for tag %u, expected %u", v & 0x1FF, entry.tag));
-      apb_.write(fwreg::SlotOp, (uint32_t(buf_epoch_) << 24) | (2u << 20) | slot);
+      apb_.write(fwreg::SlotOp, (uint32_t(buf_epoch_) << 24) | (2u << 20) | (uint32_t(entry.tag) << 10) | slot);
       complete(entry, 0, status ? st::DataTransferError : st::Success);
     });
     return;

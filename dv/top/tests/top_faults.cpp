@@ -13,6 +13,7 @@ constexpr uint16_t PtrSq = 0x0054;
 constexpr uint16_t SqHalt0 = 0x2020;
 constexpr uint16_t BufErrStatus = 0x3014;
 constexpr uint16_t BufErrEnable = 0x3018;
+constexpr uint16_t BufSlotState = 0x3200;
 constexpr unsigned FwIrqWindow3 = 1u << 11;
 
 // First rung slot of an SQ that has not been fetched, as the host sees it
@@ -225,8 +226,18 @@ void test_buf_slverr(Bench& b) {
       check.fail(b.cycle, format("slot %u beat 0 word %u is %08x after refused back-end writes, expected %08x", slot,
                                  w, word, pattern[w]));
   }
-  apb_write(b, fwreg::SlotOp, (uint32_t(epoch) << 24) | (2u << 20) | slot);
+  b.phase("a free by a tag that does not own the slot, then by the owner");
+  apb_write(b, fwreg::SlotOp, (uint32_t(epoch) << 24) | (2u << 20) | (0x1FEu << 10) | slot);
+  status = poll_buffer_status(b);
+  if ((status & 7) != 2)
+    check.fail(b.cycle, format("free of slot %u by tag 0x1FE: OP_STATUS %08x, expected refused", slot, status));
+  const uint32_t kept = apb_read(b, uint16_t(BufSlotState + 4 * slot));
+  if ((kept & 7) != 5 || ((kept >> 16) & 0x1FF) != 0x1FF)
+    check.fail(b.cycle, format("slot %u reads %08x after a refused free, expected FW_OWNED by 0x1FF", slot, kept));
+  apb_write(b, fwreg::SlotOp, (uint32_t(epoch) << 24) | (2u << 20) | (0x1FFu << 10) | slot);
   if (poll_buffer_status(b) & 7) check.fail(b.cycle, "firmware slot free refused");
+  std::printf("[%10llu] free of slot %u refused for tag 0x1FE and done for its owner\n", (unsigned long long)b.cycle,
+              slot);
 
   b.phase("the rest of the traffic");
   b.run_until([&] { return b.driver.outstanding() == 0; }, 600000, "traffic done");

@@ -1158,6 +1158,92 @@ module tb_kh_buf;
     $display("[%0d] foreign chunk read reported: ok", cycle);
   endtask
 
+  // Expect one refused free from kh_media, reported for the tag that asked
+  task automatic expect_media_refusal(int slot, int tag, int state, int owner);
+    logic [31:0] v;
+    wait_quiet();
+    if (evt_seen.size() != 1 || evt_seen[0].kind != EvError || evt_seen[0].tag != TagW'(tag) ||
+        evt_seen[0].status.sc != ScInternalError)
+      $fatal(1, "free of slot %0d by tag %0d: no internal-error event for the tag", slot, tag);
+    evt_seen = {};
+    rb_read(RegErrStatus, v);
+    if (!v[2]) $fatal(1, "free of slot %0d by tag %0d: ERR_STATUS %08h", slot, tag, v);
+    rb_write(RegErrStatus, 32'h4);
+    rb_read(RegSlotStateBase + 12'(4 * slot), v);
+    if (int'(v[2:0]) != state || int'(v[24:16]) != owner)
+      $fatal(1, "free of slot %0d by tag %0d changed it to %08h", slot, tag, v);
+  endtask
+
+  // A free names the owner tag, and a free by any other tag is refused
+  task automatic test_free_owner();
+    wr_chunk_t c;
+    logic [31:0] st;
+    logic [31:0] v;
+    int ws;
+    int rs;
+    int fs;
+    logic [7:0] ep;
+
+    // Write slot in MEDIA
+    p0_chunk(90, 0, 32, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0, 0, c);
+    fill_exp.push_back(c);
+    wait_quiet();
+    ws = wmedia_q.pop_front();
+    evt_seen = {};
+    slot_op(SlotFree, ws, 91, 1'b0);
+    expect_media_refusal(ws, 91, StMedia, 90);
+
+    // Read slot in MEDIA, then READY, and a port 1 drop by another tag
+    alloc_read(92, 1'b1, rs);
+    slot_op(SlotFree, rs, 93, 1'b0);
+    expect_media_refusal(rs, 93, StMedia, 92);
+    slot_op(SlotSetReady, rs, 92, 1'b0);
+    m_state[rs] = MRdReady;
+    slot_op(SlotFree, rs, 93, 1'b0);
+    expect_media_refusal(rs, 93, StReady, 92);
+    chunk_read(rs, 94, 4096, 1'b0, 1'b0, 1'b1, 1'b0);
+    m_state[rs] = MRdReady;
+    m_rd_count++;
+    wait_quiet();
+    if (evt_seen.size() != 1 || evt_seen[0].tag != 9'd94 || evt_seen[0].status.sc != ScInternalError)
+      $fatal(1, "port 1 drop of slot %0d by tag 94: no internal-error event", rs);
+    evt_seen = {};
+    rb_write(RegErrStatus, 32'h7);
+    rb_read(RegSlotStateBase + 12'(4 * rs), v);
+    if (v[2:0] != 3'(StReady)) $fatal(1, "foreign drop changed slot %0d to %08h", rs, v);
+    check_counts("refused frees");
+
+    // The owners free their slots
+    slot_op(SlotFree, ws, 90, 1'b0);
+    model_free(ws);
+    slot_op(SlotFree, rs, 92, 1'b0);
+    model_free(rs);
+    wait_quiet();
+    if (evt_seen.size() != 0) $fatal(1, "free by the owner reported an error");
+    check_counts("owner frees");
+
+    // Firmware slot freed by another tag
+    ep = epoch_now();
+    rb_write(RegSlotOp, {ep, 2'b00, 2'd1, 1'b0, 9'd11, 10'd0});
+    fw_wait(st);
+    if (st[1]) $fatal(1, "firmware allocation refused");
+    fs = int'(st[14:8]);
+    model_take(fs, MFw, "firmware alloc");
+    rb_write(RegSlotOp, {ep, 2'b00, 2'd2, 1'b0, 9'd12, 3'b000, 7'(fs)});
+    fw_wait(st);
+    if (!st[1] || st[2])
+      $fatal(1, "firmware free by tag 12 of a slot of tag 11: OP_STATUS %08h", st);
+    rb_read(RegSlotStateBase + 12'(4 * fs), v);
+    if (v[2:0] != 3'(StFw) || v[24:16] != 9'd11)
+      $fatal(1, "refused firmware free changed slot to %08h", v);
+    rb_write(RegSlotOp, {ep, 2'b00, 2'd2, 1'b0, 9'd11, 3'b000, 7'(fs)});
+    fw_wait(st);
+    if (st[1]) $fatal(1, "firmware free by the owner refused: OP_STATUS %08h", st);
+    model_free(fs);
+    check_counts("firmware owner free");
+    $display("[%0d] frees by a tag that does not own the slot refused: ok", cycle);
+  endtask
+
   // --------------------------------------------------------------------------
   // Random traffic on all four ports
   // --------------------------------------------------------------------------
@@ -1209,7 +1295,7 @@ module tb_kh_buf;
                 AxiRespSlvErr);
       end
       while (r_exp.size() != 0) @(posedge clk_i);
-      slot_op(SlotFree, s, 0, 1'b0);
+      slot_op(SlotFree, s, m_owner[s], 1'b0);
       model_free(s);
     end
   endtask
@@ -1514,6 +1600,7 @@ module tb_kh_buf;
     test_caps();
     test_cancel_err_drop();
     test_bad_drain();
+    test_free_owner();
     test_activity();
     test_conflict_rate();
 
