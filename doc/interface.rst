@@ -881,6 +881,11 @@ FW_OWNED, for a metadata row in the build without PI, for an allocation beyond t
 of a slot that is not FW_OWNED by the tag in bits 18:10. Poll OP_STATUS until busy is clear, and then check bits 1
 and 2. A successful allocation gives its slot in bits 14:8.
 
+Beat commands share the bank ports of the back-end slave with back-end traffic. A beat command ends, and
+OP_STATUS.busy reads 0, within 32 cycles of its BEAT_OP write, whatever the back end issues, as long as the back end
+takes R beats as they are offered. A slot-to-staging command also waits for the R beats queued ahead of it, so
+while the back end holds R back it ends only after those beats are taken.
+
 The counters are 32 bits and wrap. The buffer-activity figure compares BANK_SEL + META_SEL with
 PAYLOAD_WR + PAYLOAD_RD, since every payload beat needs one write and one read. A clear frees every slot, clears
 OP_STATUS, ERR_STATUS and the counters and increments EPOCH. RAM contents and the staging register are kept.

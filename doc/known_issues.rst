@@ -12,15 +12,6 @@ Failing tests
 ===========================  ==========================================================
 Test                         Reason
 ===========================  ==========================================================
-top_buf_slverr[default]      With Reads and Writes running, the firmware's beat read
-                             of its slot stays busy through the test's 100 polls of
-                             OP_STATUS, so the staging words read 0 and the slot free
-                             that follows is refused. Firmware takes port 3 only in a
-                             cycle with no back-end read waiting, so its access has
-                             no bound under back-end traffic. The test passed on the
-                             RTL before this release's kh_dmard and kh_buf changes,
-                             which raise the back end's read rate. The lean build
-                             passes.
 top_cmd_rate                 4 KiB Writes complete one command per 132.0 host R cycles
                              not held back, against one per 128. The R channel is
                              busy on 98.8% of those cycles, because each command
@@ -166,9 +157,6 @@ Weaknesses found by reasoning or by probes
        the host phase's done event follows the end mark only after it has passed kh_dmard or kh_dmawr and every
        issued burst has its response, so the error should come first, but nothing enforces it. If kh_cmdctx's
        event intake stalled for that long, the command would complete without its error.
-   * - kh_buf
-     - Firmware beat commands share ports 2 and 3 with the back end at strictly lower priority, so a firmware access
-       waits as long as back-end accesses keep coming, with no bound (``top_buf_slverr``).
    * - kh_cpl
      - After a CQ write error, the entries reserved by the failed burst are never written. If firmware writes
        RESUME instead of resetting the controller, the later entries of that CQ are posted behind a gap that the

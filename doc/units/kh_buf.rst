@@ -238,8 +238,18 @@ Firmware window
 Window 3 gives firmware its own slots, access to their beats through a
 256-bit staging register, counters and the slot table. A slot or beat
 command carries the enable epoch. The epoch counts the clears from kh_pm, so a
-command written before a controller reset is refused as stale. Firmware
-beats use ports 2 and 3 when the back end leaves them idle.
+command written before a controller reset is refused as stale.
+
+Firmware beats share port 2 (staging to slot) and port 3 (slot to staging)
+with the back-end slave. When both offer a request in one cycle the back-end
+beat goes in, and a firmware beat that has waited a cycle goes in at the next
+request the port takes, so at most one back-end beat enters the port ahead of
+it. A request that the crossbar queue has not taken keeps its source until it
+is taken, so a W or R burst keeps its order and a held request stays stable.
+Firmware read returns leave the port's return FIFO for the staging register,
+in order with the R beats around them. The time bound of a beat command is
+given with OP_STATUS in doc/interface.rst, and kh_buf_axi asserts that no
+second back-end beat passes a waiting firmware beat.
 
 ======  =============  ======  =======  =====================================
 Offset  Name           Access  Reset    Fields
@@ -340,6 +350,10 @@ free by another tag            kh_media frees of a MEDIA write slot, a MEDIA
                                a firmware free, each by a tag that does not
                                own the slot: refused, event or OP_STATUS
                                bit 1, slot unchanged; the owner then frees it
+firmware under back-end load   back-end reads and writes without gaps while
+                               firmware writes and reads 32 beats: data kept,
+                               each command done within the bound of
+                               OP_STATUS as seen through the window
 buffer activity                streaming traffic on all four ports: bank and
                                payload counters equal the testbench's own
                                counts, and the accesses per payload beat stay

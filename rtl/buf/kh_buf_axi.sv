@@ -172,15 +172,19 @@ module kh_buf_axi
     end
   end
 
-  // Share the port with firmware when no W beat goes in. A request that waits
-  // keeps its source and its check result, because the queue input must not
-  // change until it is taken.
+  // Share the port with firmware. The back end goes first, but a firmware beat
+  // that has waited a cycle goes next, so at most one W beat enters ahead of
+  // it. A request that waits keeps its source and its check result, because
+  // the queue input must not change until it is taken.
   side_t w_side;
   logic  w_hold_q;
   logic  w_hold_fw_q;
   logic  w_hold_good_q;
+  logic  w_fw_wait_q;
+  logic  w_fw_first;
 
-  assign w_use_fw   = w_hold_q ? w_hold_fw_q : !w_want;
+  assign w_fw_first = w_fw_wait_q && fw_wr_valid_i;
+  assign w_use_fw   = w_hold_q ? w_hold_fw_q : (!w_want || w_fw_first);
   assign w_use_good = w_hold_q ? w_hold_good_q : w_good;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -188,14 +192,17 @@ module kh_buf_axi
       w_hold_q <= 1'b0;
       w_hold_fw_q <= 1'b0;
       w_hold_good_q <= 1'b0;
+      w_fw_wait_q <= 1'b0;
     end else if (clr_i) begin
       w_hold_q <= 1'b0;
       w_hold_fw_q <= 1'b0;
       w_hold_good_q <= 1'b0;
+      w_fw_wait_q <= 1'b0;
     end else begin
       w_hold_q <= wr_valid_o && !wr_ready_i;
       w_hold_fw_q <= w_use_fw;
       w_hold_good_q <= w_use_good;
+      w_fw_wait_q <= fw_wr_valid_i && !fw_wr_ready_o;
     end
   end
 
@@ -309,12 +316,15 @@ module kh_buf_axi
     end
   end
 
-  // Hold the source and check of a waiting request, as on the write side
+  // Share the port and hold a waiting request as on the write side
   logic r_hold_q;
   logic r_hold_fw_q;
   logic r_hold_good_q;
+  logic r_fw_wait_q;
+  logic r_fw_first;
 
-  assign r_use_fw   = r_hold_q ? r_hold_fw_q : !ar_valid;
+  assign r_fw_first = r_fw_wait_q && fw_rd_valid_i;
+  assign r_use_fw   = r_hold_q ? r_hold_fw_q : (!ar_valid || r_fw_first);
   assign r_use_good = r_hold_q ? r_hold_good_q : r_good;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -322,14 +332,17 @@ module kh_buf_axi
       r_hold_q <= 1'b0;
       r_hold_fw_q <= 1'b0;
       r_hold_good_q <= 1'b0;
+      r_fw_wait_q <= 1'b0;
     end else if (clr_i) begin
       r_hold_q <= 1'b0;
       r_hold_fw_q <= 1'b0;
       r_hold_good_q <= 1'b0;
+      r_fw_wait_q <= 1'b0;
     end else begin
       r_hold_q <= rd_valid_o && !rd_ready_i;
       r_hold_fw_q <= r_use_fw;
       r_hold_good_q <= r_use_good;
+      r_fw_wait_q <= fw_rd_valid_i && !fw_rd_ready_o;
     end
   end
 
@@ -393,6 +406,42 @@ module kh_buf_axi
   // WLAST matches the burst length
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_push |-> bs_req_i.w.last == w_last)
   else $error("back-end WLAST does not match AWLEN");
+
+  // Count the back-end beats that enter a port while a firmware beat waits
+  logic [1:0] fw_wr_passed_q;
+  logic [1:0] fw_rd_passed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fw_wr_passed_q <= '0;
+      fw_rd_passed_q <= '0;
+    end else begin
+      if (clr_i || !fw_wr_valid_i || fw_wr_ready_o) begin
+        fw_wr_passed_q <= '0;
+      end else if (w_push && (fw_wr_passed_q != 2'd3)) begin
+        fw_wr_passed_q <= fw_wr_passed_q + 1'b1;
+      end
+      if (clr_i || !fw_rd_valid_i || fw_rd_ready_o) begin
+        fw_rd_passed_q <= '0;
+      end else if (r_push && (fw_rd_passed_q != 2'd3)) begin
+        fw_rd_passed_q <= fw_rd_passed_q + 1'b1;
+      end
+    end
+  end
+
+  // A firmware beat lets at most one back-end beat in ahead of it
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    fw_wr_valid_i && w_push |-> fw_wr_passed_q == '0)
+  else $error("firmware beat write passed over by a second back-end W beat");
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    fw_rd_valid_i && r_push |-> fw_rd_passed_q == '0)
+  else $error("firmware beat read passed over by a second back-end read");
+
+  // A waiting firmware beat is never pushed without its valid
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    wr_valid_o && w_use_fw |-> fw_wr_valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    rd_valid_o && r_use_fw |-> fw_rd_valid_i);
 `endif
 
 endmodule

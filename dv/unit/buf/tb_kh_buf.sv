@@ -7,6 +7,7 @@ module tb_kh_buf;
   localparam int unsigned Slots = Cfg.slots;
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned RdOpenCap = Cfg.rd_slot_cap - Cfg.walker_reserve;
+  localparam int unsigned FwBeatCycles = 32;
 
   // Window registers
   localparam logic [11:0] RegEpoch = 12'h000;
@@ -1244,6 +1245,117 @@ module tb_kh_buf;
     $display("[%0d] frees by a tag that does not own the slot refused: ok", cycle);
   endtask
 
+  // Run firmware beats while the back end streams reads and writes without a
+  // gap. The time is taken from before the BEAT_OP write to the OP_STATUS read
+  // that shows busy clear. It includes the window accesses, so the check is
+  // stricter than the bound.
+  bit fw_stream_stop;
+
+  task automatic test_fw_bound();
+    int ws[$];
+    int rs[$];
+    int fs;
+    logic [31:0] st;
+    logic [7:0] ep;
+    wr_chunk_t c;
+    longint worst_wr;
+    longint worst_rd;
+
+    ep = epoch_now();
+    rb_write(RegSlotOp, {ep, 2'b00, 2'd1, 1'b0, 9'd13, 10'd0});
+    fw_wait(st);
+    if (st[1]) $fatal(1, "firmware allocation refused");
+    fs = int'(st[14:8]);
+    model_take(fs, MFw, "firmware alloc");
+    for (int i = 0; i < 8; i++) begin
+      p0_chunk(180 + i, 0, 128, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0, 0, c);
+      fill_exp.push_back(c);
+    end
+    wait_quiet();
+    while (wmedia_q.size() != 0) ws.push_back(wmedia_q.pop_front());
+    for (int i = 0; i < 8; i++) begin
+      int s;
+      alloc_read(190 + i, 1'b1, s);
+      rs.push_back(s);
+    end
+
+    no_gaps = 1'b1;
+    fw_stream_stop = 1'b0;
+    worst_wr = 0;
+    worst_rd = 0;
+    fork
+      begin
+        int i;
+        i = 0;
+        while (!fw_stream_stop) begin
+          be_read_slot(ws[i%8], 128, 0);
+          i++;
+        end
+      end
+      begin
+        int i;
+        i = 0;
+        while (!fw_stream_stop) begin
+          be_write_slot(rs[i%8], 128, 0);
+          i++;
+        end
+      end
+      begin
+        repeat (200) @(posedge clk_i);
+        for (int n = 0; n < 32; n++) begin
+          logic [31:0] words[8];
+          logic [31:0] v;
+          longint start;
+          int beat;
+          beat = $urandom_range(0, 127);
+          for (int w = 0; w < 8; w++) begin
+            words[w] = $urandom();
+            rb_write(RegStageBase + 12'(4 * w), words[w]);
+          end
+          start = cycle;
+          rb_write(RegBeatOp, {ep, 3'b000, 1'b1, 1'b0, 5'd0, 7'(fs), 7'(beat)});
+          fw_wait(st);
+          if (st[1]) $fatal(1, "firmware beat write refused under back-end traffic");
+          if (cycle - start > worst_wr) worst_wr = cycle - start;
+          for (int w = 0; w < 8; w++) rb_write(RegStageBase + 12'(4 * w), '0);
+          start = cycle;
+          rb_write(RegBeatOp, {ep, 3'b000, 1'b0, 1'b0, 5'd0, 7'(fs), 7'(beat)});
+          fw_wait(st);
+          if (st[1]) $fatal(1, "firmware beat read refused under back-end traffic");
+          if (cycle - start > worst_rd) worst_rd = cycle - start;
+          for (int w = 0; w < 8; w++) begin
+            rb_read(RegStageBase + 12'(4 * w), v);
+            if (v != words[w])
+              $fatal(1, "firmware beat %0d word %0d read %08h, wrote %08h", beat, w, v, words[w]);
+          end
+        end
+        fw_stream_stop = 1'b1;
+      end
+    join
+    no_gaps = 1'b0;
+    wait_quiet();
+    $display("[%0d] firmware beats under back-end streams: worst %0d cycles write, %0d read",
+             cycle, worst_wr, worst_rd);
+    if (worst_wr > FwBeatCycles || worst_rd > FwBeatCycles)
+      $fatal(1, "firmware beat command over %0d cycles under back-end traffic", FwBeatCycles);
+
+    // Return every slot
+    foreach (ws[i]) begin
+      slot_op(SlotFree, ws[i], m_owner[ws[i]], 1'b0);
+      model_free(ws[i]);
+    end
+    foreach (rs[i]) begin
+      slot_op(SlotFree, rs[i], m_owner[rs[i]], 1'b0);
+      model_free(rs[i]);
+    end
+    rb_write(RegSlotOp, {ep, 2'b00, 2'd2, 1'b0, 9'd13, 3'b000, 7'(fs)});
+    fw_wait(st);
+    if (st[1]) $fatal(1, "firmware free refused");
+    model_free(fs);
+    wait_quiet();
+    check_counts("firmware bound");
+  endtask
+
   // --------------------------------------------------------------------------
   // Random traffic on all four ports
   // --------------------------------------------------------------------------
@@ -1602,6 +1714,7 @@ module tb_kh_buf;
     test_bad_drain();
     test_free_owner();
     test_activity();
+    test_fw_bound();
     test_conflict_rate();
 
     // Random traffic with backpressure, errors and firmware
