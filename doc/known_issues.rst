@@ -12,6 +12,16 @@ Failing tests
 ===========================  ==========================================================
 Test                         Reason
 ===========================  ==========================================================
+top_buf_slverr               Not run on the current RTL, because its build did not
+                             finish within the 2,400 s limit of ``make test``. The
+                             last run that reached the test failed in the default
+                             build: the firmware's beat read of its slot stayed busy
+                             through the test's 100 polls of OP_STATUS while firmware
+                             took port 3 only in a cycle with no back-end read
+                             waiting. kh_buf_axi now bounds that wait (window 3 in
+                             doc/interface.rst), and ``buf`` checks the bound. The
+                             test's refused free by a wrong tag has not run either.
+top_buf_slverr_lean          Not run on the current RTL, for the same reason.
 top_cmd_rate                 4 KiB Writes complete one command per 132.0 host R cycles
                              not held back, against one per 128. The R channel is
                              busy on 98.8% of those cycles, because each command
