@@ -12,15 +12,16 @@ Failing tests
 ===========================  ==========================================================
 Test                         Reason
 ===========================  ==========================================================
-top_buf_slverr[default]      With Reads and Writes running, the firmware's beat read
-                             of its slot stays busy through the test's 100 polls of
-                             OP_STATUS, so the staging words read 0 and the slot free
-                             that follows is refused. Firmware takes port 3 only in a
-                             cycle with no back-end read waiting, so its access has
-                             no bound under back-end traffic. The test passed on the
-                             RTL before this release's kh_dmard and kh_buf changes,
-                             which raise the back end's read rate. The lean build
-                             passes.
+top_buf_slverr               Not run on the current RTL, because its build did not
+                             finish within the 2,400 s limit of ``make test``. The
+                             last run that reached the test failed in the default
+                             build: the firmware's beat read of its slot stayed busy
+                             through the test's 100 polls of OP_STATUS while firmware
+                             took port 3 only in a cycle with no back-end read
+                             waiting. kh_buf_axi now bounds that wait (window 3 in
+                             doc/interface.rst), and ``buf`` checks the bound. The
+                             test's refused free by a wrong tag has not run either.
+top_buf_slverr_lean          Not run on the current RTL, for the same reason.
 top_cmd_rate                 4 KiB Writes complete one command per 132.0 host R cycles
                              not held back, against one per 128. The R channel is
                              busy on 98.8% of those cycles, because each command
@@ -154,9 +155,9 @@ Weaknesses found by reasoning or by probes
        read allocations when the buffer is nearly full, and the first chunk header after a clear waits about two
        cycles for it.
    * - kh_buf
-     - A free in kh_buf_alloc checks the slot's state but not its owner tag, so a client that names a wrong slot
-       in the MEDIA or READY state frees another command's slot. The ``buf_alloc`` proof leaves client behaviour
-       free and shows only that a held slot keeps its owner until some free.
+     - ``SlotSetReady`` checks the slot's state and class but not its owner tag. kh_media sends it only for a slot
+       that its window holds for the status's command, so a status that names another command's slot is dropped
+       there, and kh_buf does not check it again.
    * - kh_cmdctx
      - ``sqe_ready_o`` and ``evt_ready_o`` still depend on ``clr_i`` and on the lookup and tag state in the same
        cycle. ``clr_o`` of kh_pm is already a flop, so the path starts at a flop at the top level.
@@ -175,9 +176,6 @@ Weaknesses found by reasoning or by probes
        the host phase's done event follows the end mark only after it has passed kh_dmard or kh_dmawr and every
        issued burst has its response, so the error should come first, but nothing enforces it. If kh_cmdctx's
        event intake stalled for that long, the command would complete without its error.
-   * - kh_buf
-     - Firmware beat commands share ports 2 and 3 with the back end at strictly lower priority, so a firmware access
-       waits as long as back-end accesses keep coming, with no bound (``top_buf_slverr``).
    * - kh_cpl
      - After a CQ write error, the entries reserved by the failed burst are never written. If firmware writes
        RESUME instead of resetting the controller, the later entries of that CQ are posted behind a gap that the
