@@ -139,10 +139,22 @@ Errors, cancel and drain
 
 On an error the walker raises ``evt_o`` (EvError with the status, DNR set
 except for Data Transfer Error) and stops. An R SLVERR on a list read gives
-Data Transfer Error (SCT 0h, SC 04h) at once. The end mark follows the stop
-without waiting for the event to be taken. A set ``cancel_i`` bit of the
-walker's tag, or ``pm_ctl_i.drain``, stops the walker the same way without an
-event. Segments already handed on are not withdrawn. Reads still in flight
+Data Transfer Error (SCT 0h, SC 04h) at once. The walker sends its end mark
+only after the event has been taken on ``evt_o``, because the done event of
+the host phase follows the end mark through kh_dmard or kh_dmawr, and
+kh_cmdctx must see a command's error before its last done event. The end mark
+reaches ``seg_rd_o`` or ``seg_wr_o`` three cycles after that handshake at the
+earliest, and an assertion at the end of kh_ptrwalk checks that no end mark is
+offered while its command's event waits. A set ``cancel_i`` bit of the walker's tag, or
+``pm_ctl_i.drain``, stops the walker the same way without an event.
+
+While the end mark waits, a walker that stopped inside a chunk toward the
+buffer keeps ``seg_rd_o`` locked, and kh_dmard waits inside that chunk. The
+wait lasts until kh_cmdctx takes the event, which never depends on kh_dmard or
+kh_ptrwalk. kh_cmdctx sets the tag's cancel bit when it takes the event, so
+kh_dmard may drop the stream on the cancel before the end mark arrives, as it
+does for any cancel. A clear during the wait drops the event, the end mark
+and the walker's state together. Segments already handed on are not withdrawn. Reads still in flight
 are received and thrown away, and the walker becomes free only when they are
 all back.
 
@@ -182,8 +194,12 @@ It checks every segment field and header, the ready-chunk order and slot use,
 that every slot handed over is used or dropped, that list reads stay inside
 the entries the command needs and inside their 64-byte or 128-byte group, that
 no more than two reads per walker are in flight and no more than 8 entries are
-read ahead of the walk, that each error has its status, and that a cancelled
-walker emits at most two data segments after the cancel. It covers PRP1 only,
+read ahead of the walk, that each error has its status and is taken before its
+command's end mark, and that a cancelled walker emits at most two data
+segments after the cancel. The event channel is also held off for 10 to 100
+cycles at a time, and two phases stop every walker on a PRP error with the
+event channel held: one then lets the events go, and the other raises a drain
+and then a clear while the end marks still wait. It covers PRP1 only,
 PRP1 and PRP2, lists, chained lists with a nonzero first offset, all three
 chunk sizes, every PRP offset error, SGL data blocks, bit buckets, segments
 and every SGL error (default build only), cancels, list SLVERR, random

@@ -79,6 +79,7 @@ module kh_ptrwalk
   logic       [NumWalkers-1:0]           walker_evt_valid;
   kh_status_t [NumWalkers-1:0]           walker_evt_status;
   logic       [NumWalkers-1:0]           walker_evt_ready;
+  logic       [NumWalkers-1:0]           walker_evt_held;
   logic       [NumWalkers-1:0]           walker_busy;
 
   // --------------------------------------------------------------------------
@@ -149,6 +150,7 @@ module kh_ptrwalk
         .evt_valid_o  (walker_evt_valid[w]),
         .evt_status_o (walker_evt_status[w]),
         .evt_ready_i  (walker_evt_ready[w]),
+        .evt_held_i   (walker_evt_held[w]),
         .busy_o       (walker_busy[w])
     );
   end
@@ -305,6 +307,7 @@ module kh_ptrwalk
   logic [      IdxW-1:0] evt_idx;
   logic                  evt_load;
   logic                  evt_valid_q;
+  logic [      IdxW-1:0] evt_walker_q;
   evt_t                  evt_q;
 
   kh_rr_arb #(
@@ -333,6 +336,7 @@ module kh_ptrwalk
 
   always_ff @(posedge clk_i) begin
     if (evt_load) begin
+      evt_walker_q <= evt_idx;
       evt_q.kind <= EvError;
       evt_q.tag <= walker_tag[evt_idx];
       evt_q.status <= walker_evt_status[evt_idx];
@@ -341,6 +345,11 @@ module kh_ptrwalk
 
   assign evt_o = evt_q;
   assign evt_valid_o = evt_valid_q;
+
+  // Note whose event waits in the output register
+  for (genvar w = 0; w < NumWalkers; w++) begin : g_evt_held
+    assign walker_evt_held[w] = evt_valid_q & (evt_walker_q == IdxW'(w));
+  end
 
   logic    [NumWalkers-1:0] ar_gnt;
   logic    [      IdxW-1:0] ar_idx;
@@ -394,20 +403,20 @@ module kh_ptrwalk
   assign busy_o = (|walker_busy) | (|out_valid_q) | bind_valid_q | evt_valid_q | ar_valid_q;
 
 `ifndef SYNTHESIS
-  // Channels hold until taken
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  // Channels hold until taken or cleared
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
     seg_rd_valid_o && !seg_rd_ready_i |=> seg_rd_valid_o && $stable(
       seg_rd_o
   ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
     seg_wr_valid_o && !seg_wr_ready_i |=> seg_wr_valid_o && $stable(
       seg_wr_o
   ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
     walker_bind_valid_o && !walker_bind_ready_i |=> walker_bind_valid_o && $stable(
       walker_bind_o
   ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
     evt_valid_o && !evt_ready_i |=> evt_valid_o && $stable(
       evt_o
   ));
@@ -430,6 +439,16 @@ module kh_ptrwalk
   // Drop segments only go toward the host
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     seg_rd_valid_o |-> !seg_rd_o.hdr.drop && !seg_rd_o.bit_bucket);
+
+  // An error event is taken before the end mark of its command is offered
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    seg_rd_valid_o && seg_rd_o.end_mark |->
+    !walker_evt_valid[seg_rd_o.walker[IdxW-1:0]] &&
+    !(evt_valid_o && evt_o.tag == seg_rd_o.tag));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    seg_wr_valid_o && seg_wr_o.end_mark |->
+    !walker_evt_valid[seg_wr_o.walker[IdxW-1:0]] &&
+    !(evt_valid_o && evt_o.tag == seg_wr_o.tag));
 
   // List reads only come back to a walker that exists
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -47,6 +47,7 @@ module kh_ptrwalk_walker
     output logic       evt_valid_o,
     output kh_status_t evt_status_o,
     input  logic       evt_ready_i,
+    input  logic       evt_held_i,
 
     output logic busy_o
 );
@@ -595,7 +596,9 @@ module kh_ptrwalk_walker
           end
         end
         StMark: begin
-          if (seg_free) begin
+          // Hold the end mark until the error event has left the unit, because
+          // kh_cmdctx must see a command's error before its last done event
+          if (seg_free && !evt_q && !evt_held_i) begin
             seg_valid_q <= 1'b1;
             seg_q <= '0;
             seg_q.tag <= job_q.tag;
@@ -646,8 +649,8 @@ module kh_ptrwalk_walker
   assign busy_o = (state_q != StIdle) | seg_valid_q | list_busy | bind_q | evt_q;
 
 `ifndef SYNTHESIS
-  // Outputs hold until taken
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  // Outputs hold until taken or cleared
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
     seg_valid_o && !seg_ready_i |=> seg_valid_o && $stable(
       seg_o
   ));
@@ -657,6 +660,10 @@ module kh_ptrwalk_walker
 
   // A new job only lands on an idle walker
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_i |-> state_q == StIdle);
+
+  // The end mark waits for the error event
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    seg_valid_o && seg_o.end_mark |-> !evt_q && !evt_held_i);
 
   // Release only after the end mark
   assert property (@(posedge clk_i) disable iff (!rst_ni) rel_i |-> state_q == StWaitRel);

@@ -137,6 +137,7 @@ module tb_kh_ptrwalk;
     bit cancel_pending;
     longint unsigned cancel_at;
     bit cancelled;
+    bit drained;
     longint unsigned stop_cycle;
     longint unsigned start_cycle;
     int unsigned after_stop;
@@ -530,6 +531,9 @@ module tb_kh_ptrwalk;
   int unsigned ready_percent;
   int unsigned job_gap_percent;
   int unsigned slverr_percent;
+  int unsigned evt_stall_percent;
+  int unsigned evt_stall_left;
+  bit evt_hold;
 
   function automatic bit chance(int unsigned percent);
     return ($urandom % 100) < percent;
@@ -570,6 +574,9 @@ module tb_kh_ptrwalk;
         $fatal(1, "tag %0d: end mark after %0d of %0d segments", s.tag, c.got, c.exp.size());
       if (c.err_expected && !c.cancelled && !c.list_err && c.got != c.exp.size())
         $fatal(1, "tag %0d: error after %0d of %0d segments", s.tag, c.got, c.exp.size());
+      // The error event of a stopped walker must have been taken first
+      if ((c.err_expected || c.list_err) && !c.err_seen && !c.cancelled && !c.drained)
+        $fatal(1, "tag %0d: end mark before the error event", s.tag);
       // The end mark may wait while another walker holds the channel toward the
       // host inside a chunk, so only data after the stop is limited, not time
       c.ended = 1'b1;
@@ -591,7 +598,8 @@ module tb_kh_ptrwalk;
     if (s.hdr.drop) begin
       int found;
       if (!to_host || !s.chunk_start || s.len != 0) $fatal(1, "tag %0d: bad drop segment", s.tag);
-      if (!c.cancelled && !c.err_seen) $fatal(1, "tag %0d: drop without a stop", s.tag);
+      if (!c.cancelled && !c.err_seen && !c.drained)
+        $fatal(1, "tag %0d: drop without a stop", s.tag);
       found = -1;
       foreach (c.slots_given[k]) if (c.slots_given[k] == s.hdr.slot) found = k;
       if (found < 0) $fatal(1, "tag %0d: dropped slot %0d was never given", s.tag, s.hdr.slot);
@@ -881,6 +889,7 @@ module tb_kh_ptrwalk;
         c = live[int'(evt.tag)];
         if (evt.kind != EvError) $fatal(1, "unexpected event kind %0d", evt.kind);
         if (c.err_seen) $fatal(1, "tag %0d: second error", c.job.tag);
+        if (c.ended) $fatal(1, "tag %0d: error event after the end mark", c.job.tag);
         if (evt.status.sc == ScDataXferError) begin
           if (!c.list_err) $fatal(1, "tag %0d: transfer error without a slave error", c.job.tag);
         end else begin
@@ -915,9 +924,8 @@ module tb_kh_ptrwalk;
         Cmd c;
         bit event_owed;
         c = live[t];
-        // Wait for the error event, which may trail the end mark and the release. A list
-        // read with a slave error stops the command with Data Transfer Error as surely
-        // as an error built into its pointers.
+        // A list read with a slave error stops the command with Data Transfer Error as
+        // surely as an error built into its pointers, so its event is owed as well
         event_owed = (c.err_expected || c.list_err) && !c.err_seen && !c.cancelled;
         if (c.done && event_owed && cycle - c.done_cycle > EventLimit)
           $fatal(1, "tag %0d: error event never came", c.job.tag);
@@ -963,7 +971,8 @@ module tb_kh_ptrwalk;
         for (int w = 0; w < NumWalkers; w++) begin
           Cmd c;
           c = media_cmd[w];
-          if (media_owner < 0 && c != null && !c.cancelled && !c.err_seen && cancel_next[c.job.tag] == 0 &&
+          if (media_owner < 0 && c != null && !c.cancelled && !c.drained && !c.err_seen &&
+              cancel_next[c.job.tag] == 0 &&
               media_next[w] < c.job.num_chunks && cycle >= media_at[w] &&
               c.slots_given.size() - c.chunks_sent < 3) begin
             kh_rd_chunk_t k;
@@ -1029,7 +1038,18 @@ module tb_kh_ptrwalk;
       seg_rd_ready <= chance(ready_percent);
       seg_wr_ready <= chance(ready_percent);
       bind_ready <= chance(ready_percent);
-      evt_ready <= chance(ready_percent);
+      // Stall the event channel now and then for a long stretch
+      if (evt_hold) begin
+        evt_ready <= 1'b0;
+      end else if (evt_stall_left > 0) begin
+        evt_stall_left--;
+        evt_ready <= 1'b0;
+      end else if (chance(evt_stall_percent)) begin
+        evt_stall_left = 10 + $urandom % 90;
+        evt_ready <= 1'b0;
+      end else begin
+        evt_ready <= chance(ready_percent);
+      end
 
       if (cycle > MaxCycles) $fatal(1, "watchdog: cycle limit");
       if ((live.size() > 0 || jobs.size() > 0) && cycle - last_progress > StallLimit)
@@ -1071,6 +1091,35 @@ module tb_kh_ptrwalk;
     c.cancel_pending = do_cancel;
     jobs.push_back(c);
   endfunction
+
+  // Two commands per direction that stop on a PRP error, one inside its first
+  // chunk and one before its first segment, enough to hold every walker
+  function automatic void stopping_jobs();
+    for (int d = 0; d < 2; d++) begin
+      add(build_prp(new_tag(), d, 6000, 0, 12'h100, 0, 2), 0);
+      add(build_prp(new_tag(), d, 3000, 0, 12'h000, 0, 1), 0);
+    end
+  endfunction
+
+  // Wait until every open command has sent all its segments before the stop
+  task automatic wait_stopped(string name);
+    int unsigned waiting;
+    longint unsigned start;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      waiting = 0;
+      foreach (live[t]) if (live[t].got == live[t].exp.size() && !live[t].ended) waiting++;
+      if (cycle - start > 20000) $fatal(1, "%s: walkers did not reach their stop", name);
+    end while (jobs.size() > 0 || waiting != live.size());
+    repeat (300) @(posedge clk);
+    waiting = 0;
+    foreach (live[t]) if (!live[t].ended && !live[t].err_seen) waiting++;
+    if (waiting != NumWalkers)
+      $fatal(1, "%s: %0d of %0d walkers wait on their event", name, waiting, NumWalkers);
+    $display("[%0d] %s: %0d walkers hold their end marks behind their events", cycle, name,
+             waiting);
+  endtask
 
   function automatic int unsigned fmt_pick();
     return Cfg.pi_en ? $urandom % 3 : 0;
@@ -1132,6 +1181,9 @@ module tb_kh_ptrwalk;
     ready_percent = 70;
     job_gap_percent = 20;
     slverr_percent = 0;
+    evt_stall_percent = 0;
+    evt_stall_left = 0;
+    evt_hold = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -1182,8 +1234,51 @@ module tb_kh_ptrwalk;
     lat_max = 500;
     ready_percent = 60;
     slverr_percent = 3;
+    evt_stall_percent = 1;
     random_jobs(150, 15, 15);
     wait_idle("random traffic");
+    evt_stall_percent = 0;
+
+    // Stopped walkers whose error events cannot leave
+    $display("[%0d] error events held while the end marks wait", cycle);
+    lat_min = 10;
+    lat_max = 80;
+    ready_percent = 70;
+    slverr_percent = 0;
+    evt_hold = 1'b1;
+    stopping_jobs();
+    wait_stopped("held events");
+    evt_hold = 1'b0;
+    wait_idle("held events");
+
+    // Drain and then clear while the stopped walkers still wait for their events
+    $display("[%0d] drain and clear in mid-stop", cycle);
+    evt_hold = 1'b1;
+    stopping_jobs();
+    wait_stopped("drain in mid-stop");
+    @(negedge clk);
+    foreach (live[t]) live[t].drained = 1'b1;
+    pm_ctl.drain = 1'b1;
+    repeat (200) @(posedge clk);
+    if (fq.size() != 0 || r_cur != null) $fatal(1, "list reads open at the clear");
+    foreach (live[t]) if (live[t].ended) $fatal(1, "tag %0d: end mark before its event", t);
+    @(negedge clk);
+    clr = 1'b1;
+    tb_reset = 1'b1;
+    @(negedge clk);
+    clr = 1'b0;
+    pm_ctl.drain = 1'b0;
+    clear_model();
+    cancel_next = '0;
+    cancel = '0;
+    evt_hold = 1'b0;
+    tb_reset = 1'b0;
+    if (busy) $fatal(1, "busy after the clear");
+    random_jobs(30, 10, 10);
+    wait_idle("traffic after the clear");
+    lat_min = 5;
+    lat_max = 500;
+    ready_percent = 60;
 
     // Reset in mid-traffic, then a job in the first cycle after reset
     $display("[%0d] reset in mid-traffic", cycle);
