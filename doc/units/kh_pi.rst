@@ -151,8 +151,12 @@ the read side takes two more than it sends, so part of the gap is the format
 itself. The test requires at least 90% with PRACT 0.
 
 Events from both sides meet in one output register, alternating when both
-wait. A side does not send its chunk's final beat while its own event
-register is still full.
+wait. A side posts the event of a failed chunk once the chunk's final beat is
+ready, and holds that beat until the event has been taken on ``evt_o``. On the
+read side the final beat is needed for the last write burst of the chunk in
+kh_dmawr, and on the write side it makes port 0 of kh_buf free the slot
+instead of handing it to kh_media, so kh_cmdctx takes the PI error before the
+command's last done event. An assertion in ``kh_pi_out`` checks the hold.
 
 Reset and clear
 ---------------

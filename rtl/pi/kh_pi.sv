@@ -60,6 +60,7 @@ module kh_pi
         .evt_o      (wr_evt),
         .evt_valid_o(wr_evt_valid),
         .evt_ready_i(wr_evt_ready),
+        .evt_held_i (evt_valid_q && !last_rd_q),
         .busy_o     (wr_busy)
     );
 
@@ -80,6 +81,7 @@ module kh_pi
         .evt_o      (rd_evt),
         .evt_valid_o(rd_evt_valid),
         .evt_ready_i(rd_evt_ready),
+        .evt_held_i (evt_valid_q && last_rd_q),
         .busy_o     (rd_busy)
     );
 

@@ -16,10 +16,11 @@ module kh_pi_out
     input  logic  cand_valid_i,
     output logic  cand_ready_o,
 
-    // First failure of the chunk, posted with the chunk's final beat
-    input logic            post_i,
+    // First failure of the chunk, offered with the chunk's final beat
+    input logic            fail_i,
     input logic [TagW-1:0] tag_i,
     input logic [     7:0] err_sc_i,
+    input logic            held_i,
 
     output beat_t out_o,
     output logic  out_valid_o,
@@ -32,6 +33,29 @@ module kh_pi_out
 
   evt_t evt_q;
   logic evt_valid_q;
+  logic posted_q;
+  logic post;
+  logic pass;
+  logic skid_ready;
+
+  // Post the event of a failed chunk first, and hold its final beat until the
+  // event has left the unit, so kh_cmdctx takes the error before any done
+  // event that the beat leads to
+  assign post = cand_valid_i && fail_i && !posted_q;
+  assign pass = !fail_i || (posted_q && !evt_valid_q && !held_i);
+  assign cand_ready_o = skid_ready && pass;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      posted_q <= 1'b0;
+    end else if (clr_i) begin
+      posted_q <= 1'b0;
+    end else if (post) begin
+      posted_q <= 1'b1;
+    end else if (cand_valid_i && fail_i && cand_ready_o) begin
+      posted_q <= 1'b0;
+    end
+  end
 
   // Output skid
   kh_skid #(
@@ -40,8 +64,8 @@ module kh_pi_out
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clr_i      (clr_i),
-      .in_valid_i (cand_valid_i),
-      .in_ready_o (cand_ready_o),
+      .in_valid_i (cand_valid_i && pass),
+      .in_ready_o (skid_ready),
       .in_data_i  (cand_i),
       .out_valid_o(out_valid_o),
       .out_ready_i(out_ready_i),
@@ -54,7 +78,7 @@ module kh_pi_out
       evt_valid_q <= 1'b0;
     end else if (clr_i) begin
       evt_valid_q <= 1'b0;
-    end else if (post_i) begin
+    end else if (post) begin
       evt_valid_q <= 1'b1;
     end else if (evt_ready_i) begin
       evt_valid_q <= 1'b0;
@@ -62,7 +86,7 @@ module kh_pi_out
   end
 
   always_ff @(posedge clk_i) begin
-    if (post_i) begin
+    if (post) begin
       evt_q.kind       <= EvError;
       evt_q.tag        <= tag_i;
       evt_q.status     <= StatusOk;
@@ -73,11 +97,15 @@ module kh_pi_out
 
   assign evt_o = evt_q;
   assign evt_valid_o = evt_valid_q;
-  assign busy_o = active_i || out_valid_o || evt_valid_q;
+  assign busy_o = active_i || out_valid_o || evt_valid_q || posted_q;
 
 `ifndef SYNTHESIS
   // A new event never replaces one that waits
-  assert property (@(posedge clk_i) disable iff (!rst_ni) post_i |-> !evt_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) post |-> !evt_valid_q && !held_i);
+
+  // The final beat of a failed chunk waits for its event to leave the unit
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    cand_valid_i && fail_i && cand_ready_o |-> posted_q && !evt_valid_q && !held_i);
 
   // Event held until taken
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)

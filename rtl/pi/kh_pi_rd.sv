@@ -18,6 +18,7 @@ module kh_pi_rd
     output evt_t  evt_o,
     output logic  evt_valid_o,
     input  logic  evt_ready_i,
+    input  logic  evt_held_i,
     output logic  busy_o
 );
 
@@ -130,9 +131,7 @@ module kh_pi_rd
                                               BeatBytesW'({pack_cnt, 3'b000});
         cand.last = final_beat;
         cand.err = final_beat && pi_err_q;
-        cand_valid = final_beat ? ((pack_cnt != '0) && !guard_valid_q &&
-                                   !(pi_err_q && evt_valid_o)) :
-                                  (pack_cnt >= CntW'(4));
+        cand_valid = final_beat ? ((pack_cnt != '0) && !guard_valid_q) : (pack_cnt >= CntW'(4));
         pack_pop = cand_valid && skid_ready;
         meta_take = in_valid_i && ready_q && !clr_i && !in_done_q && (in_i.kind == BeatMeta);
         data_take  = in_valid_i && ready_q && !clr_i && !in_done_q && (in_i.kind == BeatData) &&
@@ -336,9 +335,10 @@ module kh_pi_rd
       .cand_i      (cand),
       .cand_valid_i(cand_valid),
       .cand_ready_o(skid_ready),
-      .post_i      ((st_q == StBody) && push_out && final_beat && pi_err_q),
+      .fail_i      ((st_q == StBody) && final_beat && pi_err_q),
       .tag_i       (tag_q),
       .err_sc_i    (err_sc_q),
+      .held_i      (evt_held_i),
       .out_o       (out_o),
       .out_valid_o (out_valid_o),
       .out_ready_i (out_ready_i),

@@ -18,6 +18,7 @@ module kh_pi_wr
     output evt_t  evt_o,
     output logic  evt_valid_o,
     input  logic  evt_ready_i,
+    input  logic  evt_held_i,
     output logic  busy_o
 );
 
@@ -179,7 +180,7 @@ module kh_pi_wr
         cand.bytes = (meta_rem >= 4'd4) ? BeatBytesW'(BeatBytes) : BeatBytesW'({meta_rem, 3'b000});
         cand.last  = meta_final;
         cand.err   = meta_final && (in_err_q || pi_err_q);
-        cand_valid = !(meta_final && post_evt && evt_valid_o);
+        cand_valid = 1'b1;
       end
     endcase
   end
@@ -410,9 +411,10 @@ module kh_pi_wr
       .cand_i      (cand),
       .cand_valid_i(cand_valid),
       .cand_ready_o(skid_ready),
-      .post_i      ((st_q == StMeta) && push_out && meta_final && post_evt),
+      .fail_i      ((st_q == StMeta) && meta_final && post_evt),
       .tag_i       (tag_q),
       .err_sc_i    (err_sc_q),
+      .held_i      (evt_held_i),
       .out_o       (out_o),
       .out_valid_o (out_valid_o),
       .out_ready_i (out_ready_i),
