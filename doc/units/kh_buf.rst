@@ -290,6 +290,14 @@ and a refused ``SlotSetReady`` or ``SlotFree`` from kh_media, raise one
 ``EvError`` event with Internal Error (SCT 0h, SC 06h) for the tag, and set
 ERR_STATUS.
 
+Port 1 reads nothing of a chunk that failed its check until its event has
+been taken on ``evt_o``, because the host done that kh_dmawr sends for the
+command needs that chunk's data, so kh_cmdctx takes the error first. An
+assertion checks this. The failed check of a firmware chunk on port 0 and a
+refused operation from kh_media have no such order, because the done events
+that they must precede come from kh_dmard and kh_media without waiting for
+kh_buf (see doc/known_issues.rst).
+
 ``rst_ni`` and ``clr_i`` return every slot to FREE and empty every queue,
 FIFO and pipeline stage. RAM contents are kept. While ``clr_i`` is high no
 port takes a transfer. ``clr_i`` also advances the enable epoch.

@@ -270,6 +270,7 @@ module kh_buf
   // --------------------------------------------------------------------------
 
   logic p1_err_valid;
+  logic p1_err_held;
   logic p1_err_ready;
   logic [TagW-1:0] p1_err_tag;
   logic p1_payload;
@@ -329,6 +330,7 @@ module kh_buf
       .err_valid_o     (p1_err_valid),
       .err_ready_i     (p1_err_ready),
       .err_tag_o       (p1_err_tag),
+      .err_held_i      (p1_err_held),
       .payload_o       (p1_payload),
       .busy_o          (p1_busy)
   );
@@ -544,6 +546,7 @@ module kh_buf
 
   // Report check failures as internal errors of the tag, port 0 first
   logic evt_valid_q;
+  logic evt_p1_q;
   evt_t evt_q;
   logic evt_load;
 
@@ -555,12 +558,17 @@ module kh_buf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       evt_valid_q <= 1'b0;
+      evt_p1_q <= 1'b0;
     end else if (clr_i) begin
       evt_valid_q <= 1'b0;
+      evt_p1_q <= 1'b0;
     end else if (evt_load) begin
       evt_valid_q <= p0_err_valid || p1_err_valid || media_err_q;
+      evt_p1_q <= !p0_err_valid && p1_err_valid;
     end
   end
+
+  assign p1_err_held = evt_valid_q && evt_p1_q;
 
   always_ff @(posedge clk_i) begin
     if (evt_load && (p0_err_valid || p1_err_valid || media_err_q)) begin
@@ -605,6 +613,21 @@ module kh_buf
 
   // A new allocation waits for the previous answer
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_done |-> !rsp_valid_q);
+  // A port 1 chunk that failed its check reads nothing until its event has been taken
+  logic sva_p1_open_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_p1_open_q <= 1'b0;
+    end else if (clr_i) begin
+      sva_p1_open_q <= 1'b0;
+    end else if (p1_err_valid) begin
+      sva_p1_open_q <= 1'b1;
+    end else if (evt_valid_o && evt_ready_i && evt_p1_q) begin
+      sva_p1_open_q <= 1'b0;
+    end
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    xr_valid[0] |-> !p1_err_valid && !sva_p1_open_q);
 `endif
 
 endmodule

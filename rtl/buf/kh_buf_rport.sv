@@ -49,6 +49,7 @@ module kh_buf_rport
     output logic            err_valid_o,
     input  logic            err_ready_i,
     output logic [TagW-1:0] err_tag_o,
+    input  logic            err_held_i,
     output logic            payload_o,
     output logic            busy_o
 );
@@ -171,7 +172,10 @@ module kh_buf_rport
 
   assign in_meta = (meta_idx_q != meta_beats_q);
   assign req_last = !in_meta && (data_idx_q == data_beats_q - 8'd1);
-  assign req_valid_o = issuing_q && (end_ready || !req_last);
+  // Read nothing of a chunk that failed its check until its event has left
+  // kh_buf, so that kh_cmdctx takes the error before the host done that the
+  // chunk's data leads to
+  assign req_valid_o = issuing_q && !err_valid_q && !err_held_i && (end_ready || !req_last);
   assign req_take = req_valid_o && req_ready_i;
   assign req_tgt_o = in_meta ? TgtW'(MetaTgt) : TgtW'(data_idx_q[4:0]);
   assign req_row_o = in_meta ? RowW'({slot_q, meta_idx_q[0]}) : RowW'({slot_q, data_idx_q[6:5]});
