@@ -139,7 +139,12 @@ Host done, errors and cancel
 ``EvHostDone`` is sent once per command when its end mark has been taken,
 every burst has been drained and the chunk's final beat has left on
 ``beat_o``. An R SLVERR sends ``EvError`` with Data Transfer Error (SCT 0h,
-SC 04h) once for the command, which is then dropped.
+SC 04h) once for the command, which is then dropped. The error always leaves
+before the command's ``EvHostDone``, because the slave error is registered
+while its burst is still counted in the stream, both events leave through one
+register, and a stream offers its error ahead of its done event. An assertion
+checks that a slave error names an open stream that has not yet raised its
+done event.
 
 A set ``cancel_i`` bit of the command's tag, an SLVERR or ``pm_ctl_i.drain``
 drops a context: its queued segments are thrown away and no more bursts are

@@ -764,6 +764,10 @@ module kh_dmard
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       stream_free[s] |-> list_count[s] == '0 && !seg_head_valid[s]);
   end
+  // A slave error only names a stream that is open and has not sent its done
+  // event, so the error always leaves ahead of the done event on evt_o
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    err_valid |-> active_q[tag_stream[err_tag]] && !done_evt_q[tag_stream[err_tag]]);
 `endif
 
 endmodule
