@@ -228,10 +228,14 @@ per-tag flops in one cycle.
 * EvHostDone and EvMediaDone set the phase bits of a tag in flight.
 * EvError sets the cancel bit and, if the tag has no error yet, writes the
   status into the error RAM. The first error wins. Every source must send a
-  command's error events before the done event of its last phase, as
-  kh_media and kh_dmawr do. A later error can miss the completion,
-  because the command may already have retired, and once the tag is reused
-  it would be taken for the next command.
+  command's error events before the done event of its last phase. A later
+  error can miss the completion, because the command may already have
+  retired, and once the tag is reused it would be taken for the next
+  command. kh_media, kh_dmawr, kh_dmard, kh_ptrwalk, kh_pi and port 1 of
+  kh_buf keep this order by construction (see their unit documents). An
+  assertion fails when an error arrives for an I/O tag that is not in
+  flight or has both phases done, or for an admin tag without a running
+  transfer, unless the command already has an error.
 * EvChunk0Ready of a Read marks the tag as ready for its walk job, unless
   the command is cancelled or a drain runs, in which case its host phase is
   done at once. A round-robin arbiter over the marked tags reads the Read job

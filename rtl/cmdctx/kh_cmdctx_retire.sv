@@ -744,6 +744,15 @@ module kh_cmdctx_retire
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     xs_valid_i |-> (32'(xs_tag_i) < AdmTags) && !xbusy_q[AdmIdxW'(xs_tag_i)]);
 
+  // An error reaches the intake before the last done event of its command. A
+  // command that already has an error may take more, because only the first counts.
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    ev_valid_q && ev_q.kind == EvError && !ev_adm |->
+    cancel_q[ev_q.tag] ||
+    (inflight_q[ev_q.tag] && !(host_done_q[ev_q.tag] && media_done_q[ev_q.tag])));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    ev_valid_q && ev_q.kind == EvError && ev_adm |-> cancel_q[ev_q.tag] || xbusy_q[ev_aidx]);
+
   // The job RAM is never read and written in one cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(jram_wr_i && c0_issue));
 `endif
