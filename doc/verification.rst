@@ -88,6 +88,10 @@ request is refused when every fetched Flush of its namespace already has one, an
 must take a request of its namespace whose status has returned. A request that no completion takes is reported at
 the end.
 
+The driver also ties every SLVERR that the host memory model gives on a PRP list or SGL read, a data read or a data
+write to the command that owns the address. Such a command must complete with Data Transfer Error, or with the
+status of another fault that hit it as well (a media error, for example), and never with success.
+
 Running the tests
 -----------------
 
@@ -165,7 +169,8 @@ and the runner reports it apart.
      - media codes 01h to 04h and an unknown code mapped to NVMe status, then clean traffic with no slot lost
      - media errors, R2-2
    * - ``top_prp_list_error``
-     - SLVERR on the PRP list entry of page 20 of 128 KiB Reads and Writes, then heavy traffic
+     - SLVERR on the PRP list entry of page 20 of 128 KiB Reads and Writes: each completes with Data Transfer
+       Error, then heavy traffic
      - DR-8
    * - ``top_write_fill_slots``
      - 512 KiB Writes that need more than the write-class slots, with slow media

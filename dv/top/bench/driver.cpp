@@ -463,7 +463,16 @@ void Driver::check_completion(uint64_t cycle, const Completion& c, Pending& p) {
   // Status
   bool allowed = c.status == p.expect.status;
   for (const Status& other : p.also_allowed) allowed |= c.status == other;
-  if (p.fault_seen) allowed |= c.status == st::DataTransferError;
+  // A host SLVERR on a list read, data read or data write of the command gives Data Transfer Error, or the
+  // error of another fault that came first, but never success
+  if (p.fault_seen) {
+    allowed |= c.status == st::DataTransferError;
+    if (c.status.ok()) {
+      check.fail(cycle, format("SQ %u CID %u opcode %02x: success although a host SLVERR hit the command", p.sqid,
+                               p.command.cid, p.command.opcode));
+      return;
+    }
+  }
   if (!allowed) {
     check.fail(cycle, format("SQ %u CID %u opcode %02x: status %s, expected %s", p.sqid, p.command.cid,
                              p.command.opcode, c.status.text().c_str(), p.expect.status.text().c_str()));

@@ -915,6 +915,26 @@ void test_media_errors(Bench& b) {
   finish(b);
 }
 
+// Submit a faulted command alone, wait for it and require exactly the given status
+static void expect_status(Bench& b, Pending& p, const Status& expected, const char* what) {
+  bool done = false;
+  Status got{};
+  const uint16_t cid = p.command.cid;
+  p.done = [&](const Completion& c) {
+    got = c.status;
+    done = true;
+  };
+  b.driver.submit(1, std::move(p));
+  b.run_until([&] { return b.driver.outstanding() == 0; }, 400000, "faulted command");
+  b.host.errors.clear();
+  if (!done) {
+    Checker::get().fail(b.cycle, format("%s, CID %u: no completion", what, cid));
+  } else if (got != expected) {
+    Checker::get().fail(b.cycle, format("%s, CID %u: status %s, expected %s", what, cid, got.text().c_str(),
+                                        expected.text().c_str()));
+  }
+}
+
 void test_prp_list_error(Bench& b) {
   Setup s;
   if (!bring_up(b, s)) return;
@@ -933,9 +953,7 @@ void test_prp_list_error(Bench& b) {
     const Walk walk = walk_prp(b.host, p.command.dptr1, p.command.dptr2, b.model.stream_bytes(p.command));
     const auto entry = walk.list_reads.at(19);
     b.host.errors.push_back({entry.first, 8, true, false});
-    b.driver.submit(1, std::move(p));
-    b.run_until([&] { return b.driver.outstanding() == 0; }, 400000, "faulted command");
-    b.host.errors.clear();
+    expect_status(b, p, st::DataTransferError, "PRP list SLVERR");
   }
   b.phase("clean traffic afterwards, no slot or walker lost");
   Traffic t;
@@ -966,9 +984,7 @@ void test_data_errors(Bench& b) {
     const Walk walk = walk_prp(b.host, p.command.dptr1, p.command.dptr2, b.model.stream_bytes(p.command));
     const Segment& middle = walk.segments.at(walk.segments.size() / 2);
     b.host.errors.push_back({middle.address, 32, !is_read, is_read});
-    b.driver.submit(1, std::move(p));
-    b.run_until([&] { return b.driver.outstanding() == 0; }, 400000, "faulted command");
-    b.host.errors.clear();
+    expect_status(b, p, st::DataTransferError, is_read ? "data write SLVERR" : "data read SLVERR");
   }
   b.phase("clean traffic afterwards, no slot, tag or walker lost");
   Traffic t;
