@@ -157,15 +157,18 @@ Weaknesses found by reasoning or by probes
    * - kh_cmdctx
      - An abort of an admin command is reported as not aborted, so firmware must abort admin commands itself.
    * - kh_cmdctx
-     - The unit relies on every error event of a command arriving before that command's last done event, and does
-       not check it. The unit documents of kh_media and kh_dmawr state this order; those of kh_pi, kh_buf,
-       kh_ptrwalk and kh_dmard do not, and no top-level check looks for a late error.
-   * - kh_ptrwalk
-     - A walker that stops on an error sends its end mark without waiting for its error event to be taken, so the
-       event can reach kh_cmdctx after the end mark (3 cycles later in the ``ptrwalk_seed2`` run). At the top level
-       the host phase's done event follows the end mark only after it has passed kh_dmard or kh_dmawr and every
-       issued burst has its response, so the error should come first, but nothing enforces it. If kh_cmdctx's
-       event intake stalled for that long, the command would complete without its error.
+     - The unit records an error only while its command is in flight, so it relies on every source sending a
+       command's errors before the command's last done event. kh_ptrwalk, kh_dmard, kh_dmawr, kh_pi, kh_media and
+       port 1 of kh_buf keep that order by construction, and an assertion in kh_cmdctx_retire reports a late error
+       in simulation. The unit does not itself hold a retirement back for an error that may still come, so the two
+       kh_buf cases below are not covered.
+   * - kh_buf
+     - Two internal-error events are not ordered before the done event that they must precede, as found by
+       reasoning: the failed slot check of a firmware chunk on port 0, which the transfer's ``EvHostDone`` from
+       kh_dmard can overtake when the transfer is only a few beats long, and a refused ``SlotSetReady`` or
+       ``SlotFree`` from kh_media, which kh_media does not wait for before its ``EvMediaDone``. A late event can
+       miss the completion (a firmware transfer then reports success in XFER_EVT) and trips the assertion. Both
+       come from a fault of firmware or of kh_media, and no top-level test provokes them.
    * - kh_buf
      - Firmware beat commands share ports 2 and 3 with the back end at strictly lower priority, so a firmware access
        waits as long as back-end accesses keep coming, with no bound (``top_buf_slverr``).
