@@ -607,6 +607,7 @@ module tb_kh_regs;
     bit w1c_ovf;
     bit evt_push_ok;
     bit db_valid;
+    bit wr_open;
     int db_q;
     db_t d;
     logic [31:0] cc_new;
@@ -671,6 +672,8 @@ module tb_kh_regs;
     if (clr && (aw_take || w_take || ar_take)) fail("BAR transfer taken during a clear");
 
     // ---- Host writes
+    // A wake is a flop, so it belongs to a burst that was open as the cycle began
+    wr_open = m_wr_burst.size() != 0;
     if (aw_take) begin
       burst_t b;
       b.id = take_aw.id;
@@ -752,7 +755,7 @@ module tb_kh_regs;
     if (db_valid) d = doorbell(db_q, take_w.data, take_w.strb);
     if (db_valid && d.sq_touch && d.sq_ok && !sq_db) fail("SQ doorbell kept without sq_db");
     if (db_valid && d.cq_touch && d.cq_ok && !cq_db) fail("CQ doorbell kept without cq_db");
-    if ((sq_db || cq_db) && m_wr_burst.size() == 0 && !aw_take) fail("doorbell wake with no write burst");
+    if ((sq_db || cq_db) && !wr_open) fail("doorbell wake with no write burst");
 
     // ---- Host reads, all earlier writes have taken effect
     if (ar_take) begin
