@@ -49,11 +49,13 @@ Missed targets
        design in one OpenSTA run, and that run has not reached the stitched timing on this machine (see
        doc/synthesis.rst). Units timed alone by ``make synth`` with the area script on the current RTL: kh_buf
        -331.7 ps (640 failing ends, all from ``clr_i`` under the port budget), kh_ptrwalk -325.4 ps (host R data
-       into the walkers' held entries), kh_cmdctx -262.9 ps (``clr_i`` to ``sqe_ready_o``), kh_regs -220.1 ps (52
-       failing ends, between ports) and kh_dmard +37.1 ps. The figures before this release's changes were kh_buf
-       -1248.8 ps, kh_regs -545.8 ps and kh_dmard -297.7 ps. kh_media and the lean build have no figures. kh_buf and
-       kh_regs had one round of changes each (the registered reads and the held write slot, then the registered
-       cancel lookup and the review cases), and kh_cmdctx and kh_ptrwalk none.
+       into the walkers' held entries), kh_cmdctx -262.9 ps (``clr_i`` to ``sqe_ready_o``) and kh_dmard +37.1 ps. kh_regs
+       now meets the clock alone, at +212.2 ps with no failing end (``make synth SYNTH_TOPS=kh_regs ABC_AREA=1``,
+       145,918 cells), against -220.1 ps before its intake and read changes. The figures before this release's changes were kh_buf
+       -1248.8 ps, kh_regs -545.8 ps and kh_dmard -297.7 ps. kh_media and the lean build have no figures. kh_buf had
+       two rounds of changes (the held write slot, then the registered cancel lookup and the review cases),
+       kh_regs two (the registered free count and SQ reads, then the BAR0 intake skids and the registered kh_cpl
+       reads), and kh_cmdctx and kh_ptrwalk none.
    * - Place and route, and the gate-level checks of a release
      - Not run: ``make pnr`` has never run, and neither the netlist top-level test nor the Icarus run from unknown
        values has been done.
@@ -84,7 +86,8 @@ Features not built
    * - Tables in RAM
      - The pointer file of kh_regs (129 queues of six 16-bit pointers, 12,384 flops) and the per-tag and per-queue
        tables of kh_cmdctx, kh_dmard and kh_buf that are read one entry per cycle are still held in flops behind
-       wide selects. doc/synthesis.rst lists them by submodule.
+       wide selects. doc/synthesis.rst lists them by submodule, and gives the read ports that each pointer array
+       of kh_regs would need in a register file.
 
 Thin margins
 ------------
@@ -136,9 +139,22 @@ Weaknesses found by reasoning or by probes
    * - kh_sqarb
      - An SQ whose CQ has no credit is retried every 64 cycles, so the unit's clock stays on while a CQ is full.
    * - kh_regs
-     - The registered reads of the pointer file (``cq_free_q``, ``sq_rd_tail_q``, ``sq_rd_head_q``) load in every
-       cycle, because kh_sqarb gives kh_regs no valid with the queue it names. The read ports toward kh_cpl
-       (``cq_rd``, ``sqhd``) and the firmware view are still combinational from a port to a port.
+     - The registered read ports of the pointer file (``sq_rd``, ``cq_rd``, ``sqhd`` and ``cq_free``) load in
+       every cycle, because kh_sqarb and kh_cpl give kh_regs no valid with the queue they name. The firmware
+       view of the pointers is still a set of 129-way selects, combinational from PTR_QID.
+   * - kh_regs
+     - The doorbell target is met with no cycle to spare when an AW and its W arrive in the same cycle. The beat
+       waits a cycle in the intake skid, the engine takes the AW and then the W, and kh_sqarb's request rises 4
+       cycles after the W handshake. A W that follows its AW by a cycle or more gives 3.
+   * - kh_regs
+     - The doorbell wakes (``sq_db_o``, ``cq_db_o``) are raised for the whole of a write burst that can touch a
+       doorbell, whether the doorbell is then accepted or refused, and for both halves when the burst has more
+       than one beat. A refused or mixed doorbell write therefore keeps kh_sqarb or kh_cpl clocked for one idle
+       hold period that it does not need.
+   * - kh_cpl
+     - SQHD is read from a register in kh_regs, so an entry waits one cycle in the intake before it is written and
+       back-to-back completions are taken one every two cycles. SQHD is the head one cycle before the entry is
+       formed.
    * - kh_buf
      - ``slot_req_ready_o`` depends on the offered operation and on the allocator's arbitration in the same cycle,
        because a set-ready must have taken effect at the handshake. The slot held for port 0 is one slot fewer for
