@@ -298,8 +298,8 @@ enable checks                  40 random CC and AQA configurations, accept and r
 enable accepted                admin configs, RDY, fetch enable
 doorbells on every queue       valid and invalid tail and head writes on all 129 queues,
                                disabled queues, 16-bit queue sizes
-doorbell latency               ``sq_nonempty_o`` at most 3 cycles after the W handshake, with AW
-                               and W offered together
+doorbell latency               ``sq_nonempty_o`` at most 3 cycles after the W handshake (the
+                               run with seed 11 gives 1 tick after the edge of the handshake)
 event overflow                 dropped event and the overflow bit
 refused queue operations       qid 0, qid 129, unknown command, busy, deleted queue events
 random traffic                 doorbells, pointer writes from the units, firmware reads of the

@@ -1858,8 +1858,7 @@ module tb_kh_regs;
   endtask
 
   // Doorbell raises sq_nonempty at most 3 cycles after its W handshake
-  // The AW and the W are offered together, which is the slowest case through
-  // the intake. kh_sqarb adds one cycle toward the 4-cycle doorbell target.
+  // kh_sqarb adds one cycle toward the 4-cycle doorbell target.
   task automatic test_doorbell_latency();
     int q;
     int wait_cycles;
