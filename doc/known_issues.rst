@@ -143,9 +143,10 @@ Weaknesses found by reasoning or by probes
        every cycle, because kh_sqarb and kh_cpl give kh_regs no valid with the queue they name. The firmware
        view of the pointers is still a set of 129-way selects, combinational from PTR_QID.
    * - kh_regs
-     - The doorbell target is met with no cycle to spare when an AW and its W arrive in the same cycle. The beat
-       waits a cycle in the intake skid, the engine takes the AW and then the W, and kh_sqarb's request rises 4
-       cycles after the W handshake. A W that follows its AW by a cycle or more gives 3.
+     - The doorbell target is met with no cycle to spare: ``top_idle_power`` measures 4 cycles at worst from the
+       W handshake to kh_sqarb's request, over 32 doorbells. When an AW and its W arrive in the same cycle, the
+       beat waits a cycle in the intake skid and the engine takes the AW and then the W. A W that follows its AW
+       by a cycle or more gives 3.
    * - kh_regs
      - The doorbell wakes (``sq_db_o``, ``cq_db_o``) are raised for the whole of a write burst that can touch a
        doorbell, whether the doorbell is then accepted or refused, and for both halves when the burst has more

@@ -466,7 +466,7 @@ sequential Write payload (host R), 95.0%    at least 90%    ``top_perf_seq``
 random Read payload (host W), 99.3%         at least 85%    ``top_perf_rand``
 bank selects, 512-byte blocks, 1.000x       at most 1.05x   ``top_bank_ratio``
 clock enables low, worst 15 cycles          32 cycles       ``top_idle_power``
-doorbell to kh_sqarb request, not measured  4 cycles        ``top_idle_power``
+doorbell to kh_sqarb request, worst 4       4 cycles        ``top_idle_power``
 ==========================================  ==============  ==========================
 
 The arbitration figures are not requirement targets. The weight shares for HPW 7, MPW 3 and LPW 1 are 57.1%,
