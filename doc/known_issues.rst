@@ -21,7 +21,7 @@ top_buf_slverr[default]      With Reads and Writes running, the firmware's beat 
                              RTL before this release's kh_dmard and kh_buf changes,
                              which raise the back end's read rate. The lean build
                              passes.
-top_cmd_rate                 4 KiB Writes complete one command per 132.0 host R cycles
+top_cmd_rate                 4 KiB Writes complete one command per 133.9 host R cycles
                              not held back, against one per 128. The R channel is
                              busy on 98.8% of those cycles, because each command
                              needs its 64-byte SQ entry on that channel as well as
@@ -42,7 +42,7 @@ Missed targets
    * - Target
      - Status
    * - One command per 128 cycles on 4 KiB Writes
-     - Missed in ``top_cmd_rate`` (``make test``): one per 132.0 cycles, because the SQ entries share the host R
+     - Missed in ``top_cmd_rate`` (``make test``): one per 133.9 cycles, because the SQ entries share the host R
        channel with the payload. The command path itself sustains one command per 45.8 cycles on 512-byte commands.
    * - 480 MHz at the ASAP7 slow corner
      - Not measured on the whole design. ``make synth`` now synthesizes the units apart and times the stitched

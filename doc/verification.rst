@@ -455,7 +455,7 @@ by its test, for the reason given in ``doc/known_issues.rst``.
 ==========================================  ==============  ==========================
 Figure                                      Target          Measured by
 ==========================================  ==============  ==========================
-4 KiB Writes, one per 132.9 cycles          128 cycles      ``top_cmd_rate``
+4 KiB Writes, one per 133.9 cycles          128 cycles      ``top_cmd_rate``
 512-byte Reads and Writes, one per 45.4     128 cycles      ``top_cmd_rate``
 WRR grant shares 57.0%, 28.6%, 14.3%        weight shares   ``top_arb_wrr``
 sequential Read payload (host W), 85.1%     at least 90%    ``top_perf_seq``
