@@ -107,6 +107,31 @@ module kh_ptrwalk
   end
 
   // --------------------------------------------------------------------------
+  // List read data
+  // --------------------------------------------------------------------------
+
+  // Register R at the port, so the beat decode starts from a flop. R is never
+  // held back, so no skid is needed.
+  logic   r_valid_q;
+  axi_r_t r_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+    end else if (clr_i) begin
+      r_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= axi_rd_rsp_i.r_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (axi_rd_rsp_i.r_valid) begin
+      r_q <= axi_rd_rsp_i.r;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Walkers
   // --------------------------------------------------------------------------
 
@@ -117,7 +142,7 @@ module kh_ptrwalk
   for (genvar w = 0; w < NumWalkers; w++) begin : g_walker
     assign rel[w] = (rel_rd_valid_i & rel_rd_ready_o & (rel_rd_i.walker == WalkerW'(w))) |
                     (rel_wr_valid_i & rel_wr_ready_o & (rel_wr_i.walker == WalkerW'(w)));
-    assign r_valid[w] = axi_rd_rsp_i.r_valid & (axi_rd_rsp_i.r.id[2:1] == 2'(w));
+    assign r_valid[w] = r_valid_q & (r_q.id[2:1] == 2'(w));
 
     kh_ptrwalk_walker #(
         .Cfg  (Cfg),
@@ -145,7 +170,7 @@ module kh_ptrwalk
         .ar_valid_o   (ar_valid[w]),
         .ar_ready_i   (ar_ready[w]),
         .r_valid_i    (r_valid[w]),
-        .r_i          (axi_rd_rsp_i.r),
+        .r_i          (r_q),
         .evt_valid_o  (walker_evt_valid[w]),
         .evt_status_o (walker_evt_status[w]),
         .evt_ready_i  (walker_evt_ready[w]),
@@ -391,7 +416,8 @@ module kh_ptrwalk
   assign unused_fields = ^{pm_ctl_i.stop_fetch, pm_ctl_i.flr, pm_ctl_i.quiesced, rel_rd_i.tag,
                            rel_wr_i.tag};
 
-  assign busy_o = (|walker_busy) | (|out_valid_q) | bind_valid_q | evt_valid_q | ar_valid_q;
+  assign busy_o = (|walker_busy) | (|out_valid_q) | bind_valid_q | evt_valid_q | ar_valid_q |
+                  r_valid_q;
 
 `ifndef SYNTHESIS
   // Channels hold until taken
