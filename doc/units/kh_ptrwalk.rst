@@ -134,6 +134,13 @@ of a group go into their reserved places in whatever order the R beats of
 different reads arrive. A walker has at most two reads in flight, and ARID
 [2:0] is the walker and a group bit.
 
+Every R beat is registered at the unit's input before it is routed by ARID and
+decoded, so the decode starts from a flop. This adds one cycle to each list
+read. With the AR registers of the list unit, of kh_ptrwalk and of the host
+read multiplexer, the R register of the multiplexer and this one, a refill
+takes 485 cycles at 480 cycles of host latency, against the 512 cycles of data
+that 4 entries hold at full rate. A clear empties the register.
+
 Errors, cancel and drain
 ------------------------
 
@@ -156,7 +163,8 @@ as a drop segment: ``chunk_start`` and ``chunk_end`` set,
 through kh_buf. The end mark follows the drop segments.
 
 ``walk_job_ready_o`` is low during a drain and in a clear. ``busy_o`` is high
-while a walker is not idle, an output is valid or a list read is in flight.
+while a walker is not idle, an output is valid, a list read is in flight or an
+R beat is in the input register.
 
 Limits
 ------
@@ -170,7 +178,9 @@ Limits
   descriptors are read. The walker then holds its channel while it waits for
   each further list read, and the other walkers wait with it.
 * The drop segment (``len`` 0) must be understood by kh_dmawr.
-* ``rd_chunk_ready_o`` depends on the offered chunk's walker and tag.
+* ``rd_chunk_ready_o`` depends on the offered chunk's walker and tag, and
+  ``walk_job_ready_o`` on ``pm_ctl_i.drain`` and ``clr_i``, so neither comes
+  from the unit's own flops alone.
 
 Tests
 -----
