@@ -28,9 +28,20 @@ kh_cmdctx_fw      firmware window, mailbox and admin entry store
 Entry pipeline
 --------------
 
-An entry is taken when a tag of its kind is ready and the pipeline advances.
-It then moves through three stages that advance together, because the last
-stage writes the CID table, the context and the outputs in one cycle.
+The entry port and each of the six event ports end in a one-place register,
+and each port's ready is a flop. The ready rises only in the cycle after the
+sender offered a transfer, and only if the register will be empty then. For an
+entry it also needs the place the entry will take: an I/O tag offered in the
+next cycle for an I/O entry, or an empty park register for an admin entry. Only
+the held entry takes tags, so that tag is still there when it moves on, and an
+entry is never taken at the port without one. Each port takes at most one
+transfer every two cycles, and every entry and event reaches the logic behind
+it one cycle after its handshake.
+
+An entry is taken from the register when a tag of its kind is ready and the
+pipeline advances. It then moves through three stages that advance together,
+because the last stage writes the CID table, the context and the outputs in one
+cycle.
 
 =====  ====================================================================
 Stage  Work
@@ -357,11 +368,18 @@ Every output is valid/ready with a registered queue in front of it, and
 every input is held off until the first cycle after reset. ``busy_o`` is high
 while an I/O command is in flight between its tag and its retire, while the
 pipeline, a queue, the event stage, the completion path, an abort or a
-firmware transfer holds work, and while a window access runs. Admin commands
-held by firmware, in the mailbox or popped, do not keep it high.
+firmware transfer holds work, while an event waits in a port register, while
+the entry register holds an entry that can move on, and while a window access
+runs. Admin commands held by firmware, in the mailbox or popped, do not keep it
+high.
 
-During a drain (``pm_ctl_i.drain``) no entry is taken and no Read walk job is
-sent. An I/O entry that reaches S3 during the drain is completed with Command
+During a drain (``pm_ctl_i.drain``) no entry is taken from the second drain
+cycle on, and no Read walk job is sent. An entry taken in the first drain cycle,
+when the port ready was loaded without the drain, goes down the pipeline with
+its tag like an entry already there. kh_pm raises the drain at least two cycles
+before the clear, so no entry is taken in a clear, and an event is taken in a
+clear only if its sender offered it in the cycle before. The park register
+takes and releases nothing in a drain. An I/O entry that reaches S3 during the drain is completed with Command
 Aborted due to SQ Deletion, which kh_cpl discards. It does not wait for room in
 the walk and media job queues, which may stay full until the clear. Commands already
 dispatched finish, and their phases still report done. Because kh_ptrwalk

@@ -49,6 +49,7 @@ module fv_cmdctx_tags
 
   logic            io_valid;
   logic [TagW-1:0] io_tag;
+  logic            io_next;
   logic            adm_valid;
   logic [TagW-1:0] adm_tag;
   logic            tag_ret_ready;
@@ -63,6 +64,7 @@ module fv_cmdctx_tags
       .io_valid_o     (io_valid),
       .io_tag_o       (io_tag),
       .io_take_i      (io_take_i),
+      .io_next_o      (io_next),
       .adm_valid_o    (adm_valid),
       .adm_tag_o      (adm_tag),
       .adm_take_i     (adm_take_i),
@@ -254,6 +256,6 @@ module fv_cmdctx_tags
   end
 
   logic unused;
-  assign unused = fence_busy;
+  assign unused = ^{fence_busy, io_next};
 
 endmodule

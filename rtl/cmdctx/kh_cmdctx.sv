@@ -68,6 +68,8 @@ module kh_cmdctx
   logic                            io_tag_valid;
   logic          [ TagW-1:0]       io_tag;
   logic                            io_tag_take;
+  logic                            io_next;
+  logic                            park_next;
   logic                            adm_tag_valid;
   logic          [ TagW-1:0]       adm_tag;
   logic                            adm_tag_take;
@@ -227,10 +229,63 @@ module kh_cmdctx
     end
   end
 
-  assign sqe_valid = sqe_valid_i && live_q;
-  assign sqe_ready_o = sqe_ready && live_q;
-  assign evt_valid = evt_valid_i & {NumEvtSrc{live_q}};
-  assign evt_ready_o = evt_ready & {NumEvtSrc{live_q}};
+  // Hold entries and events in a register at the port
+  // Each port ready is a flop, raised only after a cycle in which the sender
+  // offered a transfer and the register will be empty. A port whose clock was
+  // gated therefore shows ready low when the clock returns. Entries are refused
+  // from the cycle after the drain rises, and kh_pm raises the drain at least
+  // two cycles before the clear, so no entry is taken in a clear. An entry is
+  // taken only if the tag or park place it needs is there in the next cycle.
+  // Only the held entry takes tags, so that tag is still offered when it
+  // moves on.
+  logic                         sqe_room;
+  logic                         sqe_held_q;
+  logic                         sqe_held_d;
+  logic                         sqe_port_ready_q;
+  sqe_t                         sqe_q;
+  logic         [NumEvtSrc-1:0] evt_held_q;
+  logic         [NumEvtSrc-1:0] evt_held_d;
+  logic         [NumEvtSrc-1:0] evt_port_ready_q;
+  evt_t         [NumEvtSrc-1:0] evt_q;
+
+  assign sqe_held_d = (sqe_valid_i && sqe_port_ready_q) || (sqe_held_q && !sqe_ready);
+  assign sqe_room = (sqe_i.sqid == '0) ? !park_next : io_next;
+  assign evt_held_d = (evt_valid_i & evt_port_ready_q) | (evt_held_q & ~evt_ready);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sqe_held_q <= 1'b0;
+      sqe_port_ready_q <= 1'b0;
+      evt_held_q <= '0;
+      evt_port_ready_q <= '0;
+    end else if (clr_i) begin
+      sqe_held_q <= 1'b0;
+      sqe_port_ready_q <= 1'b0;
+      evt_held_q <= '0;
+      evt_port_ready_q <= '0;
+    end else begin
+      sqe_held_q <= sqe_held_d;
+      sqe_port_ready_q <= sqe_valid_i && !sqe_held_d && !pm_ctl_i.drain && sqe_room;
+      evt_held_q <= evt_held_d;
+      evt_port_ready_q <= evt_valid_i & ~evt_held_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sqe_valid_i && sqe_port_ready_q) begin
+      sqe_q <= sqe_i;
+    end
+    for (int s = 0; s < NumEvtSrc; s++) begin
+      if (evt_valid_i[s] && evt_port_ready_q[s]) begin
+        evt_q[s] <= evt_i[s];
+      end
+    end
+  end
+
+  assign sqe_valid = sqe_held_q;
+  assign sqe_ready_o = sqe_port_ready_q;
+  assign evt_valid = evt_held_q;
+  assign evt_ready_o = evt_port_ready_q;
   assign tag_ret_valid = tag_ret_valid_i && live_q;
   assign tag_ret_ready_o = tag_ret_ready && live_q;
 
@@ -250,6 +305,7 @@ module kh_cmdctx
       .io_valid_o     (io_tag_valid),
       .io_tag_o       (io_tag),
       .io_take_i      (io_tag_take),
+      .io_next_o      (io_next),
       .adm_valid_o    (adm_tag_valid),
       .adm_tag_o      (adm_tag),
       .adm_take_i     (adm_tag_take),
@@ -273,7 +329,7 @@ module kh_cmdctx
       .rst_ni         (rst_ni),
       .clr_i          (clr_i),
       .pm_ctl_i       (pm_ctl_i),
-      .sqe_i          (sqe_i),
+      .sqe_i          (sqe_q),
       .sqe_valid_i    (sqe_valid),
       .sqe_ready_o    (sqe_ready),
       .io_tag_valid_i (io_tag_valid),
@@ -282,6 +338,7 @@ module kh_cmdctx
       .adm_tag_valid_i(adm_tag_valid),
       .adm_tag_i      (adm_tag),
       .adm_tag_take_o (adm_tag_take),
+      .park_next_o    (park_next),
       .ns_valid_i     (ns_valid),
       .ns_size_i      (ns_size),
       .ns_fmt_i       (ns_fmt),
@@ -424,7 +481,7 @@ module kh_cmdctx
       .rst_ni         (rst_ni),
       .clr_i          (clr_i),
       .pm_ctl_i       (pm_ctl_i),
-      .evt_i          (evt_i),
+      .evt_i          (evt_q),
       .evt_valid_i    (evt_valid),
       .evt_ready_o    (evt_ready),
       .st_commit_i    (st_commit),
@@ -633,7 +690,7 @@ module kh_cmdctx
   // Walk jobs wait for the clear in a drain, because no walker starts then. Fenced tags keep the
   // clock on to watch the idle inputs, except in a drain, where the clear frees them.
   assign busy_o = entry_busy || retire_busy || cid_busy || abort_busy || fw_busy ||
-      media_job_valid_o ||
+      media_job_valid_o || (|evt_held_q) ||
       (!pm_ctl_i.drain && (walk_job_valid_o || (|wsrc_valid) || fence_busy));
 
 `ifndef SYNTHESIS
@@ -661,9 +718,27 @@ module kh_cmdctx
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ent_walk_valid && st_commit |-> ent_walk_ready && ent_media_ready);
 
-  // No port takes a transfer during a clear
+  // No port takes a transfer during a clear. An event may find its ready high
+  // in a clear only if it was offered in the cycle before, which the drain
+  // rules out at the top level.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    clr_i |-> !sqe_ready_o && !tag_ret_ready_o && (evt_ready_o == '0));
+    clr_i |-> !sqe_ready_o && !tag_ret_ready_o && ((evt_valid_i & evt_ready_o) == '0));
+
+  // No entry is taken once the drain has been seen for a cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pm_ctl_i.drain && $past(pm_ctl_i.drain) |-> !sqe_ready_o);
+
+  // Senders hold entries and events until taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    sqe_valid_i && !sqe_ready_o |=> sqe_valid_i && $stable(
+      sqe_i
+  ));
+  for (genvar s = 0; s < NumEvtSrc; s++) begin : g_evt_asrt
+    assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+      evt_valid_i[s] && !evt_ready_o[s] |=> evt_valid_i[s] && $stable(
+        evt_i[s]
+    ));
+  end
 `endif
 
 endmodule

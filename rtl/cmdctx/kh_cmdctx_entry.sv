@@ -25,6 +25,7 @@ module kh_cmdctx_entry
     input  logic            adm_tag_valid_i,
     input  logic [TagW-1:0] adm_tag_i,
     output logic            adm_tag_take_o,
+    output logic            park_next_o,
 
     // Namespace table and transfer limit
     input logic    [NumNs-1:0]       ns_valid_i,
@@ -182,6 +183,8 @@ module kh_cmdctx_entry
   logic                        adv;
   logic                        s3_go;
   logic                        can_load;
+  logic                        park_go;
+  logic                        held_moves;
   logic                        in_adm;
   logic                        take_park;
   logic                        take_io;
@@ -220,12 +223,15 @@ module kh_cmdctx_entry
 
   // Choose the source of the next entry
   // An admin entry without a tag waits in the park register, so I/O entries
-  // behind it keep moving and a pending queue delete is never blocked.
+  // behind it keep moving and a pending queue delete is never blocked. The
+  // entry at sqe_i was taken at the unit's port before the drain reached it,
+  // so it still goes down the pipeline in a drain. The park register is
+  // frozen in a drain.
   assign in_adm = (sqe_i.sqid == '0);
-  assign can_load = adv && lk_gnt_i && !drain && !clr_i;
-  assign take_park = park_valid_q && adm_tag_valid_i && can_load;
-  assign take_io = sqe_valid_i && !in_adm && io_tag_valid_i && can_load &&
-      !(park_valid_q && adm_tag_valid_i);
+  assign can_load = adv && lk_gnt_i && !clr_i;
+  assign park_go = park_valid_q && adm_tag_valid_i && !drain;
+  assign take_park = park_go && can_load;
+  assign take_io = sqe_valid_i && !in_adm && io_tag_valid_i && can_load && !park_go;
   assign take_adm = sqe_valid_i && in_adm && !park_valid_q && adm_tag_valid_i && can_load;
   assign to_park = sqe_valid_i && in_adm && !park_valid_q && !take_adm && !drain && !clr_i;
   assign load_s1 = take_park || take_io || take_adm;
@@ -267,6 +273,9 @@ module kh_cmdctx_entry
       park_q <= sqe_i;
     end
   end
+
+  // The park register is full in the next cycle
+  assign park_next_o = !clr_i && (to_park || (park_valid_q && !take_park));
 
   // Advance every stage together
   assign adv = !s3_valid_q || s3_go;
@@ -592,9 +601,12 @@ module kh_cmdctx_entry
   assign st_read_o = (s3_q.cmd == CmdRead);
   assign st_no_host_o = (s3_q.cmd == CmdFlush) || (s3_q.cmd == CmdZeroes);
 
-  // The park register is left out, because an admin entry waiting for a tag
-  // is woken by the tag return.
-  assign busy_o = s1_valid_q || s2_valid_q || s3_valid_q;
+  // The park register and an entry that waits for a tag are left out, because
+  // the tag return wakes the unit. Outside a drain a held admin entry can
+  // always move to the park register.
+  assign held_moves = sqe_valid_i && (in_adm ? (!park_valid_q && (adm_tag_valid_i || !drain)) :
+                                               io_tag_valid_i);
+  assign busy_o = s1_valid_q || s2_valid_q || s3_valid_q || held_moves;
 
   // Sink fields that the checks do not use
   logic unused_fields;
@@ -618,8 +630,8 @@ module kh_cmdctx_entry
   assert property (@(posedge clk_i) disable iff (!rst_ni) (take_park || take_adm) |-> adm_tag_valid_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_io && (take_park || take_adm)));
 
-  // Nothing is taken during a drain
-  assert property (@(posedge clk_i) disable iff (!rst_ni) drain |-> !sqe_ready_o);
+  // Nothing is parked or taken from the park register during a drain
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain |-> !to_park && !take_park);
 
   // The lookup always has the port when an entry is taken
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_s1 |-> lk_gnt_i);

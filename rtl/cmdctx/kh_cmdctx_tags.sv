@@ -13,6 +13,7 @@ module kh_cmdctx_tags
     output logic            io_valid_o,
     output logic [TagW-1:0] io_tag_o,
     input  logic            io_take_i,
+    output logic            io_next_o,
 
     // Prefetched admin tag
     output logic            adm_valid_o,
@@ -197,10 +198,17 @@ module kh_cmdctx_tags
 
   assign io_valid_o  = io_valid_q;
   assign io_tag_o    = io_tag_q;
+
+  // An I/O tag is offered in the next cycle
+  assign io_next_o   = !clr_i && (io_load || (io_valid_q && !io_take_i));
   assign adm_valid_o = adm_valid_q;
   assign adm_tag_o   = adm_tag_q;
 
 `ifndef SYNTHESIS
+  // The next-cycle flag matches the offer
+  assert property (@(posedge clk_i) disable iff (!rst_ni) io_next_o |=> io_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !io_next_o |=> !io_valid_o);
+
   // A tag is taken only while offered
   assert property (@(posedge clk_i) disable iff (!rst_ni) io_take_i |-> io_valid_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) adm_take_i |-> adm_valid_o);

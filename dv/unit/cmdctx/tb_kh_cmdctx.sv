@@ -186,6 +186,8 @@ module tb_kh_cmdctx;
   int cycle;
   int tb_epoch;
   bit drain_m;
+  // The entry port ready is a flop, so the drain stops it from the second cycle
+  bit drain_seen;
 
   Cmd sq_q[$];
   Cmd media_q[$];
@@ -866,6 +868,7 @@ module tb_kh_cmdctx;
     end else if (rst_ni) begin
       on_clock();
     end
+    drain_seen = drain_m;
   end
 
   // Each accepted entry enters the model
@@ -875,7 +878,7 @@ module tb_kh_cmdctx;
     rate_last = cycle;
     rate_count++;
     m.model_check(c);
-    if (drain_m) fail("entry taken during a drain");
+    if (drain_m && drain_seen) fail("entry taken during a drain");
     if (c.cls == ClsAdmin) begin
       if (c.pass) adm_list.push_back(c);
       else fail_list.push_back(c);
