@@ -53,7 +53,9 @@ Missed targets
        failing ends, between ports) and kh_dmard +37.1 ps. The figures before this release's changes were kh_buf
        -1248.8 ps, kh_regs -545.8 ps and kh_dmard -297.7 ps. kh_media and the lean build have no figures. kh_buf and
        kh_regs had one round of changes each (the registered reads and the held write slot, then the registered
-       cancel lookup and the review cases), and kh_cmdctx and kh_ptrwalk none.
+       cancel lookup and the review cases). kh_ptrwalk now registers the list read data at its input and kh_cmdctx
+       holds its entry and event ports in registers with registered readies, but neither has been measured by a
+       finished ``make synth`` since, so their figures above are from the RTL before these changes.
    * - Place and route, and the gate-level checks of a release
      - Not run: ``make pnr`` has never run, and neither the netlist top-level test nor the Icarus run from unknown
        values has been done.
@@ -123,9 +125,11 @@ Weaknesses found by reasoning or by probes
        wait with it, and toward the host their end marks pass but their chunks wait.
    * - kh_ptrwalk
      - ``rd_chunk_ready_o`` depends on the offered chunk's walker and tag, and ``walk_job_ready_o`` on
-       ``pm_ctl_i.drain``, so these readies are not from the unit's own flops alone. A skid buffer on the ready
-       chunks would delay them by a cycle against the 4-cycle window in which a stopping walker still takes its
-       chunks, which has not been worked through.
+       ``pm_ctl_i.drain`` and ``clr_i``, so these readies are not from the unit's own flops alone. A skid buffer on
+       the ready chunks would delay them by a cycle against the 4-cycle window in which a stopping walker still takes
+       its chunks, which has not been worked through. A registered ``walk_job_ready_o`` resets to 0, so it takes a
+       job offered in the first cycle after reset only in the second cycle, which ``ptrwalk`` checks against. It
+       was therefore left as it is.
    * - kh_ptrwalk
      - In the lean build the SGL logic of the walker is elaborated and tied off by ``Cfg.sgl_en``, not left out by
        a generate block, so synthesis removes it only by constant propagation.
@@ -149,8 +153,12 @@ Weaknesses found by reasoning or by probes
        in the MEDIA or READY state frees another command's slot. The ``buf_alloc`` proof leaves client behaviour
        free and shows only that a held slot keeps its owner until some free.
    * - kh_cmdctx
-     - ``sqe_ready_o`` and ``evt_ready_o`` still depend on ``clr_i`` and on the lookup and tag state in the same
-       cycle. ``clr_o`` of kh_pm is already a flop, so the path starts at a flop at the top level.
+     - ``sqe_ready_o`` and ``evt_ready_o`` are flops, loaded from the offer of the cycle before. The drain therefore
+       stops the entry port one cycle late, and an entry offered in the first drain cycle can be taken (it is then
+       completed with Command Aborted due to SQ Deletion). An event ready can be high in a clear if the event was
+       offered in the cycle before. At the top level no unit offers an event then, because the drain has waited
+       for every unit to be idle, but nothing in kh_cmdctx enforces it. An assertion checks that no event is taken
+       in a clear.
    * - kh_cmdctx
      - A tag of a cancelled Write or DSM waits in a fence until kh_pi and kh_buf have each been idle as whole units,
        so under steady traffic it can be kept out of the pool until a pause (TR-2).

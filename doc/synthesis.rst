@@ -542,6 +542,23 @@ kh_ptrwalk is timed here for the first time. Its failing paths run from the host
 that each walker holds, through the list unit's beat selection, so the R data should be registered at the unit's
 input before it is unpacked.
 
+Port registers in kh_ptrwalk and kh_cmdctx
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two changes address the failing paths of the table above:
+
+* ``kh_ptrwalk`` registers every list read beat (valid, ID, data, last and response) at its input, so the beat
+  decode and the writes into the walkers' entry queues start from a flop (doc/units/kh_ptrwalk.rst).
+* ``kh_cmdctx`` ends its entry port and its six event ports in one-place registers whose readies are flops, so
+  ``sqe_ready_o`` and ``evt_ready_o`` no longer depend on ``clr_i``, the lookup grant or the tag state
+  (doc/units/kh_cmdctx.rst).
+
+Neither change has been measured yet. Runs of ``make synth SYNTH_TOPS=kh_ptrwalk ABC_AREA=1 NUM_CORES=1`` and
+``make synth SYNTH_TOPS=kh_cmdctx ABC_AREA=1 NUM_CORES=1`` on the RTL before the changes (digest
+``637795762988``) were stopped during ABC mapping and gave no figures. The same runs on the changed RTL (digest
+``50da7e989427``) had not finished when this page was written. Until they do, the figures of the table above
+(digest ``97976d40e7a7``) are the last ones for both units.
+
 Not run
 ~~~~~~~
 
@@ -552,7 +569,7 @@ Not run
 * ``kh_media`` and the remaining units of the stitched run have no figures on
   this RTL, and the stitched timing of the whole design has not run.
 * The timing changes of this page have not been measured by a finished
-  ``make synth``.
+  ``make synth``, the port registers of kh_ptrwalk and kh_cmdctx included.
 * The lean build was not synthesized.
 * ``make pnr`` was not run, so no unit has been placed or routed, and the
   hold and fast-corner figures are not known.
