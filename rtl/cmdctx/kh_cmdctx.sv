@@ -238,18 +238,18 @@ module kh_cmdctx
   // taken only if the tag or park place it needs is there in the next cycle.
   // Only the held entry takes tags, so that tag is still offered when it
   // moves on.
-  logic                         sqe_room;
-  logic                         sqe_held_q;
-  logic                         sqe_held_d;
-  logic                         sqe_port_ready_q;
-  sqe_t                         sqe_q;
-  logic         [NumEvtSrc-1:0] evt_held_q;
-  logic         [NumEvtSrc-1:0] evt_held_d;
-  logic         [NumEvtSrc-1:0] evt_port_ready_q;
-  evt_t         [NumEvtSrc-1:0] evt_q;
+  logic                 sqe_room;
+  logic                 sqe_held_q;
+  logic                 sqe_held_d;
+  logic                 sqe_port_ready_q;
+  sqe_t                 sqe_q;
+  logic [NumEvtSrc-1:0] evt_held_q;
+  logic [NumEvtSrc-1:0] evt_held_d;
+  logic [NumEvtSrc-1:0] evt_port_ready_q;
+  evt_t [NumEvtSrc-1:0] evt_q;
 
   assign sqe_held_d = (sqe_valid_i && sqe_port_ready_q) || (sqe_held_q && !sqe_ready);
-  assign sqe_room = (sqe_i.sqid == '0) ? !park_next : io_next;
+  assign sqe_room   = (sqe_i.sqid == '0) ? !park_next : io_next;
   assign evt_held_d = (evt_valid_i & evt_port_ready_q) | (evt_held_q & ~evt_ready);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -725,8 +725,9 @@ module kh_cmdctx
     clr_i |-> !sqe_ready_o && !tag_ret_ready_o && ((evt_valid_i & evt_ready_o) == '0));
 
   // No entry is taken once the drain has been seen for a cycle
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pm_ctl_i.drain && $past(pm_ctl_i.drain) |-> !sqe_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pm_ctl_i.drain && $past(
+      pm_ctl_i.drain
+  ) |-> !sqe_ready_o);
 
   // Senders hold entries and events until taken
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
