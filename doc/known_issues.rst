@@ -53,9 +53,11 @@ Missed targets
        failing ends, between ports) and kh_dmard +37.1 ps. The figures before this release's changes were kh_buf
        -1248.8 ps, kh_regs -545.8 ps and kh_dmard -297.7 ps. kh_media and the lean build have no figures. kh_buf and
        kh_regs had one round of changes each (the registered reads and the held write slot, then the registered
-       cancel lookup and the review cases). kh_ptrwalk now registers the list read data at its input and kh_cmdctx
-       holds its entry and event ports in registers with registered readies, but neither has been measured by a
-       finished ``make synth`` since, so their figures above are from the RTL before these changes.
+       cancel lookup and the review cases). kh_ptrwalk now registers the list read data at its input, and
+       ``make synth SYNTH_TOPS=kh_ptrwalk ABC_AREA=1 NUM_CORES=1`` then gives -72.4 ps with 2 failing ends, both
+       from ``clr_i`` to ``rel_wr_ready_o`` and ``rel_rd_ready_o``. kh_cmdctx now holds its entry and event ports in
+       registers with registered readies, but has not been measured by a finished ``make synth`` since, so its
+       figure above is from the RTL before that change.
    * - Place and route, and the gate-level checks of a release
      - Not run: ``make pnr`` has never run, and neither the netlist top-level test nor the Icarus run from unknown
        values has been done.

@@ -553,11 +553,26 @@ Two changes address the failing paths of the table above:
   ``sqe_ready_o`` and ``evt_ready_o`` no longer depend on ``clr_i``, the lookup grant or the tag state
   (doc/units/kh_cmdctx.rst).
 
-Neither change has been measured yet. Runs of ``make synth SYNTH_TOPS=kh_ptrwalk ABC_AREA=1 NUM_CORES=1`` and
-``make synth SYNTH_TOPS=kh_cmdctx ABC_AREA=1 NUM_CORES=1`` on the RTL before the changes (digest
-``637795762988``) were stopped during ABC mapping and gave no figures. The same runs on the changed RTL (digest
-``50da7e989427``) had not finished when this page was written. Until they do, the figures of the table above
-(digest ``97976d40e7a7``) are the last ones for both units.
+``make synth SYNTH_TOPS=kh_ptrwalk ABC_AREA=1 NUM_CORES=1`` on the changed RTL (digest ``50da7e989427``, which
+differs from the committed RTL only in formatting) gave the figures below, in 3,185 s on a machine with a load
+average of 20 to 70 on 8 cores.
+
+==============  ============  ======  ======  ==========  ========  ========  =======  ============
+Unit            Cells         Flops   Macros  Area (um2)  WNS (ps)  TNS (ps)  Failing  Flop to flop
+                                                                              ends     WNS (ps)
+==============  ============  ======  ======  ==========  ========  ========  =======  ============
+``kh_ptrwalk``  118,931       12,452  0       14,778      -72.4     -91.5     2        429.9
+==============  ============  ======  ======  ==========  ========  ========  =======  ============
+
+No path from the R data fails any more, and the worst path between flops starts at the new R register
+(``r_q`` to a walker's ``held_q``). The two failing ends are ``clr_i`` to ``rel_wr_ready_o`` (-72.4 ps) and to
+``rel_rd_ready_o`` (-19.1 ps). Both readies are ``~clr_i``, so only the fanout of ``clr_i``, which is not
+buffered before placement, is on the path. Like ``walk_job_ready_o``, they still depend on ``clr_i``.
+
+The kh_cmdctx change has not been measured. ``make synth SYNTH_TOPS=kh_cmdctx ABC_AREA=1 NUM_CORES=1`` on the
+same digest had not finished when this page was written, so the kh_cmdctx figures of the table above (digest
+``97976d40e7a7``) are still the last ones. Runs of both units on the RTL before the changes (digest
+``637795762988``) were stopped during ABC mapping and gave no figures.
 
 Not run
 ~~~~~~~
