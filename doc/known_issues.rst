@@ -127,7 +127,8 @@ Weaknesses found by reasoning or by probes
        wait with it, and toward the host their end marks pass but their chunks wait.
    * - kh_ptrwalk
      - ``rd_chunk_ready_o`` depends on the offered chunk's walker and tag, and ``walk_job_ready_o`` on
-       ``pm_ctl_i.drain`` and ``clr_i``, so these readies are not from the unit's own flops alone. A skid buffer on
+       ``pm_ctl_i.drain`` and ``clr_i``, and ``rel_rd_ready_o`` and ``rel_wr_ready_o`` are ``~clr_i``, so these readies
+       are not from the unit's own flops alone. A skid buffer on
        the ready chunks would delay them by a cycle against the 4-cycle window in which a stopping walker still takes
        its chunks, which has not been worked through. A registered ``walk_job_ready_o`` resets to 0, so it takes a
        job offered in the first cycle after reset only in the second cycle, which ``ptrwalk`` checks against. It
