@@ -59,7 +59,11 @@ Missed targets
        -1248.8 ps, kh_regs -545.8 ps and kh_dmard -297.7 ps. kh_media and the lean build have no figures. kh_buf had
        two rounds of changes (the held write slot, then the registered cancel lookup and the review cases),
        kh_regs two (the registered free count and SQ reads, then the BAR0 intake skids and the registered kh_cpl
-       reads), and kh_cmdctx and kh_ptrwalk none.
+       reads). kh_ptrwalk now registers the list read data at its input, and
+       ``make synth SYNTH_TOPS=kh_ptrwalk ABC_AREA=1 NUM_CORES=1`` then gives -72.4 ps with 2 failing ends, both
+       from ``clr_i`` to ``rel_wr_ready_o`` and ``rel_rd_ready_o``. kh_cmdctx now holds its entry and event ports in
+       registers with registered readies, but has not been measured by a finished ``make synth`` since, so its
+       figure above is from the RTL before that change.
    * - Place and route, and the gate-level checks of a release
      - Not finished. ``make pnr PNR_TOP=kh_nvme KH_BUILD=small NUM_CORES=2`` (the layout size of doc/synthesis.rst)
        was started and was still in Yosys synthesis after 70 minutes on a machine with a load average near 60, so
@@ -136,9 +140,12 @@ Weaknesses found by reasoning or by probes
        wait with it, and toward the host their end marks pass but their chunks wait.
    * - kh_ptrwalk
      - ``rd_chunk_ready_o`` depends on the offered chunk's walker and tag, and ``walk_job_ready_o`` on
-       ``pm_ctl_i.drain``, so these readies are not from the unit's own flops alone. A skid buffer on the ready
-       chunks would delay them by a cycle against the 4-cycle window in which a stopping walker still takes its
-       chunks, which has not been worked through.
+       ``pm_ctl_i.drain`` and ``clr_i``, and ``rel_rd_ready_o`` and ``rel_wr_ready_o`` are ``~clr_i``, so these readies
+       are not from the unit's own flops alone. A skid buffer on
+       the ready chunks would delay them by a cycle against the 4-cycle window in which a stopping walker still takes
+       its chunks, which has not been worked through. A registered ``walk_job_ready_o`` resets to 0, so it takes a
+       job offered in the first cycle after reset only in the second cycle, which ``ptrwalk`` checks against. It
+       was therefore left as it is.
    * - kh_ptrwalk
      - In the lean build the SGL logic of the walker is elaborated and tied off by ``Cfg.sgl_en``, not left out by
        a generate block, so synthesis removes it only by constant propagation.
@@ -176,8 +183,12 @@ Weaknesses found by reasoning or by probes
        that its window holds for the status's command, so a status that names another command's slot is dropped
        there, and kh_buf does not check it again.
    * - kh_cmdctx
-     - ``sqe_ready_o`` and ``evt_ready_o`` still depend on ``clr_i`` and on the lookup and tag state in the same
-       cycle. ``clr_o`` of kh_pm is already a flop, so the path starts at a flop at the top level.
+     - ``sqe_ready_o`` and ``evt_ready_o`` are flops, loaded from the offer of the cycle before. The drain therefore
+       stops the entry port one cycle late, and an entry offered in the first drain cycle can be taken (it is then
+       completed with Command Aborted due to SQ Deletion). An event ready can be high in a clear if the event was
+       offered in the cycle before. At the top level no unit offers an event then, because the drain has waited
+       for every unit to be idle, but nothing in kh_cmdctx enforces it. An assertion checks that no event is taken
+       in a clear.
    * - kh_cmdctx
      - A tag of a cancelled Write or DSM waits in a fence until kh_pi and kh_buf have each been idle as whole units,
        so under steady traffic it can be kept out of the pool until a pause (TR-2).
