@@ -28,8 +28,12 @@ SIM_FLAGS = ["--timing", "--assert", "-Wno-fatal", "-x-assign", "unique", "-x-in
              "--timescale", "1ns/1ps"]
 RUN_FLAGS = ["+verilator+rand+reset+2"]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+OPT_FLAGS = ["--MAKEFLAGS", "OPT_FAST=-O1", "--MAKEFLAGS", "OPT_SLOW=-O0", "--MAKEFLAGS", "OPT_GLOBAL=-O1"]
 COVERAGE_FILE = "coverage.dat"
 MANIFEST = "coverage_runs.json"
+TIMES = "times.json"
+# Statuses whose time is not the run of the test
+UNTIMED = ("MISSING", "BUILD_ERROR", "BUILD_TIMEOUT")
 
 
 class TableError(Exception):
@@ -196,8 +200,7 @@ class Builder:
         binary = os.path.join(out, "V" + test.top)
         command = ["verilator", *SIM_FLAGS, *(COVERAGE_FLAGS if self.coverage else []),
                    "--build-jobs", str(self.build_jobs),
-                   "--MAKEFLAGS", "OPT_FAST=-O1", "--MAKEFLAGS", "OPT_SLOW=-O0",
-                   "--MAKEFLAGS", "OPT_GLOBAL=-O1",
+                   *OPT_FLAGS,
                    "-Mdir", out, "--top-module", test.top, "-o", "V" + test.top]
         if shutil.which("ccache"):
             command += ["--MAKEFLAGS", "OBJCACHE=ccache"]
@@ -306,11 +309,12 @@ class Scheduler:
             thread.join()
 
 
-def schedule(tests, builder, build_dir, jobs, report):
+def schedule(tests, builder, build_dir, jobs, report, length):
     """Build every configuration, largest first, and run each test as soon as its build is done.
 
-    A test that is ready goes ahead of a build that has not started, and the longest tests (by time-out) go
-    first, so that a long top-level test does not begin at the end.
+    A test that is ready goes ahead of a build that has not started, and the longest tests go first, so that a
+    long top-level test does not begin at the end. A test's length is its time in the last run that timed it, or
+    its time-out when no run has.
     """
     groups = {}
     for test in tests:
@@ -341,12 +345,33 @@ def schedule(tests, builder, build_dir, jobs, report):
             print(f"run_tests: built {os.path.basename(os.path.dirname(binary))} in "
                   f"{time.time() - start:.0f} s", flush=True)
         for test in members:
-            pool.push((0, -test.timeout), lambda test=test: run_one(test))
+            pool.push((0, -length(test)), lambda test=test: run_one(test))
 
     for members in groups.values():
-        weight = sum(t.timeout for t in members) * (4 if members[0].kind == "cpp" else 1)
+        weight = sum(length(t) for t in members) * (4 if members[0].kind == "cpp" else 1)
         pool.push((1, -weight), lambda members=members: build_group(members))
     pool.run()
+
+
+def read_times(build_dir):
+    """Seconds of each test in the last run that timed it, by label, apart for coverage runs."""
+    path = os.path.join(build_dir, TIMES)
+    try:
+        with open(path) as handle:
+            times = json.load(handle)
+    except (OSError, ValueError):
+        return {"coverage": {}, "plain": {}}
+    if not isinstance(times, dict):
+        return {"coverage": {}, "plain": {}}
+    return {kind: dict(times.get(kind, {})) for kind in ("coverage", "plain")}
+
+
+def write_times(build_dir, times):
+    path = os.path.join(build_dir, TIMES)
+    os.makedirs(build_dir, exist_ok=True)
+    with open(path + ".new", "w") as handle:
+        json.dump(times, handle, indent=1, sort_keys=True)
+    os.replace(path + ".new", path)
 
 
 def source_digest():
@@ -370,7 +395,7 @@ def whole_table(args):
     return not args.patterns and not args.build and not args.rtl_dir and os.path.abspath(args.table) == TABLE
 
 
-def write_manifest(build_dir, digest, tests, results):
+def write_manifest(build_dir, digest, tests, results, name=MANIFEST, whole=True):
     """List the coverage file of every run, for make coverage to merge."""
     runs = {}
     for test in tests:
@@ -378,8 +403,8 @@ def write_manifest(build_dir, digest, tests, results):
         path = os.path.join(os.path.dirname(log_path), COVERAGE_FILE) if log_path != "-" else ""
         runs[test.label] = {"build": test.build, "status": status,
                             "coverage": path if path and os.path.isfile(path) else ""}
-    manifest = {"digest": digest, "whole_table": True, "runs": runs}
-    with open(os.path.join(build_dir, MANIFEST), "w") as handle:
+    manifest = {"digest": digest, "whole_table": whole, "runs": runs}
+    with open(os.path.join(build_dir, name), "w") as handle:
         json.dump(manifest, handle, indent=1)
 
 
@@ -450,6 +475,11 @@ def main():
     builder = Builder(build_dir, rtl_dir, build_jobs, args.coverage)
     results = {}
     done = 0
+    times = read_times(build_dir)
+    kind = "coverage" if args.coverage else "plain"
+
+    def length(test):
+        return times[kind].get(test.label, test.timeout)
 
     def report(test, status, seconds, log_path):
         nonlocal done
@@ -460,7 +490,12 @@ def main():
         if status != "PASS":
             print(f"          log: {os.path.relpath(log_path, ROOT)}")
 
-    schedule(tests, builder, build_dir, jobs, report)
+    schedule(tests, builder, build_dir, jobs, report, length)
+    for test in tests:
+        status, seconds, _ = results[test.label]
+        if status not in UNTIMED and not status.startswith("ERROR"):
+            times[kind][test.label] = round(seconds, 1)
+    write_times(build_dir, times)
     if args.coverage and whole_table(args):
         write_manifest(build_dir, digest, tests, results)
 
