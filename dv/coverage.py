@@ -24,8 +24,8 @@ class CoverageError(Exception):
     pass
 
 
-def read_manifest(build_dir):
-    path = os.path.join(build_dir, "tests", run_tests.MANIFEST)
+def read_manifest(build_dir, name=run_tests.MANIFEST):
+    path = os.path.join(build_dir, "tests", name)
     if not os.path.isfile(path):
         return None
     with open(path) as handle:
@@ -49,8 +49,20 @@ def current_runs(build_dir):
     return manifest
 
 
-def merge(build_dir, build, files):
-    out = os.path.join(build_dir, "coverage", build)
+def last_runs(build_dir):
+    """Return the manifest of the last coverage run of the runner, whole table or not, never running one."""
+    manifest = read_manifest(build_dir, run_tests.PARTIAL_MANIFEST)
+    if not manifest:
+        raise CoverageError("no coverage run of the test runner in this build folder")
+    if manifest.get("digest") != run_tests.source_digest():
+        raise CoverageError("the last coverage run was on other sources")
+    print(f"coverage: partial, using the {len(manifest['runs'])} runs of the last coverage run; the figures and "
+          f"cover points are reported but not judged", flush=True)
+    return manifest
+
+
+def merge(out_dir, build, files):
+    out = os.path.join(out_dir, build)
     os.makedirs(out, exist_ok=True)
     merged = os.path.join(out, "merged.dat")
     if os.path.exists(merged):
@@ -283,11 +295,16 @@ def main():
     parser.add_argument("--exclusions", default=EXCLUSIONS)
     parser.add_argument("--known", default=run_tests.KNOWN)
     parser.add_argument("--plan", default=PLAN)
+    parser.add_argument("--partial", action="store_true",
+                        help="report the runs of the last coverage run only, without judging the targets")
     args = parser.parse_args()
     build_dir = os.path.abspath(args.build_dir)
 
     failures = []
     known_misses = []
+    # A partial run reports its figures and bins as notes, because it cannot meet the targets
+    unjudged = []
+    out_dir = os.path.join(build_dir, "coverage", "partial" if args.partial else "")
     try:
         if shutil.which("verilator_coverage") is None:
             raise CoverageError("verilator_coverage is not on PATH")
@@ -295,7 +312,7 @@ def main():
         known_figures, known_bins = read_known_misses(args.known)
         known_tests = run_tests.parse_known(args.known)
         plan_bins = read_plan(args.plan)
-        manifest = current_runs(os.path.join(build_dir))
+        manifest = last_runs(build_dir) if args.partial else current_runs(build_dir)
     except (CoverageError, run_tests.TableError, OSError, ValueError) as error:
         print(f"coverage: FAIL, {error}")
         return 1
@@ -317,16 +334,17 @@ def main():
                 if run["status"] != "PASS":
                     print(f"coverage: note: {label} ended {run['status']}; its coverage is counted")
         if not files:
-            failures.append(f"no coverage file in the {build} build")
+            if not (args.partial and not runs):
+                failures.append(f"no coverage file in the {build} build")
             continue
         try:
-            merged = merge(build_dir, build, files)
+            merged = merge(out_dir, build, files)
             points = parse_points(merged)
         except (CoverageError, OSError) as error:
             failures.append(str(error))
             continue
         figures, plan, missed = judge_build(build, points, exclusions, used_exclusions)
-        with open(os.path.join(build_dir, "coverage", build, "missed.txt"), "w") as handle:
+        with open(os.path.join(out_dir, build, "missed.txt"), "w") as handle:
             handle.write("\n".join(missed) + "\n")
 
         # Figures per unit
@@ -347,7 +365,9 @@ def main():
                 summary.append(f"{build}\t{unit}\t{group}\t{hit}\t{total}\t{percent(hit, total):.1f}")
                 if percent(hit, total) < TARGET:
                     text = f"{unit} {group} at {percent(hit, total):.1f}% in the {build} build, below {TARGET:.0f}%"
-                    if (unit, group, build) in known_figures:
+                    if args.partial:
+                        unjudged.append(text)
+                    elif (unit, group, build) in known_figures:
                         known_misses.append(text)
                     else:
                         failures.append(text)
@@ -364,10 +384,13 @@ def main():
                 failures.append(f"cover point {name} of the harness is not in the test plan")
         for name in wanted:
             if name not in plan:
-                failures.append(f"cover point {name} is never sampled in the {build} build")
+                text = f"cover point {name} is never sampled in the {build} build"
+                (unjudged if args.partial else failures).append(text)
             elif plan[name] == 0:
                 text = f"cover point {name} never hit in the {build} build"
-                if (name, build) in known_bins:
+                if args.partial:
+                    unjudged.append(text)
+                elif (name, build) in known_bins:
                     known_misses.append(text)
                 else:
                     failures.append(text)
@@ -375,11 +398,14 @@ def main():
                 print(f"    {name:32s} {plan[name]:10d}")
 
     for index, (file, first, last, _) in enumerate(exclusions):
-        if index not in used_exclusions:
+        if index not in used_exclusions and not args.partial:
             failures.append(f"exclusion {file}:{first}-{last} matches no coverage point")
-    with open(os.path.join(build_dir, "coverage", "summary.tsv"), "w") as handle:
+    os.makedirs(out_dir, exist_ok=True)
+    with open(os.path.join(out_dir, "summary.tsv"), "w") as handle:
         handle.write("build\tunit\tfigure\thit\tpoints\tpercent\n" + "\n".join(summary) + "\n")
 
+    for text in unjudged:
+        print(f"coverage: not judged in a partial run: {text}")
     for text in known_misses:
         print(f"coverage: known miss: {text}")
     for text in failures:

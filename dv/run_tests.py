@@ -31,6 +31,8 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 OPT_FLAGS = ["--MAKEFLAGS", "OPT_FAST=-O1", "--MAKEFLAGS", "OPT_SLOW=-O0", "--MAKEFLAGS", "OPT_GLOBAL=-O1"]
 COVERAGE_FILE = "coverage.dat"
 MANIFEST = "coverage_runs.json"
+# The runs of the last call with --coverage, whole table or not, for coverage.py --partial
+PARTIAL_MANIFEST = "coverage_last_runs.json"
 TIMES = "times.json"
 # Statuses whose time is not the run of the test
 UNTIMED = ("MISSING", "BUILD_ERROR", "BUILD_TIMEOUT")
@@ -498,6 +500,8 @@ def main():
     write_times(build_dir, times)
     if args.coverage and whole_table(args):
         write_manifest(build_dir, digest, tests, results)
+    if args.coverage and not args.rtl_dir:
+        write_manifest(build_dir, digest, tests, results, PARTIAL_MANIFEST, whole_table(args))
 
     # Summary
     passed = failed = 0
