@@ -30,6 +30,10 @@ top_cmd_rate                 4 KiB Writes complete one command per 132.0 host R 
                              command per 45.8 cycles.
 top_cmd_rate_lean            4 KiB Writes at one command per 132.1 cycles, for the
                              same reason.
+top_cpl_merge6               New, and not run yet in either build, because its
+                             build did not finish. It stays listed until a run
+                             shows that it passes.
+top_cpl_merge6_lean          New, and not run yet, as in the default build.
 ===========================  ==========================================================
 
 Missed targets
@@ -62,10 +66,10 @@ Missed targets
        add about 400 s (doc/build.rst). The top-level tests with the longest random traffic and their extra seeds
        set the time.
    * - Cover point ``cpl.merge_6`` in the default build
-     - Not hit in the last measured run, while bursts of 5, 7 and 8 entries were. No test aims at a burst of exactly
-       6 entries.
+     - Not hit in the last measured run, while bursts of 5, 7 and 8 entries were. ``top_cpl_merge6`` aims at a
+       burst of exactly 6 entries and has not been run yet.
    * - Cover point ``cpl.merge_6`` in the lean build
-     - Not hit, as in the default build.
+     - Not hit, as in the default build. ``top_cpl_merge6_lean`` has not been run yet.
    * - Cover point ``error.list_read_slverr`` in the lean build
      - Not seen in the last measured run, in which the coverage file of ``top_prp_list_error_lean``, the test that
        injects this error, was lost when the run was stopped. The default build hits it.

@@ -232,6 +232,12 @@ and the runner reports it apart.
      - ``rst_ni``, FLR and CC.EN to 0, each started in the first cycle in which the harness sees the controller
        idle, or with an SQ fetch, a data burst, a media request or a CQ write open, then traffic
      - reset cover points
+   * - ``top_cpl_merge6``
+     - Flushes complete one at a time while the host holds every CQ write response for 60,000 cycles, until kh_cpl
+       has its 16 bursts open, so the completions that follow are staged together: six of them go out in one
+       burst, and then eight staged with the CQ tail six entries before the end of the queue go out as six and
+       two; the test fails unless each step makes exactly one burst of six entries
+     - ``cpl.merge_6``
    * - ``top_disable_full``
      - eight Asynchronous Event Requests held by firmware (ADM_STATE all set) and 560 Flush and Write Zeroes
        commands fetched with host AW held off, so none completes and every tag is in use; CC.EN to 0; CSTS.RDY

@@ -274,11 +274,114 @@ void test_cover_resets(Bench& b) {
   finish(b);
 }
 
+// Bursts that kh_cpl keeps granted and not yet returned
+constexpr unsigned CplBursts = 16;
+// Write response latency of the held bursts, far longer than staging takes
+constexpr uint32_t HoldLatency = 60000;
+constexpr uint16_t MergeCqSize = 64;
+constexpr unsigned MergeBurst = 6;
+
+// Post one entry per burst until every burst kh_cpl may hold waits for its write response
+bool hold_bursts(Bench& b, const Traffic& t, uint64_t& next_lba, uint64_t* first_burst) {
+  // Start with every burst returned, so that each of the next ones goes out alone
+  if (!b.run_until([&] { return b.host.idle(); }, HoldLatency + 20000, "write responses of earlier bursts"))
+    return false;
+  b.run(100);
+  b.host.config.write_latency_min = b.host.config.write_latency_max = HoldLatency;
+  for (unsigned i = 0; i < CplBursts && b.ok(); ++i) {
+    const uint64_t seen = b.driver.stats.cq_entries;
+    Pending p;
+    if (!make_command(b, t, next_lba, p)) return false;
+    b.driver.submit(1, std::move(p));
+    if (!b.run_until([&] { return b.driver.stats.cq_entries > seen; }, 20000, "a burst of one entry")) return false;
+    if (i == 0) *first_burst = b.cycle;
+  }
+  return b.ok();
+}
+
+// Stage commands behind the held bursts; none may be posted until a burst returns
+bool stage_behind(Bench& b, const Traffic& t, uint64_t& next_lba, unsigned count, uint64_t first_burst) {
+  const uint64_t seen = b.driver.stats.cq_entries;
+  const uint64_t requests = b.backend.requests + count;
+  for (unsigned i = 0; i < count; ++i) {
+    Pending p;
+    if (!make_command(b, t, next_lba, p)) return false;
+    b.driver.submit(1, std::move(p), false);
+  }
+  b.driver.ring_sq(1);
+  if (!b.run_until([&] { return b.backend.requests >= requests && b.backend.idle(); }, 30000,
+                   "media status of the staged commands"))
+    return false;
+
+  // Give retire and the kh_cpl intake time to stage the last completion
+  b.run(1000);
+  if (b.driver.stats.cq_entries != seen)
+    Checker::get().fail(b.cycle, format("%llu entries posted while %u bursts waited for their write response",
+                                        (unsigned long long)(b.driver.stats.cq_entries - seen), CplBursts));
+  if (b.cycle >= first_burst + HoldLatency)
+    Checker::get().fail(b.cycle, "staging outlasted the held write responses, so the test proves nothing");
+  return b.ok();
+}
+
+// Release the held bursts and check that the staged entries went out as one burst of six
+void release_and_check(Bench& b, const char* what) {
+  const uint32_t before = b.cover.count("cpl.merge_6");
+  b.host.config.write_latency_min = b.host.config.write_latency_max = CyclesPerMicrosecond;
+  b.run_until([&] { return b.driver.outstanding() == 0 && b.host.idle(); }, HoldLatency + 100000, what);
+  const uint32_t bursts = b.cover.count("cpl.merge_6") - before;
+  std::printf("[%10llu] %s: %u bursts of %u entries\n", (unsigned long long)b.cycle, what, bursts, MergeBurst);
+  if (bursts != 1)
+    Checker::get().fail(b.cycle, format("%s: %u bursts of %u entries, expected 1", what, bursts, MergeBurst));
+}
+
+// Six entries of CQ 1 in one burst, bounded first by the staged entries and then by the end of the queue.
+// Holding 16 bursts open on their write responses stops every grant, so the completions that follow are staged
+// together, in place of being posted as they arrive.
+void test_cpl_merge6(Bench& b) {
+  Setup s;
+  s.queues = {{1, 64, MergeCqSize, 1, 2}};
+  if (!kh::bring_up(b, s)) return;
+  b.backend.config.latency_min = b.backend.config.latency_max = CyclesPerMicrosecond;
+
+  // Flushes for single bursts, Flushes and short Writes to stage, no Reads, whose data writes would be held too
+  Traffic single;
+  single.read = single.write = 0;
+  single.flush = 1;
+  Traffic staged;
+  staged.read = 0;
+  staged.write = 50;
+  staged.flush = 50;
+  staged.max_blocks = 8;
+  uint64_t next_lba = 0;
+  uint64_t first_burst = 0;
+
+  b.phase("six entries staged behind 16 held bursts, far from the end of the CQ");
+  if (!hold_bursts(b, single, next_lba, &first_burst)) return;
+  if (!stage_behind(b, staged, next_lba, MergeBurst, first_burst)) return;
+  release_and_check(b, "six staged entries");
+
+  b.phase("move the CQ tail so that the held bursts end six entries before the end");
+  const QueueState& q = b.driver.queue(1);
+  Traffic lead = staged;
+  lead.depth = 8;
+  lead.commands = (2u * MergeCqSize - MergeBurst - CplBursts - q.cq_head) % MergeCqSize;
+  if (lead.commands && !run_traffic(b, lead)) return;
+  if (q.cq_head != MergeCqSize - MergeBurst - CplBursts)
+    Checker::get().fail(b.cycle, format("CQ 1 head %u, expected %u", q.cq_head, MergeCqSize - MergeBurst - CplBursts));
+
+  b.phase("eight entries staged behind 16 held bursts, six entries before the end of the CQ");
+  if (!hold_bursts(b, single, next_lba, &first_burst)) return;
+  if (!stage_behind(b, staged, next_lba, 8, first_burst)) return;
+  release_and_check(b, "eight staged entries at the end of the CQ");
+  finish(b);
+}
+
 const TopTest tests[] = {
     {"cover_pi", test_cover_pi},
     {"cover_sgl", test_cover_sgl},
     {"cover_sgl_reserved", test_cover_sgl_reserved},
     {"cover_resets", test_cover_resets},
+    {"cpl_merge6", test_cpl_merge6},
 };
 
 }  // namespace
