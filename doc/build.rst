@@ -36,9 +36,15 @@ report line that cannot be found or a time-out is never a pass.
 
 CI runs ``.ci/run``, which installs the Debian packages it needs, checks that
 Verilator, ``verilator_coverage``, slang and Yosys are present, and then runs
-``make lint``, ``make test``, ``make coverage``, ``make elab``,
-``make formal`` and ``make mutants`` with an empty home folder. Each target
-runs in full even when one before it fails, and its time is printed. CI sets
+the six targets with an empty home folder. ``make test``, ``make coverage``
+and ``make mutants`` run in that order, because coverage reads the runs of
+the tests and the mutant baseline runs some tests again in the same build
+folder. ``make lint``, ``make elab`` and ``make formal`` need nothing from the
+others, so they start at the same time as ``make test``, in the background at
+``nice`` 10, and take the cores that the tests leave idle. Each of them writes
+its log to ``build/ci/TARGET.log``, which CI prints once the others are done.
+Every target runs in full even when another fails, CI prints the result and
+time of each at the end, and it fails if any of them failed. CI sets
 ``KH_TEST_JOBS`` to the number of cores (``nproc``), ``KH_BUILD_JOBS`` to half
 of them (at least 2) and ``CCACHE_DIR`` to ``build/ccache``, so every build of
 the run shares one compiler cache.
@@ -47,18 +53,27 @@ Time in CI
 ----------
 
 CI aims at half an hour for the whole of ``.ci/run`` on an 8-core machine.
-Most of the time goes to the Verilator builds (37 distinct builds, of which the
-two top-level builds of ``kh_nvme`` are the largest) and to the top-level
-tests. The following keep the total down:
+Most of the time goes to ``make test``: 38 distinct Verilator builds and 180
+runs, of which 111 are top-level tests on the two builds of ``kh_nvme``. Each
+of those two builds writes about 70 MB of C++ (38 MB of evaluation code and
+32 MB of start-up code), which is compiled in as many groups as
+``KH_BUILD_JOBS``, so they are the longest builds and every top-level test
+waits for one of them. The coverage counters are the only other cost that
+every test pays. ``make test`` builds line coverage (which gives the line and
+branch points) and the user points, which are exactly what ``make coverage``
+reads, so no kind can be left out. The following keep the total down:
 
 * ``make test`` and ``make coverage`` share one coverage build per test
-  configuration and one run of the table;
-* the runner starts the largest builds first, runs a test as soon as its build
-  is done and its longest tests first, and uses every core in CI;
+  configuration and one run of the table, and every top-level test of one
+  build shares its Verilator build;
+* the runner starts the largest builds first, so the default and lean builds
+  of ``kh_nvme`` compile side by side, runs a test as soon as its build is
+  done, and starts the longest tests first by their time in the last run;
 * every build of a CI run shares one ``ccache`` folder, so that compiles
-  that do not depend on the build folder, such as the Verilator runtime, can
-  come from the cache (not measured, because the machine used for the times
-  below has no ``ccache``);
+  that do not depend on the build folder, such as the Verilator runtime, come
+  from the cache after the first build;
+* ``make lint``, ``make elab`` and ``make formal`` run in the background of
+  ``make test``;
 * the baseline of ``make mutants`` runs all its tests in one call of the
   runner, in the build folder of ``make test``, so it reuses those builds.
 
@@ -84,6 +99,12 @@ Target             Time         Note
 
 These add up to about 47 minutes without coverage and mutants, so CI misses its aim of half an hour, mainly in
 ``make test`` (listed in doc/known_issues.rst). It stays well inside the two-hour limit.
+
+The order by last time, the background targets and the partial coverage report came after that run, and no
+run of ``.ci/run`` has timed them yet. Runs with ``KH_TEST_JOBS=2 KH_BUILD_JOBS=2`` that were to time a long and a
+short top-level test, with and without coverage and at ``-O1`` and ``-O2``, did not finish on a machine whose
+memory was used up by other jobs. The default build of ``kh_nvme`` with coverage ran past the runner's build
+limit of 2,400 s there, so ``-O2`` has not been measured and is not used.
 
 The two builds
 --------------
@@ -154,8 +175,17 @@ build is shared by every test with the same sources and options. Builds and
 tests run in parallel, four at a time unless you set ``KH_TEST_JOBS``, and
 each Verilator build uses two jobs unless you set ``KH_BUILD_JOBS``. The
 largest builds start first, and a test whose build is done goes ahead of a
-build that has not started, the tests with the longest time-out first, so
-that a long top-level test does not start last.
+build that has not started, the longest tests first, so that a long top-level
+test does not start last. A test's length is its time in the last run that
+timed it, which the runner keeps in ``BUILD_DIR/tests/times.json`` (apart for
+runs with and without coverage), or its time-out when it has none, as in a
+clean clone.
+
+The C++ that Verilator writes is compiled at ``-O1`` for the code that runs
+every cycle (``OPT_FAST``), which also covers the C++ harness, and for the
+Verilator runtime (``OPT_GLOBAL``). The code that runs once at start-up
+(``OPT_SLOW``) stays at ``-O0``, because it is close to half of the
+top-level source. Never add ``-march=native``.
 
 ``make test`` passes ``--coverage`` to the runner, which builds every test with
 ``--coverage-line --coverage-user`` and has each run write its coverage file
@@ -312,6 +342,21 @@ the RTL moves. The list of points that no run hit is written to
 ``BUILD_DIR/coverage/summary.tsv``. To see the counts line by line, run::
 
     verilator_coverage --annotate build/coverage/ann --annotate-min 1 build/coverage/default/merged.dat
+
+Without ``--partial``, the script needs the runs of the whole table, and it
+runs the whole table itself when the last ``make test`` did not. To look at
+the coverage of a few tests instead, run them with coverage and then the
+script with ``--partial``::
+
+    make test TESTS='top_prp_list_error_lean'
+    python3 dv/coverage.py --partial
+
+It merges only the runs of the last call of the runner with ``--coverage``,
+which the runner lists in ``BUILD_DIR/tests/coverage_last_runs.json``, into
+``BUILD_DIR/coverage/partial/``. It prints the figures and the cover points
+without judging them, because a few tests cannot meet the targets, and fails
+only when a run wrote no coverage file, a file cannot be merged or read, or
+the runs were made on other sources.
 
 Mutants
 -------

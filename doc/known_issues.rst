@@ -64,7 +64,8 @@ Missed targets
    * - CI within about half an hour
      - Missed. In one run of ``.ci/run`` on 8 cores, ``make test`` alone took 2,418 s, and lint, elab and formal
        add about 400 s (doc/build.rst). The top-level tests with the longest random traffic and their extra seeds
-       set the time.
+       set the time. Lint, elab and formal now run in the background of ``make test``, and the runner starts the
+       tests by their last time, but no run of ``.ci/run`` has timed these changes.
    * - Cover point ``cpl.merge_6`` in the default build
      - Not hit in the last measured run, while bursts of 5, 7 and 8 entries were. ``top_cpl_merge6`` aims at a
        burst of exactly 6 entries and has not been run yet.
