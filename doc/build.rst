@@ -104,7 +104,11 @@ The order by last time, the background targets and the partial coverage report c
 run of ``.ci/run`` has timed them yet. Runs with ``KH_TEST_JOBS=2 KH_BUILD_JOBS=2`` that were to time a long and a
 short top-level test, with and without coverage and at ``-O1`` and ``-O2``, did not finish on a machine whose
 memory was used up by other jobs. The default build of ``kh_nvme`` with coverage ran past the runner's build
-limit of 2,400 s there, so ``-O2`` has not been measured and is not used.
+limit of 2,400 s there, so ``-O2`` has not been measured and is not used. Once that build was finished by
+hand, its binary ran ``top_registers`` in 0.7 s of CPU (725 cycles) and ``top_cpl_merge6`` for 78,705 cycles in
+13.0 s of CPU, about 6,000 cycles per CPU second with coverage at ``-O1``. ``top_random_prp`` had completed 46 of
+its 600 commands after 100,000 cycles when it was stopped, so the random top-level tests run for about a million
+cycles each and, with the two top-level builds, set the time of ``make test``.
 
 The two builds
 --------------
