@@ -111,8 +111,13 @@ kh_cmdctx_tags          The offered tag is not also in the free vector, a free t
 kh_cpl                  A model of the staged tags checks that each return names a staged tag, on both
                         return channels, and a burst in G4 is sized against the last tail reserved for
                         its CQ.
-kh_cpl_post             ``busy_o`` is low once 20 cycles have passed since the last burst in which no
-                        AW, W or output was refused and no burst waited for its B.
+kh_cpl_post             ``busy_o`` is low once 20 cycles have passed since the last burst, B or dropped
+                        completion in which no AW, W or output was refused and the host did not hold
+                        back the B of an open burst. The count restarts on each B, because one B starts
+                        the return of at most eight entries while up to 16 bursts wait for theirs. At
+                        the wrapper's sizes, with a host and consumers that never stall, this count
+                        never exceeds the proof's count from the last burst, so the proof covers the
+                        twin in that setting only.
 kh_dmawr_trk            A count of issued and unanswered bursts per tracker is zero at host done.
 kh_rr_arb               A count per request of the grants taken by others stays below N.
 ======================  =================================================================================

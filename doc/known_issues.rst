@@ -185,6 +185,12 @@ Weaknesses found by reasoning or by probes
      - After a CQ write error, the entries reserved by the failed burst are never written. If firmware writes
        RESUME instead of resetting the controller, the later entries of that CQ are posted behind a gap that the
        host cannot pass, which is why the specification leaves the CQ unusable until a controller reset.
+   * - kh_cpl_post
+     - The drain bound assertion pauses its count while a burst is open and the host presents no B. A burst is
+       open from the start of its walk, so a walk or a W stream that stops after its AW, or an AWID list that is
+       never emptied, looks like a burst waiting for its write response and is not caught by the assertion.
+       It does catch a unit that refuses B or stops its returns (planted on a copy and run with
+       ``cpl_post_busy``).
    * - Formal proofs
      - ``cpl`` holds only to depth 18 and ``dmawr_trk`` only to depth 8 (``make formal``). Neither closed
        unbounded, so a fault that needs a tag to be reused in kh_cpl, or two commands to interleave over many

@@ -201,6 +201,8 @@ module fv_cpl_post
   end
 
   // Count the cycles since the last burst was pushed
+  // The simulation twin in kh_cpl_post also restarts on each B and pauses
+  // while the host holds back a B, so its count never exceeds this one here.
   logic [5:0] quiet_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

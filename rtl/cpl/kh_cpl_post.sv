@@ -655,9 +655,13 @@ module kh_cpl_post
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // Count the cycles since the last burst or dropped completion in which
-  // nothing waited on a neighbour: no refused AW, W or output, and no burst
-  // waiting for its B
+  // Count the cycles since the last burst, B or dropped completion in which
+  // nothing waited on a neighbour: no refused AW, W or output, and no open
+  // burst while the host presents no B
+  // Restart the count on every B taken, because one B starts the return of at
+  // most Merge entries while up to Bursts others may still wait for theirs.
+  // A B that the unit refuses counts as quiet, so a unit that stops taking B
+  // still fails the bound.
   localparam int unsigned DrainBound = 20;
 
   logic drain_stall;
@@ -665,12 +669,12 @@ module kh_cpl_post
 
   assign drain_stall = (aw_valid && !axi_wr_rsp_i.aw_ready) || (w_valid && !axi_wr_rsp_i.w_ready) ||
       (tag_ret_valid_o && !tag_ret_ready_i) || (sq_ret_valid_o && !sq_ret_ready_i) ||
-      (irq_evt_valid_o && !irq_evt_ready_i) || ((|id_valid_q) && !b_take);
+      (irq_evt_valid_o && !irq_evt_ready_i) || ((|id_valid_q) && !axi_wr_rsp_i.b_valid);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drain_quiet_q <= '0;
-    end else if (clr_i || desc_valid_i || drop_valid_i) begin
+    end else if (clr_i || desc_valid_i || drop_valid_i || b_take) begin
       drain_quiet_q <= '0;
     end else if (!drain_stall && drain_quiet_q != '1) begin
       drain_quiet_q <= drain_quiet_q + 1'b1;
