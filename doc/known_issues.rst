@@ -30,16 +30,6 @@ top_cmd_rate                 4 KiB Writes complete one command per 132.0 host R 
                              command per 45.8 cycles.
 top_cmd_rate_lean            4 KiB Writes at one command per 132.1 cycles, for the
                              same reason.
-top_cpl_merge6               Its first part posts the six staged entries as one
-                             burst, and then the drain bound assertion of
-                             kh_cpl_post (line 681) fails at cycle 78,705, as the
-                             last held bursts return. The assertion counts every
-                             cycle with a B taken as a quiet cycle, so 17 write
-                             responses in a row and the return of six entries
-                             pass its bound of 20 while the unit is still busy.
-                             The RTL and the assertion were left unchanged. The
-                             run stops before it writes its coverage file.
-top_cpl_merge6_lean          Not run yet, because its build did not finish.
 ===========================  ==========================================================
 
 Missed targets
@@ -72,12 +62,6 @@ Missed targets
        add about 400 s (doc/build.rst). The top-level tests with the longest random traffic and their extra seeds
        set the time. Lint, elab and formal now run in the background of ``make test``, and the runner starts the
        tests by their last time, but no run of ``.ci/run`` has timed these changes.
-   * - Cover point ``cpl.merge_6`` in the default build
-     - Not hit in the last measured run, while bursts of 5, 7 and 8 entries were. ``top_cpl_merge6`` makes one
-       burst of exactly 6 entries, which its own count sees, but it stops on an assertion before it writes its
-       coverage file (see Failing tests).
-   * - Cover point ``cpl.merge_6`` in the lean build
-     - Not hit, as in the default build. ``top_cpl_merge6_lean`` has not been run yet.
    * - Cover point ``error.list_read_slverr`` in the lean build
      - Not seen in the last measured run, in which the coverage file of ``top_prp_list_error_lean``, the test that
        injects this error, was lost when the run was stopped. The default build hits it.
