@@ -549,8 +549,9 @@ whose SGL logic is elaborated but tied off there, at 91.0% of its branches, and 
 are above that. Of the cover points of the test plan, 109 of 110 bins were hit in the default build and 48 of 50 in
 the lean build. ``cpl.merge_6`` was not hit in either build, and ``error.list_read_slverr`` not in the lean build,
 whose only test had lost its coverage file. A later ``make test`` of ``top_cpl_merge6``, ``top_cpl_merge6_lean``,
-``top_io_basic``, ``cpl`` and ``cpl_post_busy`` hit ``cpl.merge_6`` twice in each build (``dv/coverage.py --partial``), which the totals above
-do not include. ``error.list_read_slverr`` is listed in ``doc/known_issues.rst``.
+``top_io_basic``, ``cpl`` and ``cpl_post_busy`` hit ``cpl.merge_6`` twice in each build (``dv/coverage.py
+--partial``), which the totals above do not include. ``error.list_read_slverr`` is listed in
+``doc/known_issues.rst``.
 
 Choices where the specification is silent
 -----------------------------------------
