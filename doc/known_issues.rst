@@ -76,12 +76,8 @@ Missed targets
    * - CI within about half an hour
      - Missed. In one run of ``.ci/run`` on 8 cores, ``make test`` alone took 2,418 s, and lint, elab and formal
        add about 400 s (doc/build.rst). The top-level tests with the longest random traffic and their extra seeds
-       set the time.
-   * - Cover point ``cpl.merge_6`` in the default build
-     - Not hit in the last measured run, while bursts of 5, 7 and 8 entries were. No test aims at a burst of exactly
-       6 entries.
-   * - Cover point ``cpl.merge_6`` in the lean build
-     - Not hit, as in the default build.
+       set the time. Lint, elab and formal now run in the background of ``make test``, and the runner starts the
+       tests by their last time, but no run of ``.ci/run`` has timed these changes.
    * - Cover point ``error.list_read_slverr`` in the lean build
      - Not seen in the last measured run, in which the coverage file of ``top_prp_list_error_lean``, the test that
        injects this error, was lost when the run was stopped. The default build hits it.
@@ -211,6 +207,12 @@ Weaknesses found by reasoning or by probes
      - After a CQ write error, the entries reserved by the failed burst are never written. If firmware writes
        RESUME instead of resetting the controller, the later entries of that CQ are posted behind a gap that the
        host cannot pass, which is why the specification leaves the CQ unusable until a controller reset.
+   * - kh_cpl_post
+     - The drain bound assertion pauses its count while a burst is open and the host presents no B. A burst is
+       open from the start of its walk, so a walk or a W stream that stops after its AW, or an AWID list that is
+       never emptied, looks like a burst waiting for its write response and is not caught by the assertion.
+       It does catch a unit that refuses B or stops its returns (planted on a copy and run with
+       ``cpl_post_busy``).
    * - Formal proofs
      - ``cpl`` holds only to depth 18 and ``dmawr_trk`` only to depth 8 (``make formal``). Neither closed
        unbounded, so a fault that needs a tag to be reused in kh_cpl, or two commands to interleave over many

@@ -237,6 +237,12 @@ and the runner reports it apart.
      - ``rst_ni``, FLR and CC.EN to 0, each started in the first cycle in which the harness sees the controller
        idle, or with an SQ fetch, a data burst, a media request or a CQ write open, then traffic
      - reset cover points
+   * - ``top_cpl_merge6``
+     - Flushes complete one at a time while the host holds every CQ write response for 60,000 cycles, until kh_cpl
+       has its 16 bursts open, so the completions that follow are staged together: six of them go out in one
+       burst, and then eight staged with the CQ tail six entries before the end of the queue go out as six and
+       two; the test fails unless each step makes exactly one burst of six entries
+     - ``cpl.merge_6``
    * - ``top_disable_full``
      - eight Asynchronous Event Requests held by firmware (ADM_STATE all set) and 560 Flush and Write Zeroes
        commands fetched with host AW held off, so none completes and every tag is in use; CC.EN to 0; CSTS.RDY
@@ -549,7 +555,10 @@ Every unit meets 90% of its lines and branches in both builds. The lean build's 
 whose SGL logic is elaborated but tied off there, at 91.0% of its branches, and the other units of the lean build
 are above that. Of the cover points of the test plan, 109 of 110 bins were hit in the default build and 48 of 50 in
 the lean build. ``cpl.merge_6`` was not hit in either build, and ``error.list_read_slverr`` not in the lean build,
-whose only test had lost its coverage file. Both are listed in ``doc/known_issues.rst``.
+whose only test had lost its coverage file. A later ``make test`` of ``top_cpl_merge6``, ``top_cpl_merge6_lean``,
+``top_io_basic``, ``cpl`` and ``cpl_post_busy`` hit ``cpl.merge_6`` twice in each build (``dv/coverage.py
+--partial``), which the totals above do not include. ``error.list_read_slverr`` is listed in
+``doc/known_issues.rst``.
 
 Choices where the specification is silent
 -----------------------------------------
