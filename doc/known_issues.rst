@@ -31,6 +31,10 @@ top_cmd_rate                 4 KiB Writes complete one command per 133.9 host R 
                              command per 45.8 cycles.
 top_cmd_rate_lean            4 KiB Writes at one command per 132.1 cycles, for the
                              same reason.
+top_tag_fill_mixed           Fetching stops well below the 504 I/O tags with the host AW
+                             channel held off, and with the back end at 120 us (see
+                             the tag use weakness below).
+top_tag_fill_mixed_lean      The same, in the lean build.
 top_io_basic_small           Stops in cycle 0 on the address assertion of ``kh_sram_sp``
                              in ``u_sqarb.u_cfg_ram`` at the layout size (see the
                              layout size weakness below).
@@ -127,8 +131,14 @@ Weaknesses found by reasoning or by probes
      - Weakness
    * - Tag use under mixed traffic
      - With Reads and Writes mixed, a probe run saw the block stop taking new entries at 216 commands in flight with
-       the host's AW channel held off, and at 152 with the back end at 120 µs, far below the 504 I/O tags. The cause
-       was not looked for. ``top_disable_full`` therefore fills every tag with Flush and Write Zeroes commands.
+       the host's AW channel held off, and at 152 with the back end at 120 µs, far below the 504 I/O tags
+       (``top_tag_fill_mixed``). The entry pipeline of kh_cmdctx waits for room in its two-entry media and Write
+       walk job queues for every entry, so a Read waiting for a kh_media context, or a Write waiting for a walker,
+       holds back the entries of every SQ. A change that parked both jobs by tag and picked them round robin by tag
+       reached every tag in that test, but it also served parked commands in tag order rather than in fetch order,
+       so the urgent class and the WRR ratios of ``top_arb_wrr`` were lost (an urgent SQ waited up to 5,441 cycles),
+       and it was not taken. Parking in fetch order per kind would keep both, and has not been built.
+       ``top_disable_full`` therefore fills every tag with Flush and Write Zeroes commands.
    * - kh_ptrwalk
      - A chunk that needs more SGL descriptors than a walker may hold (data blocks shorter than about 1 KiB with one
        per segment, or a chunk spread over more than about 4 segments) is opened before all of them are read. The

@@ -132,5 +132,6 @@ void test_buf_slverr(Bench& b);
 void test_delete_sq_parked(Bench& b);
 void test_arb_wrr(Bench& b);
 void test_cmd_rate(Bench& b);
+void test_tag_fill_mixed(Bench& b);
 
 }  // namespace kh

@@ -2047,6 +2047,7 @@ const TopTest tests[] = {
     {"delete_sq_parked", test_delete_sq_parked},
     {"arb_wrr", test_arb_wrr},
     {"cmd_rate", test_cmd_rate},
+    {"tag_fill_mixed", test_tag_fill_mixed},
 };
 
 }  // namespace
