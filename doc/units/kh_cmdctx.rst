@@ -387,10 +387,11 @@ takes and releases nothing in a drain. An I/O entry that reaches S3 during the d
 Aborted due to SQ Deletion, which kh_cpl discards. It does not wait for room in
 the walk and media job queues, which may stay full until the clear. Commands already
 dispatched finish, and their phases still report done. Because kh_ptrwalk
-starts no walker during a drain, a walk job still queued here stays offered
-until the clear. In a drain ``busy_o`` therefore counts only work that moves
-on by itself (the pipeline, events, retire, completions, media jobs, aborts
-and window accesses) and not the commands in flight or the queued walk jobs,
+starts no walker and kh_media takes no job during a drain, a walk job or a
+media job still queued here stays offered until the clear. In a drain
+``busy_o`` therefore counts only work that moves on by itself (the pipeline,
+events, retire, completions, aborts and window accesses) and not the commands
+in flight or the queued walk and media jobs,
 whose remaining work is held by other units or dropped by the clear. ``clr_i`` returns all
 control state to reset, frees every tag, empties the mailbox and increments
 the epoch. ``rst_ni`` also resets the window settings.

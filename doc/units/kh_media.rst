@@ -167,8 +167,9 @@ after a cancelled Write in kh_cmdctx). An assertion counts the fills of each
 context and checks that a context never takes a fill for a chunk beyond its
 command or more fills than its command has chunks.
 
-During a drain (``pm_ctl_i.drain``) no allocation is made and no new request
-is offered. Statuses, slot operations and events go on, and ``busy_o`` then
+During a drain (``pm_ctl_i.drain``) no job is taken, no allocation is made
+and no new request is offered. A job that kh_cmdctx offers then is dropped by
+the clear. Statuses, slot operations and events go on, and ``busy_o`` then
 only counts requests that were sent and work that is already queued.
 
 Firmware window

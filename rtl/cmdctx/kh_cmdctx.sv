@@ -687,11 +687,11 @@ module kh_cmdctx
   logic unused_fields;
   assign unused_fields = ^{ctx_rd_opc, wout_count, wq_count, mq_count};
 
-  // Walk jobs wait for the clear in a drain, because no walker starts then. Fenced tags keep the
-  // clock on to watch the idle inputs, except in a drain, where the clear frees them.
-  assign busy_o = entry_busy || retire_busy || cid_busy || abort_busy || fw_busy ||
-      media_job_valid_o || (|evt_held_q) ||
-      (!pm_ctl_i.drain && (walk_job_valid_o || (|wsrc_valid) || fence_busy));
+  // Walk and media jobs wait for the clear in a drain, because no walker starts and kh_media takes
+  // no job then. Fenced tags keep the clock on to watch the idle inputs, except in a drain, where
+  // the clear frees them.
+  assign busy_o = entry_busy || retire_busy || cid_busy || abort_busy || fw_busy || (|evt_held_q) ||
+      (!pm_ctl_i.drain && (media_job_valid_o || walk_job_valid_o || (|wsrc_valid) || fence_busy));
 
 `ifndef SYNTHESIS
   // Outputs held until taken

@@ -184,7 +184,9 @@ module kh_media
       ((job_kind == KindRead) ? (32'(rd_ctx_cnt_q) < RdCtxCap) :
                                 (32'(other_ctx_cnt_q) < OtherCtxCap));
   assign job_issue = (job_kind == KindSingle);
-  assign job_take = media_job_valid_i && job_room && !clr_i && (!job_issue || issue_gnt_job);
+  // Take no job in a drain, because kh_cmdctx may stop its clock with one offered
+  assign job_take = media_job_valid_i && job_room && !clr_i && !drain &&
+      (!job_issue || issue_gnt_job);
   assign media_job_ready_o = job_take;
 
   // --------------------------------------------------------------------------
