@@ -285,7 +285,6 @@ module kh_media_ctx
           if (sts_err_i && !err_seen_q[c]) begin
             err_seen_q[c] <= 1'b1;
             err_pend_q[c] <= 1'b1;
-            err_st_q[c]   <= sts_status_i;
           end
         end
         if (ready_i && (ready_ctx_i == CtxW'(c))) begin
@@ -341,6 +340,13 @@ module kh_media_ctx
       end
       if (rsp_i && (alloc_ctx_i == CtxW'(c))) begin
         win_slot_q[c][alloc_next_q[alloc_ctx_i][WinW-1:0]] <= rsp_slot_i;
+      end
+
+      // Keep the status out of the reset block, so that neither the reset
+      // nor the clear reaches the enable of these flops. It is read only
+      // while err_pend_q is set.
+      if (sts_i && (sts_ctx_i == CtxW'(c)) && sts_err_i && !err_seen_q[c]) begin
+        err_st_q[c] <= sts_status_i;
       end
     end
   end
