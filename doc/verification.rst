@@ -250,6 +250,29 @@ and the runner reports it apart.
        burst done; BAR0 and APB answered in the first cycle after RESET_ACK and after CSTS.RDY falls; no AR or AW
        for 6,000 cycles after it falls; enable again and traffic
      - 512 in flight, CC.EN drain
+   * - ``top_disable_parked_flush``
+     - media request ready held low while 4 Reads and 4 Writes of 32 KiB are fetched, so kh_media's issue queue fills
+       with their slot answers and fills, then 4 Flush and 4 Write Zeroes fetched, none of which opens a media
+       context (CTX_USE); CC.EN to 0 with request ready released, CSTS.RDY falling within 100 µs with every media
+       status and host burst done; enable again, the I/O queues created again and mixed traffic checked against
+       the model
+     - CC.EN drain with a media job offered
+   * - ``top_disable_parked_flush_reads``
+     - as ``top_disable_parked_flush`` with 8 Reads and no Write, so only slot answers fill the issue queue
+     - CC.EN drain with a media job offered
+   * - ``top_flr_parked_flush``
+     - the fill of ``top_disable_parked_flush``, then an FLR, ``flr_done_o`` within 100 µs, bring-up again and
+       mixed traffic
+     - FLR drain with a media job offered
+   * - ``top_flr_parked_flush_reads``
+     - the fill of ``top_disable_parked_flush_reads``, then the FLR steps of ``top_flr_parked_flush``
+     - FLR drain with a media job offered
+   * - ``top_tag_fill_mixed``
+     - 640 4 KiB Reads and Writes, half each, on eight SQs (SQ 128, CQ 256), rung at once, first with host AW held
+       off and then with the back end at 120 us: fetching stops only once more than 504 I/O entries are fetched
+       (every I/O tag held), and CTX_USE stays within 24 Reads, 24 others and 32 in all; the hold is then
+       released and every command completes with its status and data checked against the model
+     - commands in flight, media contexts
    * - ``top_shutdown``
      - normal shutdown (CC.SHN 01b) and abrupt shutdown (10b), each with 80 fetched commands in flight: SHST 01b and
        the shutdown event, SHST held at 01b until firmware writes the shutdown complete bit (normal) or written at
@@ -581,6 +604,10 @@ The model and the harness make these choices. Each is a question for the specifi
 * A shutdown is requested only after every rung entry has been fetched, because the specification does not say
   whether fetching goes on after CC.SHN. ``top_shutdown`` starts its second round from ``rst_ni``, because it
   does not say what a controller reset does to CSTS.SHST either.
+* CAP.TO is 20, so the specification allows 10 s for CSTS.RDY to fall, which no simulation reaches.
+  ``top_disable_parked_flush``, ``top_flr_parked_flush`` and their ``_reads`` forms require the drain to end
+  within 100 µs instead, because it waits only for the one media request already offered and for the reset
+  event's acknowledge.
 * The full tag pool has no register. ``top_disable_full`` and ``top_delete_sq_parked`` show it by fetching more
   than 504 I/O entries while none completes, since the fetch hand-off waits only for a tag.
 * In ``top_arb_wrr`` an urgent SQ counts as ready from the last R beat of its previous fetch. The 256 cycles

@@ -123,6 +123,10 @@ void print_fill(Bench& b, const std::vector<uint16_t>& queues);
 
 // Tests in other files
 void test_disable_full(Bench& b);
+void test_disable_parked_flush(Bench& b);
+void test_disable_parked_flush_reads(Bench& b);
+void test_flr_parked_flush(Bench& b);
+void test_flr_parked_flush_reads(Bench& b);
 void test_shutdown(Bench& b);
 void test_stale_epoch(Bench& b);
 void test_quiesce_fw(Bench& b);

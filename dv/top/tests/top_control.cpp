@@ -295,6 +295,172 @@ void test_disable_full(Bench& b) {
   finish(b);
 }
 
+namespace {
+
+constexpr uint16_t MediaCtxUse = 0x4000;
+constexpr uint16_t MediaReqCount = 0x4004;
+constexpr uint16_t PmUnitBusy = 0x7014;
+constexpr unsigned ParkedReadWrite = 4;
+constexpr unsigned ParkedSingle = 4;
+constexpr uint32_t ParkedBlocks = 8;
+// CAP.TO allows 10 s, which no simulation reaches. The drain here waits for one media request and the reset
+// event's acknowledge, so the test requires the end within 100 us of the disable or the FLR request.
+constexpr uint64_t DrainBound = 100 * CyclesPerMicrosecond;
+
+// Submit count commands of one mix on a queue and ring once
+bool submit_mix(Bench& b, uint16_t queue, const Traffic& t, unsigned count, uint64_t& lba) {
+  for (unsigned i = 0; i < count; ++i) {
+    Pending p;
+    if (!make_command(b, t, lba, p)) {
+      Checker::get().fail(b.cycle, "no free LBA range for a command");
+      return false;
+    }
+    b.driver.submit(queue, std::move(p), false);
+  }
+  b.driver.ring_sq(queue);
+  return true;
+}
+
+void print_drain_state(Bench& b) {
+  const uint32_t pm = apb_read(b, fwreg::PmStatus);
+  const uint32_t busy = apb_read(b, PmUnitBusy);
+  std::printf("[%10llu] PM_STATUS %08x (drain state %u), UNIT_BUSY %03x, CSTS %08x, %zu media requests open\n",
+              (unsigned long long)b.cycle, pm, (pm >> 8) & 7, busy & 0x3FF, bar_read(b, RegCsts),
+              b.backend.in_flight());
+}
+
+// CC.EN to 0 (or an FLR) while a Flush or Write Zeroes job waits at kh_cmdctx's media job output. The back end
+// holds its request ready low, so kh_media's issue queue fills with the slot answers of Reads and the fills of
+// Writes, and the next Flush or Write Zeroes job cannot be taken. The drain must still end.
+void test_parked_flush(Bench& b, bool flr, bool writes) {
+  Checker& check = Checker::get();
+  Setup s;
+  s.queues = {{1, 64, 64, 1, 2}, {2, 64, 64, 2, 2}};
+  if (!bring_up(b, s)) return;
+  uint64_t lba = 0;
+
+  b.phase(writes ? "media request ready held low, 4 Reads and 4 Writes of 8 blocks of 4 KiB on SQ 1"
+                 : "media request ready held low, 8 Reads of 8 blocks of 4 KiB on SQ 1");
+  b.backend.config.req_ready = 0.0;
+  Traffic t;
+  t.nsid = 2;
+  t.min_blocks = t.max_blocks = ParkedBlocks;
+  t.commands = 0;
+  t.read = 100;
+  t.write = 0;
+  if (!submit_mix(b, 1, t, ParkedReadWrite, lba)) return;
+  if (writes) {
+    t.read = 0;
+    t.write = 100;
+  }
+  if (!submit_mix(b, 1, t, ParkedReadWrite, lba)) return;
+  const unsigned reads = writes ? ParkedReadWrite : 2 * ParkedReadWrite;
+  const unsigned others = writes ? ParkedReadWrite : 0;
+  if (!b.run_until([&] { return b.driver.fetched_outstanding() == 2 * ParkedReadWrite; }, 40000,
+                   "Reads and Writes fetched"))
+    return;
+  // Wait for the Write data, so the fills back up behind the held request
+  b.run(20000);
+  const uint32_t contexts = apb_read(b, MediaCtxUse);
+  std::printf("[%10llu] CTX_USE %08x, %llu media requests taken by the back end\n", (unsigned long long)b.cycle,
+              contexts, (unsigned long long)b.backend.requests);
+  if ((contexts & 0xFF) != reads || ((contexts >> 8) & 0xFF) != others)
+    check.fail(b.cycle, format("CTX_USE %08x, expected %u Read and %u other contexts", contexts, reads, others));
+
+  b.phase("4 Flush and 4 Write Zeroes on SQ 2 behind the full issue queue");
+  t.nsid = 1;
+  t.min_blocks = 1;
+  t.max_blocks = 16;
+  t.read = 0;
+  t.write = 0;
+  t.flush = 50;
+  t.zeroes = 50;
+  if (!submit_mix(b, 2, t, 2 * ParkedSingle, lba)) return;
+  if (!b.run_until([&] { return b.driver.fetched_outstanding() == 2 * (ParkedReadWrite + ParkedSingle); }, 40000,
+                   "Flush and Write Zeroes fetched"))
+    return;
+  b.run(5000);
+
+  // Check that kh_media took none of them: each job taken opens an other-class context
+  const uint32_t held = apb_read(b, MediaCtxUse);
+  const uint32_t sent = apb_read(b, MediaReqCount);
+  std::printf("[%10llu] %zu commands fetched, CTX_USE %08x, REQ_COUNT %u\n", (unsigned long long)b.cycle,
+              b.driver.fetched_outstanding(), held, sent);
+  if (((held >> 8) & 0xFF) != others)
+    check.fail(b.cycle, format("CTX_USE %08x: a Flush or Write Zeroes job was taken, so the issue queue was not "
+                               "full and the case was not reached", held));
+  if (sent != 0 || b.backend.requests != 0)
+    check.fail(b.cycle, format("%u media requests sent while the request ready was low", sent));
+  if (!b.ok()) return;
+
+  b.phase(flr ? "FLR with a Flush or Write Zeroes job offered to kh_media"
+              : "CC.EN to 0 with a Flush or Write Zeroes job offered to kh_media");
+  const uint64_t start = b.cycle;
+  uint64_t took = 0;
+  if (flr) {
+    b.pins.ctrl.flr_req = true;
+    b.backend.config.req_ready = 1.0;
+    if (b.run_until([&] { return b.pins.ctrl.flr_done; }, DrainBound, "flr_done_o within 100 us"))
+      took = b.cycle - start;
+  } else {
+    bar_write(b, RegCc, CcQueueSizes);
+    // The request already offered must be taken for the drain to end
+    b.backend.config.req_ready = 1.0;
+    while (b.cycle - start < DrainBound && b.ok()) {
+      if (!(bar_read(b, RegCsts) & CstsRdy)) {
+        took = b.cycle - start;
+        break;
+      }
+    }
+    if (!took) check.fail(b.cycle, "CSTS.RDY did not fall within 100 us of CC.EN being cleared");
+  }
+  if (!took) {
+    print_drain_state(b);
+    return;
+  }
+  std::printf("[%10llu] %s %llu cycles after the %s, bound %llu; %llu media requests taken in all\n",
+              (unsigned long long)b.cycle, flr ? "flr_done_o rose" : "CSTS.RDY read 0",
+              (unsigned long long)took, flr ? "FLR request" : "disable", (unsigned long long)DrainBound,
+              (unsigned long long)b.backend.requests);
+  if (!b.backend.idle())
+    check.fail(b.cycle, format("%zu media requests without a status after the drain", b.backend.in_flight()));
+  if (!b.host.idle()) check.fail(b.cycle, "host bursts still open after the drain");
+
+  if (flr) {
+    b.pins.ctrl.flr_req = false;
+    b.run(16);
+    b.driver.discard_all(false);
+    b.phase("bring up again after the FLR");
+    b.irq.vectors.clear();
+    b.irq.cq_vector.clear();
+    if (!bring_up(b, s)) return;
+  } else {
+    b.driver.discard_all(true);
+    b.phase("enable again and create the I/O queues");
+    if (!enable_again(b, s)) return;
+  }
+
+  b.phase("Reads, Writes, Flush and Write Zeroes to completion");
+  Traffic again;
+  again.queues = {1, 2};
+  again.commands = 80;
+  again.depth = 8;
+  again.flush = 10;
+  again.zeroes = 10;
+  run_traffic(b, again);
+  finish(b);
+}
+
+}  // namespace
+
+void test_disable_parked_flush(Bench& b) { test_parked_flush(b, false, true); }
+
+void test_disable_parked_flush_reads(Bench& b) { test_parked_flush(b, false, false); }
+
+void test_flr_parked_flush(Bench& b) { test_parked_flush(b, true, true); }
+
+void test_flr_parked_flush_reads(Bench& b) { test_parked_flush(b, true, false); }
+
 // Normal shutdown once all commands are done, then abrupt shutdown with commands in flight
 void test_shutdown(Bench& b) {
   Checker& check = Checker::get();
