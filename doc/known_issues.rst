@@ -9,79 +9,50 @@ by ``make test`` unless another target is named.
 Failing tests
 -------------
 
-Test                         Reason
-===========================  ==========================================================
-top_buf_slverr               Not run on the current RTL, because its build did not
-                             finish within the 2,400 s limit of ``make test``. The
-                             last run that reached the test failed in the default
-                             build: the firmware's beat read of its slot stayed busy
-                             through the test's 100 polls of OP_STATUS while firmware
-                             took port 3 only in a cycle with no back-end read
-                             waiting. kh_buf_axi now bounds that wait (window 3 in
-                             doc/interface.rst), and ``buf`` checks the bound. The
-                             test's refused free by a wrong tag has not run either.
-top_buf_slverr_lean          Not run on the current RTL, for the same reason.
-top_cmd_rate                 4 KiB Writes complete one command per 133.9 host R cycles
-                             not held back, against one per 128. The R channel is
-                             busy on 98.8% of those cycles, because each command
-                             needs its 64-byte SQ entry on that channel as well as
-                             its 128 payload beats, so the bus allows one command per
-                             130 cycles at best. 512-byte Reads and Writes pass at one
-                             command per 45.8 cycles.
-top_cmd_rate_lean            4 KiB Writes at one command per 132.1 cycles, for the
-                             same reason.
-top_tag_fill_mixed           Fetching stops well below the 504 I/O tags with the host AW
-                             channel held off, and with the back end at 120 us (see
-                             the tag use weakness below).
-top_tag_fill_mixed_lean      The same, in the lean build.
-top_tag_fill_mixed               Fetching stops well below the 504 I/O tags with the host AW
-                                 channel held off, and with the back end at 120 us (see
-                                 the tag use weakness below).
-top_tag_fill_mixed_lean          The same, in the lean build.
-top_io_basic_small           Stops in cycle 0 on the address assertion of ``kh_sram_sp``
-                             in ``u_sqarb.u_cfg_ram`` at the layout size (see the
-                             layout size weakness below).
-===========================  ==========================================================
-=======
 ===============================  ==========================================================
 Test                             Reason
 ===============================  ==========================================================
 top_buf_slverr                   Not run on the current RTL, because its build did not
-                                 finish within the 2,400 s limit of ``make test``. The
-                                 last run that reached the test failed in the default
-                                 build: the firmware's beat read of its slot stayed busy
-                                 through the test's 100 polls of OP_STATUS while firmware
-                                 took port 3 only in a cycle with no back-end read
-                                 waiting. kh_buf_axi now bounds that wait (window 3 in
-                                 doc/interface.rst), and ``buf`` checks the bound. The
-                                 test's refused free by a wrong tag has not run either.
+                                 finish within the 2,400 s limit of ``make test``. The last
+                                 run that reached the test failed in the default build: the
+                                 firmware's beat read of its slot stayed busy through the
+                                 test's 100 polls of OP_STATUS while firmware took port 3
+                                 only in a cycle with no back-end read waiting. kh_buf_axi
+                                 now bounds that wait (window 3 in doc/interface.rst), and
+                                 ``buf`` checks the bound. The test's refused free by a
+                                 wrong tag has not run either.
 top_buf_slverr_lean              Not run on the current RTL, for the same reason.
 top_cmd_rate                     4 KiB Writes complete one command per 133.9 host R cycles
-                                 not held back, against one per 128. The R channel is
-                                 busy on 98.8% of those cycles, because each command
-                                 needs its 64-byte SQ entry on that channel as well as
-                                 its 128 payload beats, so the bus allows one command per
-                                 130 cycles at best. 512-byte Reads and Writes pass at one
+                                 not held back, against one per 128. The R channel is busy
+                                 on 98.8% of those cycles, because each command needs its
+                                 64-byte SQ entry on that channel as well as its 128
+                                 payload beats, so the bus allows one command per 130
+                                 cycles at best. 512-byte Reads and Writes pass at one
                                  command per 45.8 cycles.
-top_cmd_rate_lean                4 KiB Writes at one command per 132.1 cycles, for the
-                                 same reason.
-top_disable_parked_flush         CSTS.RDY does not fall within the test's 100 µs bound
-                                 after CC.EN is cleared. The drain stays in its wait state
-                                 with kh_dmard, kh_buf and kh_pi busy (UNIT_BUSY 068h) and
-                                 kh_cmdctx and kh_media idle. By a reading of the RTL,
-                                 kh_media sends no request in a drain whose first beat was
-                                 not offered before, so its issue queue and then its fill
-                                 queue stay full, kh_buf port 0 keeps its next fill
+top_cmd_rate_lean                4 KiB Writes at one command per 132.1 cycles, for the same
+                                 reason.
+top_disable_parked_flush         A hang. CSTS.RDY does not fall within the test's 100 µs
+                                 bound after CC.EN is cleared. The drain stays in its wait
+                                 state with kh_dmard, kh_buf and kh_pi busy (UNIT_BUSY
+                                 068h) and kh_cmdctx and kh_media idle. By a reading of the
+                                 RTL, kh_media sends no request in a drain whose first beat
+                                 was not offered before, so its issue queue and then its
+                                 fill queue stay full, kh_buf port 0 keeps its next fill
                                  offered, and the Write data behind it stays in kh_pi and
                                  kh_dmard. With Reads alone
                                  (``top_disable_parked_flush_reads``) the drain ends.
 top_disable_parked_flush_lean    Fails the same way.
-top_flr_parked_flush             ``flr_done_o`` does not rise within 100 µs of the FLR
-                                 request, with the same units busy, for the same reason.
+top_flr_parked_flush             A hang. ``flr_done_o`` does not rise within 100 µs of the
+                                 FLR request, with the same units busy, for the same
+                                 reason.
 top_flr_parked_flush_lean        Fails the same way.
-top_io_basic_small               Stops in cycle 0 on the address assertion of ``kh_sram_sp``
-                                 in ``u_sqarb.u_cfg_ram`` at the layout size (see the
-                                 layout size weakness below).
+top_tag_fill_mixed               Fetching stops well below the 504 I/O tags with the host
+                                 AW channel held off, and with the back end at 120 us (see
+                                 the tag use weakness below).
+top_tag_fill_mixed_lean          The same, in the lean build.
+top_io_basic_small               Stops in cycle 0 on the address assertion of
+                                 ``kh_sram_sp`` in ``u_sqarb.u_cfg_ram`` at the layout size
+                                 (see the layout size weakness below).
 ===============================  ==========================================================
 
 Missed targets
