@@ -18,6 +18,15 @@ puts "stitch: linked $top"
 # Time data pins only, because resets are not buffered before placement
 set sta_recovery_removal_checks_enabled 0
 
+# Take the synchronized reset as an ideal net. It reaches about 45,000 pins
+# and is buffered as a tree at placement, so its unbuffered load before
+# placement would only hide the logic on the paths it starts.
+set reset_nets [get_nets -quiet rst_n]
+if {[llength $reset_nets] != 1} {
+  error "no net rst_n at the top of $top"
+}
+set_ideal_network $reset_nets
+
 # Count cells, flops, clock gates and macros
 set cell_count 0
 set flop_count 0
