@@ -57,8 +57,7 @@ addresses of 16 bits and 64-bit data. The slave accepts INCR, FIXED and WRAP bur
 and every response is OKAY. Each 64-bit beat covers two 32-bit registers, and each 32-bit half is written only if
 one of its strobes is set (a doorbell takes its value from the whole 32-bit word). Writes take effect in the order
 in which their beats are accepted. A read that is accepted after the B response of a write returns a value that
-includes that write. The slave may accept a beat while a controller clear is in progress, and that beat takes effect
-after the clear, so a doorbell written then finds its queue deleted and is refused.
+includes that write.
 
 Host memory AXI4 master
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -265,8 +264,8 @@ The maximum data transfer size is a firmware register, 512 KiB by default.
 Completions
 ~~~~~~~~~~~
 
-The completion entry follows the NVM Express Base Specification, section 4.2.4. SQHD is the SQ head one cycle before
-the entry is formed, so it is at least the head after the command's own entry. Entries of one CQ are written in the order
+The completion entry follows the NVM Express Base Specification, section 4.2.4. SQHD is the SQ head at the time the
+entry is formed, so it is at least the head after the command's own entry. Entries of one CQ are written in the order
 in which their slots are reserved, and up to 8 consecutive entries are written in one burst. The order of completions
 between CQs, and the order of completions within a CQ relative to the order of submission, are free.
 

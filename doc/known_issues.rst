@@ -22,7 +22,7 @@ top_buf_slverr                   Not run on the current RTL, because its build d
                                  ``buf`` checks the bound. The test's refused free by a
                                  wrong tag has not run either.
 top_buf_slverr_lean              Not run on the current RTL, for the same reason.
-top_cmd_rate                     4 KiB Writes complete one command per 133.9 host R cycles
+top_cmd_rate                     4 KiB Writes complete one command per 132.0 host R cycles
                                  not held back, against one per 128. The R channel is busy
                                  on 98.8% of those cycles, because each command needs its
                                  64-byte SQ entry on that channel as well as its 128
@@ -65,24 +65,18 @@ Missed targets
    * - Target
      - Status
    * - One command per 128 cycles on 4 KiB Writes
-     - Missed in ``top_cmd_rate`` (``make test``): one per 133.9 cycles, because the SQ entries share the host R
+     - Missed in ``top_cmd_rate`` (``make test``): one per 132.0 cycles, because the SQ entries share the host R
        channel with the payload. The command path itself sustains one command per 45.8 cycles on 512-byte commands.
    * - 480 MHz at the ASAP7 slow corner
      - Not measured on the whole design. ``make synth`` now synthesizes the units apart and times the stitched
        design in one OpenSTA run, and that run has not reached the stitched timing on this machine (see
        doc/synthesis.rst). Units timed alone by ``make synth`` with the area script on the current RTL: kh_buf
        -331.7 ps (640 failing ends, all from ``clr_i`` under the port budget), kh_ptrwalk -325.4 ps (host R data
-       into the walkers' held entries), kh_cmdctx -262.9 ps (``clr_i`` to ``sqe_ready_o``) and kh_dmard +37.1 ps. kh_regs
-       now meets the clock alone, at +212.2 ps with no failing end (``make synth SYNTH_TOPS=kh_regs ABC_AREA=1``,
-       145,918 cells), against -220.1 ps before its intake and read changes. The figures before this release's changes were kh_buf
-       -1248.8 ps, kh_regs -545.8 ps and kh_dmard -297.7 ps. kh_media and the lean build have no figures. kh_buf had
-       two rounds of changes (the held write slot, then the registered cancel lookup and the review cases),
-       kh_regs two (the registered free count and SQ reads, then the BAR0 intake skids and the registered kh_cpl
-       reads). kh_ptrwalk now registers the list read data at its input, and
-       ``make synth SYNTH_TOPS=kh_ptrwalk ABC_AREA=1 NUM_CORES=1`` then gives -72.4 ps with 2 failing ends, both
-       from ``clr_i`` to ``rel_wr_ready_o`` and ``rel_rd_ready_o``. kh_cmdctx now holds its entry and event ports in
-       registers with registered readies, but has not been measured by a finished ``make synth`` since, so its
-       figure above is from the RTL before that change.
+       into the walkers' held entries), kh_cmdctx -262.9 ps (``clr_i`` to ``sqe_ready_o``), kh_regs -220.1 ps (52
+       failing ends, between ports) and kh_dmard +37.1 ps. kh_ptrwalk now registers the list read data at its input,
+       and ``make synth SYNTH_TOPS=kh_ptrwalk ABC_AREA=1 NUM_CORES=1`` then gives -72.4 ps with 2 failing ends,
+       both from ``clr_i`` to ``rel_wr_ready_o`` and ``rel_rd_ready_o``. kh_cmdctx now holds its entry and event
+       ports in registers with registered readies, but has not been measured by a finished ``make synth`` since.
    * - Place and route, and the gate-level checks of a release
      - Not finished. ``make pnr PNR_TOP=kh_nvme KH_BUILD=small NUM_CORES=2`` (the layout size of doc/synthesis.rst)
        was started and was still in Yosys synthesis after 70 minutes on a machine with a load average near 60, so
@@ -115,8 +109,7 @@ Features not built
    * - Tables in RAM
      - The pointer file of kh_regs (129 queues of six 16-bit pointers, 12,384 flops) and the per-tag and per-queue
        tables of kh_cmdctx, kh_dmard and kh_buf that are read one entry per cycle are still held in flops behind
-       wide selects. doc/synthesis.rst lists them by submodule, and gives the read ports that each pointer array
-       of kh_regs would need in a register file.
+       wide selects. doc/synthesis.rst lists them by submodule.
 
 Thin margins
 ------------
@@ -183,23 +176,9 @@ Weaknesses found by reasoning or by probes
    * - kh_sqarb
      - An SQ whose CQ has no credit is retried every 64 cycles, so the unit's clock stays on while a CQ is full.
    * - kh_regs
-     - The registered read ports of the pointer file (``sq_rd``, ``cq_rd``, ``sqhd`` and ``cq_free``) load in
-       every cycle, because kh_sqarb and kh_cpl give kh_regs no valid with the queue they name. The firmware
-       view of the pointers is still a set of 129-way selects, combinational from PTR_QID.
-   * - kh_regs
-     - The doorbell target is met with no cycle to spare: ``top_idle_power`` measures 4 cycles at worst from the
-       W handshake to kh_sqarb's request, over 32 doorbells. When an AW and its W arrive in the same cycle, the
-       beat waits a cycle in the intake skid and the engine takes the AW and then the W. A W that follows its AW
-       by a cycle or more gives 3.
-   * - kh_regs
-     - The doorbell wakes (``sq_db_o``, ``cq_db_o``) are raised for the whole of a write burst that can touch a
-       doorbell, whether the doorbell is then accepted or refused, and for both halves when the burst has more
-       than one beat. A refused or mixed doorbell write therefore keeps kh_sqarb or kh_cpl clocked for one idle
-       hold period that it does not need.
-   * - kh_cpl
-     - SQHD is read from a register in kh_regs, so an entry waits one cycle in the intake before it is written and
-       back-to-back completions are taken one every two cycles. SQHD is the head one cycle before the entry is
-       formed.
+     - The registered reads of the pointer file (``cq_free_q``, ``sq_rd_tail_q``, ``sq_rd_head_q``) load in every
+       cycle, because kh_sqarb gives kh_regs no valid with the queue it names. The read ports toward kh_cpl
+       (``cq_rd``, ``sqhd``) and the firmware view are still combinational from a port to a port.
    * - kh_buf
      - ``slot_req_ready_o`` depends on the offered operation and on the allocator's arbitration in the same cycle,
        because a set-ready must have taken effect at the handshake. The slot held for port 0 is one slot fewer for

@@ -654,65 +654,6 @@ kh_ptrwalk is timed here for the first time. Its failing paths run from the host
 that each walker holds, through the list unit's beat selection, so the R data should be registered at the unit's
 input before it is unpacked.
 
-Worst paths of kh_regs
-~~~~~~~~~~~~~~~~~~~~~~
-
-The failing paths of ``kh_regs`` under "Units alone, after the timing
-changes" and "Units of the stitched run" all ran from an input port to an
-output port. They were changed as follows:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 12 58
-
-   * - Path
-     - Slack (ps)
-     - Change
-   * - ``clr_i`` to ``bar_rsp_o``
-     - -204.9
-     - AW, AR and W enter through skid buffers, so the three readies come from
-       the skid flops, and B and R already left through FIFOs. The skids are
-       not cleared, so ``clr_i`` no longer reaches any BAR output.
-   * - ``bar_req_i`` to ``sq_db_o``
-     - -171.9
-     - The doorbell check starts at the W skid output. ``sq_db_o`` and
-       ``cq_db_o`` are flops, set while a write burst that can touch a
-       doorbell is open.
-   * - ``cq_rd_qid_i`` to ``cq_rd_head_o`` and ``cq_rd_tail_o``
-     - -143.6
-     - Registered in kh_regs. kh_cpl names the CQ in G1 as before and loads
-       G3 from the port, so its pipeline keeps its depth.
-   * - ``sqhd_qid_i`` to ``sqhd_o``
-     - -128.2
-     - Registered in kh_regs. kh_cpl holds a new completion one cycle before
-       it writes the entry.
-
-``make synth SYNTH_TOPS=kh_regs ABC_AREA=1 NUM_CORES=1`` on the changed RTL
-(digest ``89a5515f5428``, default build, slow corner, before placement, the
-unit alone with the port budget) gave the figures below, against those of the
-stitched run on digest ``97976d40e7a7``. The run took 4,083 s of synthesis on
-a machine with a load average near 70 on 8 cores. The RTL that follows it
-differs only in which write bursts raise the doorbell wakes (a burst of more
-than one beat that starts up to 128 bytes above the doorbells now raises
-them too), and was not synthesized again.
-
-==================  ===========  ==========
-Figure              Before       After
-==================  ===========  ==========
-cells               164,440      145,918
-flops               15,445       15,793
-area (um2)          19,906       17,702
-setup WNS (ps)      -220.1       212.2
-failing ends        52           0
-flop to flop (ps)   876.9        868.4
-==================  ===========  ==========
-
-The worst path is now ``clr_i`` to ``msix_req_o`` (212.2 ps), followed by
-``cq_free_qid_i`` into the free count register (255.1 ps). The worst path
-between flops runs from the beat address ``addr_q`` of ``kh_regs_bar``
-through the doorbell check into ``cq_room_q`` (868.4 ps). The ABC speed
-script was not run on the changed RTL, so its run time is not known.
-
 Cells of kh_regs by block
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -722,68 +663,53 @@ The table below comes from Yosys alone, without ABC: ``read_slang -DSYNTHESIS
 ``stat``. The counts are generic gates and flops (one per bit), so they show
 where the logic is, not the mapped cell count. The rows inside
 ``kh_regs_ptr`` were found by running ``kh_regs_ptr`` alone again with one
-group of outputs tied to zero and taking the difference. "Before" is the RTL
-before the changes described under "Worst paths of kh_regs", "after" the RTL
-with them.
+group of outputs tied to zero and taking the difference.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 12 12 50
+   :widths: 26 12 62
 
    * - Block
-     - Before
-     - After
+     - Cells
      - What it is
    * - ``kh_regs_ptr``
      - 113,978
-     - 107,121
      - the pointer file: 12,384 pointer flops and 258 enabled bits with their
        next-state logic, and every read select
    * - of which the queue flags
      - 18,189
-     - 11,332
-     - ``sq_nonempty`` and ``cq_room``. Before, a compare, an increment and
-       two compares for each of the 129 queues in every cycle. After, one
-       flag update per write port on the queue it names, which needs four
-       more 129-way selects
+     - ``sq_nonempty`` and ``cq_room``, a compare, an increment and two
+       compares for each of the 129 queues in every cycle
    * - of which the firmware view
-     - 13,468
      - 13,468
      - six 16-bit and two 1-bit 129-way selects on the queue of PTR_QID
    * - of which the unit read ports
      - 18,020
-     - 18,020
      - eight 16-bit 129-way selects (``sq_rd``, ``cq_rd``, ``sqhd``, the free
        count) and the free count arithmetic
    * - of which the rest
-     - 64,301
      - 64,301
      - the pointer flops, their next state (clear, config and write for each
        queue) and the doorbell check (four 16-bit selects and the window
        compare)
    * - ``kh_regs_ctrl``
      - 8,214
-     - 8,214
      - CAP to ACQ, CSTS, the enable state machine, the queue configuration
        channels
    * - ``kh_regs_fw``
      - 2,591
-     - 2,591
      - APB slave, window 0 and the doorbell event FIFO (830)
    * - ``kh_regs_bar``
      - 1,489
-     - 2,248
-     - burst engine, B and R FIFOs, and after the change the three intake
-       skid buffers (510)
+     - burst engine, B and R FIFOs
    * - ``kh_regs``
      - 126,272
-     - 120,028
      - the whole unit
 
 Every 16-bit select of one queue out of 129 costs about 2,050 generic cells,
-so the 22 selects after the change (eight to units, six to firmware, four for
-the doorbell check and four for the flags) are about 45,000 of the 107,121
-cells, and the flops and their next-state logic are most of the rest. Only a register file removes them. Each pointer array needs
+so the 18 selects (eight to units, six to firmware and four for the doorbell
+check) are about 37,000 of the 113,978 cells, and the flops and their
+next-state logic are most of the rest. Only a register file removes them. Each pointer array needs
 one read port per reader:
 
 ================  ===========================================  ======  =================
@@ -854,9 +780,8 @@ Not run
 * ``kh_media`` and the remaining units of the stitched run have no figures on
   this RTL, and the stitched timing of the whole design has not run.
 * The timing changes of this page have not been measured by a finished
-  ``make synth``, except those of ``kh_regs`` and ``kh_ptrwalk`` (see
-  "Worst paths of kh_regs" and "Port registers in kh_ptrwalk and
-  kh_cmdctx").
+  ``make synth``, except that of ``kh_ptrwalk`` (see "Port registers in
+  kh_ptrwalk and kh_cmdctx").
 * The lean build was not synthesized.
 * No ``make pnr`` run has finished, so nothing has been routed, and the
   hold and fast-corner figures are not known (see "Place and route").

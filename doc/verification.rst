@@ -490,7 +490,7 @@ by its test, for the reason given in ``doc/known_issues.rst``.
 ==========================================  ==============  ==========================
 Figure                                      Target          Measured by
 ==========================================  ==============  ==========================
-4 KiB Writes, one per 133.9 cycles          128 cycles      ``top_cmd_rate``
+4 KiB Writes, one per 132.9 cycles          128 cycles      ``top_cmd_rate``
 512-byte Reads and Writes, one per 45.4     128 cycles      ``top_cmd_rate``
 WRR grant shares 57.0%, 28.6%, 14.3%        weight shares   ``top_arb_wrr``
 sequential Read payload (host W), 85.1%     at least 90%    ``top_perf_seq``
@@ -501,7 +501,7 @@ sequential Write payload (host R), 95.0%    at least 90%    ``top_perf_seq``
 random Read payload (host W), 99.3%         at least 85%    ``top_perf_rand``
 bank selects, 512-byte blocks, 1.000x       at most 1.05x   ``top_bank_ratio``
 clock enables low, worst 15 cycles          32 cycles       ``top_idle_power``
-doorbell to kh_sqarb request, worst 4       4 cycles        ``top_idle_power``
+doorbell to kh_sqarb request, worst 2       4 cycles        ``top_idle_power``
 ==========================================  ==============  ==========================
 
 The arbitration figures are not requirement targets. The weight shares for HPW 7, MPW 3 and LPW 1 are 57.1%,
@@ -515,8 +515,7 @@ Note that the doorbell measure sees the clock-enable request, not the arbiter's 
 kh_sqarb, which is not visible at the ports.
 
 A concurrent assertion in kh_nvme checks the doorbell target in every top-level test. A W handshake of an SQ
-tail doorbell that makes an empty SQ non-empty must raise kh_sqarb's request for that SQ within 4 cycles, counted
-from the handshake at the port, so the wait of the beat in the BAR0 intake of kh_regs counts against them, unless
+tail doorbell that makes an empty SQ non-empty must raise kh_sqarb's request for that SQ within 4 cycles, unless
 fetch is stopped (quiesce, drain or disable), a clear runs, or the SQ is disabled, halted, has a fetch in flight or
 waits for CQ credit. ``top_idle_power`` also still prints the older measure, from the doorbell to the rise of
 ``pm_clk_en_o[0]``.

@@ -15,16 +15,15 @@ responses and returns).
 Intake
 ------
 
-A completion is registered, and its SQ id names the SQ head to read from the
-pointer file (``sqhd_qid_o``). kh_regs returns the head from a register one
-cycle later, so the entry is held for at least one cycle, and SQHD is the SQ
-head one cycle before the entry is formed. The entry (DW0, SQHD, SQ id, CID
-and status) is then written into the staging RAM at its tag, and the tag is
-appended to its CQ's list. A list is a head and a tail tag per CQ in flops, a
-pending count per CQ, and a link RAM indexed by tag. An entry that finds its
-CQ list empty becomes the head, otherwise it is linked behind the tail. The
-intake takes one completion every two cycles. It also waits while the list
-walk owns the RAM ports and while its own CQ is being sized in stage G4.
+A completion is registered, and in the next cycle SQHD is read from the
+pointer file for its SQ (``sqhd_qid_o``), so SQHD is the SQ head at the time
+the entry is formed. The entry (DW0, SQHD, SQ id, CID and status) is written
+into the staging RAM at its tag, and the tag is appended to its CQ's list. A
+list is a head and a tail tag per CQ in flops, a pending count per CQ, and a
+link RAM indexed by tag. An entry that finds its CQ list empty becomes the
+head, otherwise it is linked behind the tail. The intake takes one completion
+per cycle. It waits while the list walk owns the RAM ports and while its own
+CQ is being sized in stage G4.
 
 A completion whose CQ is not created, or whose CQ id is above 128, is
 dropped instead of staged. Its tag
@@ -50,9 +49,8 @@ list walk ends, which is always after its tail write is visible in
 Stage    Work
 =======  ==============================================================
 G0       arbitrate, take a burst entry, mask the CQ
-G1       read the CQ record RAM and name the CQ on ``cq_rd_qid_o``
-G2       register the RAM output, and take the CQ head and reserved tail,
-         which kh_regs returns registered
+G1       read the CQ record RAM and the CQ head and reserved tail
+G2       register the RAM output
 G3       limit the burst by the free entries, the wrap and the page
 G4       take the pending entries, then issue or cancel
 =======  ==============================================================

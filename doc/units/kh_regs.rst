@@ -23,20 +23,12 @@ Module              Contents
 BAR0 slave
 ----------
 
-Each request channel (AW, AR and W) enters through a two-entry skid buffer, so
-the AXI readies come from the skid flops alone and the B and R channels leave
-through two-entry queues. Every signal of ``bar_rsp_o`` is therefore a flop.
-The skids are not cleared: a beat taken at the port during a clear waits in its
-skid and reaches the registers after the clear, exactly as a beat stalled by the
-clear would. A reset empties them.
-
-Behind the skids one burst is served at a time, one beat per cycle. The engine
-takes a new AW or AR when it is idle or in the cycle of the last beat of the
-current burst, so single-beat doorbell writes can be taken in every cycle. When
-both an AW and an AR wait, they are taken in turn. A read is taken only when no
-write burst is open, so its data includes every write whose B has been sent.
-Nothing is taken from the skids while ``clr_i`` is high. Every response is
-OKAY.
+One burst is served at a time, one beat per cycle. The engine takes a new AW or
+AR when it is idle or in the cycle of the last beat of the current burst, so
+single-beat doorbell writes can be accepted in every cycle. When both an AW and
+an AR wait, they are taken in turn. A read is taken only when no write burst is
+open, so its data includes every write accepted before it. B and R responses
+leave through two-entry queues, and every response is OKAY.
 
 The slave accepts INCR, FIXED and WRAP bursts. An AxSIZE above 8 bytes is
 treated as 8 bytes. Each beat is decoded on its 8-byte aligned address and
@@ -138,8 +130,8 @@ SQ head and kh_cpl the reserved CQ tail with one-cycle pulses, and the host
 writes the SQ tail and the CQ head through the doorbells. A clear wins over a
 config, and a config wins over a pointer write in the same cycle.
 
-A doorbell is checked in the cycle in which the engine takes its beat, against
-the pointers as they were before that cycle:
+A doorbell is checked in the cycle of its W handshake, against the pointers as
+they were before that cycle:
 
 * a queue that is not enabled gives an invalid doorbell register event,
 * an SQ tail or CQ head greater than the queue size gives an invalid doorbell
@@ -147,38 +139,22 @@ the pointers as they were before that cycle:
 * a CQ head that is not between the current head and the reserved tail, inclusive
   and wrapping at the end of the queue, gives an invalid doorbell value event.
 
-A refused doorbell changes nothing. The pointer of an accepted doorbell is
-written at the end of the cycle in which the engine takes its beat from the W
-skid, and ``sq_nonempty_o`` and ``cq_room_o`` show it in the next cycle. The
-flags are kept in flops and loaded only when their queue is written: by a
-doorbell, a head or tail write from a unit, a config or a clear. The new flag is
-computed once per write port on the queue that it names, using the other
-pointer of that queue (or its new value when two writers meet on one queue in
-the same cycle), so a unit write is also reflected in the next cycle.
-``sq_nonempty_o[q]`` is the enabled bit and tail not equal to head.
-``cq_room_o[q]`` is the enabled bit and the slot after the reserved tail not
-being the head.
+A refused doorbell changes nothing. An accepted SQ tail doorbell pulses
+``sq_db_o`` and an accepted CQ head doorbell pulses ``cq_db_o`` in the W
+handshake cycle. The pointer is written at the end of that cycle, and
+``sq_nonempty_o`` and ``cq_room_o`` show it in the next cycle. Both flags are
+registered from the next pointer values, so a head or tail pulse from a unit is
+also reflected in the next cycle. ``sq_nonempty_o[q]`` is the enabled bit and
+tail not equal to head. ``cq_room_o[q]`` is the enabled bit and the slot after
+the reserved tail not being the head.
 
-``sq_db_o`` and ``cq_db_o`` are clock wakes for kh_sqarb and kh_cpl. Each is a
-flop that is set when the engine takes an AW that can touch the SQ tail or CQ
-head half of a doorbell word, and cleared at the end of that burst. A single
-beat of 4 bytes or less touches one half, so a 32-bit tail doorbell wakes
-kh_sqarb alone. A burst of more than one beat that starts below the doorbells
-wakes both. The wake rises at least one cycle before the pointer write, so the
-enable that kh_pm registers from it is up when the flags change. A refused
-doorbell also wakes its unit.
-
-With an AW and its W offered in the same cycle, the tail is written two cycles
-after the W handshake and ``sq_nonempty_o`` rises in the third cycle. kh_sqarb
-registers its request one cycle later, which meets the 4-cycle doorbell target
-with no cycle to spare.
-
-All read ports are registered, with no reset and no enable. ``sq_rd``,
-``cq_rd`` and ``sqhd`` give, one cycle after the qid is named, that queue's
-pointers from the cycle in which it was named (before any write in that cycle),
-and zero for a qid above 128. ``cq_free_o`` gives in the same way that CQ's
-head minus tail minus 1 modulo the number of entries. The count is built from
-two parallel sums. The values are undefined until a queue has been named once.
+The read ports ``sq_rd``, ``cq_rd`` and ``sqhd`` are combinational from the
+flops and return zero for a qid above 128. ``cq_free`` is a registered read:
+``cq_free_o`` gives, one cycle after ``cq_free_qid_i`` names a CQ, that CQ's
+head minus tail minus 1 modulo the number of entries, from the pointers of
+the cycle in which it was named (before any write in that cycle). The count
+is built from two parallel sums. The register has no reset and no enable,
+so its value is undefined until a CQ has been named once.
 
 Doorbell events
 ~~~~~~~~~~~~~~~
@@ -280,11 +256,8 @@ cycle-level reference model of the registers, the pointer file, the event queue
 and the enable state machine written from this page. The model checks every
 registered output and read port in every cycle, every B and R response, every
 request into kh_irq and the windows, every queue config and every APB answer.
-The model follows the beats as the engine takes them from the intake skids, and
-a separate check compares them with the beats handshaked at the port, so that
-every port beat reaches the engine once, in order and unchanged. Every output
-channel sees random backpressure, the host leaves random gaps, and the run
-starts from random flop values.
+Every output channel sees random backpressure, the host leaves random gaps, and
+the run starts from random flop values.
 
 ============================== ====================================================================
 Phase                          What it checks
@@ -298,8 +271,7 @@ enable checks                  40 random CC and AQA configurations, accept and r
 enable accepted                admin configs, RDY, fetch enable
 doorbells on every queue       valid and invalid tail and head writes on all 129 queues,
                                disabled queues, 16-bit queue sizes
-doorbell latency               ``sq_nonempty_o`` at most 3 cycles after the W handshake (the
-                               run with seed 11 gives 1 tick after the edge of the handshake)
+doorbell latency               ``sq_db_o`` in the W cycle, ``sq_nonempty_o`` one cycle later
 event overflow                 dropped event and the overflow bit
 refused queue operations       qid 0, qid 129, unknown command, busy, deleted queue events
 random traffic                 doorbells, pointer writes from the units, firmware reads of the

@@ -207,11 +207,9 @@ module fv_cpl
     return sum[PosW:0];
   endfunction
 
-  // Read the pointers of the queue in G1, registered as in kh_regs
-  always_ff @(posedge clk_i) begin
-    cq_rd_head <= QptrW'(head_q[cq_rd_qid[0]]);
-    cq_rd_tail <= QptrW'(tail_q[cq_rd_qid[0]]);
-  end
+  // Read the pointers of the queue in G1
+  assign cq_rd_head = QptrW'(head_q[cq_rd_qid[0]]);
+  assign cq_rd_tail = QptrW'(tail_q[cq_rd_qid[0]]);
   assign cq_room = room_q;
 
   // Queues are created once per clear with at most four entries in page 0.

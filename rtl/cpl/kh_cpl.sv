@@ -133,7 +133,6 @@ module kh_cpl
   // Intake
   logic req_take;
   logic i1_valid_q;
-  logic i1_fresh_q;
   cpl_req_t i1_q;
   logic i1_fire;
   logic i1_missing;
@@ -174,6 +173,8 @@ module kh_cpl
   logic g2_valid_q;
   logic [QidW-1:0] g2_cqid_q;
   logic [BurstIdxW-1:0] g2_burst_q;
+  logic [QptrW-1:0] g2_head_q;
+  logic [QptrW-1:0] g2_tail_q;
   logic g3_valid_q;
   logic [QidW-1:0] g3_cqid_q;
   logic [BurstIdxW-1:0] g3_burst_q;
@@ -299,8 +300,7 @@ module kh_cpl
   // being sized in G4, so the pending count it reads is settled.
   assign i1_cqid = i1_q.cqid;
   assign i1_missing = (32'(i1_cqid) >= NumQ) || !enabled_q[i1_cqid];
-  assign i1_fire = i1_valid_q && !i1_fresh_q && !i1_missing && !walk_rd &&
-      !(g4_valid_q && g4_cqid_q == i1_cqid);
+  assign i1_fire = i1_valid_q && !i1_missing && !walk_rd && !(g4_valid_q && g4_cqid_q == i1_cqid);
   assign i1_link = pending_q[i1_cqid] != '0;
 
   // Drop a completion for a CQ that does not exist
@@ -325,24 +325,13 @@ module kh_cpl
     end
   end
 
-  // Hold a new entry for one cycle
-  // kh_regs reads SQHD from a register, so the head of the entry's SQ shows
-  // one cycle after its sqid does.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      i1_fresh_q <= 1'b0;
-    end else begin
-      i1_fresh_q <= req_take;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (req_take) begin
       i1_q <= cpl_req_i;
     end
   end
 
-  // Take SQHD when the entry is formed, as read a cycle earlier
+  // Take SQHD when the entry is formed
   assign sqhd_qid_o = i1_q.sqid;
 
   assign stage_wdata = '{
@@ -435,7 +424,7 @@ module kh_cpl
   // Grant pipeline
   // --------------------------------------------------------------------------
 
-  // G1: read the CQ record and pointers, which kh_regs returns in G2
+  // G1: read the CQ record and pointers
   assign cq_rd_qid_o = g1_cqid_q;
 
   // G3: limits from the queue, the wrap and the 4 KiB page
@@ -491,12 +480,14 @@ module kh_cpl
     if (g1_valid_q) begin
       g2_cqid_q  <= g1_cqid_q;
       g2_burst_q <= g1_burst_q;
+      g2_head_q  <= cq_rd_head_i;
+      g2_tail_q  <= cq_rd_tail_i;
     end
     if (g2_valid_q) begin
       g3_cqid_q  <= g2_cqid_q;
       g3_burst_q <= g2_burst_q;
-      g3_head_q  <= cq_rd_head_i;
-      g3_tail_q  <= cq_rd_tail_i;
+      g3_head_q  <= g2_head_q;
+      g3_tail_q  <= g2_tail_q;
       g3_rec_q   <= cfg_rdata;
     end
     if (g3_valid_q) begin

@@ -133,8 +133,6 @@ module kh_regs
       .db_qid_o  (db_qid),
       .rd_addr_o (rd_addr),
       .rd_data_i (rd_data),
-      .sq_wake_o (sq_db_o),
-      .cq_wake_o (cq_db_o),
       .msix_req_o(msix_req_o),
       .msix_rsp_i(msix_rsp_i)
   );
@@ -194,6 +192,8 @@ module kh_regs
       .db_qid_i      (db_qid),
       .db_wdata_i    (wr_data),
       .db_wstrb_i    (wr_strb),
+      .sq_db_o       (sq_db_o),
+      .cq_db_o       (cq_db_o),
       .evt_valid_o   (evt_valid),
       .evt_qid_o     (evt_qid),
       .evt_sq_kind_o (evt_sq_kind),
@@ -285,6 +285,10 @@ module kh_regs
   // Queue configs are taken only while offered
   assert property (@(posedge clk_i) disable iff (!rst_ni) sq_cfg_apply |-> sq_cfg_valid_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) cq_cfg_apply |-> cq_cfg_valid_o);
+
+  // Doorbell wake pulses come only with a W handshake
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sq_db_o || cq_db_o |-> bar_req_i.w_valid && bar_rsp_o.w_ready);
 `endif
 
 endmodule

@@ -26,10 +26,6 @@ module kh_regs_bar
     output logic [BarAddrW-1:0] rd_addr_o,
     input  logic [        63:0] rd_data_i,
 
-    // Open doorbell bursts, as clock wakes
-    output logic sq_wake_o,
-    output logic cq_wake_o,
-
     // MSI-X table and PBA
     output msix_req_t msix_req_o,
     input  msix_rsp_t msix_rsp_i
@@ -39,7 +35,6 @@ module kh_regs_bar
   localparam int unsigned MsixTableBytes = Cfg.vectors * 16;
   localparam int unsigned MsixPbaBytes = ((Cfg.vectors + 63) / 64) * 8;
   localparam int unsigned DoorbellBytes = Cfg.num_queues * 8;
-  localparam int unsigned WrapBytes = 16 * 8;
 
   typedef enum logic [1:0] {
     EngIdle,
@@ -69,24 +64,6 @@ module kh_regs_bar
   addr_t mask_q;
   logic [2:0] size_q;
   logic [7:0] left_q;
-
-  // Intake skid buffers
-  bar_ax_t aw_in;
-  bar_ax_t ar_in;
-  bar_w_t w_in;
-  logic aw_in_valid;
-  logic ar_in_valid;
-  logic w_in_valid;
-  logic aw_in_ready;
-  logic ar_in_ready;
-  logic w_in_ready;
-
-  // Doorbell wakes
-  logic ax_doorbell;
-  logic ax_low_only;
-  logic ax_high_only;
-  logic sq_wake_q;
-  logic cq_wake_q;
 
   // Beat address decode
   region_e region;
@@ -127,56 +104,6 @@ module kh_regs_bar
   logic msix_wr_valid;
 
   // --------------------------------------------------------------------------
-  // Intake
-  // --------------------------------------------------------------------------
-
-  // Register every request channel
-  // The AXI readies then come from the skid flops alone. The skids are not
-  // cleared, so a beat taken in a clear cycle waits there and reaches the
-  // registers after the clear, as a stalled beat did before.
-  kh_skid #(
-      .T(bar_ax_t)
-  ) u_aw_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clr_i      (1'b0),
-      .in_valid_i (bar_req_i.aw_valid),
-      .in_ready_o (bar_rsp_o.aw_ready),
-      .in_data_i  (bar_req_i.aw),
-      .out_valid_o(aw_in_valid),
-      .out_ready_i(aw_in_ready),
-      .out_data_o (aw_in)
-  );
-
-  kh_skid #(
-      .T(bar_ax_t)
-  ) u_ar_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clr_i      (1'b0),
-      .in_valid_i (bar_req_i.ar_valid),
-      .in_ready_o (bar_rsp_o.ar_ready),
-      .in_data_i  (bar_req_i.ar),
-      .out_valid_o(ar_in_valid),
-      .out_ready_i(ar_in_ready),
-      .out_data_o (ar_in)
-  );
-
-  kh_skid #(
-      .T(bar_w_t)
-  ) u_w_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clr_i      (1'b0),
-      .in_valid_i (bar_req_i.w_valid),
-      .in_ready_o (bar_rsp_o.w_ready),
-      .in_data_i  (bar_req_i.w),
-      .out_valid_o(w_in_valid),
-      .out_ready_i(w_in_ready),
-      .out_data_o (w_in)
-  );
-
-  // --------------------------------------------------------------------------
   // Decode
   // --------------------------------------------------------------------------
 
@@ -210,20 +137,20 @@ module kh_regs_bar
 
   // Take a new burst when idle or with the last beat of the current one
   assign boundary_ok = alive_q & ~clr_i & ((state_q == EngIdle) | burst_end);
-  assign take_aw = aw_in_valid & ~(ar_in_valid & rd_prio_q);
-  assign take_ar = ar_in_valid & ~(aw_in_valid & ~rd_prio_q);
+  assign take_aw = bar_req_i.aw_valid & ~(bar_req_i.ar_valid & rd_prio_q);
+  assign take_ar = bar_req_i.ar_valid & ~(bar_req_i.aw_valid & ~rd_prio_q);
 
-  assign aw_in_ready = boundary_ok & take_aw;
-  assign ar_in_ready = boundary_ok & take_ar;
-  assign aw_hs = aw_in_valid & aw_in_ready;
-  assign ar_hs = ar_in_valid & ar_in_ready;
+  assign bar_rsp_o.aw_ready = boundary_ok & take_aw;
+  assign bar_rsp_o.ar_ready = boundary_ok & take_ar;
+  assign aw_hs = bar_req_i.aw_valid & bar_rsp_o.aw_ready;
+  assign ar_hs = bar_req_i.ar_valid & bar_rsp_o.ar_ready;
 
   // Accept a W beat when its B slot and any MSI-X target are ready
-  assign msix_wr_valid = (state_q == EngWrite) & alive_q & ~clr_i & w_in_valid &
+  assign msix_wr_valid = (state_q == EngWrite) & alive_q & ~clr_i & bar_req_i.w_valid &
       b_in_ready & msix_room & (region == RegionMsix);
-  assign w_in_ready = (state_q == EngWrite) & alive_q & ~clr_i & b_in_ready &
+  assign bar_rsp_o.w_ready = (state_q == EngWrite) & alive_q & ~clr_i & b_in_ready &
       ((region != RegionMsix) | (msix_room & msix_rsp_i.ready));
-  assign w_hs = w_in_valid & w_in_ready;
+  assign w_hs = bar_req_i.w_valid & bar_rsp_o.w_ready;
 
   // Push a read beat
   always_comb begin
@@ -286,7 +213,7 @@ module kh_regs_bar
   logic [2:0] ax_size;
   addr_t ax_mask;
 
-  assign ax = aw_hs ? aw_in : ar_in;
+  assign ax = aw_hs ? bar_req_i.aw : bar_req_i.ar;
   assign ax_size = (ax.size > 3'd3) ? 3'd3 : ax.size;
 
   always_comb begin
@@ -363,44 +290,11 @@ module kh_regs_bar
 
   assign wr_valid_o = w_hs & (region == RegionLocal);
   assign wr_addr_o = beat_base;
-  assign wr_data_o = w_in.data;
-  assign wr_strb_o = w_in.strb;
+  assign wr_data_o = bar_req_i.w.data;
+  assign wr_strb_o = bar_req_i.w.strb;
   assign db_valid_o = w_hs & (region == RegionDoorbell);
   assign db_qid_o = QidW'(beat_base[11:3]);
   assign rd_addr_o = beat_base;
-
-  // --------------------------------------------------------------------------
-  // Doorbell wakes
-  // --------------------------------------------------------------------------
-
-  // Find the doorbell halves that a new write burst can touch
-  // A longer burst that starts below the doorbells, or close enough above them
-  // to wrap back into them, counts as a doorbell burst. A single beat of 4 bytes or less touches one half, so a 32-bit tail
-  // doorbell wakes kh_sqarb alone and a 32-bit head doorbell kh_cpl alone.
-  assign ax_doorbell = (ax.len == '0) ?
-      ((ax.addr >= BarDoorbellBase) && (ax.addr < BarDoorbellBase + addr_t'(DoorbellBytes))) :
-      (ax.addr < BarDoorbellBase + addr_t'(DoorbellBytes + WrapBytes));
-  assign ax_low_only = (ax.len == '0) && (ax_size <= 3'd2) && !ax.addr[2];
-  assign ax_high_only = (ax.len == '0) && (ax_size <= 3'd2) && ax.addr[2];
-
-  // Hold the wake while the burst is open
-  // The wake leads the pointer write by at least a cycle, so the enable of
-  // kh_pm is up when the flags change.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sq_wake_q <= 1'b0;
-      cq_wake_q <= 1'b0;
-    end else if (aw_hs) begin
-      sq_wake_q <= ax_doorbell & ~ax_high_only;
-      cq_wake_q <= ax_doorbell & ~ax_low_only;
-    end else if (burst_end) begin
-      sq_wake_q <= 1'b0;
-      cq_wake_q <= 1'b0;
-    end
-  end
-
-  assign sq_wake_o = sq_wake_q;
-  assign cq_wake_o = cq_wake_q;
 
   // --------------------------------------------------------------------------
   // MSI-X forwarding
@@ -445,8 +339,8 @@ module kh_regs_bar
     msix_req_o.valid = msix_wr_valid | msix_rd_valid_q;
     msix_req_o.write = (state_q == EngWrite);
     msix_req_o.addr  = is_pba ? 12'(beat_base - BarMsixPbaBase) : 12'(beat_base - BarMsixTableBase);
-    msix_req_o.wdata = (state_q == EngWrite) ? w_in.data : '0;
-    msix_req_o.wstrb = (state_q == EngWrite) ? w_in.strb : '0;
+    msix_req_o.wdata = (state_q == EngWrite) ? bar_req_i.w.data : '0;
+    msix_req_o.wstrb = (state_q == EngWrite) ? bar_req_i.w.strb : '0;
     msix_req_o.pba   = is_pba;
   end
 
@@ -470,15 +364,8 @@ module kh_regs_bar
   ));
 
   // WLAST matches the burst length
-  assert property (@(posedge clk_i) disable iff (!rst_ni) w_hs |-> w_in.last == (left_q == '0));
-
-  // A wake only while a write burst is open
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sq_wake_q || cq_wake_q |-> state_q == EngWrite);
-
-  // Every doorbell beat is taken under an open wake
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    db_valid_o |-> (sq_wake_q || !(|w_in.strb[3:0])) && (cq_wake_q || !(|w_in.strb[7:4])));
+    w_hs |-> bar_req_i.w.last == (left_q == '0));
 
   // Nothing is taken in reset or clear
   assert property (@(posedge clk_i) disable iff (!rst_ni) clr_i |-> !aw_hs && !ar_hs && !w_hs);

@@ -16,6 +16,8 @@ module kh_regs_ptr
     input  logic [ QidW-1:0] db_qid_i,
     input  logic [     63:0] db_wdata_i,
     input  logic [      7:0] db_wstrb_i,
+    output logic             sq_db_o,
+    output logic             cq_db_o,
     output logic             evt_valid_o,
     output logic [ QidW-1:0] evt_qid_o,
     output logic [      1:0] evt_sq_kind_o,
@@ -103,24 +105,6 @@ module kh_regs_ptr
   logic [1:0] sq_kind;
   logic [1:0] cq_kind;
 
-  // Flag updates of the written queues
-  logic head_wr_same;
-  logic tail_wr_same;
-  logic sq_db_same;
-  logic cq_db_same;
-  logic head_wr_en;
-  logic tail_wr_en;
-  ptr_t db_sq_head;
-  ptr_t head_wr_tail;
-  ptr_t tail_wr_size;
-  ptr_t db_room_tail;
-  ptr_t tail_room_head;
-  logic db_nonempty;
-  logic head_nonempty;
-  logic db_room;
-  logic tail_room;
-  logic cfg_room;
-
   // Select a pointer of one queue
   function automatic ptr_t pick(input ptr_t table_i[NumQ], input logic [QidW-1:0] qid);
     return (32'(qid) < NumQ) ? table_i[qid] : '0;
@@ -130,18 +114,13 @@ module kh_regs_ptr
     return (32'(qid) < NumQ) ? bits[qid] : 1'b0;
   endfunction
 
-  // Tell whether the slot after the reserved tail is the head
-  function automatic logic ring_full(input ptr_t head, input ptr_t tail, input ptr_t size);
-    return (tail == size) ? (head == '0) : (tail + 1'b1 == head);
-  endfunction
-
   // --------------------------------------------------------------------------
   // Doorbell check
   // --------------------------------------------------------------------------
 
   // Read the addressed queue
-  // The beat comes from the intake skid buffers of kh_regs_bar, so this path
-  // starts at a flop and ends at the pointer flops of the addressed queue.
+  // The qid comes from the registered beat address, so this path starts at a
+  // flop and ends at the pointer flops in the W handshake cycle.
   assign db_in_range = (32'(db_qid_i) < NumQ);
   assign db_sq_en = pick_bit(sq_en_q, db_qid_i);
   assign db_cq_en = pick_bit(cq_en_q, db_qid_i);
@@ -189,6 +168,10 @@ module kh_regs_ptr
     end
   end
 
+  // Wake pulses
+  assign sq_db_o = sq_write;
+  assign cq_db_o = cq_write;
+
   // Register the event toward the firmware queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -226,10 +209,7 @@ module kh_regs_ptr
     ptr_t cq_head_d;
     ptr_t cq_tail_d;
     ptr_t cq_size_d;
-    logic sq_flag_sel;
-    logic cq_flag_sel;
-    logic sq_flag_d;
-    logic cq_flag_d;
+    logic cq_full_d;
 
     assign db_sel = (db_qid_i == QidW'(q));
     assign sq_cfg_sel = sq_cfg_apply_i & (sq_cfg_i.qid == QidW'(q));
@@ -293,38 +273,9 @@ module kh_regs_ptr
       end
     end
 
-    // Pick the flag update of this queue
-    // A config wins over the pointer writes, as in the next state above. A
-    // doorbell and a unit write to the same queue give the same flag.
-    always_comb begin
-      sq_flag_sel = 1'b1;
-      sq_flag_d   = 1'b0;
-      if (clr_i || sq_cfg_sel) begin
-        sq_flag_d = 1'b0;
-      end else if (sq_write && db_sel) begin
-        sq_flag_d = db_nonempty;
-      end else if (head_wr_sel) begin
-        sq_flag_d = head_nonempty;
-      end else begin
-        sq_flag_sel = 1'b0;
-      end
-    end
-
-    always_comb begin
-      cq_flag_sel = 1'b1;
-      cq_flag_d   = 1'b0;
-      if (clr_i) begin
-        cq_flag_d = 1'b0;
-      end else if (cq_cfg_sel) begin
-        cq_flag_d = cfg_room;
-      end else if (cq_write && db_sel) begin
-        cq_flag_d = db_room;
-      end else if (tail_wr_sel) begin
-        cq_flag_d = tail_room;
-      end else begin
-        cq_flag_sel = 1'b0;
-      end
-    end
+    // Full when the slot after the reserved tail is the head
+    assign cq_full_d = (cq_tail_d == cq_size_d) ? (cq_head_d == '0) :
+                                                  (cq_tail_d + 1'b1 == cq_head_d);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -347,44 +298,14 @@ module kh_regs_ptr
         cq_head_q[q] <= cq_head_d;
         cq_tail_q[q] <= cq_tail_d;
         cq_size_q[q] <= cq_size_d;
-        if (sq_flag_sel) begin
-          sq_nonempty_q[q] <= sq_flag_d;
-        end
-        if (cq_flag_sel) begin
-          cq_room_q[q] <= cq_flag_d;
-        end
+        sq_nonempty_q[q] <= sq_en_d & (sq_tail_d != sq_head_d);
+        cq_room_q[q] <= cq_en_d & ~cq_full_d;
       end
     end
   end
 
   assign sq_nonempty_o = sq_nonempty_q;
   assign cq_room_o = cq_room_q;
-
-  // --------------------------------------------------------------------------
-  // Queue flags
-  // --------------------------------------------------------------------------
-
-  // Read the other pointer of each written queue
-  // The flags change only with a write, so they are computed once per write
-  // port on the queue it names, not for every queue in every cycle.
-  assign head_wr_same = sq_head_wr_i.valid & (sq_head_wr_i.qid == db_qid_i);
-  assign tail_wr_same = cq_tail_wr_i.valid & (cq_tail_wr_i.qid == db_qid_i);
-  assign sq_db_same = sq_write & (sq_head_wr_i.qid == db_qid_i);
-  assign cq_db_same = cq_write & (cq_tail_wr_i.qid == db_qid_i);
-  assign db_sq_head = head_wr_same ? sq_head_wr_i.ptr : pick(sq_head_q, db_qid_i);
-  assign head_wr_tail = sq_db_same ? sq_new : pick(sq_tail_q, sq_head_wr_i.qid);
-  assign head_wr_en = pick_bit(sq_en_q, sq_head_wr_i.qid);
-  assign db_room_tail = tail_wr_same ? cq_tail_wr_i.ptr : db_cq_tail;
-  assign tail_room_head = cq_db_same ? cq_new : pick(cq_head_q, cq_tail_wr_i.qid);
-  assign tail_wr_size = pick(cq_size_q, cq_tail_wr_i.qid);
-  assign tail_wr_en = pick_bit(cq_en_q, cq_tail_wr_i.qid);
-
-  // Compute the flags of the written queues
-  assign db_nonempty = (sq_new != db_sq_head);
-  assign head_nonempty = head_wr_en & (head_wr_tail != sq_head_wr_i.ptr);
-  assign db_room = ~ring_full(cq_new, db_room_tail, db_cq_size);
-  assign tail_room = tail_wr_en & ~ring_full(tail_room_head, cq_tail_wr_i.ptr, tail_wr_size);
-  assign cfg_room = cq_cfg_i.create & (cq_cfg_i.qsize != '0);
 
   // --------------------------------------------------------------------------
   // Read ports
@@ -398,9 +319,6 @@ module kh_regs_ptr
   ptr_t cq_free_q;
   ptr_t sq_rd_tail_q;
   ptr_t sq_rd_head_q;
-  ptr_t cq_rd_head_q;
-  ptr_t cq_rd_tail_q;
-  ptr_t sqhd_q;
 
   // Register the SQ pointers of the queue named a cycle ago
   always_ff @(posedge clk_i) begin
@@ -408,18 +326,11 @@ module kh_regs_ptr
     sq_rd_head_q <= pick(sq_head_q, sq_rd_qid_i);
   end
 
-  // Register the kh_cpl reads the same way
-  always_ff @(posedge clk_i) begin
-    cq_rd_head_q <= pick(cq_head_q, cq_rd_qid_i);
-    cq_rd_tail_q <= pick(cq_tail_q, cq_rd_qid_i);
-    sqhd_q <= pick(sq_head_q, sqhd_qid_i);
-  end
-
   assign sq_rd_tail_o = sq_rd_tail_q;
   assign sq_rd_head_o = sq_rd_head_q;
-  assign cq_rd_head_o = cq_rd_head_q;
-  assign cq_rd_tail_o = cq_rd_tail_q;
-  assign sqhd_o = sqhd_q;
+  assign cq_rd_head_o = pick(cq_head_q, cq_rd_qid_i);
+  assign cq_rd_tail_o = pick(cq_tail_q, cq_rd_qid_i);
+  assign sqhd_o = pick(sq_head_q, sqhd_qid_i);
 
   // Count free CQ entries
   // head - tail - 1 is head + ~tail. When the head does not lead the tail the
@@ -482,13 +393,9 @@ module kh_regs_ptr
       cq_en_q[q] |-> cq_head_q[q] <= cq_size_q[q]);
   end
 
-  // The flags follow the pointers of every queue
-  for (genvar q = 0; q < NumQ; q++) begin : g_flag_asrt
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sq_nonempty_q[q] == (sq_en_q[q] && sq_tail_q[q] != sq_head_q[q]));
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cq_room_q[q] == (cq_en_q[q] && !ring_full(cq_head_q[q], cq_tail_q[q], cq_size_q[q])));
-  end
+  // A wake pulse only for a write that was kept
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sq_db_o |-> db_valid_i && sq_ok);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cq_db_o |-> db_valid_i && cq_ok);
 `endif
 
 endmodule

@@ -219,24 +219,9 @@ module tb_cpl;
   // Pointer file model
   // --------------------------------------------------------------------------
 
-  // Register the reads as kh_regs does
-  // The model changes at the rising edge, so the values of a cycle are taken at
-  // its falling edge and given out from the next rising edge.
-  logic [QptrW-1:0] cq_rd_head_now;
-  logic [QptrW-1:0] cq_rd_tail_now;
-  logic [QptrW-1:0] sqhd_now;
-
-  always @(negedge clk) begin
-    cq_rd_head_now <= QptrW'(cq_head[cq_rd_qid]);
-    cq_rd_tail_now <= QptrW'(cq_tail[cq_rd_qid]);
-    sqhd_now <= QptrW'(sqhd_val[sqhd_qid]);
-  end
-
-  always @(posedge clk) begin
-    cq_rd_head <= cq_rd_head_now;
-    cq_rd_tail <= cq_rd_tail_now;
-    sqhd <= sqhd_now;
-  end
+  assign cq_rd_head = QptrW'(cq_head[cq_rd_qid]);
+  assign cq_rd_tail = QptrW'(cq_tail[cq_rd_qid]);
+  assign sqhd = QptrW'(sqhd_val[sqhd_qid]);
 
   always @(posedge clk) begin
     if (rst_n && cq_tail_wr.valid) begin
