@@ -77,6 +77,10 @@ Missed targets
        and ``make synth SYNTH_TOPS=kh_ptrwalk ABC_AREA=1 NUM_CORES=1`` then gives -72.4 ps with 2 failing ends,
        both from ``clr_i`` to ``rel_wr_ready_o`` and ``rel_rd_ready_o``. kh_cmdctx now holds its entry and event
        ports in registers with registered readies, but has not been measured by a finished ``make synth`` since.
+       A change of kh_regs (skid buffers on the BAR0 intake, registered ``cq_rd`` and ``sqhd`` reads with kh_cpl
+       taking a new completion every second cycle, and queue flags updated on each write) met the clock alone at
+       +212.2 ps with 145,918 cells, but lowered the sequential Read payload of ``top_perf_seq`` from 90.1% to 87.1%
+       on its own, and was not taken. The cause of the loss was not found.
    * - Place and route, and the gate-level checks of a release
      - Not finished. ``make pnr PNR_TOP=kh_nvme KH_BUILD=small NUM_CORES=2`` (the layout size of doc/synthesis.rst)
        was started and was still in Yosys synthesis after 70 minutes on a machine with a load average near 60, so
