@@ -310,18 +310,48 @@ Results
 Whole design
 ~~~~~~~~~~~~
 
-The whole design has not yet been timed. The flat run (``KH_FLAT=1``) was
-stopped after 40 minutes in the Yosys optimization before ABC mapping, and
-was then replaced by the stitched run. The stitched run of the RTL with the
-digest ``b832c7162206`` (the changes described under "Worst paths") was
-started with ``make synth SYNTH_JOBS=4 NUM_CORES=1 ABC_AREA=1`` on a machine
-with a load average of 30 to 50 on 8 cores. In the first 35 minutes each
-unit process got about a tenth of a core. The four largest units had reached
-ABC mapping, and three of them (below) had finished, when this page was
-last written, so there are no whole-design
-cells, area, worst and total negative slack or worst paths yet. An earlier start of the same run with the speed script was
-stopped after its four largest units had spent 25 minutes of wall time, and
-about 1.5 minutes of processor time each, in ABC.
+``make synth SYNTH_JOBS=4 NUM_CORES=1 ABC_AREA=1`` finished the stitched run
+of the whole design for the first time, on the RTL of the previous release
+(digest ``637795762988``). The twelve units took 10,704 s in all, on a
+machine with a load average of 20 to 70 on 8 cores, and the stitched timing
+run about 15 minutes. The changes of this release (listed under "Port
+registers in kh_ptrwalk and kh_cmdctx" and in doc/known_issues.rst) were
+not part of it, and the lean build was not synthesized.
+
+==============================  ==============================================
+Figure                          Value
+==============================  ==============================================
+cells                           1,110,736
+flops                           136,089
+clock gates                     10 ICG cells
+RAM macros                      100
+area                            350,535.7 um2, of which macros 209,026.5 um2
+registers not clocked by clk    0
+setup WNS at WC                 -114.8 ps
+setup TNS at WC                 -150.0 ps
+failing endpoints               2
+worst path between flops        13.2 ps of slack
+==============================  ==============================================
+
+The two failing paths run from the BAR0 input ``s_bar_wvalid_i`` through
+the burst engine of kh_regs straight to the outputs ``s_bar_awready_o``
+(-114.8 ps) and ``s_bar_arready_o`` (-35.2 ps), so they are timed against
+the 20% port-to-port budget. Skid buffers on the BAR0 intake remove them (a
+change of kh_regs that met the clock alone), but that change was not taken,
+for the reason given in doc/known_issues.rst. Every path between flops meets
+the clock. The closest ones are inside kh_media, from the slot allocator's
+answer to the context counters (13.2 ps and 20.9 ps), and from kh_media's
+fill FIFO to the media job queue of kh_cmdctx (54.2 ps).
+
+These figures take the synchronized reset ``rst_n`` as ideal, with no delay
+and a 20 ps slew at its driver (``syn/stitch_report.tcl``), because it
+reaches about 45,000 pins and is buffered as a tree at placement. Without
+that, the first run of the same netlists gave -259,440.3 ps on 98 endpoints,
+all of them the error status flops of kh_media (``err_st_q``), whose enable
+took the reset and the clear because they were written in the reset block.
+That logic now sits in a block of its own, so neither signal reaches those
+enables. Recovery and removal checks are off, as described below, and no
+other high-fanout net was treated this way.
 
 Units alone, after the timing changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -773,57 +803,52 @@ same digest had not finished when this page was written, so the kh_cmdctx figure
 Not run
 ~~~~~~~
 
-* The whole design has no figures yet, as described under "Whole design",
-  so the clock gates of the top and the paths between units have not been
-  timed with the units in place. The stitched flow itself has only been run
-  on the glue with empty units.
-* ``kh_media`` and the remaining units of the stitched run have no figures on
-  this RTL, and the stitched timing of the whole design has not run.
-* The timing changes of this page have not been measured by a finished
-  ``make synth``, except that of ``kh_ptrwalk`` (see "Port registers in
-  kh_ptrwalk and kh_cmdctx").
+* The stitched run has not been repeated on the RTL of this release, so the
+  changes of this page are measured only by the units that were synthesized
+  alone (kh_ptrwalk).
 * The lean build was not synthesized.
-* No ``make pnr`` run has finished, so nothing has been routed, and the
-  hold and fast-corner figures are not known (see "Place and route").
+* The ABC speed script was not timed again on any unit.
 * ``make gates`` has not run on a netlist of the whole design, at either
   size (see "Gate-level runs").
 
 Place and route
 ~~~~~~~~~~~~~~~
 
-``make pnr PNR_TOP=kh_nvme KH_BUILD=small NUM_CORES=2`` was started on the
-RTL of this page at the layout size, with the load average of the machine
-near 60 on 8 cores. After 70 minutes it was still in the flow's Yosys
-synthesis (``1_2_yosys``), so there is no cell count, layout or slack yet.
-Its output is in ``build/synth/pnr_kh_nvme_small/``.
-
-A check of the flow on kh_pm alone (``make pnr PNR_TOP=kh_pm NUM_CORES=1``,
-about 650 cells) got through floorplan, placement, clock tree synthesis and
-global routing. Its figures from the flow's own reports, timed at the slow
-corner during the flow, are below. Its detailed router ended the first of
-its passes with 145 violations after about 100 minutes and was in the
-second pass at 111, so it has no router result and no routed slack
-either.
+``make pnr PNR_TOP=kh_pm NUM_CORES=1`` ran to the end on the RTL of the
+previous release (digest ``637795762988``, the same RTL in kh_pm as now) and
+passed every check that ``syn/pnr.sh`` made at the time. It took 7,761 s on a
+machine with a load average of 20 to 70 on 8 cores, most of it in detailed
+routing. The checks that ``syn/pnr.sh`` has gained since (the reasons of the
+timing exceptions, the router log against its DRC report, the final metrics
+and the minimum and maximum delay of every port) were not run on a finished
+layout. ``syn/pnr_report.tcl`` was tried on the CTS database of the same run,
+without parasitics, where it found both delays on all 146 signal ports, and
+named both ports when two port delays were removed from a copy of the
+constraints.
 
 ===============================  ========================================
-Figure (kh_pm)                   Value
+Figure (kh_pm, routed)           Value
 ===============================  ========================================
+router DRC violations            0
+setup slack, WC                  764.1 ps
+hold slack, WC                   9.3 ps
+setup slack, BC                  1,043.4 ps
+hold slack, BC                   1.1 ps
 instances after CTS              1,090, of which 123 hold buffers
 utilization after CTS            51%
-die, core area                   287 um2, 221 um2, for 147 ports
-setup slack after CTS            758.3 ps
-hold slack after CTS             0.6 ps
 ===============================  ========================================
 
-At 40% utilization the die of a unit this small is about 17 um on a side,
-so its 147 pins crowd the edge, which is a likely cause of the slow
-detailed routing. This has not been confirmed.
+The detailed router of that run needed several passes (145 violations after
+the first, about 100 minutes in), so a unit this small is slow to route at
+40% utilization with its 147 pins on a die about 17 um on a side. That cause
+has not been confirmed.
 
-``syn/pnr_report.tcl`` was tried on the CTS database of that run, without
-parasitics, to check the script itself. It reported setup slack of 811.1 ps
-(WC) and 1,047.1 ps (BC), hold slack of 8.3 ps (WC) and 4.1 ps (BC), and
-minimum and maximum delays on all 146 signal ports. With two port delays
-removed from a copy of the constraints, it named both ports.
+``make pnr PNR_TOP=kh_nvme KH_BUILD=small NUM_CORES=2``, the whole design at
+the layout size, was started on the RTL of this release before its last
+changes and stopped after 2 hours 40 minutes, still in the flow's own Yosys
+synthesis (``1_2_yosys``), on the same loaded machine. So the whole design
+has no cell count at the layout size, no layout and no routed slack. No other
+unit has been placed and routed.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~

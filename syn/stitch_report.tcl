@@ -18,14 +18,21 @@ puts "stitch: linked $top"
 # Time data pins only, because resets are not buffered before placement
 set sta_recovery_removal_checks_enabled 0
 
-# Take the synchronized reset as an ideal net. It reaches about 45,000 pins
-# and is buffered as a tree at placement, so its unbuffered load before
-# placement would only hide the logic on the paths it starts.
+# Take the synchronized reset as ideal, with no delay and a short slew at its
+# driver. It reaches about 45,000 pins and is buffered as a tree at
+# placement, so its unbuffered load before placement would only hide the
+# logic on the paths it starts.
 set reset_nets [get_nets -quiet rst_n]
 if {[llength $reset_nets] != 1} {
   error "no net rst_n at the top of $top"
 }
-set_ideal_network $reset_nets
+set reset_driver [get_pins -quiet -of_objects $reset_nets -filter "direction == output"]
+if {[llength $reset_driver] != 1} {
+  error "net rst_n of $top has no single driver"
+}
+set reset_inputs [get_pins -of_objects [get_cells -of_objects $reset_driver] -filter "direction == input"]
+set_assigned_delay -cell -from $reset_inputs -to $reset_driver 0
+set_assigned_transition 20 $reset_driver
 
 # Count cells, flops, clock gates and macros
 set cell_count 0
