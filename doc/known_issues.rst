@@ -68,28 +68,27 @@ Missed targets
      - Missed in ``top_cmd_rate`` (``make test``): one per 132.0 cycles, because the SQ entries share the host R
        channel with the payload. The command path itself sustains one command per 45.8 cycles on 512-byte commands.
    * - 480 MHz at the ASAP7 slow corner
-     - Not measured on the whole design. ``make synth`` now synthesizes the units apart and times the stitched
-       design in one OpenSTA run, and that run has not reached the stitched timing on this machine (see
-       doc/synthesis.rst). Units timed alone by ``make synth`` with the area script on the current RTL: kh_buf
-       -331.7 ps (640 failing ends, all from ``clr_i`` under the port budget), kh_ptrwalk -325.4 ps (host R data
-       into the walkers' held entries), kh_cmdctx -262.9 ps (``clr_i`` to ``sqe_ready_o``), kh_regs -220.1 ps (52
-       failing ends, between ports) and kh_dmard +37.1 ps. kh_ptrwalk now registers the list read data at its input,
-       and ``make synth SYNTH_TOPS=kh_ptrwalk ABC_AREA=1 NUM_CORES=1`` then gives -72.4 ps with 2 failing ends,
-       both from ``clr_i`` to ``rel_wr_ready_o`` and ``rel_rd_ready_o``. kh_cmdctx now holds its entry and event
-       ports in registers with registered readies, but has not been measured by a finished ``make synth`` since.
-       A change of kh_regs (skid buffers on the BAR0 intake, registered ``cq_rd`` and ``sqhd`` reads with kh_cpl
-       taking a new completion every second cycle, and queue flags updated on each write) met the clock alone at
-       +212.2 ps with 145,918 cells, but lowered the sequential Read payload of ``top_perf_seq`` from 90.1% to 87.1%
-       on its own, and was not taken. The cause of the loss was not found.
+     - Missed by 114.8 ps before placement, the best figure after two rounds of changes. The first whole-design
+       timing (``make synth SYNTH_JOBS=4 NUM_CORES=1 ABC_AREA=1``, the units synthesized apart and the stitched
+       netlist timed in one OpenSTA run, on the RTL of the previous release) gave WNS -114.8 ps and TNS -150.0 ps on
+       2 endpoints, both port-to-port paths from ``s_bar_wvalid_i`` through kh_regs to ``s_bar_awready_o`` and
+       ``s_bar_arready_o``. Every path between flops meets the clock, the closest by 13.2 ps inside kh_media. The
+       figure takes the synchronized reset as an ideal net (doc/synthesis.rst). It has not been measured on the
+       RTL of this release or in the lean build. A change of kh_regs (skid buffers on the BAR0 intake, registered
+       ``cq_rd`` and ``sqhd`` reads with kh_cpl taking a new completion every second cycle, and queue flags updated
+       on each write) removes those paths and met the clock alone at +212.2 ps with 145,918 cells, but lowered the
+       sequential Read payload of ``top_perf_seq`` from 90.1% to 87.1% on its own, and was not taken. The cause of
+       the loss was not found. Units timed alone with the port budget: kh_ptrwalk -72.4 ps after its list read
+       register (``make synth SYNTH_TOPS=kh_ptrwalk ABC_AREA=1 NUM_CORES=1``), both failing ends from ``clr_i``;
+       kh_cmdctx's registered ports have not been measured.
    * - Place and route, and the gate-level checks of a release
-     - Not finished. ``make pnr PNR_TOP=kh_nvme KH_BUILD=small NUM_CORES=2`` (the layout size of doc/synthesis.rst)
-       was started and was still in Yosys synthesis after 70 minutes on a machine with a load average near 60, so
-       it has no cell count, no routed result and no slack yet. A check of the flow on kh_pm alone (``make pnr
-       PNR_TOP=kh_pm NUM_CORES=1``) ended its first detailed-routing pass with 145 violations after about 100
-       minutes and was still routing. ``make gates`` is in place but has not run, because no netlist of the whole design had been
-       written: the stitched full-size ``make synth`` and the layout-size synthesis were both still running. A
-       Verilator build of the full-size netlist (over 800,000 cells) for the top-level test is not expected to
-       fit the time of a run, so the gate-level test is meant for the layout size.
+     - Not done. ``make pnr PNR_TOP=kh_pm`` passed (no router DRC violation, setup 764.1 ps and hold 9.3 ps at WC,
+       setup 1,043.4 ps and hold 1.1 ps at BC), with the checks of ``syn/pnr.sh`` as they were before its latest
+       additions. The whole design at the layout size (``make pnr PNR_TOP=kh_nvme KH_BUILD=small``) was stopped
+       after 2 hours 40 minutes, still in the flow's Yosys synthesis on a loaded machine, and no other unit has been
+       placed and routed. ``make gates`` is in place but has not run on a netlist of the whole design at either
+       size. A Verilator build of the full-size netlist (over 1,100,000 cells) for the top-level test is not
+       expected to fit the time of a run, so the gate-level test is meant for the layout size.
    * - CI within about half an hour
      - Missed. In one run of ``.ci/run`` on 8 cores, ``make test`` alone took 2,418 s, and lint, elab and formal
        add about 400 s (doc/build.rst). The top-level tests with the longest random traffic and their extra seeds
