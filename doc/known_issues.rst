@@ -12,24 +12,14 @@ Failing tests
 ===============================  ==========================================================
 Test                             Reason
 ===============================  ==========================================================
-top_buf_slverr                   Not run on the current RTL, because its build did not
-                                 finish within the 2,400 s limit of ``make test``. The last
-                                 run that reached the test failed in the default build: the
-                                 firmware's beat read of its slot stayed busy through the
-                                 test's 100 polls of OP_STATUS while firmware took port 3
-                                 only in a cycle with no back-end read waiting. kh_buf_axi
-                                 now bounds that wait (window 3 in doc/interface.rst), and
-                                 ``buf`` checks the bound. The test's refused free by a
-                                 wrong tag has not run either.
-top_buf_slverr_lean              Not run on the current RTL, for the same reason.
-top_cmd_rate                     4 KiB Writes complete one command per 132.0 host R cycles
-                                 not held back, against one per 128. The R channel is busy
-                                 on 98.8% of those cycles, because each command needs its
-                                 64-byte SQ entry on that channel as well as its 128
-                                 payload beats, so the bus allows one command per 130
-                                 cycles at best. 512-byte Reads and Writes pass at one
-                                 command per 45.8 cycles.
-top_cmd_rate_lean                4 KiB Writes at one command per 132.1 cycles, for the same
+top_cmd_rate                     4 KiB Writes complete one command per 131.2 host R cycles
+                                 not held back, against one per 128. The R channel carries
+                                 18,902 beats in those 19,030 cycles (99.3%), because each
+                                 command needs its 64-byte SQ entry on that channel as well
+                                 as its 128 payload beats, so the bus allows one command
+                                 per 130 cycles at best. 512-byte Reads and Writes pass at
+                                 one command per 46.0 cycles.
+top_cmd_rate_lean                4 KiB Writes at one command per 133.2 cycles, for the same
                                  reason.
 top_disable_parked_flush         A hang. CSTS.RDY does not fall within the test's 100 µs
                                  bound after CC.EN is cleared. The drain stays in its wait
@@ -65,8 +55,9 @@ Missed targets
    * - Target
      - Status
    * - One command per 128 cycles on 4 KiB Writes
-     - Missed in ``top_cmd_rate`` (``make test``): one per 132.0 cycles, because the SQ entries share the host R
-       channel with the payload. The command path itself sustains one command per 45.8 cycles on 512-byte commands.
+     - Missed in ``top_cmd_rate`` (``make test``): one per 131.2 cycles, and 133.2 in the lean build, because the
+       SQ entries share the host R channel with the payload. The command path itself sustains one command per 46.0
+       cycles on 512-byte commands.
    * - 480 MHz at the ASAP7 slow corner
      - Missed by 114.8 ps before placement, the best figure after two rounds of changes. The first whole-design
        timing (``make synth SYNTH_JOBS=4 NUM_CORES=1 ABC_AREA=1``, the units synthesized apart and the stitched
@@ -94,9 +85,6 @@ Missed targets
        add about 400 s (doc/build.rst). The top-level tests with the longest random traffic and their extra seeds
        set the time. Lint, elab and formal now run in the background of ``make test``, and the runner starts the
        tests by their last time, but no run of ``.ci/run`` has timed these changes.
-   * - Cover point ``error.list_read_slverr`` in the lean build
-     - Not seen in the last measured run, in which the coverage file of ``top_prp_list_error_lean``, the test that
-       injects this error, was lost when the run was stopped. The default build hits it.
 
 Features not built
 ------------------
@@ -125,11 +113,13 @@ Thin margins
      - Margin
    * - 90% payload on 128 KiB sequential reads and writes
      - Met in ``top_perf_seq`` and ``top_perf_seq_lean`` (``make test``), with almost nothing to spare on Reads.
-       Reads carry payload on 90.03% of open host W cycles in both builds (17,126 beats over 19,023 cycles). Of
-       the open W cycles, 8.9% wait for a ready chunk from kh_media and 0.7% are realignment bubbles. Writes
-       reach 95.0% in the default build and 96.3% in the lean build. Their largest remaining cause is a read
-       tag shortage while the kh_dmard drain waits for the burst at the head of its chunk (4.1% and 2.4% of
-       open R cycles). Each figure comes from one seed.
+       Reads carry payload on 90.1% of open host W cycles in both builds (17,138 beats over 19,030 cycles). Of
+       the open W cycles, 9.0% wait for a ready chunk from kh_media. Writes reach 96.3% in the default build and
+       91.5% in the lean build. Their largest remaining cause is a read tag shortage while the kh_dmard drain
+       waits for the burst at the head of its chunk (2.2% of open R cycles in the default build and 5.5% in the
+       lean build). Each figure
+       comes from one seed, and small changes elsewhere move the Read figure by several points (a kh_regs change
+       that was not taken gave 87.1%).
 
 Weaknesses found by reasoning or by probes
 ------------------------------------------
@@ -147,9 +137,9 @@ Weaknesses found by reasoning or by probes
        and the drain never ends (``top_disable_parked_flush`` and ``top_flr_parked_flush``). The hold of a Flush
        or Write Zeroes job at the kh_cmdctx output no longer adds to this, because that job is left to the clear.
    * - Tag use under mixed traffic
-     - With Reads and Writes mixed, a probe run saw the block stop taking new entries at 216 commands in flight with
-       the host's AW channel held off, and at 152 with the back end at 120 µs, far below the 504 I/O tags
-       (``top_tag_fill_mixed``). The entry pipeline of kh_cmdctx waits for room in its two-entry media and Write
+     - With 4 KiB Reads and Writes mixed on eight SQs, the block stops taking new entries at 160 commands in flight
+       with the host's AW channel held off, and again at 160 with the back end at 120 µs, far below the 504 I/O
+       tags (``top_tag_fill_mixed``, both builds). The entry pipeline of kh_cmdctx waits for room in its two-entry media and Write
        walk job queues for every entry, so a Read waiting for a kh_media context, or a Write waiting for a walker,
        holds back the entries of every SQ. A change that parked both jobs by tag and picked them round robin by tag
        reached every tag in that test, but it also served parked commands in tag order rather than in fetch order,

@@ -547,18 +547,18 @@ Coverage figures
 ----------------
 
 The figures below were counted by ``dv/coverage.py`` (the script of ``make coverage``), with its rules and
-exclusions, from the coverage files of one ``make test`` of ``.ci/run`` on a clean clone: 101 runs in the default
-build and 68 in the lean build. Nine further runs lost their coverage files when that run was stopped during its
-coverage step, so the figures can only be low. The target is 90% of the lines and of the branches of each unit in
-each build.
+exclusions, from the coverage files of one ``make test`` of ``.ci/run`` on a clean clone: 111 runs in the default
+build and 80 in the lean build. The test at the layout size that stops in its first cycle wrote no coverage file,
+and the listed failing tests are counted. The target is 90% of the lines and of the branches of each unit in each
+build.
 
 ================  ==========  ==========  ==========  ==========
 Unit              Lines       Branches    Lines       Branches
                   (default)   (default)   (lean)      (lean)
 ================  ==========  ==========  ==========  ==========
 ``rtl/``          100.0%      100.0%      100.0%      100.0%
-``rtl/buf/``      98.4%       97.0%       98.4%       95.5%
-``rtl/cmdctx/``   98.6%       97.0%       98.6%       97.0%
+``rtl/buf/``      98.9%       98.1%       98.9%       96.8%
+``rtl/cmdctx/``   98.6%       97.3%       98.6%       97.0%
 ``rtl/common/``   100.0%      100.0%      100.0%      100.0%
 ``rtl/cpl/``      100.0%      100.0%      100.0%      100.0%
 ``rtl/dmard/``    100.0%      100.0%      100.0%      100.0%
@@ -567,20 +567,16 @@ Unit              Lines       Branches    Lines       Branches
 ``rtl/media/``    100.0%      97.9%       100.0%      98.3%
 ``rtl/pi/``       100.0%      99.4%       100.0%      100.0%
 ``rtl/pm/``       100.0%      100.0%      100.0%      100.0%
-``rtl/ptrwalk/``  98.1%       98.0%       97.2%       91.0%
+``rtl/ptrwalk/``  99.1%       98.4%       97.3%       91.2%
 ``rtl/regs/``     97.4%       98.5%       97.4%       98.5%
 ``rtl/sqarb/``    100.0%      97.1%       100.0%      97.1%
-total             99.0%       98.1%       98.9%       97.3%
+total             99.2%       98.4%       99.0%       97.5%
 ================  ==========  ==========  ==========  ==========
 
 Every unit meets 90% of its lines and branches in both builds. The lean build's lowest unit is ``rtl/ptrwalk/``,
-whose SGL logic is elaborated but tied off there, at 91.0% of its branches, and the other units of the lean build
-are above that. Of the cover points of the test plan, 109 of 110 bins were hit in the default build and 48 of 50 in
-the lean build. ``cpl.merge_6`` was not hit in either build, and ``error.list_read_slverr`` not in the lean build,
-whose only test had lost its coverage file. A later ``make test`` of ``top_cpl_merge6``, ``top_cpl_merge6_lean``,
-``top_io_basic``, ``cpl`` and ``cpl_post_busy`` hit ``cpl.merge_6`` twice in each build (``dv/coverage.py
---partial``), which the totals above do not include. ``error.list_read_slverr`` is listed in
-``doc/known_issues.rst``.
+whose SGL logic is elaborated but tied off there, at 91.2% of its branches, and the other units of the lean build
+are above that. Every cover point of the test plan was hit, 110 bins in the default build and 50 in the lean build,
+with ``cpl.merge_6`` hit 4 times in each (``top_cpl_merge6``).
 
 Choices where the specification is silent
 -----------------------------------------
