@@ -84,37 +84,27 @@ reads, so no kind can be left out. The following keep the total down:
   runner, in the build folder of ``make test``, so it reuses those builds.
 
 The figures below come from one run of ``.ci/run`` on a clean clone, on an 8-core machine with 24 GiB of memory
-(``KH_TEST_JOBS=8``, ``KH_BUILD_JOBS=4``), with other jobs on the machine for part of the time, and from ``make elab``
-and ``make formal`` run apart on the same sources with three jobs while that run went on. That run of ``make
-coverage`` did not reuse the runs of ``make test``, because the source digest then counted Python's byte-code
-cache, and it was stopped. The digest now leaves the cache out, and ``make coverage`` in reuse mode has not been
-timed.
+(``KH_TEST_JOBS=8``, ``KH_BUILD_JOBS=4``), with no other build on the machine. Lint, elab and formal ran in the
+background of ``make test`` at a lower priority, so their times overlap it.
 
 =================  ===========  =============================================
 Target             Time         Note
 =================  ===========  =============================================
-``make lint``      77 s
-``make test``      2,418 s      178 tests, 174 passed, 3 known issues and one
-                                test listed as failing after the run
-``make coverage``  not timed    see above
-``make elab``      198 s        run apart, three jobs
-``make formal``    123 s        run apart, three jobs
-``make mutants``   not timed    run apart in two calls at once (the last 15
-                                rows in the second); all 30 rows killed
+``make lint``      395 s        in the background
+``make test``      2,049 s      192 tests: 181 passed, 9 listed failures, and
+                                2 listed tests that now passed
+``make coverage``  10 s         reused the runs of ``make test``
+``make elab``      466 s        in the background
+``make formal``    373 s        in the background
+``make mutants``   320 s        30 rows, all killed
+whole run          2,382 s      including the package install
 =================  ===========  =============================================
 
-These add up to about 47 minutes without coverage and mutants, so CI misses its aim of half an hour, mainly in
-``make test`` (listed in doc/known_issues.rst). It stays well inside the two-hour limit.
-
-The order by last time, the background targets and the partial coverage report came after that run, and no
-run of ``.ci/run`` has timed them yet. Runs with ``KH_TEST_JOBS=2 KH_BUILD_JOBS=2`` that were to time a long and a
-short top-level test, with and without coverage and at ``-O1`` and ``-O2``, did not finish on a machine whose
-memory was used up by other jobs. The default build of ``kh_nvme`` with coverage ran past the runner's build
-limit of 2,400 s there, so ``-O2`` has not been measured and is not used. Once that build was finished by
-hand, its binary ran ``top_registers`` in 0.7 s of CPU (725 cycles) and ``top_cpl_merge6`` for 78,705 cycles in
-13.0 s of CPU, about 6,000 cycles per CPU second with coverage at ``-O1``. ``top_random_prp`` had completed 46 of
-its 600 commands after 100,000 cycles when it was stopped, so the random top-level tests run for about a million
-cycles each and, with the two top-level builds, set the time of ``make test``.
+The whole run took about 40 minutes, so CI still misses its aim of half an hour (listed in doc/known_issues.rst),
+mainly in ``make test``, and stays well inside the two-hour limit. A clean clone has no times of earlier runs, so
+the runner starts its tests in the order of their time-outs. The random top-level tests run for about a million
+cycles each at about 6,000 cycles per CPU second with coverage at ``-O1``, and with the two top-level builds they
+set the time of ``make test``. ``-O2`` has not been measured.
 
 The two builds
 --------------

@@ -81,10 +81,9 @@ Missed targets
        size. A Verilator build of the full-size netlist (over 1,100,000 cells) for the top-level test is not
        expected to fit the time of a run, so the gate-level test is meant for the layout size.
    * - CI within about half an hour
-     - Missed. In one run of ``.ci/run`` on 8 cores, ``make test`` alone took 2,418 s, and lint, elab and formal
-       add about 400 s (doc/build.rst). The top-level tests with the longest random traffic and their extra seeds
-       set the time. Lint, elab and formal now run in the background of ``make test``, and the runner starts the
-       tests by their last time, but no run of ``.ci/run`` has timed these changes.
+     - Missed. One run of ``.ci/run`` on a clean clone on 8 cores took 2,382 s, of which ``make test`` took 2,049 s,
+       with lint, elab and formal in its background (doc/build.rst). The top-level tests with the longest random
+       traffic and their extra seeds set the time.
 
 Features not built
 ------------------
