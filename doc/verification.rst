@@ -484,20 +484,16 @@ one command per 128 cycles  ``top_cmd_rate``    host latency 480 cycles with the
                                                 Writes every cycle counts.
 ==========================  ==================  ==================================================================
 
-The last run of the default build measured the figures below. A target that shows no figure was not reached
-by its test, for the reason given in ``doc/known_issues.rst``.
+The ``make test`` of the last ``.ci/run`` measured the figures below in the default build.
 
 ==========================================  ==============  ==========================
 Figure                                      Target          Measured by
 ==========================================  ==============  ==========================
-4 KiB Writes, one per 132.9 cycles          128 cycles      ``top_cmd_rate``
-512-byte Reads and Writes, one per 45.4     128 cycles      ``top_cmd_rate``
-WRR grant shares 57.0%, 28.6%, 14.3%        weight shares   ``top_arb_wrr``
-sequential Read payload (host W), 85.1%     at least 90%    ``top_perf_seq``
-sequential Write payload (host R), 85.3%    at least 90%    ``top_perf_seq``
-
-sequential Read payload (host W), 90.0%     at least 90%    ``top_perf_seq``
-sequential Write payload (host R), 95.0%    at least 90%    ``top_perf_seq``
+4 KiB Writes, one per 131.2 cycles          128 cycles      ``top_cmd_rate``
+512-byte Reads and Writes, one per 46.0     128 cycles      ``top_cmd_rate``
+WRR grant shares 57.2%, 28.6%, 14.2%        weight shares   ``top_arb_wrr``
+sequential Read payload (host W), 90.1%     at least 90%    ``top_perf_seq``
+sequential Write payload (host R), 96.3%    at least 90%    ``top_perf_seq``
 random Read payload (host W), 99.3%         at least 85%    ``top_perf_rand``
 bank selects, 512-byte blocks, 1.000x       at most 1.05x   ``top_bank_ratio``
 clock enables low, worst 15 cycles          32 cycles       ``top_idle_power``
@@ -507,9 +503,9 @@ doorbell to kh_sqarb request, worst 2       4 cycles        ``top_idle_power``
 The arbitration figures are not requirement targets. The weight shares for HPW 7, MPW 3 and LPW 1 are 57.1%,
 28.6% and 14.3%, and ``top_arb_wrr`` accepts 10% of each share either way.
 
-With Reads and Writes in the mix, and with either host AW held off or a slow back end, the block stopped taking
-entries well before its tags ran out. The cause was not looked for. ``top_disable_full`` therefore fills the tag
-pool with Flush and Write Zeroes only, whose completions wait for the held-off AW.
+With Reads and Writes in the mix, and with either host AW held off or a slow back end, the block stops taking
+entries at 160 commands in flight (``top_tag_fill_mixed``, a listed failure). ``top_disable_full`` therefore fills
+the tag pool with Flush and Write Zeroes only, whose completions wait for the held-off AW.
 
 Note that the doorbell measure sees the clock-enable request, not the arbiter's registered request vector inside
 kh_sqarb, which is not visible at the ports.
