@@ -8,7 +8,12 @@ L-1 and L-2 were found later by reasoning, and their fix changed the kh_dmard dr
 reviewed from their design notes in the same way, by a reviewer who had only the requirements, the plan and the
 note: the kh_dmard drain (DR2-1 to DR2-7), the fence that holds the tag of a cancelled Write (TR-1 to TR-5), and the
 timing changes of kh_buf and kh_regs (TM-1 to TM-5). The case T-1 was found by a top-level test, and its fix added
-a wake source to the clock gating rule. Each row gives the failing case, its severity, the fix now in
+a wake source to the clock gating rule. Three more changes were reviewed from their notes and their RTL: the bound
+on firmware beat access and the owner check of slot frees in kh_buf (no fault found, and the bound recomputed at 24
+cycles for writes and 28 for reads against the stated 32), the order of error events ahead of the last done event
+(ER-1), and a store that parked media and walk jobs by tag in kh_cmdctx (PJ-1 and PJ-2). That store was not taken,
+because it served parked commands in tag order and so lost the urgent class of ``top_arb_wrr``, but PJ-1 also held
+for the design without it. Each row gives the failing case, its severity, the fix now in
 the design, and the test or run that covers it. A test that fails today is listed in doc/known_issues.rst, and the
 row then stands on its unit test alone.
 
@@ -306,3 +311,27 @@ row then stands on its unit test alone.
      - kh_cmdctx raises ``media_cancel_o`` while a cancelled command waits for its media phase, and the top level
        wakes kh_media with it. kh_nvme asserts that every kh_media context sees its cancel within 16 cycles.
      - ``cmdctx`` (abort of a held command), ``top_cover_sgl``, ``top_cover_sgl_reserved``
+   * - PJ-1
+     - The back end holds its request channel until kh_media's issue queue is full, a Flush or Write Zeroes job
+       waits at kh_cmdctx's media job output for room in that queue, and CC.EN falls. In a drain kh_media offers no
+       new request, so the queue never empties, the job stays offered, kh_cmdctx stays busy and the drain never
+       ends.
+     - hang
+     - kh_media takes no job in a drain, and kh_cmdctx leaves a queued media job to the clear. With Writes also
+       queued behind kh_media's request path, the drain still hangs in kh_buf, kh_pi and kh_dmard (listed in
+       doc/known_issues.rst).
+     - ``top_disable_parked_flush_reads``, ``top_flr_parked_flush_reads``; ``top_disable_parked_flush`` and
+       ``top_flr_parked_flush`` fail
+   * - PJ-2
+     - In the parking store, a Flush at the output blocks parked jobs of the other kind, a parked cancelled command
+       keeps kh_media's clock on, and the room signal crosses into a 512-way arbiter in one cycle.
+     - low
+     - None: the store was not taken.
+     - none
+   * - ER-1
+     - A failed chunk now holds kh_buf port 1 and the read side of kh_pi until kh_cmdctx takes its error event. That
+       intake waits only on firmware's XFER_EVT queue, so read data of every command stops while firmware leaves
+       that queue full after an admin transfer.
+     - low
+     - None needed for correctness. The wait is stated in the unit documents of kh_buf and kh_pi.
+     - ``ptrwalk``, ``pi``, ``buf``

@@ -308,7 +308,8 @@ ERR_STATUS.
 Port 1 reads nothing of a chunk that failed its check until its event has
 been taken on ``evt_o``, because the host done that kh_dmawr sends for the
 command needs that chunk's data, so kh_cmdctx takes the error first. An
-assertion checks this. The failed check of a firmware chunk on port 0 and a
+assertion checks this. Note that read data of every command then waits on
+port 1 for as long as kh_cmdctx's event intake waits. The failed check of a firmware chunk on port 0 and a
 refused operation from kh_media have no such order, because the done events
 that they must precede come from kh_dmard and kh_media without waiting for
 kh_buf (see doc/known_issues.rst).

@@ -157,6 +157,8 @@ read side the final beat is needed for the last write burst of the chunk in
 kh_dmawr, and on the write side it makes port 0 of kh_buf free the slot
 instead of handing it to kh_media, so kh_cmdctx takes the PI error before the
 command's last done event. An assertion in ``kh_pi_out`` checks the hold.
+Note that the side's other chunks wait behind the held beat for as long as
+kh_cmdctx's event intake waits.
 
 Reset and clear
 ---------------
