@@ -72,7 +72,8 @@ synth:
 
 # Place and route one top (KH_BUILD=small for the layout size)
 pnr:
-	BUILD_DIR=$(BUILD_DIR) KH_BUILD=$(KH_BUILD) NUM_CORES=$(NUM_CORES) bash syn/pnr.sh $(PNR_TOP)
+	BUILD_DIR=$(BUILD_DIR) KH_BUILD=$(KH_BUILD) NUM_CORES=$(NUM_CORES) PNR_FROM_SYNTH=$(PNR_FROM_SYNTH) \
+	  bash syn/pnr.sh $(PNR_TOP)
 
 # Run the netlist of make synth from unknown state through reset, and one top-level test on it
 gates:

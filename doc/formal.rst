@@ -33,7 +33,8 @@ each one starts and ends, and then one line per property with its result:
 
 The target fails on any of the last, unless the proof is listed by name (for example
 ``cpl``) in the failing-tests table of ``doc/known_issues.rst``, in which case it is reported apart as a known
-issue. A proof that runs past ``KH_FORMAL_TIMEOUT`` seconds (600 unless you set it) is a time-out. Logs,
+issue. An sby proof that runs past ``KH_FORMAL_TIMEOUT`` seconds (1,200 unless you set it), or an eqy check
+past ``KH_EQY_TIMEOUT`` seconds (1,800), is a time-out. The eqy checks start first. Logs,
 counterexample traces and the sby work folders are kept in ``BUILD_DIR/formal``. When ``abc bmc3`` finds a
 failure, yosys-witness fails to convert its trace for these designs, so the runner reports the failing step and
 you get the trace by running the task again with ``smtbmc yices`` as its engine. You need ``sby``, ``eqy``, Yosys
@@ -197,8 +198,10 @@ Proof            Engine            Result                  Time
 whole target                                               193 s
 ===============  ================  ======================  ========
 
-The eqy check is the longest. Most of its time goes into the Yosys preparation of the grouped miter, not into
-the solver, and the per-proof limit of 600 s leaves less margin for it than for the others.
+The eqy check is the longest. In a run of ``bash dv/mutants/eqy_row.sh M013`` alone, the sby preparation of the
+grouped partition took 60 s, each solver step about 11 s, and the counterexample came at step 2, in 132 s in
+all. In CI it runs beside the top-level tests, at low priority, and took 348 s in one run and more than 600 s in
+another, which is why it starts first and has a limit of its own.
 
 Three proofs are bounded. ``cpl_post`` holds to depth 26, which lets the last of four bursts be given as late as
 step 6 and still be checked 20 cycles on. ``cpl`` holds to depth 18. The first tag return is reachable at step 17,

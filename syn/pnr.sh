@@ -40,6 +40,28 @@ mkdir -p "$work"
 cp -r "$root/rtl" "$work/rtl"
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
   DESIGN_TOP="$top" KH_BUILD="$build" KH_RTL_DIR="$work/rtl" WORK_HOME="$work")
+source_line="RTL through the flow's own synthesis"
+
+# Start from the stitched netlist of make synth when asked, because a flat
+# synthesis of kh_nvme in the flow's Yosys step does not finish in hours
+if [ "${PNR_FROM_SYNTH:-0}" != 0 ]; then
+  [ "$top" = kh_nvme ] || fail "PNR_FROM_SYNTH takes the stitched netlist of kh_nvme only"
+  stitched="$out_root/kh_nvme_$build"
+  [ -f "$stitched/glue.v" ] || fail "no stitched netlist $stitched/glue.v, run make synth KH_BUILD=$build first"
+  [ -f "$stitched/summary.txt" ] || fail "no summary of the stitched netlist in $stitched"
+  netlists=("$stitched/glue.v")
+  for unit in kh_regs kh_buf kh_dmard kh_cmdctx kh_ptrwalk kh_media kh_cpl kh_sqarb kh_irq kh_dmawr kh_pi kh_pm; do
+    file="$out_root/${unit}_$build/results/asap7/${unit}_$build/base/1_2_yosys.v"
+    [ -f "$file" ] || fail "no netlist of $unit at $file"
+    netlists+=("$file")
+  done
+  mkdir -p "$work/netlist"
+  cat "${netlists[@]}" >"$work/netlist/kh_nvme_stitched.v"
+  digest=$(sed -n 's/^rtl digest *//p' "$stitched/summary.txt")
+  source_line="stitched netlist of make synth, RTL digest $digest"
+  echo "pnr: starting from the $source_line"
+  flow+=(SYNTH_NETLIST_FILES="$work/netlist/kh_nvme_stitched.v")
+fi
 
 # Run the flow to the final database
 echo "pnr: $top, $build build, in $work"
@@ -96,6 +118,7 @@ KH_WC_LIBS="$(libs WC)" KH_BC_LIBS="$(libs BC)" KH_RESULTS="$results" KH_OUT="$w
 {
   echo "top            $top"
   echo "build          $build"
+  echo "netlist        $source_line"
   echo "$figures"
   echo "router drc     $drc_count"
   cat "$work/slack.txt"

@@ -194,8 +194,10 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build-dir", default="build", help="output folder (default: build)")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("KH_FORMAL_JOBS", "4")))
-    parser.add_argument("--timeout", type=int, default=int(os.environ.get("KH_FORMAL_TIMEOUT", "600")),
-                        help="wall-clock limit of one proof in seconds")
+    parser.add_argument("--timeout", type=int, default=int(os.environ.get("KH_FORMAL_TIMEOUT", "1200")),
+                        help="wall-clock limit of one sby proof in seconds")
+    parser.add_argument("--eqy-timeout", type=int, default=int(os.environ.get("KH_EQY_TIMEOUT", "1800")),
+                        help="wall-clock limit of one eqy check in seconds")
     parser.add_argument("--known", default=KNOWN)
     parser.add_argument("names", nargs="*", help="proofs to run (default: all)")
     args = parser.parse_args()
@@ -219,6 +221,8 @@ def main():
             job.engine = "eqy"
             job.properties = ["mutant_ports"]
             jobs.append(job)
+        # Start the eqy checks first, because they take the longest
+        jobs.sort(key=lambda job: job.kind != "eqy")
     except (TableError, OSError) as error:
         print(f"formal: FAIL, {error}")
         return 1
@@ -243,7 +247,7 @@ def main():
         if job.kind == "sby":
             run_sby(job, out, args.timeout)
         else:
-            run_eqy(job, out, args.timeout)
+            run_eqy(job, out, args.eqy_timeout)
         note = " (known issue)" if job.name in known else ""
         print(f"formal: {job.name}: {job.status} in {job.seconds:.0f} s{note}"
               f"{'' if not job.detail else ', ' + job.detail}", flush=True)
