@@ -321,7 +321,8 @@ module kh_media
   // --------------------------------------------------------------------------
 
   // A fill whose job has not arrived yet goes to the back of the queue, so
-  // fills of other commands pass it.
+  // fills of other commands pass it. In a drain every fill is freed at once,
+  // because no job is taken and no new request is sent then.
   fill_t fill_head;
   logic fill_head_valid;
   logic fill_pop;
@@ -330,6 +331,7 @@ module kh_media
   logic [CtxW-1:0] fill_ctx;
   logic fill_hit;
   logic fill_cxl;
+  logic fill_free;
   logic fill_issue;
   logic issue_gnt_fill;
   logic fill_fifo_push;
@@ -340,14 +342,15 @@ module kh_media
   assign fill_hit = map_valid_q[fill_head.tag] &&
       ((kind_q[fill_ctx] == KindWrite) || (kind_q[fill_ctx] == KindDsm));
   assign fill_cxl = cancel_i[fill_head.tag] || (fill_hit && cxl_q[fill_ctx]);
-  assign fill_issue = fill_head_valid && fill_hit && !fill_cxl;
-  assign op_want[SrcFill] = fill_head_valid && fill_cxl;
+  assign fill_free = fill_cxl || drain;
+  assign fill_issue = fill_head_valid && fill_hit && !fill_free;
+  assign op_want[SrcFill] = fill_head_valid && fill_free;
   assign op_code[SrcFill] = SlotFree;
   assign op_slot[SrcFill] = fill_head.slot;
   assign op_tag[SrcFill] = fill_head.tag;
   assign op_ctx[SrcFill] = fill_ctx;
   assign op_entry[SrcFill] = '0;
-  assign fill_rotate = fill_head_valid && !fill_hit && !fill_cxl && (fill_count > 3'd1) &&
+  assign fill_rotate = fill_head_valid && !fill_hit && !fill_free && (fill_count > 3'd1) &&
       fill_in_ready;
   assign fill_pop = (fill_issue && issue_gnt_fill) || op_gnt[SrcFill] || fill_rotate;
   assign fill_fifo_push = fill_rotate || (fill_valid_i && fill_in_ready);
@@ -451,9 +454,9 @@ module kh_media
   // Request stream
   // --------------------------------------------------------------------------
 
-  // A request is dropped before its first beat if its command was cancelled.
-  // Once the first beat is offered it is sent, because a stream beat cannot
-  // be withdrawn.
+  // A request is dropped before its first beat if its command was cancelled
+  // or a drain has begun. Once the first beat is offered it is sent, because a
+  // stream beat cannot be withdrawn.
   logic beat1_q;
   logic offered_q;
   logic req_drop;
@@ -461,7 +464,7 @@ module kh_media
   logic drop_done;
 
   assign req_drop = built_valid && !beat1_q && !offered_q &&
-      (cxl_q[built_ctx] || cancel_i[built_req.tag[TagW-1:0]]);
+      (drain || cxl_q[built_ctx] || cancel_i[built_req.tag[TagW-1:0]]);
   assign op_want[SrcDrop] = req_drop && built_has_slot;
   assign op_code[SrcDrop] = SlotFree;
   assign op_slot[SrcDrop] = built_req.slot[SlotW-1:0];
@@ -470,7 +473,7 @@ module kh_media
   assign op_entry[SrcDrop] = built_req.chunk[WinW-1:0];
   assign drop_done = req_drop && (!built_has_slot || op_gnt[SrcDrop]);
 
-  assign mreq_tvalid_o = built_valid && !req_drop && (beat1_q || offered_q || !drain);
+  assign mreq_tvalid_o = built_valid && !req_drop;
   assign mreq_tdata_o = beat1_q ? built_req[2*MediaW-1:MediaW] : built_req[MediaW-1:0];
   assign mreq_tlast_o = beat1_q;
   assign req_sent = mreq_tvalid_o && mreq_tready_i && !beat1_q;
@@ -751,16 +754,16 @@ module kh_media
       .stray_other_i(fill_head_valid && !fill_hit && fill_cxl && op_gnt[SrcFill])
   );
 
-  // Work that moves on without new input keeps the clock on. During a drain
-  // only issued requests and queued slot operations count.
+  // Work that moves on without new input keeps the clock on. In a drain the
+  // fill and issue queues empty by themselves, and a request whose first beat
+  // was offered is still sent, so the drain waits for both.
   logic busy_q;
   logic work;
 
   assign work = (outstanding_q != '0) || ops_busy || evt_valid_o || (|evt_cand) ||
       rd_chunk_valid_o || sts_head_valid || (|scrub_cand) ||
-      ctx_busy || rb_rsp_o.rvalid ||
-      (!drain && (issue_head_valid || issue_busy || (|alloc_req) || dlv_any ||
-                  fill_head_valid));
+      ctx_busy || rb_rsp_o.rvalid || issue_head_valid || issue_busy || fill_head_valid ||
+      (|alloc_req) || (!drain && dlv_any);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
