@@ -169,8 +169,18 @@ command or more fills than its command has chunks.
 
 During a drain (``pm_ctl_i.drain``) no job is taken, no allocation is made
 and no new request is offered. A job that kh_cmdctx offers then is dropped by
-the clear. Statuses, slot operations and events go on, and ``busy_o`` then
-only counts requests that were sent and work that is already queued.
+the clear. A request whose first beat was offered before the drain is still
+sent, and the drain waits for it and for its status. Every other request is
+handled as if its command were cancelled. A built request is dropped before
+its first beat and its slot freed, and a fill is freed when it reaches the
+head of the fill queue, whether its job was taken or not. The fill and issue
+queues therefore keep emptying, and kh_buf port 0 can pass on the Write data
+that is still arriving from the host. A command that is not cancelled and
+lost a request this way sends no ``EvMediaDone``, and is left to the clear. A
+cancelled command still sends its done event once its sent requests have
+their status. Statuses, slot operations and events go on, and ``busy_o``
+counts everything but ready chunks that wait for delivery to a walker. A
+fill freed in a drain is not counted in STRAY unless its tag is cancelled.
 
 Firmware window
 ---------------
@@ -207,7 +217,7 @@ Limits
   is freed only because the tag is still cancelled. The fence in kh_cmdctx
   guarantees this, so kh_media itself does not tell the uses of a tag apart.
 * The fill queue passes a fill whose job has not arrived, but if four such
-  fills fill the queue, the fills behind them wait.
+  fills fill the queue outside a drain, the fills behind them wait.
 * The cancel bit of a context is sampled four contexts per cycle, so a
   context sees a new cancel within 8 cycles. The request stream checks
   ``cancel_i`` directly before offering a request.
@@ -247,6 +257,14 @@ random                         mixed commands with backpressure on every
 drain                          no request offered during a drain, busy low
                                once every sent request has its status, then
                                clear and new traffic
+drain with fills held          request stream held until the issue and fill
+                               queues are full and a Write's fills wait, then
+                               a drain with a Write cancelled in the issue
+                               queue and fills of a Write whose job never
+                               came: every fill taken, at most the offered
+                               request sent, every write and MEDIA read slot
+                               freed, the cancelled Write's done event, STRAY
+                               unchanged, busy low, then clear and traffic
 reset and clear                reset and clear in mid-traffic, a window read
                                in the first cycle after reset, traffic again
                                afterwards, busy low at the end

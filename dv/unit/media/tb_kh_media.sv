@@ -956,6 +956,83 @@ module tb_kh_media;
     $display("[%0d] drain and clear: ok", cycle);
   endtask
 
+  // Drain with the request stream held: the issue queue is full of slot
+  // answers and fills, the fill queue is full, more fills wait, a cancelled
+  // Write sits in the issue queue and a Write sends fills without its job.
+  // Every fill must still be taken and freed, and busy must fall.
+  task automatic test_drain_fills();
+    int n;
+    int reqs_before;
+    int fills_total;
+    logic [31:0] stray_before;
+    logic [31:0] stray_after;
+    lat_min = 100;
+    lat_max = 300;
+    mreq_pct = 0;
+    send_job(85, OpcWrite, 8 * 3 - 1, 1'b0, 0);
+    for (int k = 0; k < 3; k++) send_fill(85, k);
+    send_job(86, OpcRead, 8 * 10 - 1, 1'b0, 0);
+    send_job(87, OpcWrite, 8 * 12 - 1, 1'b0, 0);
+    fork
+      for (int k = 0; k < 12; k++) send_fill(87, k);
+    join_none
+    repeat (400) @(posedge clk_i);
+    if (dut.fill_count != 3'd4 || cmds[87].fills_sent == 12)
+      $fatal(1, "fill queue holds %0d with %0d of 12 fills taken, so the case was not reached",
+             dut.fill_count, cmds[87].fills_sent);
+    rb_read(12'h010, stray_before);
+
+    // Fills of a Write whose job never arrives
+    cmds[88].chunks = 6;
+    fork
+      for (int k = 0; k < 6; k++) send_fill(88, k);
+    join_none
+
+    @(negedge clk_i);
+    cancel[85] = 1'b1;
+    cmds[85].cancelled = 1'b1;
+    pm_ctl.drain = 1'b1;
+    reqs_before = reqs_seen;
+    repeat (20) @(posedge clk_i);
+    mreq_pct = 100;
+    n = 0;
+    fills_total = 0;
+    while (busy || pending.size() != 0 || fills_total != 3 + 12 + 6) begin
+      @(posedge clk_i);
+      n++;
+      fills_total = cmds[85].fills_sent + cmds[87].fills_sent + cmds[88].fills_sent;
+      if (n > 5000)
+        $fatal(1, "drain with fills held: %0d of 21 fills taken, busy_o %0d, %0d statuses due",
+               fills_total, busy, pending.size());
+    end
+    $display("[%0d] drain with fills held ended %0d cycles after it began", cycle, n + 20);
+    if (reqs_seen - reqs_before > 1)
+      $fatal(1, "%0d requests sent in a drain, only the offered one may go", reqs_seen - reqs_before);
+    if (dut.outstanding_q != 0) $fatal(1, "busy_o fell with requests outstanding");
+    if (wr_count != 0) $fatal(1, "%0d write slots left after the drain", wr_count);
+    for (int s = 0; s < Slots; s++) begin
+      if (pool[s] == PRdMedia) $fatal(1, "read slot %0d left in MEDIA after the drain", s);
+    end
+    if (!cmds[85].done_seen) $fatal(1, "no done event for the cancelled Write in the drain");
+    rb_read(12'h010, stray_after);
+    if (stray_after != stray_before)
+      $fatal(1, "STRAY moved from %08h to %08h in a drain", stray_before, stray_after);
+
+    @(negedge clk_i);
+    clr_i = 1'b1;
+    cancel = '0;
+    model_reset();
+    @(negedge clk_i);
+    clr_i = 1'b0;
+    pm_ctl.drain = 1'b0;
+    lat_min = 20;
+    lat_max = 200;
+    run_write(89, 8 * 4 - 1, 1'b0);
+    run_read(90, 8 * 4 - 1, 1'b0, 1, 1'b1);
+    check_quiet("drain with fills held");
+    $display("[%0d] drain with fills held and a cancelled Write queued: ok", cycle);
+  endtask
+
   // Random mix with backpressure everywhere
   int rnd_next_tag;
 
@@ -1112,6 +1189,7 @@ module tb_kh_media;
     test_errors();
     test_cancel_backpressure();
     test_drain();
+    test_drain_fills();
     if ($test$plusargs("rate")) begin
       test_rate("sequential 128 KiB QD 32", 32, 255, 90);
       test_rate("random 4 KiB QD 128", 128, 7, 85);
