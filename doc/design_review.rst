@@ -2,20 +2,21 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had no part in it and who had only the requirements and
-the plan. They worked concrete cases through it (operations meeting on the same state, full queues, errors and resets
-in mid-operation) and recomputed its budgets. A second review of the plan added the cases R2-1 to R2-5. The cases
-L-1 and L-2 were found later by reasoning, and their fix changed the kh_dmard drain. Three later changes were
+the plan. They worked concrete cases through it (operations meeting on the same state, full queues, errors and
+resets in mid-operation) and recomputed its budgets. A second review of the plan added the cases R2-1 to R2-5. The
+cases L-1 and L-2 were found later by reasoning, and their fix changed the kh_dmard drain. Three later changes were
 reviewed from their design notes in the same way, by a reviewer who had only the requirements, the plan and the
 note: the kh_dmard drain (DR2-1 to DR2-7), the fence that holds the tag of a cancelled Write (TR-1 to TR-5), and the
-timing changes of kh_buf and kh_regs (TM-1 to TM-5). The case T-1 was found by a top-level test, and its fix added
-a wake source to the clock gating rule. Three more changes were reviewed from their notes and their RTL: the bound
-on firmware beat access and the owner check of slot frees in kh_buf (no fault found, and the bound recomputed at 24
+timing changes of kh_buf and kh_regs (TM-1 to TM-5). The case T-1 was found by a top-level test, and its fix added a
+wake source to the clock gating rule. Three more changes were reviewed from their notes and their RTL: the bound on
+firmware beat access and the owner check of slot frees in kh_buf (no fault found, and the bound recomputed at 24
 cycles for writes and 28 for reads against the stated 32), the order of error events ahead of the last done event
 (ER-1), and a store that parked media and walk jobs by tag in kh_cmdctx (PJ-1 and PJ-2). That store was not taken,
 because it served parked commands in tag order and so lost the urgent class of ``top_arb_wrr``, but PJ-1 also held
-for the design without it. Each row gives the failing case, its severity, the fix now in
-the design, and the test or run that covers it. A test that fails today is listed in doc/known_issues.rst, and the
-row then stands on its unit test alone.
+for the design without it. The case DR3-1 was found by top-level tests and worked through from its note and the RTL,
+without an independent reviewer, and its fix changed what kh_media does in a drain. Each row gives the failing case,
+its severity, the fix now in the design, and the test or run that covers it. A test that fails today is listed in
+doc/known_issues.rst, and the row then stands on its unit test alone.
 
 .. list-table::
    :header-rows: 1
@@ -317,11 +318,23 @@ row then stands on its unit test alone.
        new request, so the queue never empties, the job stays offered, kh_cmdctx stays busy and the drain never
        ends.
      - hang
-     - kh_media takes no job in a drain, and kh_cmdctx leaves a queued media job to the clear. With Writes also
-       queued behind kh_media's request path, the drain still hangs in kh_buf, kh_pi and kh_dmard (listed in
-       doc/known_issues.rst).
-     - ``top_disable_parked_flush_reads``, ``top_flr_parked_flush_reads``; ``top_disable_parked_flush`` and
-       ``top_flr_parked_flush`` fail
+     - kh_media takes no job in a drain, and kh_cmdctx leaves a queued media job to the clear. The hang that
+       remained with Writes queued behind kh_media's request path is DR3-1.
+     - ``top_disable_parked_flush_reads``, ``top_flr_parked_flush_reads``
+   * - DR3-1
+     - The back end holds its request ready low until kh_media's issue queue is full of slot answers and Write
+       fills, and CC.EN falls (or an FLR arrives). In the drain kh_media offers no request that was not offered
+       before, so the issue queue and then the 4-entry fill queue stay full, kh_buf port 0 keeps its next fill
+       offered, and the Write data behind it holds kh_pi and kh_dmard busy. The drain never ends. Fills of a Write
+       whose media job was never taken rotate in the fill queue and block it the same way, and a request whose
+       first beat was offered was not counted as work, so a clear could withdraw it.
+     - hang
+     - In a drain kh_media drops every built request that has not offered its first beat and frees its slot, as
+       for a cancelled command, and frees every fill at the head of its fill queue. Its busy now counts the fill
+       and issue queues and the offered request in a drain. A command that lost a request this way sends no done
+       event and is left to the clear.
+     - ``media`` (drain with fills held), ``top_disable_parked_flush``, ``top_flr_parked_flush`` and their
+       ``_reads`` forms, both builds
    * - PJ-2
      - In the parking store, a Flush at the output blocks parked jobs of the other kind, a parked cancelled command
        keeps kh_media's clock on, and the room signal crosses into a 512-way arbiter in one cycle.

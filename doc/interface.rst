@@ -180,7 +180,9 @@ Firmware accepts, which sets CSTS.RDY and starts fetching from the admin SQ, or 
 When CC.EN goes from 1 to 0, the block drains. It stops fetching and every issue point, lets every issued host burst
 and media request finish, discards completions that have not yet been posted, raises a reset event to firmware and
 waits for its acknowledge. It then clears the I/O queues, tags, buffer slots and the admin mailbox, and CSTS.RDY
-falls. AQA, ASQ, ACQ, the MSI-X table and the firmware settings are kept.
+falls. AQA, ASQ, ACQ, the MSI-X table and the firmware settings are kept. A media request whose first beat was
+offered before the drain is still sent, and the drain waits until the back end takes it and returns its status. No
+other media request is offered from the start of the drain until the clear.
 
 When the host writes a nonzero CC.SHN, CSTS.SHST becomes 01b and firmware is told. Firmware writes the shutdown
 complete bit in its window when it has finished, and CSTS.SHST becomes 10b.

@@ -21,21 +21,6 @@ top_cmd_rate                     4 KiB Writes complete one command per 131.2 hos
                                  one command per 46.0 cycles.
 top_cmd_rate_lean                4 KiB Writes at one command per 133.2 cycles, for the same
                                  reason.
-top_disable_parked_flush         A hang. CSTS.RDY does not fall within the test's 100 µs
-                                 bound after CC.EN is cleared. The drain stays in its wait
-                                 state with kh_dmard, kh_buf and kh_pi busy (UNIT_BUSY
-                                 068h) and kh_cmdctx and kh_media idle. By a reading of the
-                                 RTL, kh_media sends no request in a drain whose first beat
-                                 was not offered before, so its issue queue and then its
-                                 fill queue stay full, kh_buf port 0 keeps its next fill
-                                 offered, and the Write data behind it stays in kh_pi and
-                                 kh_dmard. With Reads alone
-                                 (``top_disable_parked_flush_reads``) the drain ends.
-top_disable_parked_flush_lean    Fails the same way.
-top_flr_parked_flush             A hang. ``flr_done_o`` does not rise within 100 µs of the
-                                 FLR request, with the same units busy, for the same
-                                 reason.
-top_flr_parked_flush_lean        Fails the same way.
 top_tag_fill_mixed               Fetching stops well below the 504 I/O tags with the host
                                  AW channel held off, and with the back end at 120 us (see
                                  the tag use weakness below).
@@ -129,12 +114,6 @@ Weaknesses found by reasoning or by probes
 
    * - Unit
      - Weakness
-   * - Drain with Write fills held
-     - In a CC.EN or FLR drain kh_media takes a fill from kh_buf only into its issue queue, which no longer empties
-       once no new request is offered. If the back end held its request ready long enough for that queue and the
-       4-entry fill queue to fill up, kh_buf keeps a fill offered and stays busy with the Write data behind it,
-       and the drain never ends (``top_disable_parked_flush`` and ``top_flr_parked_flush``). The hold of a Flush
-       or Write Zeroes job at the kh_cmdctx output no longer adds to this, because that job is left to the clear.
    * - Tag use under mixed traffic
      - With 4 KiB Reads and Writes mixed on eight SQs, the block stops taking new entries at 160 commands in flight
        with the host's AW channel held off, and again at 160 with the back end at 120 µs, far below the 504 I/O

@@ -386,7 +386,10 @@ clear only if its sender offered it in the cycle before. The park register
 takes and releases nothing in a drain. An I/O entry that reaches S3 during the drain is completed with Command
 Aborted due to SQ Deletion, which kh_cpl discards. It does not wait for room in
 the walk and media job queues, which may stay full until the clear. Commands already
-dispatched finish, and their phases still report done. Because kh_ptrwalk
+dispatched finish what was issued, and a phase that completes still reports
+done. kh_media drops the media requests that it had not offered when the drain
+began, so the media phase of such a command never reports done, and the clear
+ends the command. Because kh_ptrwalk
 starts no walker and kh_media takes no job during a drain, a walk job or a
 media job still queued here stays offered until the clear. In a drain
 ``busy_o`` therefore counts only work that moves on by itself (the pipeline,
