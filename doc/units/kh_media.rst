@@ -265,6 +265,10 @@ drain with fills held          request stream held until the issue and fill
                                request sent, every write and MEDIA read slot
                                freed, the cancelled Write's done event, STRAY
                                unchanged, busy low, then clear and traffic
+drain with a request offered   a Write's first request offered and held by
+                               the back end across the drain: busy high
+                               until it is sent and has its status, then
+                               clear and traffic
 reset and clear                reset and clear in mid-traffic, a window read
                                in the first cycle after reset, traffic again
                                afterwards, busy low at the end

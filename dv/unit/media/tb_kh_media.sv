@@ -966,8 +966,8 @@ module tb_kh_media;
     int fills_total;
     logic [31:0] stray_before;
     logic [31:0] stray_after;
-    lat_min = 100;
-    lat_max = 300;
+    lat_min  = 100;
+    lat_max  = 300;
     mreq_pct = 0;
     send_job(85, OpcWrite, 8 * 3 - 1, 1'b0, 0);
     for (int k = 0; k < 3; k++) send_fill(85, k);
@@ -978,8 +978,12 @@ module tb_kh_media;
     join_none
     repeat (400) @(posedge clk_i);
     if (dut.fill_count != 3'd4 || cmds[87].fills_sent == 12)
-      $fatal(1, "fill queue holds %0d with %0d of 12 fills taken, so the case was not reached",
-             dut.fill_count, cmds[87].fills_sent);
+      $fatal(
+          1,
+          "fill queue holds %0d with %0d of 12 fills taken, so the case was not reached",
+          dut.fill_count,
+          cmds[87].fills_sent
+      );
     rb_read(12'h010, stray_before);
 
     // Fills of a Write whose job never arrives
@@ -993,7 +997,8 @@ module tb_kh_media;
     cmds[85].cancelled = 1'b1;
     pm_ctl.drain = 1'b1;
     reqs_before = reqs_seen;
-    repeat (20) @(posedge clk_i);
+    repeat (300) @(posedge clk_i);
+    if (!mreq_tvalid || mreq_tlast) $fatal(1, "the request offered before the drain was withdrawn");
     mreq_pct = 100;
     n = 0;
     fills_total = 0;
@@ -1002,12 +1007,19 @@ module tb_kh_media;
       n++;
       fills_total = cmds[85].fills_sent + cmds[87].fills_sent + cmds[88].fills_sent;
       if (n > 5000)
-        $fatal(1, "drain with fills held: %0d of 21 fills taken, busy_o %0d, %0d statuses due",
-               fills_total, busy, pending.size());
+        $fatal(
+            1,
+            "drain with fills held: %0d of 21 fills taken, busy_o %0d, %0d statuses due",
+            fills_total,
+            busy,
+            pending.size()
+        );
     end
-    $display("[%0d] drain with fills held ended %0d cycles after it began", cycle, n + 20);
+    $display("[%0d] drain with fills held ended %0d cycles after it began", cycle, n + 300);
     if (reqs_seen - reqs_before > 1)
-      $fatal(1, "%0d requests sent in a drain, only the offered one may go", reqs_seen - reqs_before);
+      $fatal(
+          1, "%0d requests sent in a drain, only the offered one may go", reqs_seen - reqs_before
+      );
     if (dut.outstanding_q != 0) $fatal(1, "busy_o fell with requests outstanding");
     if (wr_count != 0) $fatal(1, "%0d write slots left after the drain", wr_count);
     for (int s = 0; s < Slots; s++) begin
@@ -1019,7 +1031,7 @@ module tb_kh_media;
       $fatal(1, "STRAY moved from %08h to %08h in a drain", stray_before, stray_after);
 
     @(negedge clk_i);
-    clr_i = 1'b1;
+    clr_i  = 1'b1;
     cancel = '0;
     model_reset();
     @(negedge clk_i);
@@ -1031,6 +1043,52 @@ module tb_kh_media;
     run_read(90, 8 * 4 - 1, 1'b0, 1, 1'b1);
     check_quiet("drain with fills held");
     $display("[%0d] drain with fills held and a cancelled Write queued: ok", cycle);
+  endtask
+
+  // A request offered before a drain and held by the back end is the only
+  // work left, and busy must stay high until it is sent and has its status
+  task automatic test_drain_offered();
+    int n;
+    mreq_pct = 0;
+    send_job(91, OpcWrite, 8 * 2 - 1, 1'b0, 0);
+    for (int k = 0; k < 2; k++) send_fill(91, k);
+    repeat (100) @(posedge clk_i);
+    if (!mreq_tvalid) $fatal(1, "no request offered before the drain");
+    @(negedge clk_i);
+    pm_ctl.drain = 1'b1;
+    repeat (300) @(posedge clk_i);
+    if (!mreq_tvalid || mreq_tlast || !busy)
+      $fatal(
+          1,
+          "offered request in a drain: tvalid %0d, tlast %0d, busy_o %0d",
+          mreq_tvalid,
+          mreq_tlast,
+          busy
+      );
+    mreq_pct = 100;
+    n = 0;
+    while (busy || pending.size() != 0) begin
+      @(posedge clk_i);
+      n++;
+      if (n > 5000) $fatal(1, "busy_o stays high after the offered request was released");
+    end
+    if (cmds[91].req_seen != 1 || cmds[91].sts_seen != 1)
+      $fatal(
+          1,
+          "%0d requests and %0d statuses in the drain, expected 1 each",
+          cmds[91].req_seen,
+          cmds[91].sts_seen
+      );
+    if (wr_count != 0) $fatal(1, "%0d write slots left after the drain", wr_count);
+    @(negedge clk_i);
+    clr_i = 1'b1;
+    model_reset();
+    @(negedge clk_i);
+    clr_i = 1'b0;
+    pm_ctl.drain = 1'b0;
+    send_job(92, OpcFlush, 0, 1'b0, 0);
+    check_quiet("drain with a request offered");
+    $display("[%0d] drain waits for the request offered before it: ok", cycle);
   endtask
 
   // Random mix with backpressure everywhere
@@ -1190,6 +1248,7 @@ module tb_kh_media;
     test_cancel_backpressure();
     test_drain();
     test_drain_fills();
+    test_drain_offered();
     if ($test$plusargs("rate")) begin
       test_rate("sequential 128 KiB QD 32", 32, 255, 90);
       test_rate("random 4 KiB QD 128", 128, 7, 85);
