@@ -333,8 +333,8 @@ doc/known_issues.rst, and the row then stands on its unit test alone.
        for a cancelled command, and frees every fill at the head of its fill queue. Its busy now counts the fill
        and issue queues and the offered request in a drain. A command that lost a request this way sends no done
        event and is left to the clear.
-     - ``media`` (drain with fills held), ``top_disable_parked_flush``, ``top_flr_parked_flush`` and their
-       ``_reads`` forms, both builds
+     - ``media`` (drain with fills held, drain with a request offered), ``top_disable_parked_flush``,
+       ``top_flr_parked_flush`` and their ``_reads`` forms, both builds
    * - PJ-2
      - In the parking store, a Flush at the output blocks parked jobs of the other kind, a parked cancelled command
        keeps kh_media's clock on, and the room signal crosses into a 512-way arbiter in one cycle.
