@@ -173,9 +173,11 @@ the clear. A request whose first beat was offered before the drain is still
 sent, and the drain waits for it and for its status. Every other request is
 handled as if its command were cancelled. A built request is dropped before
 its first beat and its slot freed, and a fill is freed when it reaches the
-head of the fill queue, whether its job was taken or not. The fill and issue
-queues therefore keep emptying, and kh_buf port 0 can pass on the Write data
-that is still arriving from the host. A command that is not cancelled and
+head of the fill queue, whether its job was taken or not. The fill queue
+therefore keeps emptying, and kh_buf port 0 can pass on the Write data that
+is still arriving from the host. The issue queue empties once the offered
+request, if there is one, has gone, because the requests built behind it
+wait for it. A command that is not cancelled and
 lost a request this way sends no ``EvMediaDone``, and is left to the clear. A
 cancelled command still sends its done event once its sent requests have
 their status. Statuses, slot operations and events go on, and ``busy_o``
