@@ -35,7 +35,9 @@ firmware responder   ``dv/top/bench/firmware.*``         APB4 master that acknow
                                                          by the kh_regs queue operations, Identify through a
                                                          firmware slot and a host transfer, Set Features, Abort,
                                                          Asynchronous Event Requests held until a doorbell event),
-                                                         completes by tag and pops halt events
+                                                         completes by tag and pops halt events; a PSLVERR on an
+                                                         event read while PM_STATUS shows a drain is repeated at the
+                                                         next poll, as the specification allows
 MSI-X sink           ``dv/top/bench/irq_check.h``        counts messages per vector and checks them against the
                                                          entries they report
 serial stand-in      ``dv/top/bench/fake_nvme.*``        a slow controller that takes one command at a time and keeps
@@ -352,12 +354,49 @@ and the runner reports it apart.
      - per-vector mask, function mask and MSI-X disable: a masked vector sets its PBA bit and sends nothing, and
        sends one message when unmasked
      - MSI-X masks, PBA
+   * - ``top_reset_storm``
+     - six resets at random points of mixed traffic on five SQs (Reads, Writes, Flush, Write Zeroes and DSM over
+       2,048 LBAs of every namespace, PI with and without PRACT and SGL in the default build), each one CC.EN to
+       0, an FLR, or a normal or abrupt shutdown followed by CC.EN to 0, then enable again (the MSI-X table and
+       admin queue programmed again after an FLR) and more traffic. Host latency, backpressure on AR, AW, W, R,
+       BAR0 and MSI-X, back-end latency, request, status and buffer readies are drawn again every round, and the
+       back end holds its request ready low for 2,000 to 20,000 cycles at random. Checks: CSTS.RDY falls or
+       ``flr_done_o`` rises within 200 µs of the request (or of the end of a hold running at it) with every host
+       burst and media request done; no AR or AW while disabled; MSI-X vector control masks set after an FLR;
+       every command completes once or is lost to the reset; after every drain and at the end, every LBA a Write
+       or Write Zeroes touched holds what a successful one wrote, or for one without success either the old or
+       the new contents, and no other LBA of the span is written; Reads of written LBAs after each reset; no
+       message from a masked vector after its mask's B, none for the CQ created with interrupts off; every
+       clock-enable request low at the end and UNIT_BUSY zero. Bus master enable and the MSI-X function mask are
+       toggled in some rounds. A drain that does not end prints PM_STATUS, UNIT_BUSY, the media window and the
+       slot states
+     - resets under traffic, data integrity
+   * - ``top_reset_storm_reads``
+     - as ``top_reset_storm``, but before each reset new Writes and DSM are held back until none is outstanding,
+       so only Reads, Flush and Write Zeroes meet the drain
+     - resets under traffic without host fills
+   * - ``top_disable_ready_reads``
+     - host W held while 4 Reads of 512 KiB run for 60,000 cycles, so Read chunks wait READY in the buffer
+       (SLOT_STATE); CC.EN to 0 with W released, CSTS.RDY falling within 200 µs with every host burst and media
+       request done, enable again, read-back and traffic with the checks of ``top_reset_storm``
+     - CC.EN drain with Read chunks waiting
+   * - ``top_abort_storm``
+     - the traffic and rates of ``top_reset_storm`` with media errors at 0.3% of requests, five rounds of 40,000
+       cycles with an Abort of a random outstanding command every 250 cycles on average (at most four admin
+       commands open) and a Delete I/O SQ of a random SQ with commands in flight about every 15,000 cycles, after
+       which the SQ is created again. Checks: Abort completes with success; a target reported aborted completes
+       with Command Abort Requested, a target reported not aborted with another status; the commands of a deleted
+       SQ complete with their own status or Command Aborted due to SQ Deletion before the delete does; entries
+       never fetched never complete; every media store belongs to an outstanding Write or Write Zeroes of its
+       LBA (also in the reset storms); every other check of ``top_reset_storm`` except the drain
+     - abort, SQ deletion, data integrity
 
 Every top-level test except ``top_sgl``, ``top_pi``, ``top_sgl_short``, ``top_sgl_walk_latency`` and the
 ``top_cover_pi`` and ``top_cover_sgl`` tests also runs in the lean build as ``top_NAME_lean``. The random
 tests ``top_random_prp``, ``top_qd512``, ``top_sgl``, ``top_pi`` and ``top_media_errors`` also run on seeds 2 and
 3 as ``top_NAME_seed2`` and ``top_NAME_seed3`` (``top_NAME_lean_seed2`` and ``top_NAME_lean_seed3`` in the lean
-build). The harness takes its seed from ``+verilator+seed``, which the runner sets from the ``seed=`` column, and
+build). ``top_reset_storm``, ``top_reset_storm_reads`` and ``top_abort_storm`` run on seeds 1 to 3 in both builds
+and stop at 1,000,000 cycles in all. The harness takes its seed from ``+verilator+seed``, which the runner sets from the ``seed=`` column, and
 prints it on its first line.
 
 Cover points

@@ -228,6 +228,7 @@ void Bench::step() {
     irq.step(cycle);
   }
   ++cycle;
+  if (on_step) on_step();
 
   if (progress_every && cycle % progress_every == 0) {
     std::printf("[%10llu] %s: %llu submitted, %llu completed, %zu outstanding, %llu media requests\n",

@@ -113,6 +113,9 @@ class Bench {
   bool have_probes = false;
   IdleBreakdown idle;
 
+  // Called at the end of every cycle, for checks of a test that must watch every cycle
+  std::function<void()> on_step;
+
   // Declared last, so that it writes the coverage file before the models go
   PlanCover cover;
 

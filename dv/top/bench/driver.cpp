@@ -929,6 +929,36 @@ void Driver::discard_all(bool keep_admin_config) {
   }
 }
 
+bool Driver::allow_status(uint16_t sqid, uint16_t cid, const Status& status) {
+  auto it = pending_.find({sqid, cid});
+  if (it == pending_.end()) return false;
+  it->second.also_allowed.push_back(status);
+  return true;
+}
+
+size_t Driver::drop_unfetched(uint16_t sqid) {
+  size_t dropped = 0;
+  for (auto it = pending_.begin(); it != pending_.end();) {
+    if (it->first.sqid == sqid && !it->second.fetched) {
+      for (uint64_t page : it->second.pages) free_page(page);
+      it = pending_.erase(it);
+      ++dropped;
+    } else {
+      ++it;
+    }
+  }
+  return dropped;
+}
+
+void Driver::renew_sq(uint16_t sqid) {
+  QueueState& q = queues_.at(sqid);
+  q.sq_base = alloc_queue_memory(64u * q.sq_size);
+  q.slot_cid.assign(q.sq_size, -1);
+  q.fetched.assign(q.sq_size, 0);
+  q.sq_tail = q.sq_db_tail = q.sq_head = 0;
+  q.sq_submitted = q.sq_rung = 0;
+}
+
 void Driver::final_check(uint64_t cycle, bool expect_idle) {
   Checker& check = Checker::get();
   for (const FlushRequest& f : flushes_) {

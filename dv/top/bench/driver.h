@@ -170,6 +170,12 @@ class Driver {
 
   // After a controller clear: drop every command and the I/O queues
   void discard_all(bool keep_admin_config);
+  // Add a status that a command may complete with, for an abort or an SQ deletion aimed at it
+  bool allow_status(uint16_t sqid, uint16_t cid, const Status& status);
+  // After an SQ is deleted: drop its entries that were never fetched, and return how many
+  size_t drop_unfetched(uint16_t sqid);
+  // Give a deleted SQ a new ring before it is created again; its CQ is left as it is
+  void renew_sq(uint16_t sqid);
   // End-of-test checks: nothing outstanding that was fetched
   void final_check(uint64_t cycle, bool expect_idle);
 

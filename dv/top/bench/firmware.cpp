@@ -14,6 +14,7 @@ void Firmware::reset() {
   next_poll_ = 0;
   later_.clear();
   aer_.clear();
+  draining_ = false;
 }
 
 void Firmware::poll_until(uint16_t address, std::function<bool(uint32_t)> ready, std::function<void(uint32_t)> then) {
@@ -87,6 +88,7 @@ void Firmware::step(uint64_t cycle, bool irq) {
 
   // Reset events from kh_pm
   apb_.read(fwreg::PmStatus, [this](uint64_t, uint32_t value, bool) {
+    draining_ = (value & 0x0C) != 0 || ((value >> 8) & 7) != 0;
     if ((value >> 3) & 1) {
       ++reset_events;
       apb_.write(fwreg::ResetAck, 1);
@@ -97,7 +99,9 @@ void Firmware::step(uint64_t cycle, bool irq) {
 
   // Halt events of the fetch and completion units
   apb_.read(fwreg::SqEvent, [this](uint64_t c, uint32_t value, bool error) {
-    if (error) Checker::get().fail(c, "firmware: PSLVERR on the kh_sqarb EVENT register");
+    // A clear that meets the read ends it with PSLVERR, and the next poll repeats it
+    if (error && !draining_) Checker::get().fail(c, "firmware: PSLVERR on the kh_sqarb EVENT register");
+    if (error) return;
     if (value >> 31) {
       ++fetch_halts;
       fetch_halt_log.push_back(value);
@@ -105,7 +109,8 @@ void Firmware::step(uint64_t cycle, bool irq) {
     }
   });
   apb_.read(fwreg::CplEvent, [this](uint64_t c, uint32_t value, bool error) {
-    if (error) Checker::get().fail(c, "firmware: PSLVERR on the kh_cpl EVENT register");
+    if (error && !draining_) Checker::get().fail(c, "firmware: PSLVERR on the kh_cpl EVENT register");
+    if (error) return;
     if (value >> 31) {
       // Bit 8: a completion dropped for a CQ that does not exist, else a write error halt
       if (value & 0x100)

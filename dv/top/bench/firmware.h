@@ -160,6 +160,7 @@ class Firmware {
   bool polling_ = false;
   bool serving_ = false;
   bool configured_ = false;
+  bool draining_ = false;  // the last PM_STATUS read showed a drain
   std::deque<uint32_t> events_;  // asynchronous events waiting for a held AER
   uint8_t ctx_epoch_ = 0;
   uint8_t buf_epoch_ = 0;

@@ -137,5 +137,9 @@ void test_delete_sq_parked(Bench& b);
 void test_arb_wrr(Bench& b);
 void test_cmd_rate(Bench& b);
 void test_tag_fill_mixed(Bench& b);
+void test_reset_storm(Bench& b);
+void test_reset_storm_reads(Bench& b);
+void test_abort_storm(Bench& b);
+void test_disable_ready_reads(Bench& b);
 
 }  // namespace kh

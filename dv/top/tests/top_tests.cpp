@@ -2052,6 +2052,10 @@ const TopTest tests[] = {
     {"arb_wrr", test_arb_wrr},
     {"cmd_rate", test_cmd_rate},
     {"tag_fill_mixed", test_tag_fill_mixed},
+    {"reset_storm", test_reset_storm},
+    {"reset_storm_reads", test_reset_storm_reads},
+    {"abort_storm", test_abort_storm},
+    {"disable_ready_reads", test_disable_ready_reads},
 };
 
 }  // namespace
