@@ -40,6 +40,55 @@ top_tag_fill_mixed               Fetching stops well below the 504 I/O tags with
                                  AW channel held off, and with the back end at 120 us (see
                                  the tag use weakness below).
 top_tag_fill_mixed_lean          The same, in the lean build.
+top_reset_storm                  A hang. CSTS.RDY does not fall within 200 µs of CC.EN
+                                 being cleared (seed 1, cycle 49,887) with Writes and Reads
+                                 in flight. UNIT_BUSY 0E8h (kh_dmard, kh_buf, kh_pi and
+                                 kh_media), no media request open or offered, CTX_USE 15
+                                 Read and 7 other, SLOT_STATE 3 HOST_FILL, 12 MEDIA and 48
+                                 READY, which looks like the Write fill hang of
+                                 top_disable_parked_flush and the Read hang of
+                                 top_reset_reads together.
+top_reset_storm_seed2            A hang, the one of top_disable_parked_flush: CC.EN cleared
+                                 after an abrupt shutdown with 24 Writes and 9 DSM
+                                 outstanding, and the drain stays in its wait state with
+                                 UNIT_BUSY 068h.
+top_reset_storm_seed3            A hang with Read chunks waiting: CC.EN cleared after an
+                                 abrupt shutdown, and the drain stays in its wait state
+                                 with UNIT_BUSY 080h (kh_media alone), CTX_USE 15 Read,
+                                 READ_SLOTS 70, SLOT_STATE 69 READY and 2 MEDIA, and no
+                                 media request open at the back end or offered.
+top_reset_storm_lean             A hang, the one of top_disable_parked_flush: an FLR with
+                                 21 Writes outstanding, flr_done_o not within 200 µs,
+                                 UNIT_BUSY 068h.
+top_reset_storm_lean_seed2       The media request stream drops TVALID without a handshake
+                                 during a CC.EN drain (cycle 50,851) while the back end
+                                 holds TREADY low, and CSTS.RDY then falls with that
+                                 request never taken. Every other check passes.
+top_reset_storm_lean_seed3       A hang with Read chunks waiting, as in
+                                 top_reset_storm_seed3: UNIT_BUSY 080h, CTX_USE 14 Read,
+                                 SLOT_STATE 75 READY and 1 MEDIA.
+top_reset_reads                  A hang with only Reads, Flush and Write Zeroes in flight:
+                                 the second reset (CC.EN after an abrupt shutdown) does not
+                                 end, UNIT_BUSY 080h, CTX_USE 23 Read, SLOT_STATE 67 READY
+                                 and 1 MEDIA, no media request open or offered, host idle.
+top_reset_reads_seed2            The same hang at an FLR: UNIT_BUSY 080h, CTX_USE 24 Read,
+                                 SLOT_STATE 88 READY.
+top_reset_reads_seed3            The same hang at CC.EN: UNIT_BUSY 080h, CTX_USE 24 Read,
+                                 SLOT_STATE 85 READY and 1 MEDIA.
+top_reset_reads_lean             The same hang at CC.EN after an abrupt shutdown: UNIT_BUSY
+                                 080h, CTX_USE 23 Read, SLOT_STATE 66 READY and 1 MEDIA.
+top_reset_reads_lean_seed2       The same hang: UNIT_BUSY 080h, CTX_USE 24 Read, SLOT_STATE
+                                 53 READY and 6 MEDIA.
+top_reset_reads_lean_seed3       The same hang: UNIT_BUSY 080h, CTX_USE 24 Read, SLOT_STATE
+                                 79 READY and 1 MEDIA.
+top_disable_ready_reads          A hang, the short case of the Read hang of
+                                 top_reset_reads. 4 Reads of 512 KiB with host W held for
+                                 60,000 cycles leave 46 slots READY and CTX_USE 4 Read;
+                                 CC.EN is cleared and W released, and CSTS.RDY does not
+                                 fall within 200 µs. The drain stays in its wait state with
+                                 UNIT_BUSY 080h, 31 slots still READY, no media request
+                                 open or offered, host idle.
+top_disable_ready_reads_lean     Fails the same way.
 top_io_basic_small               Stops in cycle 0 on the address assertion of
                                  ``kh_sram_sp`` in ``u_sqarb.u_cfg_ram`` at the layout size
                                  (see the layout size weakness below).
@@ -135,6 +184,18 @@ Weaknesses found by reasoning or by probes
        4-entry fill queue to fill up, kh_buf keeps a fill offered and stays busy with the Write data behind it,
        and the drain never ends (``top_disable_parked_flush`` and ``top_flr_parked_flush``). The hold of a Flush
        or Write Zeroes job at the kh_cmdctx output no longer adds to this, because that job is left to the clear.
+   * - Drain with Read chunks waiting
+     - A CC.EN or FLR drain that starts while Reads have chunks READY in the buffer does not end, with only Reads,
+       Flush and Write Zeroes in flight (``top_reset_reads`` on every seed and build, ``top_reset_storm_seed3``,
+       ``top_reset_storm_lean_seed3``). PM_STATUS stays in the wait state, UNIT_BUSY reads 080h (kh_media alone),
+       CTX_USE shows 14 to 24 Read contexts, SLOT_STATE shows 53 to 88 READY slots and up to 6 MEDIA slots, and no
+       media request is open at the back end or offered, with the host idle. ``top_disable_ready_reads`` is the short
+       case: 4 Reads of 512 KiB with host W held, then CC.EN to 0 with W released, hangs with 31 slots READY. This differs from the parked-flush hang (UNIT_BUSY 068h) and contradicts
+       ``top_disable_parked_flush_reads``, where Reads alone drain. The cause was not looked for in the RTL.
+   * - Media request stream in a drain
+     - In ``top_reset_storm_lean_seed2`` ``m_mreq_tvalid_o`` falls without a handshake during a CC.EN drain while
+       the back end holds TREADY low, and CSTS.RDY then falls with that request never taken. The interface
+       requires valid to stay until its handshake and the drain to let every issued media request finish.
    * - Tag use under mixed traffic
      - With 4 KiB Reads and Writes mixed on eight SQs, the block stops taking new entries at 160 commands in flight
        with the host's AW channel held off, and again at 160 with the back end at 120 µs, far below the 504 I/O

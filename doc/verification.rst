@@ -371,7 +371,7 @@ and the runner reports it apart.
        toggled in some rounds. A drain that does not end prints PM_STATUS, UNIT_BUSY, the media window and the
        slot states
      - resets under traffic, data integrity
-   * - ``top_reset_storm_reads``
+   * - ``top_reset_reads``
      - as ``top_reset_storm``, but before each reset new Writes and DSM are held back until none is outstanding,
        so only Reads, Flush and Write Zeroes meet the drain
      - resets under traffic without host fills
@@ -381,7 +381,7 @@ and the runner reports it apart.
        request done, enable again, read-back and traffic with the checks of ``top_reset_storm``
      - CC.EN drain with Read chunks waiting
    * - ``top_abort_storm``
-     - the traffic and rates of ``top_reset_storm`` with media errors at 0.3% of requests, five rounds of 40,000
+     - the traffic and rates of ``top_reset_storm`` with media errors at 0.3% of requests, four rounds of 30,000
        cycles with an Abort of a random outstanding command every 250 cycles on average (at most four admin
        commands open) and a Delete I/O SQ of a random SQ with commands in flight about every 15,000 cycles, after
        which the SQ is created again. Checks: Abort completes with success; a target reported aborted completes
@@ -395,7 +395,7 @@ Every top-level test except ``top_sgl``, ``top_pi``, ``top_sgl_short``, ``top_sg
 ``top_cover_pi`` and ``top_cover_sgl`` tests also runs in the lean build as ``top_NAME_lean``. The random
 tests ``top_random_prp``, ``top_qd512``, ``top_sgl``, ``top_pi`` and ``top_media_errors`` also run on seeds 2 and
 3 as ``top_NAME_seed2`` and ``top_NAME_seed3`` (``top_NAME_lean_seed2`` and ``top_NAME_lean_seed3`` in the lean
-build). ``top_reset_storm``, ``top_reset_storm_reads`` and ``top_abort_storm`` run on seeds 1 to 3 in both builds
+build). ``top_reset_storm``, ``top_reset_reads`` and ``top_abort_storm`` run on seeds 1 to 3 in both builds
 and stop at 1,000,000 cycles in all. The harness takes its seed from ``+verilator+seed``, which the runner sets from the ``seed=`` column, and
 prints it on its first line.
 

@@ -138,7 +138,7 @@ void test_arb_wrr(Bench& b);
 void test_cmd_rate(Bench& b);
 void test_tag_fill_mixed(Bench& b);
 void test_reset_storm(Bench& b);
-void test_reset_storm_reads(Bench& b);
+void test_reset_reads(Bench& b);
 void test_abort_storm(Bench& b);
 void test_disable_ready_reads(Bench& b);
 

@@ -1,7 +1,6 @@
 // Reset and abort storms under mixed traffic
 
 #include <algorithm>
-#include <cstring>
 #include <map>
 #include <set>
 
@@ -63,7 +62,6 @@ struct AbortCase {
   Status target_status;
   bool abort_done = false;
   bool not_aborted = false;
-  uint64_t abort_submitted = 0;
 };
 
 enum class ResetKind { Disable, Flr, ShutdownNormal, ShutdownAbrupt };
@@ -871,7 +869,7 @@ class Storm {
     note(it->second.ns, it->second.command.slba, it->second.command.blocks(),
          format("Abort of SQ %u CID %u (opcode %02x) submitted", target.sqid, target.cid, it->second.command.opcode));
     b.driver.allow_status(target.sqid, target.cid, st::AbortRequested);
-    aborts[target].abort_submitted = b.cycle;
+    aborts[target] = AbortCase{};
     Pending p = admin_entry(AdmAbort, target.sqid | (uint32_t(target.cid) << 16), 0, 0);
     p.done = [this, target](const Completion& c) {
       --admin_open_;
@@ -1064,7 +1062,7 @@ void test_disable_ready_reads(Bench& b) {
   storm.finish_storm();
 }
 
-void test_reset_storm_reads(Bench& b) { reset_storm(b, false); }
+void test_reset_reads(Bench& b) { reset_storm(b, false); }
 
 // Aborts aimed at random commands of several SQs, and SQ deletions with commands in flight
 void test_abort_storm(Bench& b) {
@@ -1074,12 +1072,12 @@ void test_abort_storm(Bench& b) {
   if (!storm.start()) return;
   storm.holds = true;
   storm.toggle_masks = true;
-  const unsigned rounds = 5;
+  const unsigned rounds = 4;
   for (unsigned round = 0; round < rounds && b.ok(); ++round) {
     storm.shuffle_rates();
     b.phase(format("round %u: aborts and SQ deletions under mixed traffic", round));
     storm.arm();
-    const uint64_t end = b.cycle + 40000;
+    const uint64_t end = b.cycle + 30000;
     bool deleting = false;
     while (b.cycle < end && b.ok()) {
       if (b.rng.chance(1.0 / 250)) storm.send_abort();

@@ -2053,7 +2053,7 @@ const TopTest tests[] = {
     {"cmd_rate", test_cmd_rate},
     {"tag_fill_mixed", test_tag_fill_mixed},
     {"reset_storm", test_reset_storm},
-    {"reset_storm_reads", test_reset_storm_reads},
+    {"reset_reads", test_reset_reads},
     {"abort_storm", test_abort_storm},
     {"disable_ready_reads", test_disable_ready_reads},
 };
