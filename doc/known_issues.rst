@@ -89,6 +89,17 @@ top_disable_ready_reads          A hang, the short case of the Read hang of
                                  UNIT_BUSY 080h, 31 slots still READY, no media request
                                  open or offered, host idle.
 top_disable_ready_reads_lean     Fails the same way.
+top_abort_storm                  An MSI-X message is offered in the cycle in which
+                                 msix_func_mask_i rises (cycle 40,000, seed 1), so it was
+                                 decided while the function was unmasked. The specification
+                                 states no latency for the function mask, and the MSI-X
+                                 sink of the harness takes it as immediate. Every abort,
+                                 deletion and data check passes.
+top_abort_storm_lean_seed2       An MSI-X message for vector 2 is offered one cycle after
+                                 the B response of the write that set the vector's mask bit
+                                 (cycles 324,774 and 324,775). A write is in effect by its
+                                 B, and the specification states no further latency for a
+                                 mask. Every abort, deletion and data check passes.
 top_io_basic_small               Stops in cycle 0 on the address assertion of
                                  ``kh_sram_sp`` in ``u_sqarb.u_cfg_ram`` at the layout size
                                  (see the layout size weakness below).
@@ -189,13 +200,21 @@ Weaknesses found by reasoning or by probes
        Flush and Write Zeroes in flight (``top_reset_reads`` on every seed and build, ``top_reset_storm_seed3``,
        ``top_reset_storm_lean_seed3``). PM_STATUS stays in the wait state, UNIT_BUSY reads 080h (kh_media alone),
        CTX_USE shows 14 to 24 Read contexts, SLOT_STATE shows 53 to 88 READY slots and up to 6 MEDIA slots, and no
-       media request is open at the back end or offered, with the host idle. ``top_disable_ready_reads`` is the short
-       case: 4 Reads of 512 KiB with host W held, then CC.EN to 0 with W released, hangs with 31 slots READY. This differs from the parked-flush hang (UNIT_BUSY 068h) and contradicts
-       ``top_disable_parked_flush_reads``, where Reads alone drain. The cause was not looked for in the RTL.
+       media request is open at the back end or offered, with the host idle. ``top_disable_ready_reads`` is the
+       short case: 4 Reads of 512 KiB with host W held, then CC.EN to 0 with W released, hangs with 31 slots READY.
+       This differs from the parked-flush hang (UNIT_BUSY 068h), and from ``top_disable_parked_flush_reads``, whose
+       Reads drain because none of their chunks is READY when the drain starts. The cause was not looked for in
+       the RTL.
    * - Media request stream in a drain
      - In ``top_reset_storm_lean_seed2`` ``m_mreq_tvalid_o`` falls without a handshake during a CC.EN drain while
-       the back end holds TREADY low, and CSTS.RDY then falls with that request never taken. The interface
-       requires valid to stay until its handshake and the drain to let every issued media request finish.
+       the back end holds TREADY low, and CSTS.RDY then falls with that request never taken. The interface requires
+       valid to stay until its handshake and the drain to let every issued media request finish.
+   * - MSI-X mask latency
+     - The specification gives no latency from ``msix_func_mask_i`` or from a vector control write to the message
+       port. The harness takes the function mask as acting in the cycle it rises and a vector mask as acting from
+       its write's B, and in both cases the design offers a message at that point or one cycle after it, as if
+       decided the cycle before (``top_abort_storm``, ``top_abort_storm_lean_seed2``). Either the specification
+       states the latency or the design gates the offer.
    * - Tag use under mixed traffic
      - With 4 KiB Reads and Writes mixed on eight SQs, the block stops taking new entries at 160 commands in flight
        with the host's AW channel held off, and again at 160 with the back end at 120 µs, far below the 504 I/O
