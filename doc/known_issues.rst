@@ -40,9 +40,6 @@ top_tag_fill_mixed               Fetching stops well below the 504 I/O tags with
                                  AW channel held off, and with the back end at 120 us (see
                                  the tag use weakness below).
 top_tag_fill_mixed_lean          The same, in the lean build.
-top_io_basic_small               Stops in cycle 0 on the address assertion of
-                                 ``kh_sram_sp`` in ``u_sqarb.u_cfg_ram`` at the layout size
-                                 (see the layout size weakness below).
 ===============================  ==========================================================
 
 Missed targets
@@ -235,9 +232,3 @@ Weaknesses found by reasoning or by probes
      - The width warnings of the layout size (a queue ID, tag or slot field wider than its table index) are waived
        as a group in ``rtl/lint/verilator_small.vlt`` and were not reviewed site by site, so an index that could
        exceed its table at that size would not be reported.
-   * - Layout size
-     - ``io_basic`` at the layout size with seed 1 stops in cycle 0, during the first reset, on the address
-       assertion of ``kh_sram_sp`` in ``u_sqarb.u_cfg_ram`` (5 entries) (``top_io_basic_small``).
-       ``top_io_basic_small_seed2`` and seed 3 pass that point. The assertion has no reset term and the RAM address is narrower than the
-       queue ID at that size, so a random initial value before the reset is the likely trigger, but the cause was
-       not found.

@@ -173,13 +173,24 @@ the unused upper bits), and slang's ``port-width-trunc`` is switched off, in
 this build only. These sites have not been reviewed one by one.
 
 The top-level harness runs at the layout size when it is built with
-``KH_SMALL_BUILD`` (``top_io_basic_small`` and ``top_io_basic_small_seed2``
-in ``dv/tests.txt``). The only
-change it needs is the namespace count, which sets how many namespace
-formats the firmware model writes and which namespace IDs the reference
-model accepts. ``top_io_basic_small_seed2`` passes, as does a run of
-``io_basic`` with seed 3. ``top_io_basic_small`` (seed 1) stops in the first
-reset on an assertion, and is listed in doc/known_issues.rst.
+``KH_SMALL_BUILD``. The only change it needs is the namespace count, which
+sets how many namespace formats the firmware model writes and which
+namespace IDs the reference model accepts. ``make test`` runs these tests at
+that size:
+
+==============================  ============================================
+Test                            What it adds at the layout size
+==============================  ============================================
+``top_io_basic_small``          ``io_basic`` with seed 1
+``top_io_basic_small_seed2``    ``io_basic`` with seed 2
+``top_cover_resets_small``      ``rst_ni``, FLR and CC.EN to 0 in each phase
+                                of a command
+``top_abort_small``             an Abort at six points of a Read's life
+``top_pi_small``                PI on 512+8 and 4096+8 formats, PRACT 0
+                                and 1, and a bad guard on a Write
+``top_sgl_small``               SGL data blocks, bit buckets and chained
+                                segments
+==============================  ============================================
 
 Gate-level checks
 -----------------

@@ -51,7 +51,13 @@ no 512-byte crossing for data reads, AxCACHE and AxPROT zero, WLAST on the last 
 start address, valid held and payload stable until the handshake, and no new AR or AW while
 ``bus_master_en_i`` is low. The back end checks the reserved bits of each request, TLAST on the second beat, at
 most 8 chunks of one Read in flight, and OKAY on every buffer access. While ``rst_ni`` is low the bench checks that
-every ready and valid output is low.
+every ready and valid output is low, from the first cycle on.
+
+The model starts from random values, and the output of the reset synchronizer may start low, in which case it sees
+no falling edge and no unit would be reset before the first clock edge. A chip's asynchronous reset acts on its
+level, so ``top_main.cpp`` applies reset before the first edge: with ``dft_test_en_i`` high it lowers ``rst_ni``
+through the synchronizer's test bypass, which gives every unit a falling reset edge, and then lowers
+``dft_test_en_i`` again with the synchronizer cleared.
 
 The back end can also make buffer accesses of its own (``Backend::probe``), each with the response it must get,
 and can write one beat with a partial strobe into a Read slot after the slot's data and before its status. A probe
@@ -359,6 +365,10 @@ tests ``top_random_prp``, ``top_qd512``, ``top_sgl``, ``top_pi`` and ``top_media
 3 as ``top_NAME_seed2`` and ``top_NAME_seed3`` (``top_NAME_lean_seed2`` and ``top_NAME_lean_seed3`` in the lean
 build). The harness takes its seed from ``+verilator+seed``, which the runner sets from the ``seed=`` column, and
 prints it on its first line.
+
+Six rows run at the layout size of ``make pnr`` (``KH_SMALL_BUILD``, doc/synthesis.rst) as ``top_NAME_small``:
+``io_basic`` with seeds 1 and 2 (the second as ``top_io_basic_small_seed2``), ``cover_resets``, ``abort``, ``pi``
+and ``sgl``.
 
 Cover points
 ------------

@@ -159,11 +159,8 @@ void Bench::step() {
   msix.drive(pins.msix);
   dut.low(pins);
 
-  // Every ready and valid output stays low while the logic is in reset. The
-  // check starts after the first edge: the model starts from random state, and
-  // an internal reset net that starts low has no edge to act on until then,
-  // where a chip's asynchronous reset acts on its level.
-  if (!pins.ctrl.rst_n && cycle > 0) {
+  // Every ready and valid output stays low while the logic is in reset
+  if (!pins.ctrl.rst_n) {
     const HostPins& h = pins.host;
     const BarPins& r = pins.bar;
     const BufPins& f = pins.buf;

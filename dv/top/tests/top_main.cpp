@@ -20,11 +20,21 @@ namespace kh {
 // Pins to and from the Verilated top
 class VerilatedDut : public DutPort {
  public:
-  // Settle with rst_ni high, so that the reset of the first cycle is an edge,
-  // as an asynchronous reset is on a chip
+  // Apply reset before the first clock edge, as a chip's asynchronous reset
+  // acts on its level. The model starts from random state, and the
+  // synchronized reset may start low, where its falling edge from rst_ni
+  // would then be lost and the first edge would clock that state into the
+  // assertions. Drop rst_ni through the synchronizer's test bypass so that
+  // every unit sees a falling reset edge, then close the bypass with the
+  // synchronizer cleared.
   explicit VerilatedDut(VerilatedContext* context) : top(new Vkh_nvme(context)) {
     top->clk_i = 0;
+    top->dft_test_en_i = 1;
     top->rst_ni = 1;
+    top->eval();
+    top->rst_ni = 0;
+    top->eval();
+    top->dft_test_en_i = 0;
     top->eval();
   }
   ~VerilatedDut() override { top->final(); }
