@@ -74,9 +74,13 @@ Missed targets
        setup 1,043.4 ps and hold 1.1 ps at BC), with the checks of ``syn/pnr.sh`` as they were before its latest
        additions. The whole design at the layout size (``make pnr PNR_TOP=kh_nvme KH_BUILD=small``) was stopped
        after 2 hours 40 minutes, still in the flow's Yosys synthesis on a loaded machine, and no other unit has been
-       placed and routed. ``make gates`` is in place but has not run on a netlist of the whole design at either
-       size. A Verilator build of the full-size netlist (over 1,100,000 cells) for the top-level test is not
-       expected to fit the time of a run, so the gate-level test is meant for the layout size.
+       placed and routed. The layout size synthesizes to 631,698 standard cells and 44 RAM macros (``make synth
+       KH_BUILD=small``), about 20 times the 30,000 cells that route in about an hour. On that netlist
+       the reset check of ``make gates`` passes. Its top-level test was stopped after 910 s, still in Verilator's
+       conversion of the netlist at 6.4 GB, and a trial on kh_buf alone (a fifth of the cells) took 1,522 s to
+       convert, so the whole netlist is estimated to need several hours to build before ``io_basic`` starts
+       (doc/synthesis.rst).
+       Neither check has run on the full-size netlist (over 1,100,000 cells).
    * - CI within about half an hour
      - Missed. One run of ``.ci/run`` on a clean clone on 8 cores took 2,382 s, of which ``make test`` took 2,049 s,
        with lint, elab and formal in its background (doc/build.rst). The top-level tests with the longest random
@@ -228,6 +232,11 @@ Weaknesses found by reasoning or by probes
        ``Cfg.banks`` and ``Cfg.slots`` say. A configuration with fewer than 32 banks puts beats on banks that do not
        exist (the crossbar's target assertion fails in ``top_io_basic`` at 4 banks), so the layout size keeps 32
        banks of 256 rows.
+   * - kh_sram_sp
+     - The address assertion of the RAM wrapper has no reset term, because the wrapper has no reset. In a two-state
+       simulation that starts from random values, a clock edge before the reset has acted can therefore find a
+       RAM enabled at an address out of range. The top-level harness applies reset before the first edge for this
+       reason (doc/verification.rst), and a testbench that clocks the design before its reset must do the same.
    * - Layout size
      - The width warnings of the layout size (a queue ID, tag or slot field wider than its table index) are waived
        as a group in ``rtl/lint/verilator_small.vlt`` and were not reviewed site by site, so an index that could

@@ -232,9 +232,27 @@ It runs two checks, both by default, or those named in ``GATES_CHECKS``:
     the idle-cause probes are absent and the tests that need them fail.
 
 Either check fails if a tool, a cell model, the fakeram7 models or the
-netlist is missing, if the netlist does not compile, or if the simulation
-does not end with ``TEST PASSED``. The output is in
-``build/gates/<build>/``.
+netlist is missing, if the netlist does not compile, if the build or the
+simulation runs past its time-out, or if the simulation does not end with
+``TEST PASSED``. The script prints the RTL digest that each part of the
+netlist was synthesized from (``unknown`` for a part whose ``make synth``
+summary is missing), and it writes its output to ``build/gates/<build>/``
+under ``BUILD_DIR``, so the netlist folder can belong to another build.
+These variables change a run:
+
+========================  ===================================================
+Variable                  Use
+========================  ===================================================
+``GATES_DIR``             folder of the netlist, ``glue.v`` or a flow result
+``GATES_CHECKS``          ``reset``, ``test`` or both
+``GATES_TEST``            top-level test, ``io_basic`` unless set
+``GATES_BUILD_TIMEOUT``   time-out of each netlist build, 14,400 s unless
+                          set
+``GATES_RESET_TIMEOUT``   time-out of the reset check, 3,600 s unless set
+``GATES_TEST_TIMEOUT``    time-out of the test, 3,600 s unless set
+``GATES_PROGRESS``        cycles between the test's progress lines (10,000)
+``GATES_REPORT``          seconds between the script's progress lines (300)
+========================  ===================================================
 
 Flow configuration
 ------------------
@@ -819,8 +837,9 @@ Not run
   alone (kh_ptrwalk).
 * The lean build was not synthesized.
 * The ABC speed script was not timed again on any unit.
-* ``make gates`` has not run on a netlist of the whole design, at either
-  size (see "Gate-level runs").
+* The top-level test of ``make gates`` has not run to the end on a netlist
+  of the whole design, and neither check has run at the full size (see
+  "Gate-level runs").
 
 Place and route
 ~~~~~~~~~~~~~~~
@@ -864,11 +883,51 @@ unit has been placed and routed.
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-The cell models were tried before the whole design had a netlist, with
-throwaway testbenches that are not part of the project. Verilator 5.052
-read the kh_pm netlist with the ASAP7 models, and in a small testbench it
-simulated the asynchronous-reset flop (``DFFASRHQNx1``) and the clock gate
-(``ICGx1``) correctly, UDP tables and the delayed signals of the timing
-checks included. In Icarus Verilog 13 the kh_pm netlist started with
-unknown clock enables, held them at 1 in reset and dropped them to 0 after
-it. Neither check of ``make gates`` has been run on ``kh_nvme``.
+Both checks of ``make gates`` were started on the stitched netlist of the
+layout size, from ``make synth KH_BUILD=small`` on the RTL of this release
+(digest ``1c4f37a34221``): the glue and the twelve unit netlists, 631,698
+standard cells and 44 RAM macros. The command was ``make gates
+KH_BUILD=small GATES_DIR=<build>/synth/kh_nvme_small``, with the output in
+the build folder of its own checkout, on 8 cores with a load average of
+about 17.
+
+==================  ===========  =============================================
+Check               Result       Time and notes
+==================  ===========  =============================================
+``reset`` (Icarus)  passed       483 s in all, of which the simulation took
+                                 309 s. After 8 cycles from unknown values
+                                 every control output was unknown except
+                                 ``s_bar_awready_o``, ``s_bar_arready_o`` and
+                                 ``s_buf_wready_o``. All were known after 16
+                                 cycles in reset and in every cycle from the
+                                 8th to the 2,000th after it. At most 1,030
+                                 of the 1,088 payload bits stayed unknown.
+``test`` (io_basic  not run to   stopped after 910 s, 419 s of it on the
+in Verilator)       the end      CPU, still in Verilator's conversion of
+                                 the netlist, with 6.4 GB resident and no
+                                 C++ written, to free memory for other
+                                 work on the machine
+==================  ===========  =============================================
+
+The gate-level test has not been run to the end, because building the
+netlist alone takes hours. A separate trial converted the kh_buf netlist
+(130,598 cells, about a fifth of the design) with the Verilator options of
+``make gates`` in 1,522 s and 2.9 GB, and wrote 161 MB of C++ that was not
+compiled. Another built the kh_regs
+netlist (13,895 cells, 17 MB of C++) in 217 s, of which the C++ compiler took
+181 s with 2 jobs. By these measures the whole netlist is estimated to need
+several hours of conversion and compilation before its first cycle, and
+``io_basic`` then runs 326,784 cycles (its length at RTL). How fast the
+netlist simulates in Verilator has not been measured.
+
+To show that the reset check fails on an unknown control output, it was run
+on a copy of the same netlist with one deliberate fault: the flop of
+``fw_quiesce_q`` in kh_pm with its reset pin tied high. That flop keeps its
+value until firmware writes it, so ``pm_quiesce_ack_o`` stayed unknown in
+every cycle after reset, the check failed, and ``make gates`` exited with an
+error.
+
+The cell models were first tried with throwaway testbenches on the kh_pm
+netlist, where Verilator 5.052 simulated the asynchronous-reset flop
+(``DFFASRHQNx1``) and the clock gate (``ICGx1``) correctly, UDP tables and
+the delayed signals of the timing checks included.

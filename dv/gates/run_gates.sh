@@ -7,6 +7,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${KH_BUILD:-default}
 jobs=${KH_BUILD_JOBS:-2}
 test_name=${GATES_TEST:-io_basic}
+build_limit=${GATES_BUILD_TIMEOUT:-14400}
 out_root=$(mkdir -p "${BUILD_DIR:-build}" && cd "${BUILD_DIR:-build}" && pwd)
 synth_root="$out_root/synth"
 units=(kh_regs kh_buf kh_dmard kh_cmdctx kh_ptrwalk kh_media kh_cpl kh_sqarb kh_irq kh_dmawr kh_pi kh_pm)
@@ -68,6 +69,16 @@ else
   echo "gates: flat netlist ${found[0]#"$out_root"/}"
 fi
 grep -q "^module kh_nvme(" "${netlists[@]}" || fail "no module kh_nvme in the netlist"
+
+# Name the RTL that each part was synthesized from
+digests=()
+for file in "${netlists[@]}"; do
+  summary="$(dirname "$file")/summary.txt"
+  [ -f "$summary" ] || summary="$(dirname "$file")/../../../../summary.txt"
+  digest=$(sed -n 's/^rtl digest *//p' "$summary" 2>/dev/null || true)
+  digests+=("${digest:-unknown}")
+done
+echo "gates: RTL digest $(printf '%s\n' "${digests[@]}" | sort -u | paste -sd, -)"
 work="$out_root/gates/$build"
 mkdir -p "$work"
 
@@ -81,10 +92,10 @@ status=0
 run_reset() {
   local log="$work/reset.log"
   echo "gates: reset check in Icarus, log in $log"
-  if ! iverilog -g2012 -o "$work/reset.vvp" -s tb_gates_reset "$root/dv/gates/tb_gates_reset.sv" \
+  if ! timeout "$build_limit" iverilog -g2012 -o "$work/reset.vvp" -s tb_gates_reset "$root/dv/gates/tb_gates_reset.sv" \
     "$rams" "${models[@]}" "${netlists[@]}" >"$work/reset_build.log" 2>&1; then
     tail -n 20 "$work/reset_build.log" >&2
-    echo "gates: reset check: FAIL, the netlist did not compile"
+    echo "gates: reset check: FAIL, the netlist did not compile, or took over $build_limit s"
     return 1
   fi
   local start
@@ -118,7 +129,7 @@ run_test() {
   echo "gates: building the harness on the netlist in $obj"
   local start
   start=$(date +%s)
-  if ! verilator --cc --exe --build --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+  if ! timeout "$build_limit" verilator --cc --exe --build --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
     --timescale 1ns/1ps -x-assign unique -x-initial unique --build-jobs "$jobs" \
     --MAKEFLAGS OPT_FAST=-O1 --MAKEFLAGS OPT_SLOW=-O0 --MAKEFLAGS OPT_GLOBAL=-O1 \
     -Mdir "$obj" --top-module kh_nvme -o Vkh_nvme \
@@ -126,15 +137,31 @@ run_test() {
     -CFLAGS "-I$root/dv/top/tests" "${defines[@]}" \
     "$rams" "${models[@]}" "${netlists[@]}" "${sources[@]}" >"$work/test_build.log" 2>&1; then
     tail -n 20 "$work/test_build.log" >&2
-    echo "gates: test $test_name: FAIL, the netlist did not build"
+    echo "gates: test $test_name: FAIL, the netlist did not build, or took over $build_limit s"
     return 1
   fi
   echo "gates: harness built in $(($(date +%s) - start)) s, running $test_name"
   start=$(date +%s)
-  if ! timeout "${GATES_TEST_TIMEOUT:-3600}" "$obj/Vkh_nvme" "+test=$test_name" +verilator+rand+reset+2 \
-    >"$log" 2>&1; then
+  local limit=${GATES_TEST_TIMEOUT:-3600} every=${GATES_REPORT:-300} pid rc=0
+  timeout "$limit" "$obj/Vkh_nvme" "+test=$test_name" +verilator+rand+reset+2 \
+    "+progress=${GATES_PROGRESS:-10000}" >"$log" 2>&1 &
+  pid=$!
+
+  # Report the last cycle reached while the test runs
+  while kill -0 "$pid" 2>/dev/null; do
+    sleep 5
+    if [ $((($(date +%s) - start) % every)) -lt 5 ]; then
+      echo "gates: $test_name after $(($(date +%s) - start)) s: $(grep '^\[' "$log" | tail -n 1)"
+    fi
+  done
+  wait "$pid" || rc=$?
+  if [ "$rc" = 124 ]; then
     tail -n 20 "$log" >&2
-    echo "gates: test $test_name: FAIL, see $log"
+    echo "gates: test $test_name: FAIL, stopped after $limit s at: $(grep '^\[' "$log" | tail -n 1)"
+    return 1
+  elif [ "$rc" != 0 ]; then
+    tail -n 20 "$log" >&2
+    echo "gates: test $test_name: FAIL, exit status $rc, see $log"
     return 1
   fi
   echo "gates: $test_name ran in $(($(date +%s) - start)) s"

@@ -1,6 +1,7 @@
 // kh_nvme test program
 
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 #include <memory>
 #include <string>
@@ -259,6 +260,9 @@ int main(int argc, char** argv) {
 #ifdef KH_GATES
   std::printf("synthesized netlist\n");
 #endif
+  // Set the progress line interval in cycles
+  const char* progress = context->commandArgsPlusMatch("progress=");
+  if (progress && std::strlen(progress) > 10) bench.progress_every = std::strtoull(progress + 10, nullptr, 10);
   if (stand_in) {
     stand_in->host = &bench.host;
     stand_in->model = &bench.model;
