@@ -1,6 +1,7 @@
 // kh_nvme test program
 
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 #include <memory>
 #include <string>
@@ -20,11 +21,21 @@ namespace kh {
 // Pins to and from the Verilated top
 class VerilatedDut : public DutPort {
  public:
-  // Settle with rst_ni high, so that the reset of the first cycle is an edge,
-  // as an asynchronous reset is on a chip
+  // Apply reset before the first clock edge, as a chip's asynchronous reset
+  // acts on its level. The model starts from random state, and the
+  // synchronized reset may start low, where its falling edge from rst_ni
+  // would then be lost and the first edge would clock that state into the
+  // assertions. Drop rst_ni through the synchronizer's test bypass so that
+  // every unit sees a falling reset edge, then close the bypass with the
+  // synchronizer cleared.
   explicit VerilatedDut(VerilatedContext* context) : top(new Vkh_nvme(context)) {
     top->clk_i = 0;
+    top->dft_test_en_i = 1;
     top->rst_ni = 1;
+    top->eval();
+    top->rst_ni = 0;
+    top->eval();
+    top->dft_test_en_i = 0;
     top->eval();
   }
   ~VerilatedDut() override { top->final(); }
@@ -249,6 +260,9 @@ int main(int argc, char** argv) {
 #ifdef KH_GATES
   std::printf("synthesized netlist\n");
 #endif
+  // Set the progress line interval in cycles
+  const char* progress = context->commandArgsPlusMatch("progress=");
+  if (progress && std::strlen(progress) > 10) bench.progress_every = std::strtoull(progress + 10, nullptr, 10);
   if (stand_in) {
     stand_in->host = &bench.host;
     stand_in->model = &bench.model;
