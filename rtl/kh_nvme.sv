@@ -360,6 +360,9 @@ module kh_nvme
   kh_media_job_t media_job;
   logic media_job_valid;
   logic media_job_ready;
+  logic [2:0] media_room;
+  kh_arb_set_t arb_set;
+  logic [NumQ-1:0][1:0] sq_prio;
   logic [NumT-1:0] cancel;
   logic media_cancel;
 
@@ -607,6 +610,8 @@ module kh_nvme
       .sqe_o           (sqe),
       .sqe_valid_o     (sqe_valid),
       .sqe_ready_i     (sqe_ready),
+      .arb_set_o       (arb_set),
+      .sq_prio_o       (sq_prio),
       .cq_post_i       (cq_post),
       .cq_post_valid_i (cq_post_valid),
       .cq_post_ready_o (cq_post_ready_raw),
@@ -635,6 +640,9 @@ module kh_nvme
       .media_job_o       (media_job),
       .media_job_valid_o (media_job_valid),
       .media_job_ready_i (media_job_ready),
+      .media_room_i      (media_room),
+      .arb_set_i         (arb_set),
+      .sq_prio_i         (sq_prio),
       .evt_i             (evt),
       .evt_valid_i       (evt_valid),
       .evt_ready_o (evt_ready_raw),
@@ -817,6 +825,7 @@ module kh_nvme
       .media_job_i         (media_job),
       .media_job_valid_i   (media_job_valid),
       .media_job_ready_o (media_job_ready_raw),
+      .media_room_o        (media_room),
       .walker_bind_i       (walker_bind),
       .walker_bind_valid_i (walker_bind_valid),
       .walker_bind_ready_o (walker_bind_ready_raw),

@@ -640,6 +640,14 @@ package kh_pkg;
     logic [QptrW-1:0] ptr;
   } kh_ptr_wr_t;
 
+  // Arbitration settings, from kh_sqarb to kh_cmdctx
+  typedef struct packed {
+    logic wrr;
+    logic [7:0] hpw;
+    logic [7:0] mpw;
+    logic [7:0] lpw;
+  } kh_arb_set_t;
+
   // Fetched submission entry, from kh_sqarb to kh_cmdctx
   typedef struct packed {
     logic [SqeW-1:0] sqe;

@@ -22,13 +22,18 @@ module kh_cmdctx
     input  logic sqe_valid_i,
     output logic sqe_ready_o,
 
+    // Arbitration settings and SQ classes
+    input kh_arb_set_t                           arb_set_i,
+    input logic        [Cfg.num_queues-1:0][1:0] sq_prio_i,
+
     // Jobs
-    output walk_job_t  walk_job_o,
-    output logic       walk_job_valid_o,
-    input  logic       walk_job_ready_i,
-    output media_job_t media_job_o,
-    output logic       media_job_valid_o,
-    input  logic       media_job_ready_i,
+    output walk_job_t        walk_job_o,
+    output logic             walk_job_valid_o,
+    input  logic             walk_job_ready_i,
+    output media_job_t       media_job_o,
+    output logic             media_job_valid_o,
+    input  logic             media_job_ready_i,
+    input  logic       [2:0] media_room_i,
 
     // Events
     input  evt_t [NumEvtSrc-1:0] evt_i,
@@ -150,11 +155,15 @@ module kh_cmdctx
   // Dispatch
   kh_media_job_t                   ent_media;
   logic                            ent_media_valid;
-  logic                            ent_media_ready;
+  logic                            ent_media_read;
+  logic                            ent_media_single;
   kh_walk_job_t                    ent_walk;
   logic                            ent_walk_valid;
-  logic                            ent_walk_ready;
-  logic                            ent_rd_job;
+  logic                            mj_sent;
+  logic          [ TagW-1:0]       mj_sent_tag;
+  logic                            mj_drop;
+  logic          [ TagW-1:0]       mj_drop_tag;
+  logic                            mjob_busy;
   kh_cpl_req_t                     fail_cpl;
   logic                            fail_valid;
   logic                            fail_ready;
@@ -166,16 +175,16 @@ module kh_cmdctx
   logic                            entry_busy;
 
   // Walk job sources
-  localparam int unsigned WalkSrc = 3;
+  localparam int unsigned WalkSrc = 2;
+  localparam int unsigned SrcStored = 0;
+  localparam int unsigned SrcFw = 1;
   kh_walk_job_t [  WalkSrc-1:0] wsrc_job;
   logic         [  WalkSrc-1:0] wsrc_valid;
   logic         [  WalkSrc-1:0] wsrc_ready;
   logic         [  WalkSrc-1:0] wsrc_gnt;
-  logic         [          1:0] wsrc_idx;
+  logic         [          0:0] wsrc_idx;
   logic                         wout_in_ready;
   logic         [          1:0] wout_count;
-  logic         [          1:0] wq_count;
-  logic         [          1:0] mq_count;
 
   // Retire and firmware
   logic                         ab_commit;
@@ -380,11 +389,10 @@ module kh_cmdctx
       .mbox_ready_i   (mbox_ready),
       .media_job_o    (ent_media),
       .media_valid_o  (ent_media_valid),
-      .media_ready_i  (ent_media_ready),
+      .media_read_o   (ent_media_read),
+      .media_single_o (ent_media_single),
       .walk_job_o     (ent_walk),
       .walk_valid_o   (ent_walk_valid),
-      .walk_ready_i   (ent_walk_ready),
-      .rd_job_o       (ent_rd_job),
       .fail_cpl_o     (fail_cpl),
       .fail_valid_o   (fail_valid),
       .fail_ready_i   (fail_ready),
@@ -489,11 +497,15 @@ module kh_cmdctx
       .st_io_i        (st_io),
       .st_read_i      (st_read),
       .st_no_host_i   (st_no_host),
-      .jram_wr_i      (ent_rd_job),
+      .jram_wr_i      (ent_walk_valid),
       .jram_job_i     (ent_walk),
-      .c0_job_o       (wsrc_job[1]),
-      .c0_valid_o     (wsrc_valid[1]),
-      .c0_ready_i     (wsrc_ready[1]),
+      .mj_sent_i      (mj_sent),
+      .mj_sent_tag_i  (mj_sent_tag),
+      .mj_drop_i      (mj_drop),
+      .mj_drop_tag_i  (mj_drop_tag),
+      .c0_job_o       (wsrc_job[SrcStored]),
+      .c0_valid_o     (wsrc_valid[SrcStored]),
+      .c0_ready_i     (wsrc_ready[SrcStored]),
       .cancel_o       (cancel_o),
       .media_cancel_o (media_cancel_o),
       .dirty_o        (dirty),
@@ -597,9 +609,9 @@ module kh_cmdctx
       .fc_dw0_o       (fc_dw0),
       .fc_status_o    (fc_status),
       .fc_ready_i     (fc_ready),
-      .fw_job_o       (wsrc_job[2]),
-      .fw_job_valid_o (wsrc_valid[2]),
-      .fw_job_ready_i (wsrc_ready[2]),
+      .fw_job_o       (wsrc_job[SrcFw]),
+      .fw_job_valid_o (wsrc_valid[SrcFw]),
+      .fw_job_ready_i (wsrc_ready[SrcFw]),
       .xs_valid_o     (xs_valid),
       .xs_tag_o       (xs_tag),
       .xfer_busy_i    (xfer_busy),
@@ -617,38 +629,37 @@ module kh_cmdctx
       .busy_o         (fw_busy)
   );
 
-  // Queue media jobs
-  kh_fifo #(
-      .T    (kh_media_job_t),
-      .Depth(2)
-  ) u_media_q (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clr_i      (clr_i),
-      .in_valid_i (ent_media_valid),
-      .in_ready_o (ent_media_ready),
-      .in_data_i  (ent_media),
-      .out_valid_o(media_job_valid_o),
-      .out_ready_i(media_job_ready_i),
-      .out_data_o (media_job_o),
-      .count_o    (mq_count)
-  );
+  // Class of the committing entry's SQ
+  // In round-robin mode every SQ is in one class, so jobs of a kind keep fetch order.
+  logic [1:0] ent_class;
 
-  // Queue walk jobs of Writes and DSM
-  kh_fifo #(
-      .T    (kh_walk_job_t),
-      .Depth(2)
-  ) u_walk_q (
+  assign ent_class = arb_set_i.wrr ? sq_prio_i[ctx_wr_sqid] : 2'd0;
+
+  // Park media jobs in commit order per kind and class until kh_media has room
+  kh_cmdctx_mjob #(
+      .Cfg  (Cfg),
+      .job_t(kh_media_job_t)
+  ) u_mjob (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clr_i      (clr_i),
-      .in_valid_i (ent_walk_valid),
-      .in_ready_o (ent_walk_ready),
-      .in_data_i  (ent_walk),
-      .out_valid_o(wsrc_valid[0]),
-      .out_ready_i(wsrc_ready[0]),
-      .out_data_o (wsrc_job[0]),
-      .count_o    (wq_count)
+      .pm_ctl_i   (pm_ctl_i),
+      .wr_i       (ent_media_valid),
+      .wr_read_i  (ent_media_read),
+      .wr_single_i(ent_media_single),
+      .wr_class_i (ent_class),
+      .arb_set_i  (arb_set_i),
+      .wr_job_i   (ent_media),
+      .room_i     (media_room_i),
+      .cancel_i   (cancel_o),
+      .job_o      (media_job_o),
+      .job_valid_o(media_job_valid_o),
+      .job_ready_i(media_job_ready_i),
+      .sent_o     (mj_sent),
+      .sent_tag_o (mj_sent_tag),
+      .drop_o     (mj_drop),
+      .drop_tag_o (mj_drop_tag),
+      .busy_o     (mjob_busy)
   );
 
   // Merge walk jobs round robin
@@ -685,13 +696,13 @@ module kh_cmdctx
 
   // Sink fields kept for visibility only
   logic unused_fields;
-  assign unused_fields = ^{ctx_rd_opc, wout_count, wq_count, mq_count};
+  assign unused_fields = ^{ctx_rd_opc, wout_count};
 
   // Walk and media jobs wait for the clear in a drain, because no walker starts and kh_media takes
   // no job then. Fenced tags keep the clock on to watch the idle inputs, except in a drain, where
   // the clear frees them.
-  assign busy_o = entry_busy || retire_busy || cid_busy || abort_busy || fw_busy || (|evt_held_q) ||
-      (!pm_ctl_i.drain && (media_job_valid_o || walk_job_valid_o || (|wsrc_valid) || fence_busy));
+  assign busy_o = entry_busy || retire_busy || cid_busy || abort_busy || fw_busy || mjob_busy ||
+      (|evt_held_q) || (!pm_ctl_i.drain && (walk_job_valid_o || (|wsrc_valid) || fence_busy));
 
 `ifndef SYNTHESIS
   // Outputs held until taken
@@ -713,10 +724,6 @@ module kh_cmdctx
     tag_ret_valid_i && !tag_ret_ready_o |=> tag_ret_valid_i && $stable(
       tag_ret_i
   ));
-
-  // A Write or DSM commit sends both jobs in one cycle
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ent_walk_valid && st_commit |-> ent_walk_ready && ent_media_ready);
 
   // No port takes a transfer during a clear. An event may find its ready high
   // in a clear only if it was offered in the cycle before, which the drain

@@ -77,11 +77,10 @@ module kh_cmdctx_entry
     // Dispatch
     output kh_media_job_t media_job_o,
     output logic          media_valid_o,
-    input  logic          media_ready_i,
+    output logic          media_read_o,
+    output logic          media_single_o,
     output kh_walk_job_t  walk_job_o,
     output logic          walk_valid_o,
-    input  logic          walk_ready_i,
-    output logic          rd_job_o,
     output kh_cpl_req_t   fail_cpl_o,
     output logic          fail_valid_o,
     input  logic          fail_ready_i,
@@ -492,10 +491,10 @@ module kh_cmdctx_entry
   // Insert every entry that passed, if its set has a free way
   assign s3_ins = s3_valid_q && !s3_fail && s3x_q.free;
 
-  // The commit waits for room in every queue, so its enable does not depend on
-  // the compares of this stage. During a drain every I/O entry fails, and the
-  // walk queue only empties at the clear, so its room is not awaited then.
-  assign s3_go = fail_ready_i && mbox_ready_i && (drain || (media_ready_i && walk_ready_i));
+  // The commit waits only for the failure and mailbox queues, so its enable does
+  // not depend on the compares of this stage. Media and walk jobs are parked by
+  // tag and always have room.
+  assign s3_go = fail_ready_i && mbox_ready_i;
 
   // Hold the CID port for an insert that the early checks allow
   assign s3_early_fail = s3_q.adm ? s3x_q.dup :
@@ -539,6 +538,8 @@ module kh_cmdctx_entry
 
   // Media job for every I/O command that passed
   assign media_valid_o = s3_valid_q && s3_go && !s3_fail && !s3_q.adm;
+  assign media_read_o = (s3_q.cmd == CmdRead);
+  assign media_single_o = (s3_q.cmd == CmdFlush) || (s3_q.cmd == CmdZeroes);
   always_comb begin
     media_job_o = '{
         tag: s3_q.tag,
@@ -564,10 +565,9 @@ module kh_cmdctx_entry
     end
   end
 
-  // Walk job, sent now for Write and DSM and stored for Read
+  // Walk job of every command with a host phase, stored until it may start
   assign walk_valid_o = s3_valid_q && s3_go && !s3_fail && !s3_q.adm &&
-      (s3_q.cmd == CmdWrite || s3_q.cmd == CmdDsm);
-  assign rd_job_o = s3_valid_q && s3_go && !s3_fail && !s3_q.adm && (s3_q.cmd == CmdRead);
+      (s3_q.cmd == CmdRead || s3_q.cmd == CmdWrite || s3_q.cmd == CmdDsm);
 
   always_comb begin
     walk_job_o = '{
@@ -619,11 +619,9 @@ module kh_cmdctx_entry
 `ifndef SYNTHESIS
   // Outputs are pushed only from a committing stage into queues with room
   assert property (@(posedge clk_i) disable iff (!rst_ni) media_valid_o |-> s3_valid_q && s3_go);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) media_valid_o |-> media_ready_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_valid_o |-> walk_ready_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) fail_valid_o |-> fail_ready_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) mbox_push_o |-> mbox_ready_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (walk_valid_o || rd_job_o) |-> media_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_valid_o |-> media_valid_o);
 
   // A taken entry has a tag of its kind
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_io |-> io_tag_valid_i);

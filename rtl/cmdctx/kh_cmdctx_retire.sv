@@ -25,11 +25,17 @@ module kh_cmdctx_retire
     input logic            st_read_i,
     input logic            st_no_host_i,
 
-    // Stored Read walk jobs
+    // Stored walk jobs
     input logic         jram_wr_i,
     input kh_walk_job_t jram_job_i,
 
-    // Read walk jobs on chunk 0
+    // Media job of a command taken by kh_media, or dropped because it was cancelled
+    input logic            mj_sent_i,
+    input logic [TagW-1:0] mj_sent_tag_i,
+    input logic            mj_drop_i,
+    input logic [TagW-1:0] mj_drop_tag_i,
+
+    // Walk jobs: Reads on chunk 0, Writes and DSM once their media job is out
     output kh_walk_job_t c0_job_o,
     output logic         c0_valid_o,
     input  logic         c0_ready_i,
@@ -96,8 +102,9 @@ module kh_cmdctx_retire
   localparam int unsigned SrcW = $clog2(NumEvtSrc);
   localparam int unsigned StatusW = $bits(kh_status_t);
 
-  // Stored Read job, without the fields that are fixed for a Read
+  // Stored walk job, without the fields that are fixed for I/O commands
   typedef struct packed {
+    logic              to_host;
     logic              sgl;
     logic [HaddrW-1:0] dptr1;
     logic [HaddrW-1:0] dptr2;
@@ -124,6 +131,8 @@ module kh_cmdctx_retire
   logic [NumTags-1:0] media_done_q, media_done_d;
   logic [NumTags-1:0] walk_pend_q, walk_pend_d;
   logic [NumTags-1:0] c0_pend_q, c0_pend_d;
+  logic [NumTags-1:0] queued_q, queued_d;
+  logic [NumTags-1:0] media_held_q, media_held_d;
   logic [NumTags-1:0] err_seen_q, err_seen_d;
   logic [NumTags-1:0] cancel_q, cancel_d;
   logic [NumTags-1:0] to_buf_q, to_buf_d;
@@ -146,9 +155,23 @@ module kh_cmdctx_retire
   logic                         ev_c0_mark;
   logic                         ev_xd_push;
 
-  // Chunk 0 jobs
-  logic         [  NumTags-1:0] c0_cand;
-  logic         [  NumTags-1:0] c0_gnt;
+  // Ready walk jobs
+  logic                         sent_q;
+  logic         [     TagW-1:0] sent_tag_q;
+  logic                         wr_mark;
+  logic         [  NumTags-1:0] rd_cand;
+  logic         [  NumTags-1:0] rd_gnt;
+  logic         [     TagW-1:0] rd_idx;
+  logic                         issue_ok;
+  logic                         pick_write;
+  logic                         wr_turn_q;
+  logic                         wq_push;
+  logic                         wq_head_valid;
+  logic         [     TagW-1:0] wq_head;
+  logic                         wq_pop;
+  logic                         wq_empty;
+  logic                         wq_ok;
+  logic                         wq_drop;
   logic         [     TagW-1:0] c0_idx;
   logic                         c0_issue;
   logic                         c0_rd_q;
@@ -305,26 +328,90 @@ module kh_cmdctx_retire
       .count_o    (ret_count)
   );
 
-  // Issue Read walk jobs whose chunk 0 is ready
-  // The chunk 0 event only marks the tag, so that a Read waiting for a walker
-  // never holds the event stage. Events that free the walkers arrive through it.
-  assign c0_cand = c0_pend_q & walk_pend_q & ~cancel_q;
-  assign c0_issue = (|c0_cand) && !c0_rd_q && !c0_valid_q && !jram_wr_i && !pm_ctl_i.drain &&
-      !clr_i;
+  // Mark Write and DSM walk jobs ready
+  // A Write or DSM is ready once kh_media has taken its media job, so that its
+  // fills find a context, and its walk job then keeps the order of the media
+  // jobs. A Read is ready when its chunk 0 is in the buffer, and the chunk 0
+  // event only marks the tag, so that a Read waiting for a walker never holds
+  // the event stage.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q <= 1'b0;
+    end else if (clr_i) begin
+      sent_q <= 1'b0;
+    end else begin
+      sent_q <= mj_sent_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mj_sent_i) begin
+      sent_tag_q <= mj_sent_tag_i;
+    end
+  end
+
+  assign wr_mark = sent_q && walk_pend_q[sent_tag_q] && to_buf_q[sent_tag_q] &&
+      !cancel_q[sent_tag_q] && !pm_ctl_i.drain;
+
+  // Queue Write and DSM walk jobs in the order they were marked
+  // A tag is queued at most once. A mark for a tag whose old entry is still
+  // queued reuses that entry, which the head check below accepts.
+  assign wq_push = wr_mark && !clr_i && (!queued_q[sent_tag_q] || (wq_pop && wq_head == sent_tag_q));
+
+  kh_cmdctx_tagq #(
+      .T    (logic [TagW-1:0]),
+      .Depth(NumTags)
+  ) u_walk_order (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (clr_i),
+      .push_i      (wq_push),
+      .push_data_i (sent_tag_q),
+      .head_valid_o(wq_head_valid),
+      .head_o      (wq_head),
+      .pop_i       (wq_pop),
+      .empty_o     (wq_empty)
+  );
+
+  // Pick Reads round robin among those whose chunk 0 is ready
+  // The oldest Reads tend to have the most chunks ready, which a round robin
+  // by tag approximates, so they are not served in the order of chunk 0.
+  assign rd_cand = c0_pend_q & walk_pend_q & ~cancel_q & ~to_buf_q;
 
   kh_rr_arb #(
       .N(NumTags)
   ) u_c0_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (c0_cand),
-      .gnt_o    (c0_gnt),
-      .gnt_idx_o(c0_idx),
-      .advance_i(c0_issue)
+      .req_i    (rd_cand),
+      .gnt_o    (rd_gnt),
+      .gnt_idx_o(rd_idx),
+      .advance_i(c0_issue && !pick_write)
   );
 
+  // Issue a walk job, Write queue and Reads in turn
+  // The queue head is dropped if its command no longer waits for it.
+  assign wq_ok = c0_pend_q[wq_head] && walk_pend_q[wq_head] && to_buf_q[wq_head] &&
+      !cancel_q[wq_head];
+  assign issue_ok = !c0_rd_q && !c0_valid_q && !jram_wr_i && !pm_ctl_i.drain && !clr_i;
+  assign pick_write = wq_head_valid && wq_ok && (!(|rd_cand) || wr_turn_q);
+  assign c0_issue = issue_ok && ((wq_head_valid && wq_ok) || (|rd_cand));
+  assign c0_idx = pick_write ? wq_head : rd_idx;
+  assign wq_drop = wq_head_valid && !wq_ok && !pm_ctl_i.drain && !clr_i;
+  assign wq_pop = (c0_issue && pick_write) || wq_drop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_turn_q <= 1'b0;
+    end else if (clr_i) begin
+      wr_turn_q <= 1'b0;
+    end else if (c0_issue) begin
+      wr_turn_q <= !pick_write;
+    end
+  end
+
   // Update per-tag state
-  // A Read that is cancelled or drained before its walk job was sent has no
+  // A command that is cancelled or drained before its walk job was sent has no
   // host phase, so its host phase is marked done once its media phase is.
   assign imply = walk_pend_q & media_done_q & (cancel_q | {NumTags{pm_ctl_i.drain}});
 
@@ -334,20 +421,28 @@ module kh_cmdctx_retire
     media_done_d = media_done_q;
     walk_pend_d  = walk_pend_q & ~imply;
     c0_pend_d    = c0_pend_q & ~imply;
+    queued_d     = queued_q;
+    media_held_d = media_held_q;
     err_seen_d   = err_seen_q;
     cancel_d     = cancel_q;
     to_buf_d     = to_buf_q;
     xbusy_d      = xbusy_q;
     xerr_seen_d  = xerr_seen_q;
 
+    // Dropped walk entry
+    if (wq_drop && to_buf_q[wq_head]) begin
+      c0_pend_d[wq_head] = 1'b0;
+    end
+
     // New command
     if (st_commit_i) begin
-      cancel_d[st_tag_i]  = 1'b0;
-      c0_pend_d[st_tag_i] = 1'b0;
+      cancel_d[st_tag_i]     = 1'b0;
+      c0_pend_d[st_tag_i]    = 1'b0;
+      media_held_d[st_tag_i] = 1'b0;
       if (st_io_i) begin
         inflight_d[st_tag_i]  = 1'b1;
         host_done_d[st_tag_i] = st_no_host_i;
-        walk_pend_d[st_tag_i] = st_read_i;
+        walk_pend_d[st_tag_i] = !st_no_host_i;
         to_buf_d[st_tag_i]    = !st_read_i && !st_no_host_i;
       end
     end
@@ -391,7 +486,26 @@ module kh_cmdctx_retire
       endcase
     end
 
-    // Chunk 0 issue
+    // Media job taken or dropped
+    if (mj_sent_i) begin
+      media_held_d[mj_sent_tag_i] = 1'b1;
+    end
+    if (mj_drop_i && inflight_q[mj_drop_tag_i]) begin
+      media_done_d[mj_drop_tag_i] = 1'b1;
+    end
+
+    // Walk job ready, and its place in the queue
+    if (wr_mark) begin
+      c0_pend_d[sent_tag_q] = 1'b1;
+    end
+    if (wq_pop) begin
+      queued_d[wq_head] = 1'b0;
+    end
+    if (wq_push) begin
+      queued_d[sent_tag_q] = 1'b1;
+    end
+
+    // Walk job issue
     if (c0_issue) begin
       walk_pend_d[c0_idx] = 1'b0;
       c0_pend_d[c0_idx]   = 1'b0;
@@ -436,6 +550,8 @@ module kh_cmdctx_retire
       media_done_q <= '0;
       walk_pend_q  <= '0;
       c0_pend_q    <= '0;
+      queued_q     <= '0;
+      media_held_q <= '0;
       err_seen_q   <= '0;
       cancel_q     <= '0;
       to_buf_q     <= '0;
@@ -448,6 +564,8 @@ module kh_cmdctx_retire
       media_done_q <= '0;
       walk_pend_q  <= '0;
       c0_pend_q    <= '0;
+      queued_q     <= '0;
+      media_held_q <= '0;
       err_seen_q   <= '0;
       cancel_q     <= '0;
       to_buf_q     <= '0;
@@ -460,6 +578,8 @@ module kh_cmdctx_retire
       media_done_q <= media_done_d;
       walk_pend_q  <= walk_pend_d;
       c0_pend_q    <= c0_pend_d;
+      queued_q     <= queued_d;
+      media_held_q <= media_held_d;
       err_seen_q   <= err_seen_d;
       cancel_q     <= cancel_d;
       to_buf_q     <= to_buf_d;
@@ -483,6 +603,7 @@ module kh_cmdctx_retire
   // Flag cancelled commands that still wait for their media phase
   // kh_media reads the cancel bits with a scan that runs only on its own clock, and a
   // Write that has handed it no chunk leaves it with no work, so this level wakes it.
+  // A job still parked here has no context there, so it is left out.
   logic media_cancel_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -491,7 +612,7 @@ module kh_cmdctx_retire
     end else if (clr_i) begin
       media_cancel_q <= 1'b0;
     end else begin
-      media_cancel_q <= |(cancel_q & inflight_q & ~media_done_q);
+      media_cancel_q <= |(cancel_q & inflight_q & ~media_done_q & media_held_q);
     end
   end
 
@@ -534,8 +655,9 @@ module kh_cmdctx_retire
       .rdata_o(eram_rdata)
   );
 
-  // Job RAM for Reads waiting on chunk 0
+  // Job RAM for walk jobs not yet sent
   assign jram_wjob = '{
+          to_host: jram_job_i.to_host,
           sgl: jram_job_i.sgl,
           dptr1: jram_job_i.dptr1,
           dptr2: jram_job_i.dptr2,
@@ -587,7 +709,7 @@ module kh_cmdctx_retire
     if (c0_rd_q) begin
       c0_job_q <= '{
           tag: c0_tag_q,
-          to_host: 1'b1,
+          to_host: jram_rjob.to_host,
           sgl: jram_rjob.sgl,
           dptr1: jram_rjob.dptr1,
           dptr2: jram_rjob.dptr2,
@@ -688,16 +810,16 @@ module kh_cmdctx_retire
   assign free_set_o = cp2_set_q;
   assign free_way_o = cp2_way_q;
 
-  // Sink fields that are fixed for a Read
+  // Sink fields that are fixed for I/O commands
   logic unused_fields;
-  assign unused_fields = ^{pm_ctl_i.stop_fetch, pm_ctl_i.flr, pm_ctl_i.quiesced, jram_job_i.to_host,
-                           jram_job_i.fw_slot, jram_job_i.slot, ret_gnt, ret_count, cfifo_count,
-                           c0_gnt};
+  assign unused_fields = ^{pm_ctl_i.stop_fetch, pm_ctl_i.flr, pm_ctl_i.quiesced, jram_job_i.fw_slot,
+                           jram_job_i.slot, ret_gnt, ret_count, cfifo_count, rd_gnt};
 
   // During a drain kh_ptrwalk takes no walk job, and the phases of commands in
   // flight are the work of the units that hold them, so only work that moves
   // on by itself keeps the unit busy. The clear then drops the rest.
-  assign busy_o = (!pm_ctl_i.drain && ((|inflight_q) || (|xbusy_q) || c0_valid_q)) ||
+  assign busy_o = (!pm_ctl_i.drain && ((|inflight_q) || (|xbusy_q) || c0_valid_q || sent_q ||
+                                        !wq_empty)) ||
       (|retire_req_q) || ev_valid_q || c0_rd_q || ret_out_valid || cp1_valid_q || cp2_valid_q ||
       cpl_req_valid_o;
 
@@ -731,11 +853,27 @@ module kh_cmdctx_retire
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ret_grant |-> inflight_q[ret_idx] && host_done_q[ret_idx] && media_done_q[ret_idx]);
 
-  // A Read waiting on chunk 0 has no host phase done yet
+  // A command waiting for its walk job has no host phase done yet
   assert property (@(posedge clk_i) disable iff (!rst_ni) (walk_pend_q & host_done_q) == '0);
 
-  // Only a Read waiting for its walk job has chunk 0 marked
+  // Only a command waiting for its walk job is marked
   assert property (@(posedge clk_i) disable iff (!rst_ni) (c0_pend_q & ~walk_pend_q) == '0);
+
+  // The media job of a command in flight is taken once
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mj_sent_i |-> inflight_q[mj_sent_tag_i] && !media_done_q[mj_sent_tag_i]);
+
+  // Only a cancelled media job of a command in flight is dropped
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mj_drop_i |-> inflight_q[mj_drop_tag_i] && cancel_q[mj_drop_tag_i] &&
+    !media_done_q[mj_drop_tag_i] && !media_held_q[mj_drop_tag_i]);
+
+  // A marked Write or DSM walk job has its tag queued
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (c0_pend_q & to_buf_q & ~queued_q) == '0);
+
+  // A Write mark never meets the mark of a chunk 0 event on the same tag
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(wr_mark && ev_valid_q && ev_c0_mark && ev_q.tag == sent_tag_q));
 
   // A new command starts on a tag that is idle
   assert property (@(posedge clk_i) disable iff (!rst_ni) st_commit_i |-> !inflight_q[st_tag_i]);

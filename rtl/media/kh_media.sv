@@ -23,15 +23,16 @@ module kh_media
     input logic [Cfg.num_tags-1:0] cancel_i,
 
     // Jobs, walker binds and ready read chunks
-    input  job_t      media_job_i,
-    input  logic      media_job_valid_i,
-    output logic      media_job_ready_o,
-    input  bind_t     walker_bind_i,
-    input  logic      walker_bind_valid_i,
-    output logic      walker_bind_ready_o,
-    output rd_chunk_t rd_chunk_o,
-    output logic      rd_chunk_valid_o,
-    input  logic      rd_chunk_ready_i,
+    input  job_t            media_job_i,
+    input  logic            media_job_valid_i,
+    output logic            media_job_ready_o,
+    output logic      [2:0] media_room_o,
+    input  bind_t           walker_bind_i,
+    input  logic            walker_bind_valid_i,
+    output logic            walker_bind_ready_o,
+    output rd_chunk_t       rd_chunk_o,
+    output logic            rd_chunk_valid_o,
+    input  logic            rd_chunk_ready_i,
 
     // Slots
     input  fill_t     fill_i,
@@ -154,6 +155,8 @@ module kh_media
   logic free_ctx_ok_q;
   logic [CtxCntW-1:0] rd_ctx_cnt_q;
   logic [CtxCntW-1:0] other_ctx_cnt_q;
+  logic [CtxCntW-1:0] rd_ctx_next;
+  logic [CtxCntW-1:0] other_ctx_next;
   logic [SlotCntW-1:0] held_q;
   logic [31:0] outstanding_q;
   logic ctx_busy;
@@ -185,9 +188,57 @@ module kh_media
                                 (32'(other_ctx_cnt_q) < OtherCtxCap));
   assign job_issue = (job_kind == KindSingle);
   // Take no job in a drain, because kh_cmdctx may stop its clock with one offered
+  // A Flush or Write Zeroes waits in its own register for the issue queue, so
+  // that the job port is never held by it.
+  logic single_valid_q;
+  logic single_valid_d;
+  logic [CtxW-1:0] single_ctx_q;
+  logic single_push;
+
   assign job_take = media_job_valid_i && job_room && !clr_i && !drain &&
-      (!job_issue || issue_gnt_job);
+      (!job_issue || !single_valid_q);
   assign media_job_ready_o = job_take;
+
+  assign single_valid_d = (single_valid_q && !single_push) || (job_take && job_issue);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      single_valid_q <= 1'b0;
+    end else if (clr_i) begin
+      single_valid_q <= 1'b0;
+    end else begin
+      single_valid_q <= single_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_take && job_issue) begin
+      single_ctx_q <= free_ctx_q;
+    end
+  end
+
+  // Room by kind for the job store of kh_cmdctx
+  // The flops load the next-state counts, so a job taken in this cycle is
+  // already counted when the store picks again. They reset to room, as the
+  // empty counts give, because the unit may be gated until a job is offered.
+  logic [2:0] room_q;
+  logic [CtxCntW:0] ctx_next_total;
+
+  assign ctx_next_total = {1'b0, rd_ctx_next} + {1'b0, other_ctx_next};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= '1;
+    end else if (clr_i) begin
+      room_q <= '1;
+    end else begin
+      room_q[0] <= (32'(rd_ctx_next) < RdCtxCap) && (32'(ctx_next_total) < NumCtx);
+      room_q[1] <= (32'(other_ctx_next) < OtherCtxCap) && (32'(ctx_next_total) < NumCtx);
+      room_q[2] <= !single_valid_d;
+    end
+  end
+
+  assign media_room_o = room_q;
 
   // --------------------------------------------------------------------------
   // Walker binds
@@ -327,6 +378,7 @@ module kh_media
   logic fill_pop;
   logic fill_rotate;
   logic fill_in_ready;
+  logic [2:0] fill_count;
   logic [CtxW-1:0] fill_ctx;
   logic fill_hit;
   logic fill_cxl;
@@ -334,7 +386,6 @@ module kh_media
   logic issue_gnt_fill;
   logic fill_fifo_push;
   fill_t fill_fifo_in;
-  logic [2:0] fill_count;
 
   assign fill_ctx = map_ctx_q[fill_head.tag];
   assign fill_hit = map_valid_q[fill_head.tag] &&
@@ -385,17 +436,18 @@ module kh_media
   assign issue_gnt_rsp  = issue_in_ready;
   assign issue_gnt_fill = issue_in_ready && !(rsp_keep && slot_rsp_valid_i && alloc_out_q);
   assign issue_gnt_job  = issue_gnt_fill && !fill_issue;
+  assign single_push    = single_valid_q && issue_gnt_job && !clr_i;
 
   always_comb begin
     issue_push = 1'b0;
-    issue_in   = '{ctx: free_ctx_q, chunk: '0, slot: '0};
+    issue_in   = '{ctx: single_ctx_q, chunk: '0, slot: '0};
     if (rsp_take && rsp_keep) begin
       issue_push = 1'b1;
       issue_in   = '{ctx: alloc_ctx_q, chunk: rsp_chunk, slot: slot_rsp_i.slot};
     end else if (fill_issue && issue_gnt_fill) begin
       issue_push = 1'b1;
       issue_in   = '{ctx: fill_ctx, chunk: fill_head.chunk, slot: fill_head.slot};
-    end else if (job_take && job_issue) begin
+    end else if (single_push) begin
       issue_push = 1'b1;
     end
   end
@@ -653,75 +705,77 @@ module kh_media
       .Cfg   (Cfg),
       .NumCtx(NumCtx)
   ) u_ctx (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .clr_i          (clr_i),
-      .cancel_i       (cancel_i),
-      .job_open_i     (job_take),
-      .job_tag_i      (media_job_i.tag),
-      .job_kind_i     (job_kind),
-      .job_chunks_i   (media_job_i.num_chunks),
-      .job_single_i   (job_issue),
-      .bind_i         (bind_take && bind_hit),
-      .bind_ctx_i     (bind_ctx),
-      .bind_walker_i  (walker_bind_i.walker),
-      .alloc_out_i    (alloc_out_q),
-      .alloc_ctx_i    (alloc_ctx_q),
-      .rsp_i          (rsp_take && rsp_keep),
-      .rsp_slot_i     (slot_rsp_i.slot),
-      .fill_i         (fill_issue && issue_gnt_fill && !(rsp_take && rsp_keep)),
-      .fill_ctx_i     (fill_ctx),
-      .built_ctx_i    (built_ctx),
-      .sent_i         (req_sent),
-      .drop_i         (drop_done),
-      .drop_read_i    (drop_read),
-      .drop_entry_i   (built_req.chunk[WinW-1:0]),
-      .sts_i          (sts_take),
-      .sts_ctx_i      (sts_ctx),
-      .sts_free_i     (sts_read && !sts_set_ready),
-      .sts_entry_i    (sts_entry),
-      .sts_err_i      (!sts_ok),
-      .sts_status_i   (map_status(sts_head.code)),
-      .ready_i        (setready_done),
-      .ready_ctx_i    (ready_ctx),
-      .ready_entry_i  (ready_entry),
-      .scrub_i        (op_gnt[SrcScrub]),
-      .scrub_ctx_i    (scrub_ctx),
-      .scrub_entry_i  (scrub_entry),
-      .dlv_load_i     (dlv_load),
-      .dlv_ctx_i      (dlv_ctx),
-      .dlv_done_i     (dlv_done),
-      .dlv_done_ctx_i (dlv_ctx_q),
-      .evt_load_i     (evt_load),
-      .evt_ctx_i      (evt_ctx),
-      .evt_is_err_i   (evt_is_err),
-      .evt_is_c0_i    (evt_is_c0),
-      .valid_o        (valid_q),
-      .tag_o          (tag_q),
-      .kind_o         (kind_q),
-      .chunks_o       (chunks_q),
-      .alloc_next_o   (alloc_next_q),
-      .deliver_next_o (deliver_next_q),
-      .bound_o        (bound_q),
-      .walker_o       (walker_q),
-      .win_st_o       (win_st_q),
-      .win_slot_o     (win_slot_q),
-      .issued_o       (issued_q),
-      .stat_o         (stat_q),
-      .cxl_o          (cxl_q),
-      .err_pend_o     (err_pend_q),
-      .err_st_o       (err_st_q),
-      .c0_pend_o      (c0_pend_q),
-      .done_pend_o    (done_pend_q),
-      .map_valid_o    (map_valid_q),
-      .map_ctx_o      (map_ctx_q),
-      .free_ctx_o     (free_ctx_q),
-      .free_ok_o      (free_ctx_ok_q),
-      .rd_ctx_cnt_o   (rd_ctx_cnt_q),
-      .other_ctx_cnt_o(other_ctx_cnt_q),
-      .held_o         (held_q),
-      .outstanding_o  (outstanding_q),
-      .busy_o         (ctx_busy)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clr_i           (clr_i),
+      .cancel_i        (cancel_i),
+      .job_open_i      (job_take),
+      .job_tag_i       (media_job_i.tag),
+      .job_kind_i      (job_kind),
+      .job_chunks_i    (media_job_i.num_chunks),
+      .job_single_i    (job_issue),
+      .bind_i          (bind_take && bind_hit),
+      .bind_ctx_i      (bind_ctx),
+      .bind_walker_i   (walker_bind_i.walker),
+      .alloc_out_i     (alloc_out_q),
+      .alloc_ctx_i     (alloc_ctx_q),
+      .rsp_i           (rsp_take && rsp_keep),
+      .rsp_slot_i      (slot_rsp_i.slot),
+      .fill_i          (fill_issue && issue_gnt_fill && !(rsp_take && rsp_keep)),
+      .fill_ctx_i      (fill_ctx),
+      .built_ctx_i     (built_ctx),
+      .sent_i          (req_sent),
+      .drop_i          (drop_done),
+      .drop_read_i     (drop_read),
+      .drop_entry_i    (built_req.chunk[WinW-1:0]),
+      .sts_i           (sts_take),
+      .sts_ctx_i       (sts_ctx),
+      .sts_free_i      (sts_read && !sts_set_ready),
+      .sts_entry_i     (sts_entry),
+      .sts_err_i       (!sts_ok),
+      .sts_status_i    (map_status(sts_head.code)),
+      .ready_i         (setready_done),
+      .ready_ctx_i     (ready_ctx),
+      .ready_entry_i   (ready_entry),
+      .scrub_i         (op_gnt[SrcScrub]),
+      .scrub_ctx_i     (scrub_ctx),
+      .scrub_entry_i   (scrub_entry),
+      .dlv_load_i      (dlv_load),
+      .dlv_ctx_i       (dlv_ctx),
+      .dlv_done_i      (dlv_done),
+      .dlv_done_ctx_i  (dlv_ctx_q),
+      .evt_load_i      (evt_load),
+      .evt_ctx_i       (evt_ctx),
+      .evt_is_err_i    (evt_is_err),
+      .evt_is_c0_i     (evt_is_c0),
+      .valid_o         (valid_q),
+      .tag_o           (tag_q),
+      .kind_o          (kind_q),
+      .chunks_o        (chunks_q),
+      .alloc_next_o    (alloc_next_q),
+      .deliver_next_o  (deliver_next_q),
+      .bound_o         (bound_q),
+      .walker_o        (walker_q),
+      .win_st_o        (win_st_q),
+      .win_slot_o      (win_slot_q),
+      .issued_o        (issued_q),
+      .stat_o          (stat_q),
+      .cxl_o           (cxl_q),
+      .err_pend_o      (err_pend_q),
+      .err_st_o        (err_st_q),
+      .c0_pend_o       (c0_pend_q),
+      .done_pend_o     (done_pend_q),
+      .map_valid_o     (map_valid_q),
+      .map_ctx_o       (map_ctx_q),
+      .free_ctx_o      (free_ctx_q),
+      .free_ok_o       (free_ctx_ok_q),
+      .rd_ctx_cnt_o    (rd_ctx_cnt_q),
+      .other_ctx_cnt_o (other_ctx_cnt_q),
+      .rd_ctx_next_o   (rd_ctx_next),
+      .other_ctx_next_o(other_ctx_next),
+      .held_o          (held_q),
+      .outstanding_o   (outstanding_q),
+      .busy_o          (ctx_busy)
   );
 
   // --------------------------------------------------------------------------
@@ -759,7 +813,7 @@ module kh_media
   assign work = (outstanding_q != '0) || ops_busy || evt_valid_o || (|evt_cand) ||
       rd_chunk_valid_o || sts_head_valid || (|scrub_cand) ||
       ctx_busy || rb_rsp_o.rvalid ||
-      (!drain && (issue_head_valid || issue_busy || (|alloc_req) || dlv_any ||
+      (!drain && (issue_head_valid || issue_busy || single_valid_q || (|alloc_req) || dlv_any ||
                   fill_head_valid));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -782,6 +836,30 @@ module kh_media
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // The counts hold every open context
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(rd_ctx_cnt_q) + 32'(other_ctx_cnt_q) == 32'($countones(
+      valid_q
+  )));
+
+  // Room bits follow the counts and the single-job register in every cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    media_room_o[0] == ((32'(rd_ctx_cnt_q) < RdCtxCap) &&
+                        (32'(rd_ctx_cnt_q) + 32'(other_ctx_cnt_q) < NumCtx)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    media_room_o[1] == ((32'(other_ctx_cnt_q) < OtherCtxCap) &&
+                        (32'(rd_ctx_cnt_q) + 32'(other_ctx_cnt_q) < NumCtx)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) media_room_o[2] == !single_valid_q);
+
+  // A job of a kind with room is taken within two cycles
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i || drain)
+    media_job_valid_i && ((job_kind == KindRead) ? media_room_o[0] :
+                          (media_room_o[1] && (!job_issue || media_room_o[2]))) |->
+    ##[0:2] media_job_ready_o);
+
+  // The single-job register is pushed only while it holds a job
+  assert property (@(posedge clk_i) disable iff (!rst_ni) single_push |-> single_valid_q);
+
   // One allocation outstanding, answered for a live context
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     slot_rsp_valid_i |-> alloc_out_q && valid_q[alloc_ctx_q])

@@ -84,6 +84,8 @@ module kh_media_ctx
     output logic                                        free_ok_o,
     output logic [ CtxCntW-1:0]                         rd_ctx_cnt_o,
     output logic [ CtxCntW-1:0]                         other_ctx_cnt_o,
+    output logic [ CtxCntW-1:0]                         rd_ctx_next_o,
+    output logic [ CtxCntW-1:0]                         other_ctx_next_o,
     output logic [SlotCntW-1:0]                         held_o,
     output logic [        31:0]                         outstanding_o,
     output logic                                        busy_o
@@ -385,6 +387,9 @@ module kh_media_ctx
     rd_open = CtxCntW'(job_open_i && job_kind_i == KindRead);
     other_open = CtxCntW'(job_open_i && job_kind_i != KindRead);
   end
+
+  assign rd_ctx_next_o = rd_ctx_cnt_q + rd_open - rd_close;
+  assign other_ctx_next_o = other_ctx_cnt_q + other_open - other_close;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

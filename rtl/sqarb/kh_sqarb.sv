@@ -41,6 +41,10 @@ module kh_sqarb
     output logic sqe_valid_o,
     input  logic sqe_ready_i,
 
+    // Arbitration settings and SQ classes, for the dispatch order of kh_cmdctx
+    output kh_arb_set_t                           arb_set_o,
+    output logic        [Cfg.num_queues-1:0][1:0] sq_prio_o,
+
     // Count updates from kh_cpl
     input  kh_cq_post_t cq_post_i,
     input  logic        cq_post_valid_i,
@@ -106,6 +110,9 @@ module kh_sqarb
   logic [7:0] lpw_q;
   logic [7:0] mpw_q;
   logic [7:0] hpw_q;
+
+  assign arb_set_o = '{wrr: wrr_q, hpw: hpw_q, mpw: mpw_q, lpw: lpw_q};
+  assign sq_prio_o = prio_q;
 
   // Configuration port
   logic cfg_take;
