@@ -63,6 +63,9 @@ module tb_kh_cmdctx;
   kh_media_job_t                 media_job_o;
   logic                          media_job_valid_o;
   logic                          media_job_ready_i;
+  logic          [          2:0] media_room_i;
+  kh_arb_set_t                   arb_set_i;
+  logic [Cfg.num_queues-1:0][1:0] sq_prio_i;
   kh_evt_t       [NumEvtSrc-1:0] evt_i;
   logic          [NumEvtSrc-1:0] evt_valid_i;
   logic          [NumEvtSrc-1:0] evt_ready_o;
@@ -98,6 +101,9 @@ module tb_kh_cmdctx;
       .media_job_o      (media_job_o),
       .media_job_valid_o(media_job_valid_o),
       .media_job_ready_i(media_job_ready_i),
+      .media_room_i     (media_room_i),
+      .arb_set_i        (arb_set_i),
+      .sq_prio_i        (sq_prio_i),
       .evt_i            (evt_i),
       .evt_valid_i      (evt_valid_i),
       .evt_ready_o      (evt_ready_o),
@@ -192,6 +198,14 @@ module tb_kh_cmdctx;
   Cmd sq_q[$];
   Cmd media_q[$];
   Cmd walkw_q[$];
+  // Committed I/O commands of each media kind (Read, other) and SQ class, in commit order
+  Cmd kind_q[8][$];
+
+  function automatic int order_idx(Cmd c);
+    int cls;
+    cls = arb_set_i.wrr ? int'(sq_prio_i[c.e.sqid]) : 0;
+    return ((c.cls == ClsRead) ? 0 : 4) + cls;
+  endfunction
   Cmd fail_list[$];
   Cmd adm_list[$];
   Cmd by_tag[int];
@@ -209,6 +223,7 @@ module tb_kh_cmdctx;
   // Knobs
   int rdy_walk_pct = 70;
   int rdy_media_pct = 70;
+  int room_pct = 80;
   int rdy_cpl_pct = 70;
   int sqe_gap_pct = 30;
   int ev_gap_pct = 30;
@@ -662,6 +677,9 @@ module tb_kh_cmdctx;
       // kh_ptrwalk takes no walk job during a drain
       walk_job_ready_i  <= ($urandom_range(99) < rdy_walk_pct) && !pm_ctl_i.drain;
       media_job_ready_i <= ($urandom_range(99) < rdy_media_pct);
+      media_room_i[0]   <= ($urandom_range(99) < room_pct);
+      media_room_i[1]   <= ($urandom_range(99) < room_pct);
+      media_room_i[2]   <= ($urandom_range(99) < room_pct);
       cpl_req_ready_i   <= ($urandom_range(99) < rdy_cpl_pct);
 
       // Host-to-buffer path mostly idle, so fenced tags come back within a few cycles. The draws use
@@ -937,12 +955,30 @@ module tb_kh_cmdctx;
     end
   endfunction
 
+  // Media jobs leave by tag, not in commit order
+  // Media jobs of one kind and class leave in commit order. Only a cancelled job
+  // may be passed over, because the store drops it without a context.
+  function automatic void check_kind_order(Cmd c);
+    int k;
+    k = order_idx(c);
+    while (kind_q[k].size() != 0 && kind_q[k][0] != c) begin
+      if (!(kind_q[k][0].cancelled || kind_q[k][0].abort_issued)) begin
+        fail($sformatf("media job of command %0d left before command %0d of its kind", c.id,
+                       kind_q[k][0].id));
+      end
+      void'(kind_q[k].pop_front());
+    end
+    if (kind_q[k].size() == 0) fail($sformatf("media job of command %0d out of commit order", c.id));
+    else void'(kind_q[k].pop_front());
+  endfunction
+
   function automatic void on_media(kh_media_job_t j);
     Cmd c;
     kh_media_job_t exp;
-    if (media_q.size() == 0) fail("media job without a command");
-    c = media_q.pop_front();
-    bind_tag(c, int'(j.tag));
+    if (!by_tag.exists(int'(j.tag))) fail($sformatf("media job for idle tag %0d", j.tag));
+    c = by_tag[int'(j.tag)];
+    if (c.cls == ClsAdmin || c.media_seen) fail($sformatf("unexpected media job for tag %0d", j.tag));
+    check_kind_order(c);
     exp = c.mj;
     exp.tag = TagW'(c.tag);
     if (j !== exp) begin
@@ -980,9 +1016,18 @@ module tb_kh_cmdctx;
         run_xfer(tag, j.to_host);
       join_none
     end else if (!j.to_host) begin
-      if (walkw_q.size() == 0) fail("write walk job without a command");
-      c = walkw_q.pop_front();
-      bind_tag(c, tag);
+      // A Write or DSM walk job follows its media job
+      if (!by_tag.exists(tag)) fail($sformatf("write walk job for idle tag %0d", tag));
+      c = by_tag[tag];
+      if (!(c.cls == ClsWrite || c.cls == ClsDsm) || c.walk_seen)
+        fail($sformatf("unexpected write walk job for tag %0d", tag));
+      if (!c.media_seen) fail($sformatf("write walk job of tag %0d before its media job", tag));
+      foreach (walkw_q[k]) begin
+        if (walkw_q[k] == c) begin
+          walkw_q.delete(k);
+          break;
+        end
+      end
       check_walk(c, j);
       c.walk_seen = 1'b1;
       if (c.media_seen) begin
@@ -1062,12 +1107,23 @@ module tb_kh_cmdctx;
       if (q.sqid != c.e.sqid || q.cqid != c.e.cqid || q.cid != c.f.cid || q.dw0 != 0) begin
         fail($sformatf("completion of command %0d has wrong ids %p", c.id, q));
       end
-      if (!c.media_done_acc) fail($sformatf("command %0d retired before its media phase", c.id));
-      if ((c.cls == ClsWrite || c.cls == ClsDsm || c.walk_seen) && !c.host_done_acc) begin
+      // A cancelled command whose media job was dropped has no media phase
+      if (!c.media_done_acc && !(!c.media_seen && (c.cancelled || c.abort_issued))) begin
+        fail($sformatf("command %0d retired before its media phase", c.id));
+      end
+      if (c.walk_seen && !c.host_done_acc) begin
         fail($sformatf("command %0d retired before its host phase", c.id));
       end
-      if (c.cls == ClsRead && !c.walk_seen && !c.cancelled && !c.drain_any && !c.abort_issued) begin
-        fail($sformatf("read %0d retired without a walk job or a cancel", c.id));
+      if ((c.cls == ClsRead || c.cls == ClsWrite || c.cls == ClsDsm) && !c.walk_seen && !c.cancelled &&
+          !c.drain_any && !c.abort_issued) begin
+        fail($sformatf("command %0d retired without a walk job or a cancel", c.id));
+      end
+      // A Write or DSM cancelled before its walk job retires without one
+      foreach (walkw_q[k]) begin
+        if (walkw_q[k] == c) begin
+          walkw_q.delete(k);
+          break;
+        end
       end
       if (c.has_err) begin
         if (q.status != c.first_err) begin
@@ -1185,6 +1241,17 @@ module tb_kh_cmdctx;
         evq[s][0].acc = 1'b1;
         on_event(evq[s][0]);
         ev_taken[s] = 1'b1;
+      end
+    end
+
+    // Passing I/O entries take their tag at commit, in entry order
+    if (dut.u_entry.st_commit_o && dut.u_entry.st_io_o) begin
+      if (media_q.size() == 0) fail("I/O commit without a command");
+      else begin
+        Cmd b;
+        b = media_q.pop_front();
+        bind_tag(b, int'(dut.u_entry.st_tag_o));
+        kind_q[order_idx(b)].push_back(b);
       end
     end
 
@@ -1475,6 +1542,7 @@ module tb_kh_cmdctx;
     sq_q.delete();
     media_q.delete();
     walkw_q.delete();
+    foreach (kind_q[k]) kind_q[k].delete();
     fail_list.delete();
     adm_list.delete();
     by_tag.delete();
@@ -2040,6 +2108,9 @@ module tb_kh_cmdctx;
       d.err_where = 0;
       d.hold = 1'b1;
       wait_sent();
+      // Media jobs leave one at a time, so let every held command have its job first
+      foreach (filler[i]) while (!filler[i].media_seen) @(posedge clk_i);
+      while (!c.media_seen) @(posedge clk_i);
       wait_cycles(20);
       send(d);
       fork
@@ -2602,6 +2673,11 @@ module tb_kh_cmdctx;
     tag_ret_valid_i = 1'b0;
     walk_job_ready_i = 1'b0;
     media_job_ready_i = 1'b0;
+    media_room_i = '0;
+    // Weighted classes on random SQs, or one class for every SQ in some runs
+    arb_set_i = '{wrr: ($urandom_range(3) != 0), hpw: 8'($urandom_range(7)),
+                  mpw: 8'($urandom_range(3)), lpw: 8'($urandom_range(1))};
+    foreach (sq_prio_i[q]) sq_prio_i[q] = 2'($urandom_range(3));
     cpl_req_ready_i = 1'b0;
     drivers_on = 1'b1;
     model_reset(1'b0);

@@ -23,6 +23,7 @@ module tb_kh_media;
   kh_media_job_t job;
   logic job_valid;
   logic job_ready;
+  logic [2:0] job_room;
   kh_walker_bind_t wbind;
   logic bind_valid;
   logic bind_ready;
@@ -66,6 +67,7 @@ module tb_kh_media;
       .media_job_i        (job),
       .media_job_valid_i  (job_valid),
       .media_job_ready_o  (job_ready),
+      .media_room_o       (job_room),
       .walker_bind_i      (wbind),
       .walker_bind_valid_i(bind_valid),
       .walker_bind_ready_o(bind_ready),
