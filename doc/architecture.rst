@@ -139,9 +139,12 @@ The fetch-in-flight bit of an SQ is set by its grant and masks the SQ in the nex
 free entries of the SQ's CQ, less the commands already fetched for that CQ and not yet posted, so one full CQ cannot
 take every tag.
 
-kh_cmdctx checks each entry, gives it a tag and a context, and dispatches it. A Write gets a walker job at once and a
-media job. A Read gets a media job first and a walker job when its first chunk is in the buffer. Flush and Write Zeroes
-get a media job only, and Dataset Management reads its range list into one slot and then gets a media job. A command
+kh_cmdctx checks each entry, gives it a tag and a context, and dispatches it. Every I/O command gets a media job. A
+Write gets its walker job once kh_media has taken the media job, and a Read when its first chunk is in the buffer.
+Flush and Write Zeroes get a media job only, and Dataset Management reads its range list into one slot like a Write.
+Jobs wait by tag in kh_cmdctx until kh_media has a context of their kind or a walker is free, and leave in fetch order
+within their kind (Read media jobs, other media jobs, ready walker jobs), so a command that waits never holds back the
+entries behind it, and the order that kh_sqarb chose is kept. A command
 retires when its host phase and its media phase have both reported done. The first error wins, and an error or an
 abort sets the tag's cancel bit, which stops every issue point for that tag while everything already issued finishes.
 

@@ -13,7 +13,8 @@ on firmware beat access and the owner check of slot frees in kh_buf (no fault fo
 cycles for writes and 28 for reads against the stated 32), the order of error events ahead of the last done event
 (ER-1), and a store that parked media and walk jobs by tag in kh_cmdctx (PJ-1 and PJ-2). That store was not taken,
 because it served parked commands in tag order and so lost the urgent class of ``top_arb_wrr``, but PJ-1 also held
-for the design without it. Each row gives the failing case, its severity, the fix now in
+for the design without it. Its successor, which parks the jobs in order queues, was reviewed from its note and RTL
+(PO-1 to PO-7), and the case PO-8 was found by ``top_arb_wrr`` on its first RTL. Each row gives the failing case, its severity, the fix now in
 the design, and the test or run that covers it. A test that fails today is listed in doc/known_issues.rst, and the
 row then stands on its unit test alone.
 
@@ -326,8 +327,61 @@ row then stands on its unit test alone.
      - In the parking store, a Flush at the output blocks parked jobs of the other kind, a parked cancelled command
        keeps kh_media's clock on, and the room signal crosses into a 512-way arbiter in one cycle.
      - low
-     - None: the store was not taken.
+     - That store was not taken. Its successor takes a Flush or Write Zeroes into a register of kh_media (PO-1),
+       wakes kh_media only for cancelled commands whose media job it holds, and sends the room bits from flops.
+     - ``media``, ``top_disable_full``
+   * - PO-1
+     - The room bit for Flush and Write Zeroes was read from kh_media's issue queue a cycle early and was no
+       reservation. An answer and a fill can fill the queue between the pick and the offer, so the Flush holds the
+       offer register against Reads while the back end holds its request channel, and a stricter threshold than
+       the take itself can hold the other kind off while Reads keep the queue full.
+     - medium
+     - kh_media takes a single-request job into a one-entry register whenever its kind has a context, and the room
+       bit is loaded from that register's next state. The take within two cycles is asserted for every job kind.
+     - ``media``, ``top_arb_wrr``, ``top_disable_full``
+   * - PO-2
+     - With 480 Reads parked and the back end at 120 us, an urgent Read waits behind every older parked Read of
+       normal SQs, about 2.4 ms by estimate.
+     - medium
+     - One order queue per kind and SQ class, with urgent first and the weights of kh_sqarb in the pick.
+     - ``top_arb_wrr``, ``cmdctx_dispatch``, ``cmdctx_random``
+   * - PO-3
+     - A Write walk entry left by a cancelled command on a tag that is reused serves the next Write of the tag
+       ahead of jobs that became ready before it, against the order stated for walk jobs.
+     - low
+     - None in the RTL. The exception is stated in doc/interface.rst and listed in doc/known_issues.rst.
      - none
+   * - PO-4
+     - doc/interface.rst said that Reads and other commands never wait for each other's contexts, but the two kinds
+       share the 32 contexts, and a Flush at the offer held Reads back.
+     - low
+     - The text now states the shared total, and PO-1 removes the hold.
+     - none needed
+   * - PO-5
+     - The note's "at most one entry per tag" was not asserted, the room bits were asserted one way only, and no
+       assertion covered the class pick.
+     - low
+     - Shadow of parked tags in kh_cmdctx_mjob, room bits equal to the count compares, urgent first and credit use
+       in the class pick, one pop per cycle. A bounded progress property was not added, because a kind's room can
+       be taken by the other kind through the shared total.
+     - ``cmdctx_*``, ``media``, top-level tests with assertions on
+   * - PO-6
+     - Holding a chunk 0 event while a Write mark pushes put two 512-way selects in front of the event ready.
+     - low
+     - Reads no longer go through the walk queue, so chunk 0 events never wait and the event ready is as before.
+     - ``cmdctx_retire``, ``top_perf_seq``
+   * - PO-7
+     - A cancelled command that waits for a media context completes only when it is first in its queue.
+     - low
+     - None. Stated in doc/interface.rst and listed in doc/known_issues.rst.
+     - ``cmdctx_abort``
+   * - PO-8
+     - ``top_arb_wrr`` keeps 320 Flushes outstanding, fewer than the tags, so with parking every entry is fetched at
+       once and fetch order no longer decides service. In fetch order per kind the grants followed the number of SQs
+       per class (shares 44.1%, 33.4%, 22.5%) and an urgent SQ waited up to 4,282 cycles.
+     - high
+     - The class pick of PO-2 applies kh_sqarb's order where the commands wait.
+     - ``top_arb_wrr``
    * - ER-1
      - A failed chunk now holds kh_buf port 1 and the read side of kh_pi until kh_cmdctx takes its error event. That
        intake waits only on firmware's XFER_EVT queue, so read data of every command stops while firmware leaves

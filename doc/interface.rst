@@ -202,6 +202,41 @@ and firmware completes it.
 The block holds up to 512 commands in flight, of which 8 tags are kept for admin commands. It fetches up to 8 entries
 per read from one SQ, with up to 16 fetches outstanding and at most one per SQ.
 
+Commands in flight
+~~~~~~~~~~~~~~~~~~
+
+A fetched entry is taken as soon as a tag of its kind is free, whatever the commands ahead of it wait for. Fetching
+from an SQ therefore stops only when the tags run out or when its CQ has no credit (see `Completions`_). Two further
+resources bound how many commands move at once. A command that finds one of them in use waits with its tag.
+
+============== ========================================== ===========================================================
+Resource       Bound                                      Held
+============== ========================================== ===========================================================
+tags           504 I/O, 8 admin                           from the hand-off of the entry until the B response of its
+                                                          completion entry
+media contexts 24 Reads and 24 other I/O commands, 32 in  from dispatch until the media phase ends, for a Read until
+               all                                        every chunk has its status and has gone to its walker
+walkers        4                                          by a Read from the time its chunk 0 is in the buffer, by a
+                                                          Write or Dataset Management from the time it has its media
+                                                          context, until its data has passed
+============== ========================================== ===========================================================
+
+Commands waiting for a media context are served by the class of their SQ, as in arbitration (see the arbitration
+settings of kh_sqarb in the register map): in weighted round-robin mode urgent commands first, then high, medium and
+low by their weights, one weight credit per command, and in the order in which they were fetched within a class.
+Reads and other commands are served apart, each with its own credits. In round-robin mode every command of a kind is
+served in fetch order. Writes and Dataset Management commands waiting for a walker are served in the order in which
+kh_media took their media jobs, except that a command on a tag whose previous Write was cancelled while its walker
+job waited takes the place of that job, which can be ahead of jobs that became ready before it. Reads whose chunk 0
+is in the buffer are served round robin by tag, and the two groups take turns.
+
+Reads and the other commands have separate caps but share the 32 contexts, so a kind is sure of only 8 contexts
+while the other kind holds its 24. A Flush or Write Zeroes that kh_media has taken waits there for its request to
+be issued, and the next one waits for it. Write, Dataset Management, Flush and Write Zeroes share the other
+contexts, so a Flush can wait for Writes that hold a context while they wait for a walker, and Writes can wait for
+walkers held by Reads whose data the host does not take. A cancelled command that still waits for its media context
+is completed without one, once it is first in its queue.
+
 Entry checks
 ~~~~~~~~~~~~
 

@@ -12,15 +12,29 @@ Failing tests
 ===============================  ==========================================================
 Test                             Reason
 ===============================  ==========================================================
-top_cmd_rate                     4 KiB Writes complete one command per 131.2 host R cycles
+top_cmd_rate                     4 KiB Writes complete one command per 131.9 host R cycles
                                  not held back, against one per 128. The R channel carries
-                                 18,902 beats in those 19,030 cycles (99.3%), because each
+                                 18,922 beats in those 18,995 cycles (99.6%), because each
                                  command needs its 64-byte SQ entry on that channel as well
                                  as its 128 payload beats, so the bus allows one command
                                  per 130 cycles at best. 512-byte Reads and Writes pass at
-                                 one command per 46.0 cycles.
-top_cmd_rate_lean                4 KiB Writes at one command per 133.2 cycles, for the same
-                                 reason.
+                                 one command per 46.9 cycles. Seeds 1 to 3 of the RTL
+                                 before the media job store gave 131.0 to 132.0 and 46.0
+                                 to 46.8.
+top_cmd_rate_lean                4 KiB Writes at one command per 133.1 cycles, for the same
+                                 reason, and 512-byte commands at one per 47.4.
+top_perf_seq                     Sequential Reads carry payload on 88.3% of open host W
+                                 cycles (16,750 beats over 18,971), against 90%, and 10.9%
+                                 of the open cycles wait for a ready chunk from kh_media.
+                                 The figure moves by several points with the seed
+                                 (``dv/run_tests.py`` binary run with seeds 2 and 3): 87.0%
+                                 and 88.0% on this RTL, 84.3% and 85.4% on the RTL before
+                                 the media job store, which gave 90.1% with seed 1. The
+                                 cause of the remaining gap was not found.
+top_perf_seq_lean                Reads at 88.3%, as in the default build, and sequential
+                                 Writes at 88.5% (16,938 beats over 19,133 cycles),
+                                 against 90%. The RTL before the media job store gave
+                                 91.5% on Writes with seed 1.
 top_disable_parked_flush         A hang. CSTS.RDY does not fall within the test's 100 µs
                                  bound after CC.EN is cleared. The drain stays in its wait
                                  state with kh_dmard, kh_buf and kh_pi busy (UNIT_BUSY
@@ -36,10 +50,6 @@ top_flr_parked_flush             A hang. ``flr_done_o`` does not rise within 100
                                  FLR request, with the same units busy, for the same
                                  reason.
 top_flr_parked_flush_lean        Fails the same way.
-top_tag_fill_mixed               Fetching stops well below the 504 I/O tags with the host
-                                 AW channel held off, and with the back end at 120 us (see
-                                 the tag use weakness below).
-top_tag_fill_mixed_lean          The same, in the lean build.
 top_io_basic_small               Stops in cycle 0 on the address assertion of
                                  ``kh_sram_sp`` in ``u_sqarb.u_cfg_ram`` at the layout size
                                  (see the layout size weakness below).
@@ -55,9 +65,14 @@ Missed targets
    * - Target
      - Status
    * - One command per 128 cycles on 4 KiB Writes
-     - Missed in ``top_cmd_rate`` (``make test``): one per 131.2 cycles, and 133.2 in the lean build, because the
-       SQ entries share the host R channel with the payload. The command path itself sustains one command per 46.0
-       cycles on 512-byte commands.
+     - Missed in ``top_cmd_rate`` (``dv/run_tests.py``): one per 131.9 cycles, and 133.1 in the lean build,
+       because the SQ entries share the host R channel with the payload. The command path itself sustains one
+       command per 46.9 cycles on 512-byte commands.
+   * - 90% payload on 128 KiB sequential reads and writes
+     - Missed in ``top_perf_seq`` and ``top_perf_seq_lean`` (``dv/run_tests.py``) on Reads, 88.3% of open host W
+       cycles in both builds, and in the lean build on Writes, 88.5%. Writes reach 98.4% in the default build. The
+       Read figure moves by several points with the seed, on this RTL and on the RTL before it (see the failing
+       tests above).
    * - 480 MHz at the ASAP7 slow corner
      - Missed by 114.8 ps before placement, the best figure after two rounds of changes. The first whole-design
        timing (``make synth SYNTH_JOBS=4 NUM_CORES=1 ABC_AREA=1``, the units synthesized apart and the stitched
@@ -110,15 +125,8 @@ Thin margins
 
    * - Target
      - Margin
-   * - 90% payload on 128 KiB sequential reads and writes
-     - Met in ``top_perf_seq`` and ``top_perf_seq_lean`` (``make test``), with almost nothing to spare on Reads.
-       Reads carry payload on 90.1% of open host W cycles in both builds (17,138 beats over 19,030 cycles). Of
-       the open W cycles, 9.0% wait for a ready chunk from kh_media. Writes reach 96.3% in the default build and
-       91.5% in the lean build. Their largest remaining cause is a read tag shortage while the kh_dmard drain
-       waits for the burst at the head of its chunk (2.2% of open R cycles in the default build and 5.5% in the
-       lean build). Each figure
-       comes from one seed, and small changes elsewhere move the Read figure by several points (a kh_regs change
-       that was not taken gave 87.1%).
+   * - None
+     - No target is met with a thin margin. The sequential payload target is missed (see Missed targets).
 
 Weaknesses found by reasoning or by probes
 ------------------------------------------
@@ -135,16 +143,21 @@ Weaknesses found by reasoning or by probes
        4-entry fill queue to fill up, kh_buf keeps a fill offered and stays busy with the Write data behind it,
        and the drain never ends (``top_disable_parked_flush`` and ``top_flr_parked_flush``). The hold of a Flush
        or Write Zeroes job at the kh_cmdctx output no longer adds to this, because that job is left to the clear.
-   * - Tag use under mixed traffic
-     - With 4 KiB Reads and Writes mixed on eight SQs, the block stops taking new entries at 160 commands in flight
-       with the host's AW channel held off, and again at 160 with the back end at 120 µs, far below the 504 I/O
-       tags (``top_tag_fill_mixed``, both builds). The entry pipeline of kh_cmdctx waits for room in its two-entry media and Write
-       walk job queues for every entry, so a Read waiting for a kh_media context, or a Write waiting for a walker,
-       holds back the entries of every SQ. A change that parked both jobs by tag and picked them round robin by tag
-       reached every tag in that test, but it also served parked commands in tag order rather than in fetch order,
-       so the urgent class and the WRR ratios of ``top_arb_wrr`` were lost (an urgent SQ waited up to 5,441 cycles),
-       and it was not taken. Parking in fetch order per kind would keep both, and has not been built.
-       ``top_disable_full`` therefore fills every tag with Flush and Write Zeroes commands.
+   * - kh_cmdctx order queues
+     - A Write or DSM walk job that was queued when its command was cancelled stays in the queue, and if the tag
+       is given to a new Write or DSM before the entry reaches the head, the new command takes that place, which
+       can be ahead of walk jobs that became ready before it (stated in doc/interface.rst). No test provokes it.
+   * - kh_cmdctx order queues
+     - A cancelled command that waits for a media context is completed only when it reaches the head of its queue
+       (kind and SQ class), so an abort of a command parked behind many others of its class waits as long as they
+       do.
+   * - kh_cmdctx order queues
+     - The media job store keeps 8 order queues and the walk path one more, each a ``kh_sram_sp`` of 512 x 10
+       bits, above the 4,096-bit limit, so each maps to macros. Neither their area nor the timing of the class
+       pick (eight heads, each with a 512-way select of its cancel bit) has been measured by ``make synth``.
+   * - kh_cmdctx unit testbench
+     - The testbench draws the room inputs independently of its media ready, so the take within two cycles that
+       kh_media promises for a job of a kind with room is checked only at the top level (assertion in kh_media).
    * - kh_ptrwalk
      - A chunk that needs more SGL descriptors than a walker may hold (data blocks shorter than about 1 KiB with one
        per segment, or a chunk spread over more than about 4 segments) is opened before all of them are read. The

@@ -318,7 +318,7 @@ and the runner reports it apart.
      - R2-1
    * - ``top_arb_wrr``
      - 4 urgent, 16 high, 12 medium and 8 low priority SQs kept full of Flushes with one entry per grant, so that
-       fetch slots are the limit: no weighted grant while an urgent SQ has waited more than 256 cycles after its
+       the other media contexts are the limit and grants follow completions: no weighted grant while an urgent SQ has waited more than 256 cycles after its
        previous fetch's data; then, urgent queues drained, at least 2,400 grants whose class shares must each be
        within 10% of the weight share for HPW 7, MPW 3 and LPW 1 (57.1%, 28.6% and 14.3%)
      - WRR, urgent class
@@ -503,9 +503,10 @@ doorbell to kh_sqarb request, worst 2       4 cycles        ``top_idle_power``
 The arbitration figures are not requirement targets. The weight shares for HPW 7, MPW 3 and LPW 1 are 57.1%,
 28.6% and 14.3%, and ``top_arb_wrr`` accepts 10% of each share either way.
 
-With Reads and Writes in the mix, and with either host AW held off or a slow back end, the block stops taking
-entries at 160 commands in flight (``top_tag_fill_mixed``, a listed failure). ``top_disable_full`` therefore fills
-the tag pool with Flush and Write Zeroes only, whose completions wait for the held-off AW.
+``top_disable_full`` fills the tag pool with Flush and Write Zeroes, whose completions wait for the held-off AW.
+``top_tag_fill_mixed`` fills it with Reads and Writes, which also hold media contexts and walkers. Because the block
+then takes every entry it has a tag for, ``top_arb_wrr`` (320 Flushes outstanding, fewer than the tags) measures the
+class order that kh_cmdctx applies to commands waiting for a media context, not the order of fetch alone.
 
 Note that the doorbell measure sees the clock-enable request, not the arbiter's registered request vector inside
 kh_sqarb, which is not visible at the ports.

@@ -15,8 +15,10 @@ The unit is split into these modules:
 ================  ===========================================================
 Module            Job
 ================  ===========================================================
-kh_cmdctx         top, input gating, job queues and the walk job merge
+kh_cmdctx         top, input gating and the walk job merge
 kh_cmdctx_entry   admin park register, entry pipeline, checks and dispatch
+kh_cmdctx_mjob    media job store, its order queues and class weights
+kh_cmdctx_tagq    order queue of tags in a single-port RAM
 kh_cmdctx_tags    tag pool
 kh_cmdctx_cid     CID table
 kh_cmdctx_ctx     context RAM and its port arbiter
@@ -189,15 +191,19 @@ Store               Size           Contents
 ==================  =============  =====================================================
 context RAM         512 x 52       SQID, CQID, CID, opcode, tracked flag, CID set and way
 error RAM           512 x 15       first error status
-Read job RAM        512 x 250      walk job of a Read until its chunk 0 is ready
+walk job RAM        512 x 251      walk job of a Read, Write or DSM until it is sent
+media job RAM       512 x job      media job of an I/O command until kh_media takes it
+order queues        9 x 512 x 10   media jobs by kind and SQ class, ready Write
+                                   and DSM walk jobs (tags)
 admin entry store   8 x 512        the 64-byte admin entry, by admin tag
-per-tag flops       7 x 512        in flight, host done, media done, waiting for
-                                   chunk 0, error seen, cancel, Write or DSM
+per-tag flops       9 x 512        in flight, host done, media done, waiting for
+                                   the walk job, walk job ready, error seen, cancel,
+                                   Write or DSM, walk job queued, media job taken
 fence flops         4 x 504        cancelled-Write mark and the three fence steps,
                                    per I/O tag
 ==================  =============  =====================================================
 
-All four stores are ``kh_sram_sp`` with one port. The entry commit has the
+The RAMs are ``kh_sram_sp`` with one port. The entry commit has the
 first claim on the context RAM, then completions, then aborts. Firmware
 transfer state (busy and the first transfer error) is kept per admin tag in
 flops.
@@ -208,10 +214,12 @@ Dispatch
 =================  ===========================================================
 Command            Dispatch
 =================  ===========================================================
-Read               media job; the walk job is sent on EvChunk0Ready
-Write              walk job and media job in the same cycle
-DSM                walk job of (NR + 1) x 16 bytes into one slot, media job
-                   with ``nlb`` = NR, ``num_chunks`` = 1 and ``dealloc`` = AD
+Read               media job; the walk job is ready on EvChunk0Ready
+Write              media job; the walk job is ready once kh_media has taken
+                   the media job, so that its fills find a context
+DSM                like a Write, with a walk job of (NR + 1) x 16 bytes into
+                   one slot and a media job with ``nlb`` = NR,
+                   ``num_chunks`` = 1 and ``dealloc`` = AD
 Flush              media job, host phase done at once
 Write Zeroes       media job with ``dealloc`` = DEAC, host phase done at once
 admin              mailbox
@@ -225,9 +233,61 @@ and ELBAT and ELBATM (CDW15) are passed on for Read, Write and Write Zeroes
 and are zero otherwise. In the lean build the PI and SGL logic is not
 generated and these fields are zero.
 
-Walk jobs from the pipeline, from chunk 0 events and from firmware transfers
-are merged round robin into a two-entry queue. Media jobs have a two-entry
-queue of their own.
+Parked jobs
+-----------
+
+The commit writes each job by tag and waits for neither kh_media nor a
+walker, so S3 stops only for the failure queue and the mailbox. Jobs leave
+in commit order, which is fetch order, within each order queue:
+
+=================  ==============================  ==========================================
+Queue              Pushed                          Leaves when
+=================  ==============================  ==========================================
+Read media (4)     commit of a Read, by SQ class   ``media_room_i[0]``, class chosen as below
+other media (4)    commit of any other I/O         ``media_room_i[1]``, and for Flush and
+                   command, by SQ class            Write Zeroes also ``media_room_i[2]``
+Write walk         Write or DSM walk job ready     the walk job output has room, in turn
+                                                   with the Reads
+=================  ==============================  ==========================================
+
+The class of a command is the class of its SQ (``sq_prio_i``) in weighted
+round-robin mode and 0 in round-robin mode. Within a kind, the store serves
+the urgent queue first and then high, medium and low by credit, with the
+weights and the reload rule of kh_sqarb (``arb_set_i``), one credit per job
+sent and separate credits per kind. Commands that wait for a media context
+are therefore served in the order that kh_sqarb would give them if they were
+still in their SQs.
+
+An order queue (kh_cmdctx_tagq) keeps tags in a single-port RAM of 512
+entries with one head register. A push has the port, and the read of the
+next tag waits for a cycle without one. Its data is taken in the next cycle,
+before a later write can change the RAM output. A push into an empty queue
+goes straight to the head. Each queue holds at most one entry per tag, so a
+push never waits.
+
+The media store alternates between the two kinds. A head whose kind has room is read from the media job RAM and offered on
+``media_job_o`` until kh_media takes it, and only one job is between the pick
+and kh_media, so the room it was picked with still holds when it is offered.
+The commit write has the RAM port, and a pick waits for a cycle without it.
+A committed job whose kind has nothing parked and has room skips its queue
+and goes straight to the offer register, so it reaches kh_media in the cycle
+after its commit, and it uses no class credit.
+A head of any class whose tag is cancelled is dropped first, and its media
+phase is marked done as kh_media would mark it for a cancelled job.
+
+A Write or DSM walk job becomes ready one cycle after kh_media takes its
+media job, and is queued then, so it keeps the order of the media jobs. A
+tag whose old entry is still queued is not pushed again. The head is issued
+from the walk job RAM only if its command is a Write or DSM that still waits
+for a walk job that is ready and is not cancelled, and is dropped otherwise,
+so an entry left by a cancelled command whose tag was reused serves the new
+command early, never before it is ready. A Read walk job becomes ready on
+EvChunk0Ready, and a round-robin arbiter over the ready Reads picks among
+them, because a round robin by tag serves the older Reads, which have more
+chunks ready, better than the order of chunk 0 (``top_perf_seq``). The queue
+head and the Read arbiter take turns for the one read port of the walk job
+RAM. Walk jobs from kh_cmdctx_retire and from firmware transfers are merged
+round robin into a two-entry queue.
 
 Events and retire
 -----------------
@@ -247,14 +307,13 @@ per-tag flops in one cycle.
   assertion fails when an error arrives for an I/O tag that is not in
   flight or has both phases done, or for an admin tag without a running
   transfer, unless the command already has an error.
-* EvChunk0Ready of a Read marks the tag as ready for its walk job, unless
-  the command is cancelled or a drain runs, in which case its host phase is
-  done at once. A round-robin arbiter over the marked tags reads the Read job
-  RAM and sends one walk job at a time. The event itself never waits for the
-  walk job, because the walkers that the job needs are freed by events that
-  arrive through the same register.
-* A Read that is cancelled or drained before chunk 0 is ready has no host
-  phase, so its host phase is marked done once its media phase is done.
+* EvChunk0Ready of a Read marks the tag as ready for its walk job, unless the command is cancelled or a drain runs, in which case
+  its host phase is done at once. The event never waits for the walk job,
+  because the walkers that the job needs are freed by events that arrive
+  through the same register.
+* A Read, Write or DSM that is cancelled or drained before its walk job is
+  sent has no host phase, so its host phase is marked done once its media
+  phase is done.
 
 A registered vector of tags with both phases done feeds a round-robin
 arbiter over all 512 tags, which retires one command per cycle into a queue.
@@ -263,8 +322,8 @@ the error RAM, and sends ``cpl_req_o`` with the first error or success. The
 CID entry is freed as the completion is queued. ``cancel_o[tag]`` is a
 registered level that is cleared when the tag's next command commits.
 
-``media_cancel_o`` is high while any I/O command in flight is cancelled and
-its media phase is not yet done. It is registered from the per-tag flops, so
+``media_cancel_o`` is high while any I/O command in flight whose media job
+kh_media has taken is cancelled and its media phase is not yet done. It is registered from the per-tag flops, so
 it follows them by one cycle. The top level adds it to the wake of kh_media,
 which reads the cancel bits of its contexts only while its clock runs (see
 Cancel drain in kh_media).
@@ -384,14 +443,14 @@ its tag like an entry already there. kh_pm raises the drain at least two cycles
 before the clear, so no entry is taken in a clear, and an event is taken in a
 clear only if its sender offered it in the cycle before. The park register
 takes and releases nothing in a drain. An I/O entry that reaches S3 during the drain is completed with Command
-Aborted due to SQ Deletion, which kh_cpl discards. It does not wait for room in
-the walk and media job queues, which may stay full until the clear. Commands already
+Aborted due to SQ Deletion, which kh_cpl discards. Commands already
 dispatched finish, and their phases still report done. Because kh_ptrwalk
-starts no walker and kh_media takes no job during a drain, a walk job or a
-media job still queued here stays offered until the clear. In a drain
-``busy_o`` therefore counts only work that moves on by itself (the pipeline,
-events, retire, completions, aborts and window accesses) and not the commands
-in flight or the queued walk and media jobs,
+starts no walker and kh_media takes no job during a drain, no parked job is
+picked, dropped or issued, and a job already offered stays offered until the
+clear. In a drain ``busy_o`` therefore counts only work that moves on by
+itself (the pipeline, events, retire, completions, aborts, window accesses
+and a job RAM read in flight) and not the commands in flight or the parked
+and offered jobs,
 whose remaining work is held by other units or dropped by the clear. ``clr_i`` returns all
 control state to reset, frees every tag, empties the mailbox and increments
 the epoch. ``rst_ni`` also resets the window settings.
@@ -405,7 +464,11 @@ cycles in ten, holds back every output at random,
 and serves the window as firmware. Its reference model computes the check
 status, the jobs and the completion of every entry independently from the
 entry and its own copy of the namespace table, and tracks the CID table
-occupancy per set. It checks every job and completion field, that a command
+occupancy per set. Because jobs leave by kind and not in entry order, it
+learns the tag of each passing I/O entry from the commit of the entry stage
+through a hierarchical reference, and it checks that the media jobs of each
+kind leave in commit order, passing over only cancelled commands. It checks
+every job and completion field, that a command
 retires only after both phases were reported, that each command completes
 exactly once, the cancel level at each completion, that its stimulus
 sends no error event after both done events of a command, that ``busy_o`` is high
@@ -423,7 +486,9 @@ cmdctx_checks          each check and its status at the edges (LBA range,
 cmdctx_tags            all 504 I/O tags in use stalls I/O; the admin
                        reserve; I/O passing a parked admin entry; a second
                        admin entry stalling the channel
-cmdctx_dispatch        800 valid commands of every opcode and format
+cmdctx_dispatch        800 valid commands of every opcode and format,
+                       with the room inputs drawn at random; media jobs
+                       of each kind leave in commit order
 cmdctx_retire          phase orders, errors from every source, first error
                        wins, a Read cancelled before or after chunk 0
 cmdctx_abort           hit, miss, after completion, earlier error, and the
@@ -438,7 +503,7 @@ cmdctx_epoch           stale completion, transfer and abort refused after
                        refused, a go with only part of its set-up refused
 cmdctx_drain           entries refused in a drain, an entry in the
                        pipeline, Reads without chunk 0, ``busy_o`` falling
-                       with a Write walk job still queued, every tag free
+                       with Write jobs still parked, every tag free
                        after the clear
 cmdctx_random(_seed3)  all of the above mixed, with aborts and admin
                        traffic, then a reset in mid traffic and an entry in

@@ -28,7 +28,15 @@ Contexts
 
 Each accepted job takes one of 32 contexts. Reads may hold at most 24 of them
 and the other opcodes at most 24, so neither kind can keep the other out. A
-job waits on ``media_job`` while its kind has no free context. A tag map of
+job waits on ``media_job`` while its kind has no free context.
+``media_room_o`` tells kh_cmdctx which jobs can be taken: bit 0 a Read, bit 1
+another opcode, bit 2 a Flush or Write Zeroes. A Flush or Write Zeroes is
+taken into a one-entry register of its own, where it waits for the issue
+queue after allocation answers and fills, so it never holds the job port.
+Bits 0 and 1 are flops loaded from the next-state context counts and bit 2
+from the next state of that register, so they already count a job taken in
+the cycle before, and a job that kh_cmdctx offers with room is taken within
+two cycles. All three bits reset to 1, the value that empty counts give. A tag map of
 512 entries gives the context of each tag for fills, statuses and walker
 binds. The static fields of the job (opcode, namespace, SLBA, NLB, format,
 flags, PI seeds, chunk count) are written into a 32-entry job table, a

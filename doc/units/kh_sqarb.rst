@@ -36,6 +36,10 @@ moves the round-robin position of another. A grant that is cancelled later in
 the pipeline has still used its class credit, so the weights hold for grants,
 not for fetched entries.
 
+The mode, the weights (``arb_set_o``) and the class of every SQ
+(``sq_prio_o``) are also sent to kh_cmdctx, which applies the same order to
+commands that wait there for a media context.
+
 Fetch size
 ----------
 
