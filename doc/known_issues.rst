@@ -110,7 +110,7 @@ Features not built
    * - Feature
      - Status
    * - Module size
-     - kh_media (about 660 lines of logic) is not split at about 600 lines.
+     - kh_media (about 690 lines of logic) is not split at about 600 lines.
    * - Tables in RAM
      - The pointer file of kh_regs (129 queues of six 16-bit pointers, 12,384 flops) and the per-tag and per-queue
        tables of kh_cmdctx, kh_dmard and kh_buf that are read one entry per cycle are still held in flops behind
