@@ -369,7 +369,7 @@ row then stands on its unit test alone.
      - Holding a chunk 0 event while a Write mark pushes put two 512-way selects in front of the event ready.
      - low
      - Reads no longer go through the walk queue, so chunk 0 events never wait and the event ready is as before.
-     - ``cmdctx_retire``, ``top_perf_seq``
+     - ``cmdctx_retire``, ``cmdctx_random``
    * - PO-7
      - A cancelled command that waits for a media context completes only when it is first in its queue.
      - low
