@@ -33,8 +33,14 @@ top_perf_seq                     Sequential Reads carry payload on 88.3% of open
                                  cause of the remaining gap was not found.
 top_perf_seq_lean                Reads at 88.3%, as in the default build, and sequential
                                  Writes at 88.5% (16,938 beats over 19,133 cycles),
-                                 against 90%. The RTL before the media job store gave
-                                 91.5% on Writes with seed 1.
+                                 against 90%. With seeds 2 and 3 Writes reach 96.4% and
+                                 81.2% on this RTL, and 97.2% and 95.5% on the RTL before
+                                 the media job store (91.5% with seed 1), so the lean
+                                 Writes are worse on average. In the 81.2% run 15.4% of
+                                 the open R cycles have no read tag while the kh_dmard
+                                 drain waits for the burst at its head. The cause was not
+                                 found. Default-build Writes with seeds 1 to 3 give 98.4%,
+                                 90.5% and 96.0% here, and 96.3%, 96.8% and 94.9% before.
 top_disable_parked_flush         A hang. CSTS.RDY does not fall within the test's 100 µs
                                  bound after CC.EN is cleared. The drain stays in its wait
                                  state with kh_dmard, kh_buf and kh_pi busy (UNIT_BUSY
