@@ -57,7 +57,9 @@ addresses of 16 bits and 64-bit data. The slave accepts INCR, FIXED and WRAP bur
 and every response is OKAY. Each 64-bit beat covers two 32-bit registers, and each 32-bit half is written only if
 one of its strobes is set (a doorbell takes its value from the whole 32-bit word). Writes take effect in the order
 in which their beats are accepted. A read that is accepted after the B response of a write returns a value that
-includes that write.
+includes that write. ``s_bar_wready_o`` is high only after the AW of the beat's burst has been accepted. The slave
+may accept a beat in the cycle of a controller clear, and that beat takes effect after the clear, so a doorbell
+written then finds its queue deleted and is refused.
 
 Host memory AXI4 master
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -36,6 +36,11 @@ top_flr_parked_flush             A hang. ``flr_done_o`` does not rise within 100
                                  FLR request, with the same units busy, for the same
                                  reason.
 top_flr_parked_flush_lean        Fails the same way.
+top_perf_seq                     Reads carry payload on 87.0% of open host W cycles with
+                                 seed 1, against 90%. Nearly all of the loss waits for a
+                                 ready chunk from kh_media (12.2% of open W cycles). See
+                                 the missed target below.
+top_perf_seq_lean                Reads at 87.0%, for the same reason.
 top_tag_fill_mixed               Fetching stops well below the 504 I/O tags with the host
                                  AW channel held off, and with the back end at 120 us (see
                                  the tag use weakness below).
@@ -58,6 +63,29 @@ Missed targets
      - Missed in ``top_cmd_rate`` (``make test``): one per 131.2 cycles, and 133.2 in the lean build, because the
        SQ entries share the host R channel with the payload. The command path itself sustains one command per 46.0
        cycles on 512-byte commands.
+   * - 90% payload on 128 KiB sequential Reads
+     - Missed in ``top_perf_seq`` and ``top_perf_seq_lean`` (``make test``, seed 1): 87.0% of open host W cycles
+       in both builds. The RTL before the BAR0 intake skids of kh_regs gave 90.1% with seed 1, but the loss is
+       not caused by the skids. In every run below, nearly all idle W cycles wait for a ready chunk from kh_media,
+       which is set by the random back-end latencies of the chunks in the 20,000-cycle window (which carries
+       about four commands' worth of data). The harness draws those latencies from one random stream that the BAR0 master
+       also draws from while its AW waits, so any change of BAR0 timing redraws every later latency. Runs of
+       ``perf_seq`` with other seeds (the binary of ``make test`` with ``+verilator+seed+N``, default build) show
+       the RTL before the skids below 90% as well:
+
+       ====  ==============  =============  ===============
+       Seed  Before skids    With skids     Chunk wait with
+                                            skids
+       ====  ==============  =============  ===============
+       1     90.1%           87.0%          12.2%
+       2     84.3%           87.3%          11.9%
+       3     85.4%           87.1%          12.2%
+       6     87.7%           86.5%          12.6%
+       ====  ==============  =============  ===============
+
+       Seeds 4 and 5 stop in cycle 0 on the address assertion of ``kh_sram_sp`` in ``u_sqarb.u_cfg_ram``, with
+       and without the skids (see the layout size weakness below). So the Read target is not met reliably by
+       either RTL, and the kh_media lookahead against back-end latencies of 1 to 4 µs is the place to look.
    * - 480 MHz at the ASAP7 slow corner
      - Missed by 114.8 ps before placement, the best figure after two rounds of changes. The first whole-design
        timing (``make synth SYNTH_JOBS=4 NUM_CORES=1 ABC_AREA=1``, the units synthesized apart and the stitched
@@ -110,15 +138,10 @@ Thin margins
 
    * - Target
      - Margin
-   * - 90% payload on 128 KiB sequential reads and writes
-     - Met in ``top_perf_seq`` and ``top_perf_seq_lean`` (``make test``), with almost nothing to spare on Reads.
-       Reads carry payload on 90.1% of open host W cycles in both builds (17,138 beats over 19,030 cycles). Of
-       the open W cycles, 9.0% wait for a ready chunk from kh_media. Writes reach 96.3% in the default build and
-       91.5% in the lean build. Their largest remaining cause is a read tag shortage while the kh_dmard drain
-       waits for the burst at the head of its chunk (2.2% of open R cycles in the default build and 5.5% in the
-       lean build). Each figure
-       comes from one seed, and small changes elsewhere move the Read figure by several points (a kh_regs change
-       that was not taken gave 87.1%).
+   * - 90% payload on 128 KiB sequential Writes
+     - Met in ``top_perf_seq`` and ``top_perf_seq_lean`` (``make test``) with seed 1, at 92.6% and 93.3% of open
+       host R cycles. Their largest remaining cause is a read tag shortage while the kh_dmard drain waits for the
+       burst at the head of its chunk. With seed 6 the default build reaches only 88.5%.
 
 Weaknesses found by reasoning or by probes
 ------------------------------------------
@@ -167,6 +190,18 @@ Weaknesses found by reasoning or by probes
        by ``dmard`` and ``top_sgl_short``, but it has not been model-checked.
    * - kh_sqarb
      - An SQ whose CQ has no credit is retried every 64 cycles, so the unit's clock stays on while a CQ is full.
+   * - kh_regs
+     - The 4-cycle doorbell target is counted from the W handshake at the port, and a W beat is accepted only
+       behind its AW, so a doorbell waits one cycle in the intake and ``top_idle_power`` measures 3 cycles. A
+       beat that is accepted while the burst engine still serves an earlier burst waits longer, for example
+       behind a long read burst held by R backpressure, or when two earlier B responses have not been taken. The
+       4-cycle target then holds from the moment the engine takes the beat, not from the handshake. The
+       top-level harness issues one BAR0 access at a time and does not reach this case.
+   * - kh_regs
+     - The BAR0 intake skids are not cleared, so the slave can accept a beat in the cycle of a controller clear,
+       although no port should accept a transfer while the logic behind it is in a clear. The beat takes effect
+       after the clear (a doorbell then finds its queue deleted and is refused), and nothing is lost. Readies
+       that fell with ``clr_i`` would again depend on an input of kh_regs.
    * - kh_regs
      - The registered reads of the pointer file (``cq_free_q``, ``sq_rd_tail_q``, ``sq_rd_head_q``) load in every
        cycle, because kh_sqarb gives kh_regs no valid with the queue it names. The read ports toward kh_cpl
@@ -240,4 +275,5 @@ Weaknesses found by reasoning or by probes
        assertion of ``kh_sram_sp`` in ``u_sqarb.u_cfg_ram`` (5 entries) (``top_io_basic_small``).
        ``top_io_basic_small_seed2`` and seed 3 pass that point. The assertion has no reset term and the RAM address is narrower than the
        queue ID at that size, so a random initial value before the reset is the likely trigger, but the cause was
-       not found.
+       not found. The same assertion stops ``perf_seq`` at the full size with seeds 4 and 5 in the default build
+       (found in a seed sweep, not a test of ``dv/tests.txt``).

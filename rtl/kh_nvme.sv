@@ -1064,11 +1064,42 @@ module kh_nvme
       !u_cmdctx.u_tags.io_free_q[32'(p0_hdr.tag)-Cfg.admin_tags])
   else $error("port 0 chunk of tag %0d while the tag is free", p0_hdr.tag);
 
+  // Stamp doorbell W beats
+  // A beat waits in the BAR0 intake skid before kh_regs takes it, so each port
+  // handshake is stamped, and the stamp of the beat that kh_regs takes gives
+  // its wait. The stamps measure the design and are not part of it.
+  logic [31:0] db_cycle_q;
+  logic [31:0] db_w_stamps[$];
+  logic [31:0] db_take_stamp;
+  logic [31:0] db_wait;
+
+  always @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      db_cycle_q <= '0;
+      db_w_stamps.delete();
+    end else begin
+      db_cycle_q <= db_cycle_q + 1'b1;
+      if (u_regs.u_bar.w_hs) begin
+        void'(db_w_stamps.pop_front());
+      end
+      if (bar_req.w_valid && bar_rsp.w_ready) begin
+        db_w_stamps.push_back(db_cycle_q);
+      end
+    end
+  end
+
+  always_comb begin
+    db_take_stamp = (db_w_stamps.size() != 0) ? db_w_stamps[0] : db_cycle_q;
+    db_wait = db_cycle_q - db_take_stamp;
+  end
+
   // Doorbell to arbiter request
   // A tail doorbell that makes an empty SQ non-empty must raise kh_sqarb's request
-  // within 4 cycles of its W handshake. Fetch stopped (quiesce, drain, disable), a
-  // clear, a disabled or halted SQ, a fetch in flight and missing CQ credit all
-  // hold the request off.
+  // within 4 cycles of its W handshake at the port. kh_regs writes the tail when
+  // it takes the beat from its intake, db_wait cycles after the handshake, so the
+  // window left after the write shrinks by that wait. Fetch stopped (quiesce,
+  // drain, disable), a clear, a disabled or halted SQ, a fetch in flight and
+  // missing CQ credit all hold the request off.
   logic [NumQ-1:0] db_fill;
   logic [NumQ-1:0] db_mask;
 
@@ -1079,8 +1110,17 @@ module kh_nvme
     assign db_fill[q] = sq_db & (u_regs.db_qid == QidW'(q)) & ~sq_nonempty[q];
 
     assert property (@(posedge clk_i) disable iff (!rst_n)
-      db_fill[q] ##1 sq_nonempty[q] |-> ##[0:3] (u_sqarb.req[q] || db_mask[q]))
+      db_fill[q] && db_wait <= 32'd1 ##1 sq_nonempty[q] |-> ##[0:2] (u_sqarb.req[q] || db_mask[q]))
     else $error("SQ %0d doorbell raised no arbiter request within 4 cycles", q);
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+      db_fill[q] && db_wait == 32'd2 ##1 sq_nonempty[q] |-> ##[0:1] (u_sqarb.req[q] || db_mask[q]))
+    else $error("SQ %0d doorbell raised no arbiter request within 4 cycles", q);
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+      db_fill[q] && db_wait == 32'd3 ##1 sq_nonempty[q] |-> u_sqarb.req[q] || db_mask[q])
+    else $error("SQ %0d doorbell raised no arbiter request within 4 cycles", q);
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+      db_fill[q] && db_wait >= 32'd4 ##1 sq_nonempty[q] |-> db_mask[q])
+    else $error("SQ %0d doorbell waited %0d cycles in the BAR0 intake", q, $past(db_wait));
   end
 
   cover property (@(posedge clk_i) disable iff (!rst_n) |db_fill);
@@ -1113,7 +1153,7 @@ module kh_nvme
     end else if (sq_db && !sq_nonempty[u_regs.db_qid]) begin
       probe_db_armed_q <= 1'b1;
       probe_db_qid_q   <= u_regs.db_qid;
-      probe_db_age_q   <= 8'd1;
+      probe_db_age_q   <= (db_wait < 32'd254) ? 8'(db_wait + 1'b1) : 8'hfe;
     end
   end
 

@@ -23,12 +23,22 @@ Module              Contents
 BAR0 slave
 ----------
 
-One burst is served at a time, one beat per cycle. The engine takes a new AW or
-AR when it is idle or in the cycle of the last beat of the current burst, so
-single-beat doorbell writes can be accepted in every cycle. When both an AW and
-an AR wait, they are taken in turn. A read is taken only when no write burst is
-open, so its data includes every write accepted before it. B and R responses
-leave through two-entry queues, and every response is OKAY.
+Each request channel (AW, AR and W) enters through a two-entry skid buffer
+(``kh_skid``), so the AXI readies come from flops alone. The B and R channels
+leave through two-entry queues, so every signal of ``bar_rsp_o`` is a flop. W
+beats are accepted at the port only while an accepted AW still waits for its
+last beat, so a W beat never waits in its skid for an AW that has not arrived.
+The skids are not cleared. A beat accepted at the port in a clear cycle waits in
+its skid and reaches the registers after the clear, as a beat stalled by the
+clear would. A reset empties them.
+
+Behind the skids one burst is served at a time, one beat per cycle. The engine
+takes a new AW or AR when it is idle or in the cycle of the last beat of the
+current burst, so single-beat doorbell writes can be taken in every cycle. When
+both an AW and an AR wait, they are taken in turn. A read is taken only when no
+write burst is open, so its data includes every write whose B has been sent.
+Nothing is taken from the skids while ``clr_i`` is high. Every response is
+OKAY.
 
 The slave accepts INCR, FIXED and WRAP bursts. An AxSIZE above 8 bytes is
 treated as 8 bytes. Each beat is decoded on its 8-byte aligned address and
@@ -130,8 +140,8 @@ SQ head and kh_cpl the reserved CQ tail with one-cycle pulses, and the host
 writes the SQ tail and the CQ head through the doorbells. A clear wins over a
 config, and a config wins over a pointer write in the same cycle.
 
-A doorbell is checked in the cycle of its W handshake, against the pointers as
-they were before that cycle:
+A doorbell is checked in the cycle in which the engine takes its beat from the
+W skid, against the pointers as they were before that cycle:
 
 * a queue that is not enabled gives an invalid doorbell register event,
 * an SQ tail or CQ head greater than the queue size gives an invalid doorbell
@@ -140,9 +150,13 @@ they were before that cycle:
   and wrapping at the end of the queue, gives an invalid doorbell value event.
 
 A refused doorbell changes nothing. An accepted SQ tail doorbell pulses
-``sq_db_o`` and an accepted CQ head doorbell pulses ``cq_db_o`` in the W
-handshake cycle. The pointer is written at the end of that cycle, and
-``sq_nonempty_o`` and ``cq_room_o`` show it in the next cycle. Both flags are
+``sq_db_o`` and an accepted CQ head doorbell pulses ``cq_db_o`` in the cycle in
+which the engine takes the beat. The pointer is written at the end of that
+cycle, and ``sq_nonempty_o`` and ``cq_room_o`` show it in the next cycle. With
+the engine free, it takes the beat in the cycle after the W handshake, so
+``sq_nonempty_o`` rises two cycles after the handshake, and kh_sqarb's request
+one cycle later. A beat that waits behind an open BAR0 burst waits longer (see
+doc/known_issues.rst). Both flags are
 registered from the next pointer values, so a head or tail pulse from a unit is
 also reflected in the next cycle. ``sq_nonempty_o[q]`` is the enabled bit and
 tail not equal to head. ``cq_room_o[q]`` is the enabled bit and the slot after
@@ -240,8 +254,8 @@ queue are cleared by every clear.
 Reset
 -----
 
-Every control flop has the asynchronous reset. Each AXI ready is low during reset,
-in the first cycle after it and during a clear, and PREADY is low until a
+Every control flop has the asynchronous reset. Each AXI ready is low during reset
+and in the first cycle after it, and PREADY is low until a
 transfer has been started. An APB access whose access phase falls in the first
 cycle after reset is served normally. A burst that was open when a clear
 arrives continues after it.
@@ -256,8 +270,11 @@ cycle-level reference model of the registers, the pointer file, the event queue
 and the enable state machine written from this page. The model checks every
 registered output and read port in every cycle, every B and R response, every
 request into kh_irq and the windows, every queue config and every APB answer.
-Every output channel sees random backpressure, the host leaves random gaps, and
-the run starts from random flop values.
+The model follows the beats as the engine takes them from the intake skids, and
+a separate check compares them with the beats accepted at the port, so that
+every port beat reaches the engine once, in order and unchanged, and no W beat
+is accepted before its AW. Every output channel sees random backpressure, the
+host leaves random gaps, and the run starts from random flop values.
 
 ============================== ====================================================================
 Phase                          What it checks
@@ -271,7 +288,8 @@ enable checks                  40 random CC and AQA configurations, accept and r
 enable accepted                admin configs, RDY, fetch enable
 doorbells on every queue       valid and invalid tail and head writes on all 129 queues,
                                disabled queues, 16-bit queue sizes
-doorbell latency               ``sq_db_o`` in the W cycle, ``sq_nonempty_o`` one cycle later
+doorbell latency               ``sq_db_o`` when the engine takes the beat, ``sq_nonempty_o`` at
+                               most two cycles after the W handshake
 event overflow                 dropped event and the overflow bit
 refused queue operations       qid 0, qid 129, unknown command, busy, deleted queue events
 random traffic                 doorbells, pointer writes from the units, firmware reads of the

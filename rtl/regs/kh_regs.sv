@@ -286,9 +286,8 @@ module kh_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) sq_cfg_apply |-> sq_cfg_valid_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) cq_cfg_apply |-> cq_cfg_valid_o);
 
-  // Doorbell wake pulses come only with a W handshake
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sq_db_o || cq_db_o |-> bar_req_i.w_valid && bar_rsp_o.w_ready);
+  // Doorbell wake pulses come only with a doorbell beat
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sq_db_o || cq_db_o |-> db_valid);
 `endif
 
 endmodule

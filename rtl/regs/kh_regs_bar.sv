@@ -65,6 +65,24 @@ module kh_regs_bar
   logic [2:0] size_q;
   logic [7:0] left_q;
 
+  // Intake skid buffers
+  localparam int unsigned AwOpenW = 2;
+  bar_ax_t aw_in;
+  bar_ax_t ar_in;
+  bar_w_t w_in;
+  logic aw_in_valid;
+  logic ar_in_valid;
+  logic w_in_valid;
+  logic aw_in_ready;
+  logic ar_in_ready;
+  logic w_in_ready;
+  logic w_skid_ready;
+  logic aw_port_hs;
+  logic w_port_last;
+  logic [AwOpenW-1:0] aw_open_q;
+  logic [AwOpenW-1:0] aw_open_d;
+  logic w_open_q;
+
   // Beat address decode
   region_e region;
   logic is_pba;
@@ -104,6 +122,76 @@ module kh_regs_bar
   logic msix_wr_valid;
 
   // --------------------------------------------------------------------------
+  // Intake
+  // --------------------------------------------------------------------------
+
+  // Register every request channel
+  // The AXI readies then come from flops alone. The skids are not cleared, so
+  // a beat taken at the port in a clear cycle waits and reaches the engine
+  // after the clear. A reset empties them.
+  kh_skid #(
+      .T(bar_ax_t)
+  ) u_aw_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (1'b0),
+      .in_valid_i (bar_req_i.aw_valid),
+      .in_ready_o (bar_rsp_o.aw_ready),
+      .in_data_i  (bar_req_i.aw),
+      .out_valid_o(aw_in_valid),
+      .out_ready_i(aw_in_ready),
+      .out_data_o (aw_in)
+  );
+
+  kh_skid #(
+      .T(bar_ax_t)
+  ) u_ar_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (1'b0),
+      .in_valid_i (bar_req_i.ar_valid),
+      .in_ready_o (bar_rsp_o.ar_ready),
+      .in_data_i  (bar_req_i.ar),
+      .out_valid_o(ar_in_valid),
+      .out_ready_i(ar_in_ready),
+      .out_data_o (ar_in)
+  );
+
+  // Take W beats only behind an accepted AW
+  // A beat then waits in the intake for its own burst alone, which keeps the
+  // doorbell latency counted from the W handshake short.
+  kh_skid #(
+      .T(bar_w_t)
+  ) u_w_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (1'b0),
+      .in_valid_i (bar_req_i.w_valid & w_open_q),
+      .in_ready_o (w_skid_ready),
+      .in_data_i  (bar_req_i.w),
+      .out_valid_o(w_in_valid),
+      .out_ready_i(w_in_ready),
+      .out_data_o (w_in)
+  );
+
+  assign bar_rsp_o.w_ready = w_skid_ready & w_open_q;
+
+  // Count AWs whose last W beat is still to come
+  assign aw_port_hs = bar_req_i.aw_valid & bar_rsp_o.aw_ready;
+  assign w_port_last = bar_req_i.w_valid & bar_rsp_o.w_ready & bar_req_i.w.last;
+  assign aw_open_d = aw_open_q + AwOpenW'(aw_port_hs) - AwOpenW'(w_port_last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_open_q <= '0;
+      w_open_q  <= 1'b0;
+    end else begin
+      aw_open_q <= aw_open_d;
+      w_open_q  <= (aw_open_d != '0);
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Decode
   // --------------------------------------------------------------------------
 
@@ -137,20 +225,20 @@ module kh_regs_bar
 
   // Take a new burst when idle or with the last beat of the current one
   assign boundary_ok = alive_q & ~clr_i & ((state_q == EngIdle) | burst_end);
-  assign take_aw = bar_req_i.aw_valid & ~(bar_req_i.ar_valid & rd_prio_q);
-  assign take_ar = bar_req_i.ar_valid & ~(bar_req_i.aw_valid & ~rd_prio_q);
+  assign take_aw = aw_in_valid & ~(ar_in_valid & rd_prio_q);
+  assign take_ar = ar_in_valid & ~(aw_in_valid & ~rd_prio_q);
 
-  assign bar_rsp_o.aw_ready = boundary_ok & take_aw;
-  assign bar_rsp_o.ar_ready = boundary_ok & take_ar;
-  assign aw_hs = bar_req_i.aw_valid & bar_rsp_o.aw_ready;
-  assign ar_hs = bar_req_i.ar_valid & bar_rsp_o.ar_ready;
+  assign aw_in_ready = boundary_ok & take_aw;
+  assign ar_in_ready = boundary_ok & take_ar;
+  assign aw_hs = aw_in_valid & aw_in_ready;
+  assign ar_hs = ar_in_valid & ar_in_ready;
 
-  // Accept a W beat when its B slot and any MSI-X target are ready
-  assign msix_wr_valid = (state_q == EngWrite) & alive_q & ~clr_i & bar_req_i.w_valid &
+  // Take a W beat when its B slot and any MSI-X target are ready
+  assign msix_wr_valid = (state_q == EngWrite) & alive_q & ~clr_i & w_in_valid &
       b_in_ready & msix_room & (region == RegionMsix);
-  assign bar_rsp_o.w_ready = (state_q == EngWrite) & alive_q & ~clr_i & b_in_ready &
+  assign w_in_ready = (state_q == EngWrite) & alive_q & ~clr_i & b_in_ready &
       ((region != RegionMsix) | (msix_room & msix_rsp_i.ready));
-  assign w_hs = bar_req_i.w_valid & bar_rsp_o.w_ready;
+  assign w_hs = w_in_valid & w_in_ready;
 
   // Push a read beat
   always_comb begin
@@ -213,7 +301,7 @@ module kh_regs_bar
   logic [2:0] ax_size;
   addr_t ax_mask;
 
-  assign ax = aw_hs ? bar_req_i.aw : bar_req_i.ar;
+  assign ax = aw_hs ? aw_in : ar_in;
   assign ax_size = (ax.size > 3'd3) ? 3'd3 : ax.size;
 
   always_comb begin
@@ -290,8 +378,8 @@ module kh_regs_bar
 
   assign wr_valid_o = w_hs & (region == RegionLocal);
   assign wr_addr_o = beat_base;
-  assign wr_data_o = bar_req_i.w.data;
-  assign wr_strb_o = bar_req_i.w.strb;
+  assign wr_data_o = w_in.data;
+  assign wr_strb_o = w_in.strb;
   assign db_valid_o = w_hs & (region == RegionDoorbell);
   assign db_qid_o = QidW'(beat_base[11:3]);
   assign rd_addr_o = beat_base;
@@ -339,8 +427,8 @@ module kh_regs_bar
     msix_req_o.valid = msix_wr_valid | msix_rd_valid_q;
     msix_req_o.write = (state_q == EngWrite);
     msix_req_o.addr  = is_pba ? 12'(beat_base - BarMsixPbaBase) : 12'(beat_base - BarMsixTableBase);
-    msix_req_o.wdata = (state_q == EngWrite) ? bar_req_i.w.data : '0;
-    msix_req_o.wstrb = (state_q == EngWrite) ? bar_req_i.w.strb : '0;
+    msix_req_o.wdata = (state_q == EngWrite) ? w_in.data : '0;
+    msix_req_o.wstrb = (state_q == EngWrite) ? w_in.strb : '0;
     msix_req_o.pba   = is_pba;
   end
 
@@ -364,10 +452,13 @@ module kh_regs_bar
   ));
 
   // WLAST matches the burst length
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    w_hs |-> bar_req_i.w.last == (left_q == '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_hs |-> w_in.last == (left_q == '0));
 
-  // Nothing is taken in reset or clear
+  // The open AW count never wraps
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_port_hs && !w_port_last |-> aw_open_q != '1);
+
+  // The engine takes nothing in a clear
   assert property (@(posedge clk_i) disable iff (!rst_ni) clr_i |-> !aw_hs && !ar_hs && !w_hs);
 
   // MSI-X requests are held until taken

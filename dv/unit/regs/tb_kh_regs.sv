@@ -504,6 +504,19 @@ module tb_kh_regs;
   // Handshakes seen at the last rising edge
   bit aw_fire, w_fire, ar_fire, r_fire, b_fire;
 
+  // Beats taken from the intake skid buffers by the BAR engine
+  // The register model follows these, and the intake check below compares
+  // them with the beats handshaked at the port.
+  bit aw_take, w_take, ar_take;
+  bar_ax_t take_aw;
+  bar_ax_t take_ar;
+  bar_w_t take_w;
+  bar_ax_t port_aw[$];
+  bar_ax_t port_ar[$];
+  bar_w_t port_w[$];
+  int port_aw_open;
+  int n_wait_beats;
+
   // kh_irq model
   typedef struct {
     bit read;
@@ -563,6 +576,13 @@ module tb_kh_regs;
       ar_fire = 0;
       r_fire  = 0;
       b_fire  = 0;
+      aw_take = 0;
+      w_take  = 0;
+      ar_take = 0;
+      port_aw.delete();
+      port_ar.delete();
+      port_w.delete();
+      port_aw_open = 0;
     end else begin
       model_edge();
     end
@@ -602,6 +622,41 @@ module tb_kh_regs;
     ar_fire = bar_req.ar_valid & bar_rsp.ar_ready;
     r_fire = bar_rsp.r_valid & bar_req.r_ready;
     b_fire = bar_rsp.b_valid & bar_req.b_ready;
+    aw_take = dut.u_bar.aw_hs;
+    w_take = dut.u_bar.w_hs;
+    ar_take = dut.u_bar.ar_hs;
+    take_aw = dut.u_bar.aw_in;
+    take_ar = dut.u_bar.ar_in;
+    take_w = dut.u_bar.w_in;
+
+    // ---- Intake: every port beat reaches the engine once, in order and unchanged
+    if (aw_take) begin
+      if (port_aw.size() == 0 || take_aw !== port_aw[0])
+        fail("AW taken that the port did not give");
+      else void'(port_aw.pop_front());
+    end
+    if (ar_take) begin
+      if (port_ar.size() == 0 || take_ar !== port_ar[0])
+        fail("AR taken that the port did not give");
+      else void'(port_ar.pop_front());
+    end
+    if (w_take) begin
+      if (port_w.size() == 0 || take_w !== port_w[0]) fail("W taken that the port did not give");
+      else void'(port_w.pop_front());
+    end
+    if (w_fire && port_aw_open == 0) fail("W beat accepted at the port before its AW");
+    if (aw_fire) begin
+      port_aw.push_back(bar_req.aw);
+      port_aw_open++;
+    end
+    if (ar_fire) port_ar.push_back(bar_req.ar);
+    if (w_fire) begin
+      port_w.push_back(bar_req.w);
+      if (bar_req.w.last) port_aw_open--;
+    end
+    if (port_aw.size() > 2 || port_ar.size() > 2 || port_w.size() > 2)
+      fail("intake holds more than two beats");
+    if (clr && w_fire) n_wait_beats++;
 
     // ---- Registered outputs against the model
     for (int q = 0; q < NumQ; q++) begin
@@ -620,17 +675,18 @@ module tb_kh_regs;
     // ---- Same-cycle read ports
     check_read_ports();
 
-    // ---- Nothing is taken during a clear
-    if (clr && (aw_fire || w_fire || ar_fire)) fail("BAR transfer taken during a clear");
+    // ---- The registers take nothing during a clear
+    // The intake may take a beat at the port, and holds it until the clear ends.
+    if (clr && (aw_take || w_take || ar_take)) fail("BAR transfer taken during a clear");
 
     // ---- Host writes
-    if (aw_fire) begin
+    if (aw_take) begin
       burst_t b;
-      b.id = bar_req.aw.id;
-      b.addr = bar_req.aw.addr;
-      b.len = bar_req.aw.len;
-      b.size = (bar_req.aw.size > 3) ? 3 : bar_req.aw.size;
-      b.burst = bar_req.aw.burst;
+      b.id = take_aw.id;
+      b.addr = take_aw.addr;
+      b.len = take_aw.len;
+      b.size = (take_aw.size > 3) ? 3 : take_aw.size;
+      b.burst = take_aw.burst;
       b.beat = 0;
       m_wr_burst.push_back(b);
     end
@@ -640,7 +696,7 @@ module tb_kh_regs;
     en_rise = 0;
     shn_start = 0;
     cc_new = m_cc;
-    if (w_fire) begin
+    if (w_take) begin
       burst_t b;
       logic [15:0] a;
       logic [15:0] base;
@@ -651,13 +707,13 @@ module tb_kh_regs;
       base = {a[15:3], 3'b000};
       r = region_of(base);
       n_wbeats++;
-      if (bar_req.w.last !== (b.beat == b.len)) fail("wlast driven wrong by the testbench");
+      if (take_w.last !== (b.beat == b.len)) fail("wlast driven wrong by the testbench");
       case (r)
         RegionLocal: begin
           logic [63:0] data;
           logic [ 7:0] strb;
-          data = bar_req.w.data;
-          strb = bar_req.w.strb;
+          data = take_w.data;
+          strb = take_w.strb;
           if (base == 16'h0010 && strb[7:4] != 0) begin
             cc_new = merge(m_cc, data[63:32], strb[7:4]) & 32'h00ff_fff1;
             en_rise = cc_new[0] & ~m_cc[0];
@@ -686,8 +742,8 @@ module tb_kh_regs;
           e.write = 1;
           e.pba   = (r == RegionPba);
           e.addr  = 12'(base - (e.pba ? 16'h3000 : 16'h2000));
-          e.wdata = bar_req.w.data;
-          e.wstrb = bar_req.w.strb;
+          e.wdata = take_w.data;
+          e.wstrb = take_w.strb;
           exp_msix.push_back(e);
         end
         default: ;
@@ -702,26 +758,26 @@ module tb_kh_regs;
     end
 
     // ---- Doorbell
-    if (db_valid) d = doorbell(db_q, bar_req.w.data, bar_req.w.strb);
+    if (db_valid) d = doorbell(db_q, take_w.data, take_w.strb);
     if (sq_db !== (db_valid && d.sq_touch && d.sq_ok)) fail($sformatf("sq_db %b", sq_db));
     if (cq_db !== (db_valid && d.cq_touch && d.cq_ok)) fail($sformatf("cq_db %b", cq_db));
 
     // ---- Host reads, all earlier writes have taken effect
-    if (ar_fire) begin
+    if (ar_take) begin
       int size;
-      size = (bar_req.ar.size > 3) ? 3 : bar_req.ar.size;
+      size = (take_ar.size > 3) ? 3 : take_ar.size;
       if (m_wr_burst.size() != 0) fail("read accepted while a write burst is unfinished");
-      for (int n = 0; n <= bar_req.ar.len; n++) begin
+      for (int n = 0; n <= take_ar.len; n++) begin
         logic [15:0] a;
         logic [15:0] base;
         region_e r;
         rbeat_t rb;
-        a = beat_addr(bar_req.ar.addr, size, bar_req.ar.burst, bar_req.ar.len, n);
+        a = beat_addr(take_ar.addr, size, take_ar.burst, take_ar.len, n);
         base = {a[15:3], 3'b000};
         r = region_of(base);
-        rb.id = bar_req.ar.id;
+        rb.id = take_ar.id;
         rb.base = base;
-        rb.last = (n == bar_req.ar.len);
+        rb.last = (n == take_ar.len);
         rb.from_msix = (r == RegionTable || r == RegionPba);
         rb.data = (r == RegionLocal) ? bar_local(base, cc_new) : '0;
         rb.settled = 1;
@@ -1803,16 +1859,31 @@ module tb_kh_regs;
   // Doorbell raises sq_nonempty in the cycle after its W handshake
   task automatic test_doorbell_latency();
     int q;
+    int wait_cycles;
     $display("[%0d] doorbell to nonempty latency", cycle);
     unit_traffic = 0;
     tick(4);
     q = 5;
     if (!m_sq_en[q]) create_pair(q, 20, 20);
+
+    // Empty the queue first, so that the flag has to rise
+    bar_wr32(16'h1000 + 16'(8 * q), 32'(m_sq_head[q]));
+    bar_wait();
+    tick(2);
+    if (sq_nonempty[q]) fail("SQ not empty before the latency doorbell");
     bar_wr32(16'h1000 + 16'(8 * q), 32'((m_sq_head[q] + 3) % (m_sq_size[q] + 1)));
 
-    // The model checks sq_db in the handshake cycle itself
+    // Count from the port handshake to the flag
+    // The beat waits one cycle in the intake, and kh_sqarb adds one more
+    // toward the 4-cycle doorbell target.
     do tick(); while (!w_fire);
-    if (!sq_nonempty[q]) fail("sq_nonempty not raised one cycle after the W handshake");
+    wait_cycles = 1;
+    while (!sq_nonempty[q] && wait_cycles < 8) begin
+      tick();
+      wait_cycles++;
+    end
+    $display("[%0d] sq_nonempty high %0d cycles after the W handshake", cycle, wait_cycles);
+    if (wait_cycles > 2) fail("sq_nonempty not high two cycles after the W handshake");
     bar_wait();
     unit_traffic = 1;
   endtask
@@ -2238,6 +2309,7 @@ module tb_kh_regs;
     $display(
         "tb_kh_regs: W beats %0d, R beats %0d, MSI-X requests %0d, configs %0d, window accesses %0d (%0d aborted)",
         n_wbeats, n_rbeats, n_msix, n_cfg, n_win, n_win_abort);
+    $display("tb_kh_regs: %0d W beats taken at the port during a clear", n_wait_beats);
     $display(
         "tb_kh_regs: clears %0d (FLR %0d), head writes %0d, tail writes %0d, MSI-X reads aborted %0d",
         n_clr, n_flr, n_head_wr, n_tail_wr, n_msix_abort);
