@@ -65,13 +65,13 @@ Missed targets
        cycles on 512-byte commands.
    * - 90% payload on 128 KiB sequential Reads
      - Missed in ``top_perf_seq`` and ``top_perf_seq_lean`` (``make test``, seed 1): 87.0% of open host W cycles
-       in both builds. The RTL before the BAR0 intake skids of kh_regs gave 90.1% with seed 1, but the loss is
-       not caused by the skids. In every run below, nearly all idle W cycles wait for a ready chunk from kh_media,
-       which is set by the random back-end latencies of the chunks in the 20,000-cycle window (which carries
-       about four commands' worth of data). The harness draws those latencies from one random stream that the BAR0 master
-       also draws from while its AW waits, so any change of BAR0 timing redraws every later latency. Runs of
-       ``perf_seq`` with other seeds (the binary of ``make test`` with ``+verilator+seed+N``, default build) show
-       the RTL before the skids below 90% as well:
+       in both builds. The RTL before the BAR0 intake skids of kh_regs gave 90.1% with seed 1, but the seed runs
+       below show that the skids do not lower the figure on average. In every run, nearly all idle W cycles wait
+       for a ready chunk from kh_media, which is set by the random back-end latencies of the chunks in the
+       20,000-cycle window (about four commands' worth of data). The harness draws those latencies from one
+       random stream that the BAR0 master also draws from while its AW waits, so any change of BAR0 timing
+       redraws every later latency. Runs of ``perf_seq`` with other seeds (the binary of ``make test`` with
+       ``+verilator+seed+N``, default build) put the RTL before the skids below 90% as well:
 
        ====  ==============  =============  ===============
        Seed  Before skids    With skids     Chunk wait with
@@ -81,25 +81,31 @@ Missed targets
        2     84.3%           87.3%          11.9%
        3     85.4%           87.1%          12.2%
        6     87.7%           86.5%          12.6%
+       7     84.8%           86.8%          12.3%
+       9     88.7%           88.1%          11.0%
+       mean  86.8%           87.1%
        ====  ==============  =============  ===============
 
-       Seeds 4 and 5 stop in cycle 0 on the address assertion of ``kh_sram_sp`` in ``u_sqarb.u_cfg_ram``, with
-       and without the skids (see the layout size weakness below). So the Read target is not met reliably by
-       either RTL, and the kh_media lookahead against back-end latencies of 1 to 4 µs is the place to look.
+       The last column is the share of open W cycles that wait for a ready chunk. Seeds 4, 5 and 8 stop in cycle 0 on
+       the address assertion of ``kh_sram_sp`` (in ``u_sqarb.u_cfg_ram``, and in ``u_irq.u_table`` with seed 8), with
+       and without the skids (see the layout size weakness below). Neither RTL meets the Read target reliably. Why the
+       read lookahead of kh_media does not cover back-end latencies of 1 to 4 µs in this window has not been worked
+       out.
    * - 480 MHz at the ASAP7 slow corner
-     - Missed by 114.8 ps before placement, the best figure after two rounds of changes. The first whole-design
-       timing (``make synth SYNTH_JOBS=4 NUM_CORES=1 ABC_AREA=1``, the units synthesized apart and the stitched
-       netlist timed in one OpenSTA run, on the RTL of the previous release) gave WNS -114.8 ps and TNS -150.0 ps on
-       2 endpoints, both port-to-port paths from ``s_bar_wvalid_i`` through kh_regs to ``s_bar_awready_o`` and
-       ``s_bar_arready_o``. Every path between flops meets the clock, the closest by 13.2 ps inside kh_media. The
-       figure takes the synchronized reset as an ideal net (doc/synthesis.rst). It has not been measured on the
-       RTL of this release or in the lean build. A change of kh_regs (skid buffers on the BAR0 intake, registered
-       ``cq_rd`` and ``sqhd`` reads with kh_cpl taking a new completion every second cycle, and queue flags updated
-       on each write) removes those paths and met the clock alone at +212.2 ps with 145,918 cells, but lowered the
-       sequential Read payload of ``top_perf_seq`` from 90.1% to 87.1% on its own, and was not taken. The cause of
-       the loss was not found. Units timed alone with the port budget: kh_ptrwalk -72.4 ps after its list read
-       register (``make synth SYNTH_TOPS=kh_ptrwalk ABC_AREA=1 NUM_CORES=1``), both failing ends from ``clr_i``;
-       kh_cmdctx's registered ports have not been measured.
+     - Missed by 114.8 ps before placement, the best figure after two rounds of changes. The first whole-design timing
+       (``make synth SYNTH_JOBS=4 NUM_CORES=1 ABC_AREA=1``, the units synthesized apart and the stitched netlist timed
+       in one OpenSTA run, on the RTL of the previous release) gave WNS -114.8 ps and TNS -150.0 ps on 2 endpoints,
+       both port-to-port paths from ``s_bar_wvalid_i`` through kh_regs to ``s_bar_awready_o`` and ``s_bar_arready_o``.
+       Every path between flops meets the clock, the closest by 13.2 ps inside kh_media. The figure takes the
+       synchronized reset as an ideal net (doc/synthesis.rst). It has not been measured on the RTL of this release or
+       in the lean build. The BAR0 requests now enter kh_regs through skid buffers, so the three BAR0 readies come
+       from flops. Timed alone (``make synth SYNTH_TOPS=kh_regs ABC_AREA=1 NUM_CORES=1``), kh_regs has no path left
+       from a BAR0 input to an output, and misses by 206.5 ps on 50 port-to-port ends: ``clr_i`` to the doorbell wakes
+       ``sq_db_o`` and ``cq_db_o`` (-206.5 ps), and the read ports toward kh_cpl, ``sqhd_qid_i`` to ``sqhd_o`` (-153.1
+       ps) and ``cq_rd_qid_i`` to ``cq_rd_head_o`` and ``cq_rd_tail_o`` (-136.0 ps). At the top the wake paths start
+       and end at flops of kh_pm. The stitched run has not been repeated with the skids. Units timed alone with the
+       port budget: kh_ptrwalk -72.4 ps after its list read register (``make synth SYNTH_TOPS=kh_ptrwalk ABC_AREA=1
+       NUM_CORES=1``), both failing ends from ``clr_i``; kh_cmdctx's registered ports have not been measured.
    * - Place and route, and the gate-level checks of a release
      - Not done. ``make pnr PNR_TOP=kh_pm`` passed (no router DRC violation, setup 764.1 ps and hold 9.3 ps at WC,
        setup 1,043.4 ps and hold 1.1 ps at BC), with the checks of ``syn/pnr.sh`` as they were before its latest
@@ -140,7 +146,7 @@ Thin margins
      - Margin
    * - 90% payload on 128 KiB sequential Writes
      - Met in ``top_perf_seq`` and ``top_perf_seq_lean`` (``make test``) with seed 1, at 92.6% and 93.3% of open
-       host R cycles. Their largest remaining cause is a read tag shortage while the kh_dmard drain waits for the
+       host R cycles. The largest remaining cause is a read tag shortage while the kh_dmard drain waits for the
        burst at the head of its chunk. With seed 6 the default build reaches only 88.5%.
 
 Weaknesses found by reasoning or by probes
@@ -195,8 +201,8 @@ Weaknesses found by reasoning or by probes
        behind its AW, so a doorbell waits one cycle in the intake and ``top_idle_power`` measures 3 cycles. A
        beat that is accepted while the burst engine still serves an earlier burst waits longer, for example
        behind a long read burst held by R backpressure, or when two earlier B responses have not been taken. The
-       4-cycle target then holds from the moment the engine takes the beat, not from the handshake. The
-       top-level harness issues one BAR0 access at a time and does not reach this case.
+       request then still rises 2 cycles after the engine takes the beat, but more than 4 cycles after the
+       handshake. The top-level harness issues one BAR0 access at a time and does not reach this case.
    * - kh_regs
      - The BAR0 intake skids are not cleared, so the slave can accept a beat in the cycle of a controller clear,
        although no port should accept a transfer while the logic behind it is in a clear. The beat takes effect
@@ -275,5 +281,6 @@ Weaknesses found by reasoning or by probes
        assertion of ``kh_sram_sp`` in ``u_sqarb.u_cfg_ram`` (5 entries) (``top_io_basic_small``).
        ``top_io_basic_small_seed2`` and seed 3 pass that point. The assertion has no reset term and the RAM address is narrower than the
        queue ID at that size, so a random initial value before the reset is the likely trigger, but the cause was
-       not found. The same assertion stops ``perf_seq`` at the full size with seeds 4 and 5 in the default build
-       (found in a seed sweep, not a test of ``dv/tests.txt``).
+       not found. The same assertion stops ``perf_seq`` at the full size in the default build with seeds 4 and 5
+       (``u_sqarb.u_cfg_ram``) and 8 (``u_irq.u_table``), found in a seed sweep and not by a test of
+       ``dv/tests.txt``.

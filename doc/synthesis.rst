@@ -333,15 +333,16 @@ failing endpoints               2
 worst path between flops        13.2 ps of slack
 ==============================  ==============================================
 
-The two failing paths run from the BAR0 input ``s_bar_wvalid_i`` through
-the burst engine of kh_regs straight to the outputs ``s_bar_awready_o``
-(-114.8 ps) and ``s_bar_arready_o`` (-35.2 ps), so they are timed against
-the 20% port-to-port budget. Skid buffers on the BAR0 intake remove them (a
-change of kh_regs that met the clock alone), but that change was not taken,
-for the reason given in doc/known_issues.rst. Every path between flops meets
-the clock. The closest ones are inside kh_media, from the slot allocator's
-answer to the context counters (13.2 ps and 20.9 ps), and from kh_media's
-fill FIFO to the media job queue of kh_cmdctx (54.2 ps).
+The two failing paths run from the BAR0 input ``s_bar_wvalid_i`` through the
+burst engine of kh_regs straight to the outputs ``s_bar_awready_o`` (-114.8
+ps) and ``s_bar_arready_o`` (-35.2 ps), so they are timed against the 20%
+port-to-port budget. Skid buffers on the BAR0 intake of kh_regs have since
+removed every path from a BAR0 input to an output of kh_regs (see "BAR0
+intake of kh_regs"), but the stitched run has not been repeated on that RTL.
+Every path between flops meets the clock. The closest ones are inside
+kh_media, from the slot allocator's answer to the context counters (13.2 ps
+and 20.9 ps), and from kh_media's fill FIFO to the media job queue of
+kh_cmdctx (54.2 ps).
 
 These figures take the synchronized reset ``rst_n`` as ideal, with no delay
 and a 20 ps slew at its driver (``syn/stitch_report.tcl``), because it
@@ -800,12 +801,57 @@ same digest had not finished when this page was written, so the kh_cmdctx figure
 ``97976d40e7a7``) are still the last ones. Runs of both units on the RTL before the changes (digest
 ``637795762988``) were stopped during ABC mapping and gave no figures.
 
+BAR0 intake of kh_regs
+~~~~~~~~~~~~~~~~~~~~~~
+
+The two failing paths of the whole design ended at BAR0 readies that the
+burst engine of kh_regs drove from its inputs. Each request channel (AW, AR
+and W) now enters kh_regs through a skid buffer (doc/units/kh_regs.rst), so
+``s_bar_awready_o``, ``s_bar_wready_o`` and ``s_bar_arready_o`` come from
+flops of kh_regs. The read ports toward kh_cpl (``cq_rd`` and ``sqhd``) and
+the doorbell wakes were left as they were.
+
+``make synth SYNTH_TOPS=kh_regs ABC_AREA=1 NUM_CORES=1`` on the changed RTL
+(digest ``184a0c42d017``) gave the figures below in 2,388 s, on a machine
+with a load average of about 20 on 8 cores. An earlier run on RTL that
+differed only in a simulation assertion gave the same netlist in 815 s.
+
+==============  ============  ======  ======  ==========  ========  ========  =======  ============
+Unit            Cells         Flops   Macros  Area (um2)  WNS (ps)  TNS (ps)  Failing  Flop to flop
+                                                                              ends     WNS (ps)
+==============  ============  ======  ======  ==========  ========  ========  =======  ============
+``kh_regs``     163,139       15,746  0       19,799      -206.5    -5,751.1  50       902.9
+==============  ============  ======  ======  ==========  ========  ========  =======  ============
+
+No input of kh_regs reaches ``bar_rsp_o`` any more. Every BAR0 response
+output, the three readies included, starts at a flop, with at least 959 ps
+of slack. A separate OpenSTA query of the same netlist and constraints (not
+part of ``make synth``) finds only the paths below from an input port to an
+output port, and the first three rows hold all 50 failing ends.
+
+=====================  ======================================  ========  =====
+Start                  End                                     WNS (ps)  Ends
+=====================  ======================================  ========  =====
+``clr_i``              ``sq_db_o``, ``cq_db_o``                -206.5    2
+``sqhd_qid_i``         ``sqhd_o``                              -153.1    16
+``cq_rd_qid_i``        ``cq_rd_head_o``, ``cq_rd_tail_o``      -136.0    32
+``clr_i``              ``msix_req_o`` (valid)                  209.8     1
+=====================  ======================================  ========  =====
+
+The doorbell wakes depend on ``clr_i`` because the engine takes no beat in a
+clear, and the wake is the accepted doorbell of that cycle. At the top,
+``clr_i`` comes from the ``clr_q`` flop of kh_pm and the wakes end at the
+clock-enable flops of kh_pm, so the path runs between flops there. The read
+ports toward kh_cpl are still 129-way selects from a port to a port (see
+doc/known_issues.rst). The worst path between flops runs from the beat
+address of the burst engine to a CQ room flag.
+
 Not run
 ~~~~~~~
 
 * The stitched run has not been repeated on the RTL of this release, so the
   changes of this page are measured only by the units that were synthesized
-  alone (kh_ptrwalk).
+  alone (kh_ptrwalk and kh_regs).
 * The lean build was not synthesized.
 * The ABC speed script was not timed again on any unit.
 * ``make gates`` has not run on a netlist of the whole design, at either
