@@ -511,7 +511,8 @@ Note that the doorbell measure sees the clock-enable request, not the arbiter's 
 kh_sqarb, which is not visible at the ports.
 
 A concurrent assertion in kh_nvme checks the doorbell target in every top-level test. A W handshake of an SQ
-tail doorbell that makes an empty SQ non-empty must raise kh_sqarb's request for that SQ within 4 cycles, unless
+tail doorbell that makes an empty SQ non-empty must raise kh_sqarb's request for that SQ within 4 cycles, counted
+from the handshake at the port, so the wait of the beat in the BAR0 intake of kh_regs counts against them, unless
 fetch is stopped (quiesce, drain or disable), a clear runs, or the SQ is disabled, halted, has a fetch in flight or
 waits for CQ credit. ``top_idle_power`` also still prints the older measure, from the doorbell to the rise of
 ``pm_clk_en_o[0]``.

@@ -174,7 +174,7 @@ Doorbell events
 ~~~~~~~~~~~~~~~
 
 Each refused beat becomes one entry in an 8-entry event queue, two cycles after
-its W handshake. One entry holds the qid, the event kind of the SQ tail half and
+the engine takes it from the W skid. One entry holds the qid, the event kind of the SQ tail half and
 of the CQ head half (0 none, 1 invalid register, 2 invalid value) and both
 values written, so a 64-bit beat that fails on both halves takes one entry. An
 event that finds the queue full is dropped and sets the overflow bit. Firmware
