@@ -120,21 +120,42 @@ Missed targets
      - Missed in ``top_perf_seq`` and ``top_perf_seq_lean`` (``dv/run_tests.py``) on Reads, 88.3% of open host W
        cycles in both builds, and in the lean build on Writes, 88.5%. Writes reach 98.4% in the default build. The
        Read figure moves by several points with the seed, on this RTL and on the RTL before it (see the failing
-       tests above).
+       tests above). Runs of ``perf_seq`` with other seeds on the RTL before the media job store
+       (the binary of ``make test`` with ``+verilator+seed+N``, default build), without and with the BAR0 intake
+       skids of kh_regs, gave these Read figures:
+
+       ====  ==============  =============  ===============
+       Seed  Before skids    With skids     Chunk wait with
+                                            skids
+       ====  ==============  =============  ===============
+       1     90.1%           87.0%          12.2%
+       2     84.3%           87.3%          11.9%
+       3     85.4%           87.1%          12.2%
+       6     87.7%           86.5%          12.6%
+       7     84.8%           86.8%          12.3%
+       9     88.7%           88.1%          11.0%
+       mean  86.8%           87.1%
+       ====  ==============  =============  ===============
+
+       The last column is the share of open W cycles that wait for a ready chunk from kh_media. The harness draws
+       the back-end latencies from one random stream that the BAR0 master also draws from, so any change of BAR0
+       timing redraws every later latency. Why the read lookahead of kh_media does not cover back-end latencies of
+       1 to 4 µs in this window has not been worked out.
    * - 480 MHz at the ASAP7 slow corner
-     - Missed by 114.8 ps before placement, the best figure after two rounds of changes. The first whole-design
-       timing (``make synth SYNTH_JOBS=4 NUM_CORES=1 ABC_AREA=1``, the units synthesized apart and the stitched
-       netlist timed in one OpenSTA run, on the RTL of the previous release) gave WNS -114.8 ps and TNS -150.0 ps on
-       2 endpoints, both port-to-port paths from ``s_bar_wvalid_i`` through kh_regs to ``s_bar_awready_o`` and
-       ``s_bar_arready_o``. Every path between flops meets the clock, the closest by 13.2 ps inside kh_media. The
-       figure takes the synchronized reset as an ideal net (doc/synthesis.rst). It has not been measured on the
-       RTL of this release or in the lean build. A change of kh_regs (skid buffers on the BAR0 intake, registered
-       ``cq_rd`` and ``sqhd`` reads with kh_cpl taking a new completion every second cycle, and queue flags updated
-       on each write) removes those paths and met the clock alone at +212.2 ps with 145,918 cells, but lowered the
-       sequential Read payload of ``top_perf_seq`` from 90.1% to 87.1% on its own, and was not taken. The cause of
-       the loss was not found. Units timed alone with the port budget: kh_ptrwalk -72.4 ps after its list read
-       register (``make synth SYNTH_TOPS=kh_ptrwalk ABC_AREA=1 NUM_CORES=1``), both failing ends from ``clr_i``;
-       kh_cmdctx's registered ports have not been measured.
+     - Missed by 114.8 ps before placement, the best figure after two rounds of changes. The first whole-design timing
+       (``make synth SYNTH_JOBS=4 NUM_CORES=1 ABC_AREA=1``, the units synthesized apart and the stitched netlist timed
+       in one OpenSTA run, on the RTL of the previous release) gave WNS -114.8 ps and TNS -150.0 ps on 2 endpoints,
+       both port-to-port paths from ``s_bar_wvalid_i`` through kh_regs to ``s_bar_awready_o`` and ``s_bar_arready_o``.
+       Every path between flops meets the clock, the closest by 13.2 ps inside kh_media. The figure takes the
+       synchronized reset as an ideal net (doc/synthesis.rst). It has not been measured on the RTL of this release or
+       in the lean build. The BAR0 requests now enter kh_regs through skid buffers, so the three BAR0 readies come
+       from flops. Timed alone (``make synth SYNTH_TOPS=kh_regs ABC_AREA=1 NUM_CORES=1``), kh_regs has no path left
+       from a BAR0 input to an output, and misses by 206.5 ps on 50 port-to-port ends: ``clr_i`` to the doorbell wakes
+       ``sq_db_o`` and ``cq_db_o`` (-206.5 ps), and the read ports toward kh_cpl, ``sqhd_qid_i`` to ``sqhd_o`` (-153.1
+       ps) and ``cq_rd_qid_i`` to ``cq_rd_head_o`` and ``cq_rd_tail_o`` (-136.0 ps). At the top the wake paths start
+       and end at flops of kh_pm. The stitched run has not been repeated with the skids. Units timed alone with the
+       port budget: kh_ptrwalk -72.4 ps after its list read register (``make synth SYNTH_TOPS=kh_ptrwalk ABC_AREA=1
+       NUM_CORES=1``), both failing ends from ``clr_i``; kh_cmdctx's registered ports have not been measured.
    * - Place and route, and the gate-level checks of a release
      - Not done. ``make pnr PNR_TOP=kh_pm`` passed (no router DRC violation, setup 764.1 ps and hold 9.3 ps at WC,
        setup 1,043.4 ps and hold 1.1 ps at BC), with the checks of ``syn/pnr.sh`` as they were before its latest
@@ -246,6 +267,18 @@ Weaknesses found by reasoning or by probes
        by ``dmard`` and ``top_sgl_short``, but it has not been model-checked.
    * - kh_sqarb
      - An SQ whose CQ has no credit is retried every 64 cycles, so the unit's clock stays on while a CQ is full.
+   * - kh_regs
+     - The 4-cycle doorbell target is counted from the W handshake at the port, and a W beat is accepted only
+       behind its AW, so a doorbell waits one cycle in the intake and ``top_idle_power`` measures 3 cycles. A
+       beat that is accepted while the burst engine still serves an earlier burst waits longer, for example
+       behind a long read burst held by R backpressure, or when two earlier B responses have not been taken. The
+       request then still rises 2 cycles after the engine takes the beat, but more than 4 cycles after the
+       handshake. The top-level harness issues one BAR0 access at a time and does not reach this case.
+   * - kh_regs
+     - The BAR0 intake skids are not cleared, so the slave can accept a beat in the cycle of a controller clear,
+       although no port should accept a transfer while the logic behind it is in a clear. The beat takes effect
+       after the clear (a doorbell then finds its queue deleted and is refused), and nothing is lost. Readies
+       that fell with ``clr_i`` would again depend on an input of kh_regs.
    * - kh_regs
      - The registered reads of the pointer file (``cq_free_q``, ``sq_rd_tail_q``, ``sq_rd_head_q``) load in every
        cycle, because kh_sqarb gives kh_regs no valid with the queue it names. The read ports toward kh_cpl
