@@ -180,9 +180,22 @@ request, if there is one, has gone, because the requests built behind it
 wait for it. A command that is not cancelled and
 lost a request this way sends no ``EvMediaDone``, and is left to the clear. A
 cancelled command still sends its done event once its sent requests have
-their status. Statuses, slot operations and events go on, and ``busy_o``
-counts everything but ready chunks that wait for delivery to a walker. A
-fill freed in a drain is not counted in STRAY unless its tag is cancelled.
+their status. A fill freed in a drain is not counted in STRAY unless its tag
+is cancelled.
+
+Reads are handled in a drain as follows. Every walker stops at the start of
+the drain and takes no chunk after its drop phase, so no chunk is loaded into
+the delivery register in a drain. A chunk loaded in the cycle before the drain
+is still taken, because a stopping walker accepts its own chunks until its
+drop phase ends. The READY slots of every Read are freed in a drain, as for a
+cancelled command, and so is each slot that becomes READY when its status
+returns during the drain. The delivery register loads nothing then, so the
+scrub never meets a slot that is being handed to a walker. Freeing them also
+answers an allocation of a command with a walker that waits in kh_buf at the
+read cap, because kh_media holds nearly all of the read class in that case.
+The answer is dropped like any request built in a drain, and the slot goes
+back at once. Statuses, slot operations and events go on, and ``busy_o``
+counts all of them, the delivery register and the scrub.
 
 Firmware window
 ---------------
@@ -271,6 +284,16 @@ drain with a request offered   a Write's first request offered and held by
                                the back end across the drain: busy high
                                until it is sent and has its status, then
                                clear and traffic
+drain with the walkers         three bound 160-chunk Reads with chunk
+stopped                        statuses due; the walker model stops taking
+                               chunks 8 cycles into the drain: busy low, no
+                               chunk offered and no MEDIA or READY read slot
+                               left, then clear and traffic
+drain at the read cap          88 slots held by unbound Reads and 8 by a
+                               bound one, and a second bound Read's
+                               allocation waiting at the cap of 96: the
+                               allocation answered, busy low, no read slot
+                               left, then clear and traffic
 reset and clear                reset and clear in mid-traffic, a window read
                                in the first cycle after reset, traffic again
                                afterwards, busy low at the end

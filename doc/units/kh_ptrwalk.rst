@@ -167,8 +167,10 @@ all back.
 
 A Read that stops may hold ready chunks whose slots kh_media has handed over.
 The walker keeps accepting its own chunks for 4 cycles after it sees the
-cancel, and a Read that stopped on its own error first waits for the cancel,
-because kh_media stops handing over chunks only once it sees it. Each held
+cancel or the drain, and a Read that stopped on its own error first waits for
+the cancel, because kh_media stops handing over chunks only once it sees it.
+kh_media loads no chunk for delivery in a drain, so the chunk it offers then
+was loaded before the drain and is taken in those cycles. Each held
 chunk, and a chunk already taken for which no segment was sent, then goes out
 as a drop segment: ``chunk_start`` and ``chunk_end`` set,
 ``len`` 0 and ``hdr.drop`` = 1 with the slot, so that kh_dmawr frees the slot

@@ -556,8 +556,13 @@ module kh_media
   assign sts_stray = sts_pop && !sts_hit;
 
   // --------------------------------------------------------------------------
-  // Cancel drain of READY slots
+  // Cancel and drain scrub of READY slots
   // --------------------------------------------------------------------------
+
+  // In a drain the READY slots of every Read go back to the buffer, because no
+  // walker takes them and an allocation may be waiting at the read cap for one.
+  // Delivery loads nothing in a drain, so the scrub never meets a slot that is
+  // being handed to a walker.
 
   logic [NumCtx-1:0] scrub_cand;
   logic [  CtxW-1:0] scrub_ctx;
@@ -568,7 +573,7 @@ module kh_media
     for (genvar e = 0; e < Win; e++) begin : g_bits
       assign ready_bits[e] = (win_st_q[c][e] == WinReady);
     end
-    assign scrub_cand[c] = valid_q[c] && cxl_q[c] && (|ready_bits);
+    assign scrub_cand[c] = valid_q[c] && (cxl_q[c] || drain) && (|ready_bits);
   end
 
   always_comb begin
@@ -616,6 +621,7 @@ module kh_media
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .clr_i           (clr_i),
+      .drain_i         (drain),
       .cancel_i        (cancel_i),
       .valid_i         (valid_q),
       .bound_i         (bound_q),

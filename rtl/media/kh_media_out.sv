@@ -14,6 +14,7 @@ module kh_media_out
     input logic clk_i,
     input logic rst_ni,
     input logic clr_i,
+    input logic drain_i,
 
     // Cancel bits by tag
     input logic [NumTags-1:0] cancel_i,
@@ -88,8 +89,11 @@ module kh_media_out
   // window. The entry stays held until the walker takes the chunk.
   // The cancel bit of the picked tag is read directly because cxl_i follows
   // it only after the scan, and the walker of a cancelled command stops
-  // taking chunks a few cycles after the cancel.
-  assign dlv_load = !dlv_valid_q && (|dlv_cand) && !cancel_i[tag_i[dlv_ctx]] && !clr_i;
+  // taking chunks a few cycles after the cancel. Load nothing in a drain,
+  // because every walker stops then. A chunk loaded in the cycle before is
+  // still taken, since a stopping walker accepts its chunks until its drop
+  // phase ends.
+  assign dlv_load = !dlv_valid_q && (|dlv_cand) && !cancel_i[tag_i[dlv_ctx]] && !drain_i && !clr_i;
   assign dlv_done = dlv_valid_q && rd_chunk_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
