@@ -62,7 +62,7 @@ State    What happens
 ======== ========================================================================
 Idle     Waits for a request.
 Wait     ``stop_fetch`` and ``drain`` are high. Waits until every ``busy_i`` has
-         been low for two consecutive cycles.
+         been low for ``DrainQuiet`` (20) consecutive cycles in Wait.
 Ack      The reset event is pending: PM_STATUS bit 3 and ``irq_o`` are high.
          Waits for a write of 1 to RESET_ACK.
 Clear    ``clr_o`` is high for this one cycle, with every clock request high and
@@ -72,6 +72,14 @@ Done     ``drain`` is still high. ``drain_done_o`` pulses when the drain serves 
 Release  ``drain`` and ``stop_fetch`` fall. For an FLR, ``flr_done_o`` stays high
          until ``flr_req_i`` falls. Then back to Idle.
 ======== ========================================================================
+
+The quiet count covers work that a unit can still pick up after every unit
+has reported idle. kh_cmdctx sets the cancel bit of a command whose error event
+it takes in the drain and is then idle, while kh_media sees that bit only
+through its cancel scan and acts on it (frees READY slots, sends the done event)
+up to 16 cycles later, a bound that kh_nvme asserts. A count of 20 keeps the
+reset event, and so the clear, behind that work. ``DrainQuiet`` must stay above
+that bound if the scan of kh_media is made slower.
 
 The reasons (controller reset, FLR) are collected from the start of the drain
 until the acknowledge, so an FLR that arrives during a controller-reset drain
@@ -133,7 +141,8 @@ drain            controller reset, FLR, FLR arriving mid-drain, both with a quie
                  reset event, acknowledge, one-cycle clear with every enable high, done pulses
 reset mid-drain  reset during a drain, then a window access in the first cycle after reset
 random mix       40,000 cycles of random busy, wake, drain and FLR requests, quiesce, test
-                 enable and window accesses with random strobes, checked every cycle
+                 enable and window accesses with random strobes, checked every cycle; busy
+                 at 8% per unit, and at 0.5% during a drain so that 20 quiet cycles occur
 ================ ==========================================================================
 
 The random mix fails unless it reaches at least 10 clears, an FLR clear, a

@@ -9,6 +9,9 @@ module kh_pm
     parameter type pm_ctl_t = kh_pkg::kh_pm_ctl_t,
     // Idle cycles a unit keeps its clock after its last activity
     parameter int unsigned IdleHold = 4,
+    // Idle cycles in a drain before the reset event. They must cover the 16
+    // cycles in which kh_media may still act on a cancel taken by kh_cmdctx.
+    parameter int unsigned DrainQuiet = 20,
     parameter logic [15:0] PrescaleReset = 16'd479
 ) (
     input logic clk_i,
@@ -43,6 +46,7 @@ module kh_pm
 );
 
   localparam int unsigned HoldW = $clog2(IdleHold);
+  localparam int unsigned QuietW = $clog2(DrainQuiet);
 
   // Window offsets
   localparam logic [11:0] RegStatus = 12'h000;
@@ -70,6 +74,7 @@ module kh_pm
   logic evt_q;
   logic clr_q;
   logic idle_q;
+  logic [QuietW-1:0] quiet_q;
   logic all_idle;
   logic reset_ack;
 
@@ -137,7 +142,7 @@ module kh_pm
   // Drain and clear
   // --------------------------------------------------------------------------
 
-  // Treat the units as idle after two quiet cycles
+  // Treat the units as drained after DrainQuiet quiet cycles in Wait
   assign all_idle = ~|busy_i;
 
   always_comb begin
@@ -149,7 +154,7 @@ module kh_pm
         end
       end
       DrWait: begin
-        if (all_idle && idle_q) begin
+        if (all_idle && (quiet_q == QuietW'(DrainQuiet - 1))) begin
           state_d = DrAck;
         end
       end
@@ -178,10 +183,18 @@ module kh_pm
       evt_q <= 1'b0;
       clr_q <= 1'b0;
       idle_q <= 1'b0;
+      quiet_q <= '0;
     end else begin
       state_q <= state_d;
       clr_q   <= (state_d == DrClear);
       idle_q  <= all_idle;
+
+      // Count quiet cycles in Wait
+      if (state_q != DrWait || !all_idle) begin
+        quiet_q <= '0;
+      end else if (quiet_q != QuietW'(DrainQuiet - 1)) begin
+        quiet_q <= quiet_q + 1'b1;
+      end
 
       // Collect the reasons until the clear
       if (state_q == DrIdle && state_d == DrIdle) begin
@@ -352,6 +365,8 @@ module kh_pm
   initial begin
     assert (IdleHold >= 2)
     else $fatal(1, "kh_pm: IdleHold must be at least 2");
+    assert (DrainQuiet >= 2)
+    else $fatal(1, "kh_pm: DrainQuiet must be at least 2");
   end
 
   // A busy unit keeps its clock one cycle later
@@ -370,6 +385,16 @@ module kh_pm
   // Fetch is stopped for the whole drain and while quiesced
   assert property (@(posedge clk_i) disable iff (!rst_ni) pm_ctl_o.drain |-> pm_ctl_o.stop_fetch);
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiesce_ack_o |-> pm_ctl_o.stop_fetch);
+
+  // The reset event follows DrainQuiet idle cycles in Wait
+  for (genvar k = 1; k < DrainQuiet; k++) begin : g_quiet_asrt
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == DrWait && state_d == DrAck |-> all_idle && $past(
+        all_idle, k
+    ) && $past(
+        state_q == DrWait, k
+    ));
+  end
 
   // The clear follows a firmware acknowledge
   assert property (@(posedge clk_i) disable iff (!rst_ni) reset_ack |=> clr_o);

@@ -5,6 +5,8 @@ module tb_kh_pm;
 
   localparam int unsigned NumUnits = NumGated;
   localparam int unsigned Watchdog = 200000;
+  // Idle cycles in a drain before the reset event
+  localparam int unsigned DrainQuiet = 20;
 
   // Window offsets
   localparam logic [11:0] RegStatus = 12'h000;
@@ -95,6 +97,7 @@ module tb_kh_pm;
   logic m_rsn_cc;
   logic m_rsn_flr;
   logic m_idle_prev;
+  int unsigned m_quiet;
   logic [3:0] m_act_hist[NumUnits];
   logic m_test_prev;
   logic m_fw_quiesce;
@@ -109,6 +112,7 @@ module tb_kh_pm;
     m_rsn_cc = 0;
     m_rsn_flr = 0;
     m_idle_prev = 0;
+    m_quiet = 0;
     for (int u = 0; u < NumUnits; u++) m_act_hist[u] = '0;
     m_test_prev = 0;
     m_fw_quiesce = 0;
@@ -192,7 +196,7 @@ module tb_kh_pm;
     next = m_state;
     case (m_state)
       MIdle: if (drain_req || flr_req) next = MWait;
-      MWait: if (all_idle && m_idle_prev) next = MAck;
+      MWait: if (all_idle && m_quiet + 1 >= DrainQuiet) next = MAck;
       MAck: if (ack_write) next = MClear;
       MClear: next = MDone;
       MDone: next = MRelease;
@@ -251,6 +255,7 @@ module tb_kh_pm;
     end
 
     // Commit
+    m_quiet = (m_state == MWait && all_idle) ? m_quiet + 1 : 0;
     m_state = next;
     m_idle_prev = all_idle;
     e_clk_en = n_en;
@@ -529,7 +534,7 @@ module tb_kh_pm;
     do begin
       rb_read(RegStatus, v);
       guard++;
-      if (guard > 20) fail("reset event never raised");
+      if (guard > DrainQuiet + 20) fail("reset event never raised");
     end while (!v[3]);
     if (v[4] != cc || v[5] != (flr | flr_late)) fail("reset reason");
     if (!irq) fail("irq not raised");
@@ -567,7 +572,7 @@ module tb_kh_pm;
     quiesce_req = 1'b1;
     tick(10);
     busy = '0;
-    tick(5);
+    tick(DrainQuiet + 5);
     if (!irq) fail("no reset event before reset");
     do_reset(3);
     drain_req = 1'b0;
@@ -600,8 +605,9 @@ module tb_kh_pm;
     ack0 = n_ack;
     err0 = n_rb_err;
     for (int c = 0; c < cycles; c++) begin
+      // Units are rarely busy in a drain, so that DrainQuiet idle cycles come
       for (int u = 0; u < NumUnits; u++) begin
-        busy[u] = ($urandom_range(99) < 8);
+        busy[u] = ($urandom_range(999) < (pm_ctl.drain ? 5 : 80));
         wake[u] = ($urandom_range(99) < 4);
       end
       if (drain_done) drain_req = 1'b0;
