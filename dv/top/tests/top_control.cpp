@@ -451,7 +451,142 @@ void test_parked_flush(Bench& b, bool flr, bool writes) {
   finish(b);
 }
 
+constexpr uint16_t MediaOutstanding = 0x401C;
+constexpr uint16_t MediaReadSlots = 0x4020;
+constexpr uint16_t BufClassCount = 0x3010;
+constexpr uint32_t ReadClassCap = 96;
+
+// CC.EN to 0 (or an FLR) in the middle of 128 KiB sequential Reads at QD 32 over 4 queues, with the back end at
+// several microseconds. The walkers carry Reads when the drain begins, the chunks they wait for are still at the
+// back end, and their statuses return after the walkers have stopped. With cap set, the drain begins only once
+// the read class of kh_buf is at its cap of 96 with every slot held by kh_media, which is past the 88 that commands
+// without a walker may take. No delivered slot is then left to free, so an allocation for a command with a walker
+// that waits at the cap is answered only if kh_media frees slots in the drain.
+void test_drain_reads(Bench& b, bool flr, bool cap) {
+  Checker& check = Checker::get();
+  Setup s;
+  s.queues = {{1, 64, 64, 1, 2}, {2, 64, 64, 2, 2}, {3, 64, 64, 3, 2}, {4, 64, 64, 4, 2}};
+  if (!bring_up(b, s)) return;
+  set_perf_host(b);
+  b.backend.config.latency_min = (cap ? 4 : 3) * CyclesPerMicrosecond;
+  b.backend.config.latency_max = (cap ? 8 : 6) * CyclesPerMicrosecond;
+
+  b.phase(cap ? "128 KiB sequential Reads, QD 32 over 4 queues, back end at 4 to 8 us, until the read class is full"
+              : "128 KiB sequential Reads, QD 32 over 4 queues, back end at 3 to 6 us");
+  Traffic t;
+  t.queues = {1, 2, 3, 4};
+  t.depth = 8;
+  t.read = 100;
+  t.write = 0;
+  t.min_blocks = t.max_blocks = 256;
+  t.sequential = true;
+  t.lba_span = 1u << 21;
+  t.modes = {PtrMode::Prp};
+  t.commands = ~0ull;
+  Pump pump(b, t);
+  pump.run(30 * CyclesPerMicrosecond);
+  if (!b.ok()) return;
+
+  // Wait for the state of the case, read at the registers and the ports
+  const uint64_t limit = b.cycle + 600 * CyclesPerMicrosecond;
+  uint32_t slots = 0;
+  uint32_t classes = 0;
+  uint32_t outstanding = 0;
+  uint64_t bursts_before = 0;
+  bool reached = false;
+  while (b.ok() && b.cycle < limit && !reached) {
+    bursts_before = b.host.write_bursts;
+    pump.run(cap ? 16 : 2 * CyclesPerMicrosecond);
+    classes = apb_read(b, BufClassCount);
+    slots = apb_read(b, MediaReadSlots);
+    outstanding = apb_read(b, MediaOutstanding);
+    const bool moving = b.host.write_bursts > bursts_before;
+    if (cap)
+      reached = (classes & 0xFF) == ReadClassCap && slots == ReadClassCap && outstanding != 0;
+    else
+      reached = moving && slots != 0 && outstanding >= 8 && b.backend.in_flight() >= 8;
+  }
+  std::printf("[%10llu] READ_SLOTS %u, CLASS_COUNT %06x, OUTSTANDING %u, %zu media requests at the back end, "
+              "%llu host write bursts in the last poll\n",
+              (unsigned long long)b.cycle, slots, classes, outstanding, b.backend.in_flight(),
+              (unsigned long long)(b.host.write_bursts - bursts_before));
+  if (!reached) {
+    check.fail(b.cycle, cap ? "the read class never reached its cap with every read slot held by kh_media"
+                            : "no point with Read data moving and chunk requests at the back end");
+    return;
+  }
+
+  b.phase(flr ? "FLR with Reads on the walkers and chunk statuses due"
+              : "CC.EN to 0 with Reads on the walkers and chunk statuses due");
+  const uint64_t start = b.cycle;
+  const uint64_t statuses_before = b.backend.statuses;
+  const size_t due = b.backend.in_flight();
+  uint64_t took = 0;
+  if (flr) {
+    b.pins.ctrl.flr_req = true;
+    if (b.run_until([&] { return b.pins.ctrl.flr_done; }, DrainBound, "flr_done_o within 100 us"))
+      took = b.cycle - start;
+  } else {
+    bar_write(b, RegCc, CcQueueSizes);
+    while (b.cycle - start < DrainBound && b.ok()) {
+      if (!(bar_read(b, RegCsts) & CstsRdy)) {
+        took = b.cycle - start;
+        break;
+      }
+    }
+    if (!took) check.fail(b.cycle, "CSTS.RDY did not fall within 100 us of CC.EN being cleared");
+  }
+  const uint64_t late = b.backend.statuses - statuses_before;
+  if (!took) {
+    print_drain_state(b);
+    std::printf("[%10llu] READ_SLOTS %u, CLASS_COUNT %06x, %llu of %zu statuses returned in the drain\n",
+                (unsigned long long)b.cycle, apb_read(b, MediaReadSlots), apb_read(b, BufClassCount),
+                (unsigned long long)late, due);
+    return;
+  }
+  std::printf("[%10llu] %s %llu cycles after the %s, bound %llu; %llu statuses returned in the drain\n",
+              (unsigned long long)b.cycle, flr ? "flr_done_o rose" : "CSTS.RDY read 0",
+              (unsigned long long)took, flr ? "FLR request" : "disable", (unsigned long long)DrainBound,
+              (unsigned long long)late);
+  if (late == 0) check.fail(b.cycle, "no chunk status returned in the drain, so the case was not reached");
+  if (!b.backend.idle())
+    check.fail(b.cycle, format("%zu media requests without a status after the drain", b.backend.in_flight()));
+  if (!b.host.idle()) check.fail(b.cycle, "host bursts still open after the drain");
+
+  b.backend.config.latency_min = 480;
+  b.backend.config.latency_max = 1920;
+  if (flr) {
+    b.pins.ctrl.flr_req = false;
+    b.run(16);
+    b.driver.discard_all(false);
+    b.phase("bring up again after the FLR");
+    b.irq.vectors.clear();
+    b.irq.cq_vector.clear();
+    if (!bring_up(b, s)) return;
+  } else {
+    b.driver.discard_all(true);
+    b.phase("enable again and create the I/O queues");
+    if (!enable_again(b, s)) return;
+  }
+
+  b.phase("Reads and Writes to completion");
+  Traffic again;
+  again.queues = {1, 2, 3, 4};
+  again.commands = 80;
+  again.depth = 8;
+  run_traffic(b, again);
+  finish(b);
+}
+
 }  // namespace
+
+void test_disable_reads_inflight(Bench& b) { test_drain_reads(b, false, false); }
+
+void test_flr_reads_inflight(Bench& b) { test_drain_reads(b, true, false); }
+
+void test_disable_reads_cap(Bench& b) { test_drain_reads(b, false, true); }
+
+void test_flr_reads_cap(Bench& b) { test_drain_reads(b, true, true); }
 
 void test_disable_parked_flush(Bench& b) { test_parked_flush(b, false, true); }
 

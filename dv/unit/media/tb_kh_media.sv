@@ -240,8 +240,13 @@ module tb_kh_media;
   int allocs_seen;
   int alloc_log[$];
 
+  // Walker model: a stopped walker takes no more chunks, as the real one after its drop phase
+  bit walker_stop;
+
   always @(negedge clk_i) begin
-    rd_chunk_ready <= rate_mode ? (cycle >= host_free_at) : ($urandom_range(99) < rd_chunk_pct);
+    rd_chunk_ready <= !walker_stop && (rate_mode ? (cycle >= host_free_at) : ($urandom_range(
+        99
+    ) < rd_chunk_pct));
     evt_ready <= ($urandom_range(99) < evt_pct);
     mreq_tready <= ($urandom_range(99) < mreq_pct);
     slot_req_ready <= ($urandom_range(99) < slot_req_pct);
@@ -758,6 +763,7 @@ module tb_kh_media;
     alloc_log = {};
     have_beat0 = 1'b0;
     hold_rsp = 1'b0;
+    walker_stop = 1'b0;
     job_cancelled = 1'b0;
     sem_job = new(1);
     sem_bind = new(1);
@@ -1091,6 +1097,103 @@ module tb_kh_media;
     $display("[%0d] drain waits for the request offered before it: ok", cycle);
   endtask
 
+  // Start a drain, and stop the walker model a few cycles later as a real walker
+  // leaves its drop phase. Wait for busy to fall with every read slot freed.
+  task automatic drain_walkers_stop(string where, int stop_after);
+    int n;
+    @(negedge clk_i);
+    pm_ctl.drain = 1'b1;
+    repeat (stop_after) @(posedge clk_i);
+    @(negedge clk_i);
+    walker_stop = 1'b1;
+    n = 0;
+    while (busy || pending.size() != 0 || alloc_q.size() != 0) begin
+      @(posedge clk_i);
+      n++;
+      if (n > 20000) begin
+        logic [31:0] held;
+        rb_read(12'h020, held);
+        $fatal(
+            1,
+            "%s: busy_o %0d, chunk offered %0d, %0d allocations waiting, %0d read slots in the pool, READ_SLOTS %0d",
+            where, busy, rd_chunk_valid, alloc_q.size(), rd_count, held);
+      end
+    end
+    $display("[%0d] %s: drain ended %0d cycles after the walkers stopped", cycle, where, n);
+    if (rd_chunk_valid) $fatal(1, "%s: chunk still offered after the drain", where);
+    if (dut.outstanding_q != 0) $fatal(1, "%s: busy_o fell with requests outstanding", where);
+    for (int s = 0; s < Slots; s++) begin
+      if (pool[s] == PRdMedia || pool[s] == PRdReady)
+        $fatal(1, "%s: read slot %0d left in state %s after the drain", where, s, pool[s].name());
+    end
+    @(negedge clk_i);
+    clr_i  = 1'b1;
+    cancel = '0;
+    model_reset();
+    @(negedge clk_i);
+    clr_i = 1'b0;
+    pm_ctl.drain = 1'b0;
+    lat_min = 20;
+    lat_max = 200;
+  endtask
+
+  // Reads hold walkers with chunk statuses due when the drain begins. The walker
+  // model stops taking chunks 8 cycles into the drain, and statuses that return
+  // later must not leave a chunk offered or a READY slot behind.
+  task automatic test_drain_walker_stop();
+    int due;
+    lat_min = 400;
+    lat_max = 1200;
+    rd_chunk_pct = 100;
+    fork
+      run_read(100, 8 * 40 - 1, 1'b0, 0, 1'b0);
+      run_read(101, 8 * 40 - 1, 1'b0, 1, 1'b0);
+      run_read(102, 8 * 40 - 1, 1'b0, 2, 1'b0);
+    join
+    while (cmds[100].delivered < 10) @(posedge clk_i);
+    due = 0;
+    foreach (pending[i])
+      if (pending[i].sts.code == MediaOk && cmds[int'(pending[i].sts.tag)].bound) due++;
+    if (due == 0) $fatal(1, "no chunk status due for a bound read, so the case was not reached");
+    $display("[%0d] drain with %0d chunk statuses of bound reads due", cycle, due);
+    drain_walkers_stop("drain with the walkers stopped", 8);
+    run_read(103, 8 * 4 - 1, 1'b0, 1, 1'b0);
+    check_quiet("drain with the walkers stopped");
+    $display("[%0d] drain with chunks ready after the walkers stopped: ok", cycle);
+  endtask
+
+  // The read class is at its cap with every slot held by kh_media, and an
+  // allocation of a command with a walker waits at the cap when the drain begins
+  task automatic test_drain_read_cap();
+    logic [31:0] held;
+    lat_min = 3000;
+    lat_max = 3000;
+    rd_chunk_pct = 100;
+    for (int t = 110; t < 121; t++) send_job(t, OpcRead, 8 * 16 - 1, 1'b0, 0);
+    while (rd_count < int'(OpenCap)) @(posedge clk_i);
+    send_job(121, OpcRead, 8 * 16 - 1, 1'b0, 0);
+    send_bind(121, 0);
+    send_job(122, OpcRead, 8 * 16 - 1, 1'b0, 0);
+    send_bind(122, 1);
+    repeat (200) @(posedge clk_i);
+    rb_read(12'h020, held);
+    if (rd_count != int'(Cfg.rd_slot_cap) || held != Cfg.rd_slot_cap || alloc_q.size() != 1 ||
+        !alloc_q[0].walker)
+      $fatal(
+          1,
+          "%0d read slots in the pool, READ_SLOTS %0d, %0d allocations waiting, so the case was not reached",
+          rd_count,
+          held,
+          alloc_q.size()
+      );
+    $display("[%0d] drain with %0d read slots held and an allocation waiting at the cap", cycle,
+             held);
+    drain_walkers_stop("drain at the read cap", 8);
+    send_job(123, OpcFlush, 0, 1'b0, 0);
+    check_quiet("drain at the read cap");
+    $display("[%0d] drain with an allocation waiting at the read cap: ok", cycle);
+  endtask
+
   // Random mix with backpressure everywhere
   int rnd_next_tag;
 
@@ -1249,6 +1352,8 @@ module tb_kh_media;
     test_drain();
     test_drain_fills();
     test_drain_offered();
+    test_drain_walker_stop();
+    test_drain_read_cap();
     if ($test$plusargs("rate")) begin
       test_rate("sequential 128 KiB QD 32", 32, 255, 90);
       test_rate("random 4 KiB QD 128", 128, 7, 85);
