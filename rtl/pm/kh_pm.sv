@@ -386,15 +386,11 @@ module kh_pm
   assert property (@(posedge clk_i) disable iff (!rst_ni) pm_ctl_o.drain |-> pm_ctl_o.stop_fetch);
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiesce_ack_o |-> pm_ctl_o.stop_fetch);
 
-  // The reset event follows DrainQuiet idle cycles in Wait
-  for (genvar k = 1; k < DrainQuiet; k++) begin : g_quiet_asrt
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == DrWait && state_d == DrAck |-> all_idle && $past(
-        all_idle, k
-    ) && $past(
-        state_q == DrWait, k
-    ));
-  end
+  // Wait lasts DrainQuiet cycles from its start and from any busy cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == DrIdle && state_d == DrWait |=> (state_q == DrWait) [* DrainQuiet]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == DrWait && !all_idle |=> (state_q == DrWait) [* DrainQuiet]);
 
   // The clear follows a firmware acknowledge
   assert property (@(posedge clk_i) disable iff (!rst_ni) reset_ack |=> clr_o);
