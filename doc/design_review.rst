@@ -14,7 +14,9 @@ cycles for writes and 28 for reads against the stated 32), the order of error ev
 (ER-1), and a store that parked media and walk jobs by tag in kh_cmdctx (PJ-1 and PJ-2). That store was not taken,
 because it served parked commands in tag order and so lost the urgent class of ``top_arb_wrr``, but PJ-1 also held
 for the design without it. The case DR3-1 was found by top-level tests and worked through from its note and the RTL,
-without an independent reviewer, and its fix changed what kh_media does in a drain. Each row gives the failing case,
+without an independent reviewer, and its fix changed what kh_media does in a drain. That fix was then reviewed from
+its note and its RTL by reasoning alone, which found the Read-side cases DR3-2 to DR3-4 of the same drain. Each row
+gives the failing case,
 its severity, the fix now in the design, and the test or run that covers it. A test that fails today is listed in
 doc/known_issues.rst, and the row then stands on its unit test alone.
 
@@ -335,6 +337,37 @@ doc/known_issues.rst, and the row then stands on its unit test alone.
        event and is left to the clear.
      - ``media`` (drain with fills held, drain with a request offered), ``top_disable_parked_flush``,
        ``top_flr_parked_flush`` and their ``_reads`` forms, both builds
+   * - DR3-2
+     - A Read holds a walker and the chunk it waits for is at the back end when the drain starts. The walker stops,
+       passes its drop phase and takes no more chunks. The chunk's status returns later, the slot becomes READY,
+       and kh_media loads it into its delivery register, which took a cancel into account but not the drain. The
+       chunk stays offered to a walker that never takes it, ``busy_o`` stays high, and CSTS.RDY never falls (or
+       ``flr_done_o`` never rises).
+     - hang
+     - kh_media loads no chunk for delivery in a drain. A chunk loaded in the cycle before the drain is taken by
+       the stopping walker, which accepts its own chunks until its drop phase ends.
+     - ``media`` (drain with the walkers stopped), ``top_disable_reads_inflight``, ``top_flr_reads_inflight``,
+       both builds
+   * - DR3-3
+     - kh_media holds 96 read slots, past its open limit of 88 because commands with a walker may allocate up to
+       the read cap, and an allocation of a command with a walker waits in kh_buf at the cap when the drain starts.
+       In the drain only cancelled commands had their READY slots freed, so with DR3-2 fixed no read slot comes
+       back, the allocation is never answered and both kh_media and kh_buf stay busy.
+     - hang
+     - In a drain kh_media frees the READY slots of every Read, including those whose status returns during the
+       drain, the way it does for a cancelled command. Because delivery loads nothing in a drain, the scrub never
+       meets a slot that is being handed to a walker. The waiting allocation is then answered and its request
+       dropped.
+     - ``media`` (drain at the read cap), ``top_disable_reads_cap``, ``top_flr_reads_cap``, both builds
+   * - DR3-4
+     - In a drain a Read's last status returns with an error. kh_cmdctx takes the error event, sets the cancel bit
+       and goes idle, and kh_media has nothing outstanding, so kh_pm sees two idle cycles and raises the reset
+       event. kh_media's cancel scan sees the bit up to 16 cycles later and then frees slots and offers a done
+       event, after the idle check. A fast acknowledge would clear the block with that event offered.
+     - low
+     - kh_pm waits for 20 consecutive idle cycles in Wait (``DrainQuiet``) before the reset event, which covers
+       the 16-cycle cancel bound that kh_nvme asserts for kh_media. No top-level test provokes the case.
+     - ``pm`` (cycle model of the quiet count), both builds
    * - PJ-2
      - In the parking store, a Flush at the output blocks parked jobs of the other kind, a parked cancelled command
        keeps kh_media's clock on, and the room signal crosses into a 512-way arbiter in one cycle.

@@ -146,6 +146,11 @@ Weaknesses found by reasoning or by probes
        by ``dmard`` and ``top_sgl_short``, but it has not been model-checked.
    * - kh_sqarb
      - An SQ whose CQ has no credit is retried every 64 cycles, so the unit's clock stays on while a CQ is full.
+   * - kh_pm
+     - A drain raises its reset event after every unit has been idle for 20 cycles. The count covers the 16 cycles
+       in which kh_media may still act on a cancel that kh_cmdctx took (DR3-4), a bound that kh_nvme asserts, and
+       was not derived for any other unit. No top-level test makes kh_media act on a cancel in the last cycles of a
+       drain, so the case is covered by reasoning and by the cycle model of ``pm`` only.
    * - kh_regs
      - The registered reads of the pointer file (``cq_free_q``, ``sq_rd_tail_q``, ``sq_rd_head_q``) load in every
        cycle, because kh_sqarb gives kh_regs no valid with the queue it names. The read ports toward kh_cpl
@@ -163,9 +168,9 @@ Weaknesses found by reasoning or by probes
      - ``sqe_ready_o`` and ``evt_ready_o`` are flops, loaded from the offer of the cycle before. The drain therefore
        stops the entry port one cycle late, and an entry offered in the first drain cycle can be taken (it is then
        completed with Command Aborted due to SQ Deletion). An event ready can be high in a clear if the event was
-       offered in the cycle before. At the top level no unit offers an event then, because the drain has waited
-       for every unit to be idle, but nothing in kh_cmdctx enforces it. An assertion checks that no event is taken
-       in a clear.
+       offered in the cycle before. At the top level no unit should offer an event then, because kh_pm raises the
+       reset event only after every unit has been idle for 20 cycles, which covers kh_media's 16-cycle cancel
+       scan (DR3-4), but nothing in kh_cmdctx enforces it. An assertion checks that no event is taken in a clear.
    * - kh_cmdctx
      - A tag of a cancelled Write or DSM waits in a fence until kh_pi and kh_buf have each been idle as whole units,
        so under steady traffic it can be kept out of the pool until a pause (TR-2).

@@ -267,6 +267,24 @@ and the runner reports it apart.
    * - ``top_flr_parked_flush_reads``
      - the fill of ``top_disable_parked_flush_reads``, then the FLR steps of ``top_flr_parked_flush``
      - FLR drain with a media job offered
+   * - ``top_disable_reads_inflight``
+     - 128 KiB sequential Reads at QD 32 over 4 queues with the back end at 3 to 6 µs, until host write bursts
+       are moving, READ_SLOTS is nonzero and at least 8 media requests are open (OUTSTANDING and the back end);
+       CC.EN to 0, CSTS.RDY falling within 100 µs, at least one chunk status returned during the drain, every
+       media status and host burst done; enable again and traffic
+     - CC.EN drain with Reads on the walkers and chunk statuses due
+   * - ``top_flr_reads_inflight``
+     - the Reads of ``top_disable_reads_inflight``, then an FLR, ``flr_done_o`` within 100 µs, bring-up again and
+       traffic
+     - FLR drain with Reads on the walkers and chunk statuses due
+   * - ``top_disable_reads_cap``
+     - the Reads of ``top_disable_reads_inflight`` with the back end at 4 to 8 µs, until CLASS_COUNT shows 96 read
+       slots (the read cap) and READ_SLOTS shows all 96 held by kh_media, then the steps of
+       ``top_disable_reads_inflight``
+     - CC.EN drain with the read class at its cap
+   * - ``top_flr_reads_cap``
+     - the fill of ``top_disable_reads_cap``, then the FLR steps of ``top_flr_reads_inflight``
+     - FLR drain with the read class at its cap
    * - ``top_tag_fill_mixed``
      - 640 4 KiB Reads and Writes, half each, on eight SQs (SQ 128, CQ 256), rung at once, first with host AW held
        off and then with the back end at 120 us: fetching stops only once more than 504 I/O entries are fetched
@@ -598,7 +616,8 @@ The model and the harness make these choices. Each is a question for the specifi
 * CAP.TO is 20, so the specification allows 10 s for CSTS.RDY to fall, which no simulation reaches.
   ``top_disable_parked_flush``, ``top_flr_parked_flush`` and their ``_reads`` forms require the drain to end
   within 100 µs instead, because it waits only for the one media request already offered and for the reset
-  event's acknowledge.
+  event's acknowledge. The ``reads_inflight`` and ``reads_cap`` tests use the same bound, because the drain
+  waits at most for the media requests already sent, which the back end answers within 8 µs there.
 * The full tag pool has no register. ``top_disable_full`` and ``top_delete_sq_parked`` show it by fetching more
   than 504 I/O entries while none completes, since the fetch hand-off waits only for a tag.
 * In ``top_arb_wrr`` an urgent SQ counts as ready from the last R beat of its previous fetch. The 256 cycles
