@@ -267,6 +267,11 @@ Weaknesses found by reasoning or by probes
        by ``dmard`` and ``top_sgl_short``, but it has not been model-checked.
    * - kh_sqarb
      - An SQ whose CQ has no credit is retried every 64 cycles, so the unit's clock stays on while a CQ is full.
+   * - kh_pm
+     - A drain raises its reset event after every unit has been idle for 20 cycles. The count covers the 16 cycles
+       in which kh_media may still act on a cancel that kh_cmdctx took (DR3-4), a bound that kh_nvme asserts, and
+       was not derived for any other unit. No top-level test makes kh_media act on a cancel in the last cycles of a
+       drain, so the case is covered by reasoning and by the cycle model of ``pm`` only.
    * - kh_regs
      - The 4-cycle doorbell target is counted from the W handshake at the port, and a W beat is accepted only
        behind its AW, so a doorbell waits one cycle in the intake and ``top_idle_power`` measures 3 cycles. A
@@ -296,9 +301,9 @@ Weaknesses found by reasoning or by probes
      - ``sqe_ready_o`` and ``evt_ready_o`` are flops, loaded from the offer of the cycle before. The drain therefore
        stops the entry port one cycle late, and an entry offered in the first drain cycle can be taken (it is then
        completed with Command Aborted due to SQ Deletion). An event ready can be high in a clear if the event was
-       offered in the cycle before. At the top level no unit offers an event then, because the drain has waited
-       for every unit to be idle, but nothing in kh_cmdctx enforces it. An assertion checks that no event is taken
-       in a clear.
+       offered in the cycle before. At the top level no unit should offer an event then, because kh_pm raises the
+       reset event only after every unit has been idle for 20 cycles, which covers kh_media's 16-cycle cancel
+       scan (DR3-4), but nothing in kh_cmdctx enforces it. An assertion checks that no event is taken in a clear.
    * - kh_cmdctx
      - A tag of a cancelled Write or DSM waits in a fence until kh_pi and kh_buf have each been idle as whole units,
        so under steady traffic it can be kept out of the pool until a pause (TR-2).
