@@ -100,13 +100,21 @@ sign-off.
 Running place and route
 -----------------------
 
-Run::
+Run one top at a time::
 
-    make pnr PNR_TOP=kh_nvme KH_BUILD=small NUM_CORES=2
     make pnr PNR_TOP=kh_pm
+    make pnr PNR_TOP=kh_irq KH_BUILD=small NUM_CORES=2
+    make synth KH_BUILD=small SYNTH_JOBS=3 NUM_CORES=1
+    make pnr PNR_TOP=kh_nvme KH_BUILD=small PNR_FROM_SYNTH=1 NUM_CORES=2
 
 ``syn/pnr.sh`` copies ``rtl/`` into ``build/synth/pnr_<top>_<build>/`` and
-runs the flow to its ``finish`` step. It then counts the router's DRC
+runs the flow to its ``finish`` step. With ``PNR_FROM_SYNTH=1`` it gives the
+flow the stitched netlist of ``make synth`` (the glue and the twelve unit
+netlists of the same build, in the same build folder) in place of the flow's
+own synthesis, because a flat synthesis of kh_nvme in the flow's Yosys step
+did not finish in hours. ``summary.txt`` then names the RTL digest of that
+netlist. This mode has not been run to the end, because the whole design is
+too large for the flow at either size (see "Layout size"). It then counts the router's DRC
 violations and times the routed design at both corners (WC and BC) on the
 extracted parasitics, with propagated clocks. ``summary.txt`` and
 ``timing_paths.txt`` in that folder hold the figures, and ``flow.log`` the
@@ -129,10 +137,15 @@ The target fails in any of these cases:
 Layout size
 ~~~~~~~~~~~
 
-The requirement is met at a reduced size, because the full design is far
-past 40,000 cells (the units synthesized alone add up to over 800,000, see
-"Results") and about 30,000 cells route in an hour on the project's
-machines. ``KH_BUILD=small`` defines ``KH_SMALL_BUILD``, which selects
+The requirement allows a reduced size, or a layout unit by unit, because
+the full design is far past 40,000 cells (1,110,736 cells in the stitched
+run, see "Results") and about 30,000 cells route in an hour on the
+project's machines, with about 18 GB of memory for 60,000 cells. The layout
+size below is still 631,742 cells when stitched, because the data path
+keeps its 256-bit width and the buffer its 32 banks, so the whole design at
+that size is beyond what the flow can place and route on such a machine.
+The layouts are therefore made unit by unit: a unit at the layout size
+when it is below about 30,000 cells there, and kh_pm at the full size. ``KH_BUILD=small`` defines ``KH_SMALL_BUILD``, which selects
 ``KhCfgSmall`` in ``rtl/kh_pkg.sv``. It is the same RTL, the same
 configuration file and the same SDC as the full design, with the
 configuration below. PI and SGL are kept.

@@ -329,9 +329,10 @@ void print_drain_state(Bench& b) {
               b.backend.in_flight());
 }
 
-// CC.EN to 0 (or an FLR) while a Flush or Write Zeroes job waits at kh_cmdctx's media job output. The back end
-// holds its request ready low, so kh_media's issue queue fills with the slot answers of Reads and the fills of
-// Writes, and the next Flush or Write Zeroes job cannot be taken. The drain must still end.
+// CC.EN to 0 (or an FLR) while Flush and Write Zeroes jobs wait in kh_cmdctx. The back end holds its request
+// ready low, so kh_media's issue queue fills with the slot answers of Reads and the fills of Writes. kh_media
+// can then take one Flush or Write Zeroes job into its single-job register, and no more. The drain must still
+// end.
 void test_parked_flush(Bench& b, bool flr, bool writes) {
   Checker& check = Checker::get();
   Setup s;
@@ -381,14 +382,15 @@ void test_parked_flush(Bench& b, bool flr, bool writes) {
     return;
   b.run(5000);
 
-  // Check that kh_media took none of them: each job taken opens an other-class context
+  // Check that kh_media took at most one of them, into its single-job register, and that the others wait in
+  // kh_cmdctx. Each job taken opens an other-class context.
   const uint32_t held = apb_read(b, MediaCtxUse);
   const uint32_t sent = apb_read(b, MediaReqCount);
   std::printf("[%10llu] %zu commands fetched, CTX_USE %08x, REQ_COUNT %u\n", (unsigned long long)b.cycle,
               b.driver.fetched_outstanding(), held, sent);
-  if (((held >> 8) & 0xFF) != others)
-    check.fail(b.cycle, format("CTX_USE %08x: a Flush or Write Zeroes job was taken, so the issue queue was not "
-                               "full and the case was not reached", held));
+  if (((held >> 8) & 0xFF) > others + 1)
+    check.fail(b.cycle, format("CTX_USE %08x: more than one Flush or Write Zeroes job was taken, so the issue "
+                               "queue was not full and the case was not reached", held));
   if (sent != 0 || b.backend.requests != 0)
     check.fail(b.cycle, format("%u media requests sent while the request ready was low", sent));
   if (!b.ok()) return;
