@@ -386,6 +386,30 @@ kh_media, from the slot allocator's answer to the context counters (13.2 ps
 and 20.9 ps), and from kh_media's fill FIFO to the media job queue of
 kh_cmdctx (54.2 ps).
 
+At the layout size, ``make synth KH_BUILD=small SYNTH_JOBS=3 NUM_CORES=1``
+(ABC speed script) finished the stitched run on the RTL of the previous
+landing (digest ``1c4f37a34221``, before the BAR0 intake skids, the drain
+changes and the media job store of this release) in 4,423 s, on the same
+kind of loaded machine.
+
+==============================  ==============================================
+Figure (layout size)            Value
+==============================  ==============================================
+cells                           631,742, of which 44 RAM macros
+flops                           95,789
+clock gates                     10 ICG cells
+area                            186,762.8 um2, of which macros 102,895.8 um2
+registers not clocked by clk    0
+setup WNS at WC                 -95.4 ps
+setup TNS at WC                 -152.0 ps
+failing endpoints               2
+worst path between flops        291.0 ps of slack
+==============================  ==============================================
+
+Its two failing ends are the same BAR0 port-to-port paths, from
+``s_bar_wvalid_i`` to ``s_bar_awready_o`` (-95.4 ps) and ``s_bar_arready_o``
+(-56.6 ps). Every other path meets the clock.
+
 These figures take the synchronized reset ``rst_n`` as ideal, with no delay
 and a 20 ps slew at its driver (``syn/stitch_report.tcl``), because it
 reaches about 45,000 pins and is buffered as a tree at placement. Without
@@ -903,41 +927,59 @@ Not run
 Place and route
 ~~~~~~~~~~~~~~~
 
-``make pnr PNR_TOP=kh_pm NUM_CORES=1`` ran to the end on the RTL of the
-previous release (digest ``637795762988``, the same RTL in kh_pm as now) and
-passed every check that ``syn/pnr.sh`` made at the time. It took 7,761 s on a
-machine with a load average of 20 to 70 on 8 cores, most of it in detailed
-routing. The checks that ``syn/pnr.sh`` has gained since (the reasons of the
-timing exceptions, the router log against its DRC report, the final metrics
-and the minimum and maximum delay of every port) were not run on a finished
-layout. ``syn/pnr_report.tcl`` was tried on the CTS database of the same run,
-without parasitics, where it found both delays on all 146 signal ports, and
-named both ports when two port delays were removed from a copy of the
-constraints.
+Two units have been placed and routed with the checks of ``syn/pnr.sh`` as
+they are now, each on a copy of the RTL of the previous landing (digest
+``1c4f37a34221``), with ``NUM_CORES=2`` on a machine with a load average of
+10 to 40 on 8 cores. Both pass every check.
 
-===============================  ========================================
-Figure (kh_pm, routed)           Value
-===============================  ========================================
-router DRC violations            0
-setup slack, WC                  764.1 ps
-hold slack, WC                   9.3 ps
-setup slack, BC                  1,043.4 ps
-hold slack, BC                   1.1 ps
-instances after CTS              1,090, of which 123 hold buffers
-utilization after CTS            51%
-===============================  ========================================
+===============================  ==============  ==============
+Figure                           kh_pm           kh_irq
+===============================  ==============  ==============
+command                          ``make pnr      ``make pnr
+                                 PNR_TOP=kh_pm``  PNR_TOP=kh_irq
+                                                 KH_BUILD=small``
+size                             full            layout
+standard cells                   1,091           10,224
+core area                        221.3 um2       2,895.6 um2
+utilization                      51.4%           46.3%
+router DRC violations            0               0
+setup slack, WC                  764.1 ps        25.7 ps
+hold slack, WC                   9.3 ps          70.0 ps
+setup slack, BC                  1,043.4 ps      236.2 ps
+hold slack, BC                   1.1 ps          17.7 ps
+signal ports, all with minimum   146             402
+and maximum delay
+run time                         928 s           7,989 s
+===============================  ==============  ==============
 
-The detailed router of that run needed several passes (145 violations after
-the first, about 100 minutes in), so a unit this small is slow to route at
-40% utilization with its 147 pins on a die about 17 um on a side. That cause
-has not been confirmed.
+Most of the run time of kh_irq went into detailed routing (1,962 violations
+after the first pass, none after the last), on a machine shared with other
+builds. ``make pnr PNR_TOP=kh_pi KH_BUILD=small`` (24,681 cells after
+synthesis) was still running at the time of writing and has no result here.
 
-``make pnr PNR_TOP=kh_nvme KH_BUILD=small NUM_CORES=2``, the whole design at
-the layout size, was started on the RTL of this release before its last
-changes and stopped after 2 hours 40 minutes, still in the flow's own Yosys
-synthesis (``1_2_yosys``), on the same loaded machine. So the whole design
-has no cell count at the layout size, no layout and no routed slack. No other
-unit has been placed and routed.
+No other unit has been laid out. At the layout size, ``make synth
+KH_BUILD=small`` on the same RTL gives these units, each timed alone with
+the port budget:
+
+============  ========  ==============================================
+Unit          Cells     Slack alone at WC
+============  ========  ==============================================
+kh_sqarb      21,569    142.6 ps
+kh_pi         24,681    43.0 ps
+kh_dmawr      28,420    82.3 ps
+kh_regs       13,895    -149.2 ps (BAR0 paths, before the intake skids)
+kh_media      56,995    -251.3 ps (``cancel_i`` and ``pm_ctl_i`` to its
+                        readies and ``busy_o``)
+kh_cpl        61,793    50.3 ps
+kh_cmdctx     73,234    163.0 ps
+kh_dmard      103,691   210.7 ps
+kh_ptrwalk    103,739   -245.5 ps (``pm_ctl_i`` to the walkers)
+kh_buf        130,598   -150.1 ps (``clr_i`` to ``slot_req_ready_o``)
+============  ========  ==============================================
+
+So kh_sqarb, kh_pi, kh_dmawr and kh_regs are within the size of one layout,
+and the six largest units are not, even at the layout size. The whole
+design at the layout size (631,742 cells) has no layout.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
