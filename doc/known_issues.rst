@@ -12,35 +12,23 @@ Failing tests
 ===============================  ==========================================================
 Test                             Reason
 ===============================  ==========================================================
-top_cmd_rate                     4 KiB Writes complete one command per 131.9 host R cycles
+top_cmd_rate                     4 KiB Writes complete one command per 129.1 host R cycles
                                  not held back, against one per 128. The R channel carries
-                                 18,922 beats in those 18,995 cycles (99.6%), because each
+                                 18,855 beats in those 18,978 cycles (99.4%), because each
                                  command needs its 64-byte SQ entry on that channel as well
                                  as its 128 payload beats, so the bus allows one command
                                  per 130 cycles at best. 512-byte Reads and Writes pass at
-                                 one command per 46.9 cycles. Seeds 1 to 3 of the RTL
-                                 before the media job store gave 131.0 to 132.0 and 46.0
-                                 to 46.8.
-top_cmd_rate_lean                4 KiB Writes at one command per 133.1 cycles, for the same
-                                 reason, and 512-byte commands at one per 47.4.
-top_perf_seq                     Sequential Reads carry payload on 88.3% of open host W
-                                 cycles (16,750 beats over 18,971), against 90%, and 10.9%
+                                 one command per 48.2 cycles.
+top_cmd_rate_lean                4 KiB Writes at one command per 130.9 cycles, for the same
+                                 reason, and 512-byte commands at one per 46.2.
+top_perf_seq                     Sequential Reads carry payload on 84.9% of open host W
+                                 cycles (16,138 beats over 19,001), against 90%, and 14.3%
                                  of the open cycles wait for a ready chunk from kh_media.
-                                 The figure moves by several points with the seed
-                                 (``dv/run_tests.py`` binary run with seeds 2 and 3): 87.0%
-                                 and 88.0% on this RTL, 84.3% and 85.4% on the RTL before
-                                 the media job store, which gave 90.1% with seed 1. The
-                                 cause of the remaining gap was not found.
-top_perf_seq_lean                Reads at 88.3%, as in the default build, and sequential
-                                 Writes at 88.5% (16,938 beats over 19,133 cycles),
-                                 against 90%. With seeds 2 and 3 Writes reach 96.4% and
-                                 81.2% on this RTL, and 97.2% and 95.5% on the RTL before
-                                 the media job store (91.5% with seed 1), so the lean
-                                 Writes are worse on average. In the 81.2% run 15.4% of
-                                 the open R cycles have no read tag while the kh_dmard
-                                 drain waits for the burst at its head. The cause was not
-                                 found. Default-build Writes with seeds 1 to 3 give 98.4%,
-                                 90.5% and 96.0% here, and 96.3%, 96.8% and 94.9% before.
+                                 Sequential Writes pass at 94.7%. The Read figure moves by
+                                 several points with the seed (see the missed target
+                                 below).
+top_perf_seq_lean                Reads at 84.9%, as in the default build. Writes pass at
+                                 97.7%.
 top_reset_storm                  A hang. CSTS.RDY does not fall within 200 µs of CC.EN
                                  being cleared (seed 1, cycle 49,887) with Writes and Reads
                                  in flight. UNIT_BUSY 0E8h (kh_dmard, kh_buf, kh_pi and
@@ -113,14 +101,15 @@ Missed targets
    * - Target
      - Status
    * - One command per 128 cycles on 4 KiB Writes
-     - Missed in ``top_cmd_rate`` (``dv/run_tests.py``): one per 131.9 cycles, and 133.1 in the lean build,
-       because the SQ entries share the host R channel with the payload. The command path itself sustains one
-       command per 46.9 cycles on 512-byte commands.
+     - Missed in ``top_cmd_rate`` (``make test``): one per 129.1 cycles, and 130.9 in the lean build, because
+       the SQ entries share the host R channel with the payload. The command path itself sustains one command per
+       48.2 cycles on 512-byte commands (46.2 in the lean build).
    * - 90% payload on 128 KiB sequential reads and writes
-     - Missed in ``top_perf_seq`` and ``top_perf_seq_lean`` (``dv/run_tests.py``) on Reads, 88.3% of open host W
-       cycles in both builds, and in the lean build on Writes, 88.5%. Writes reach 98.4% in the default build. The
-       Read figure moves by several points with the seed, on this RTL and on the RTL before it (see the failing
-       tests above). Runs of ``perf_seq`` with other seeds on the RTL before the media job store
+     - Missed on Reads in ``top_perf_seq`` and ``top_perf_seq_lean`` (``make test``): 84.9% of open host W cycles
+       in both builds, of which 14.3% wait for a ready chunk from kh_media. Writes reach 94.7% and 97.7%. The
+       best Read figure was 90.1%, with seed 1 on the RTL of the previous landing, and it moves by several points
+       with the seed. With the media job store alone (before the BAR0 skids and the drain changes), ``dv/run_tests.py`` runs
+       gave 88.3%, 87.0% and 88.0% with seeds 1 to 3. Runs of ``perf_seq`` with other seeds on the RTL before the media job store
        (the binary of ``make test`` with ``+verilator+seed+N``, default build), without and with the BAR0 intake
        skids of kh_regs, gave these Read figures:
 
