@@ -200,8 +200,8 @@ whole target                                               193 s
 
 The eqy check is the longest. In a run of ``bash dv/mutants/eqy_row.sh M013`` alone, the sby preparation of the
 grouped partition took 60 s, each solver step about 11 s, and the counterexample came at step 2, in 132 s in
-all. In CI it runs beside the top-level tests, at low priority, and took 348 s in one run and more than 600 s in
-another, which is why it starts first and has a limit of its own.
+all. In CI it runs beside the top-level tests, at low priority, and took 348 s in one run, more than 600 s in
+another and 494 s in the latest, which is why it starts first and has a limit of its own.
 
 Three proofs are bounded. ``cpl_post`` holds to depth 26, which lets the last of four bursts be given as late as
 step 6 and still be checked 20 cycles on. ``cpl`` holds to depth 18. The first tag return is reachable at step 17,

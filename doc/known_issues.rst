@@ -29,66 +29,18 @@ top_perf_seq                     Sequential Reads carry payload on 84.9% of open
                                  below).
 top_perf_seq_lean                Reads at 84.9%, as in the default build. Writes pass at
                                  97.7%.
-top_reset_storm                  A hang. CSTS.RDY does not fall within 200 µs of CC.EN
-                                 being cleared (seed 1, cycle 49,887) with Writes and Reads
-                                 in flight. UNIT_BUSY 0E8h (kh_dmard, kh_buf, kh_pi and
-                                 kh_media), no media request open or offered, CTX_USE 15
-                                 Read and 7 other, SLOT_STATE 3 HOST_FILL, 12 MEDIA and 48
-                                 READY, which looks like the Write fill hang of
-                                 top_disable_parked_flush and the Read hang of
-                                 top_reset_reads together.
-top_reset_storm_seed2            A hang, the one of top_disable_parked_flush: CC.EN cleared
-                                 after an abrupt shutdown with 24 Writes and 9 DSM
-                                 outstanding, and the drain stays in its wait state with
-                                 UNIT_BUSY 068h.
-top_reset_storm_seed3            A hang with Read chunks waiting: CC.EN cleared after an
-                                 abrupt shutdown, and the drain stays in its wait state
-                                 with UNIT_BUSY 080h (kh_media alone), CTX_USE 15 Read,
-                                 READ_SLOTS 70, SLOT_STATE 69 READY and 2 MEDIA, and no
-                                 media request open at the back end or offered.
-top_reset_storm_lean             A hang, the one of top_disable_parked_flush: an FLR with
-                                 21 Writes outstanding, flr_done_o not within 200 µs,
-                                 UNIT_BUSY 068h.
-top_reset_storm_lean_seed2       The media request stream drops TVALID without a handshake
-                                 during a CC.EN drain (cycle 50,851) while the back end
-                                 holds TREADY low, and CSTS.RDY then falls with that
-                                 request never taken. Every other check passes.
-top_reset_storm_lean_seed3       A hang with Read chunks waiting, as in
-                                 top_reset_storm_seed3: UNIT_BUSY 080h, CTX_USE 14 Read,
-                                 SLOT_STATE 75 READY and 1 MEDIA.
-top_reset_reads                  A hang with only Reads, Flush and Write Zeroes in flight:
-                                 the second reset (CC.EN after an abrupt shutdown) does not
-                                 end, UNIT_BUSY 080h, CTX_USE 23 Read, SLOT_STATE 67 READY
-                                 and 1 MEDIA, no media request open or offered, host idle.
-top_reset_reads_seed2            The same hang at an FLR: UNIT_BUSY 080h, CTX_USE 24 Read,
-                                 SLOT_STATE 88 READY.
-top_reset_reads_seed3            The same hang at CC.EN: UNIT_BUSY 080h, CTX_USE 24 Read,
-                                 SLOT_STATE 85 READY and 1 MEDIA.
-top_reset_reads_lean             The same hang at CC.EN after an abrupt shutdown: UNIT_BUSY
-                                 080h, CTX_USE 23 Read, SLOT_STATE 66 READY and 1 MEDIA.
-top_reset_reads_lean_seed2       The same hang: UNIT_BUSY 080h, CTX_USE 24 Read, SLOT_STATE
-                                 53 READY and 6 MEDIA.
-top_reset_reads_lean_seed3       The same hang: UNIT_BUSY 080h, CTX_USE 24 Read, SLOT_STATE
-                                 79 READY and 1 MEDIA.
-top_disable_ready_reads          A hang, the short case of the Read hang of
-                                 top_reset_reads. 4 Reads of 512 KiB with host W held for
-                                 60,000 cycles leave 46 slots READY and CTX_USE 4 Read;
-                                 CC.EN is cleared and W released, and CSTS.RDY does not
-                                 fall within 200 µs. The drain stays in its wait state with
-                                 UNIT_BUSY 080h, 31 slots still READY, no media request
-                                 open or offered, host idle.
-top_disable_ready_reads_lean     Fails the same way.
-top_abort_storm                  An MSI-X message is offered in the cycle in which
-                                 msix_func_mask_i rises (cycle 40,000, seed 1), so it was
-                                 decided while the function was unmasked. The specification
-                                 states no latency for the function mask, and the MSI-X
-                                 sink of the harness takes it as immediate. Every abort,
-                                 deletion and data check passes.
-top_abort_storm_lean_seed2       An MSI-X message for vector 2 is offered one cycle after
-                                 the B response of the write that set the vector's mask bit
-                                 (cycles 324,774 and 324,775). A write is in effect by its
-                                 B, and the specification states no further latency for a
-                                 mask. Every abort, deletion and data check passes.
+top_reset_reads_seed2            An MSI-X message is offered in the cycle in which
+                                 msix_func_mask_i rises (cycle 220,000), which the harness
+                                 takes as a message sent while the function is masked (see
+                                 the MSI-X mask latency weakness). Every drain, data and
+                                 completion check of the run passes.
+top_reset_reads_lean_seed2       The run reaches its limit of 1,000,000 cycles in its last
+                                 phase (final drain, media check and idle check). By then
+                                 every command has completed (0 outstanding) and the media
+                                 check has passed, after six resets with drains of at most
+                                 2,757 cycles, so the log shows a run that outgrew its
+                                 cycle budget rather than a hang. Whether the last phase
+                                 would have ended was not checked with a longer budget.
 ===============================  ==========================================================
 
 Missed targets
@@ -146,21 +98,18 @@ Missed targets
        port budget: kh_ptrwalk -72.4 ps after its list read register (``make synth SYNTH_TOPS=kh_ptrwalk ABC_AREA=1
        NUM_CORES=1``), both failing ends from ``clr_i``; kh_cmdctx's registered ports have not been measured.
    * - Place and route, and the gate-level checks of a release
-     - Not done. ``make pnr PNR_TOP=kh_pm`` passed (no router DRC violation, setup 764.1 ps and hold 9.3 ps at WC,
-       setup 1,043.4 ps and hold 1.1 ps at BC), with the checks of ``syn/pnr.sh`` as they were before its latest
-       additions. The whole design at the layout size (``make pnr PNR_TOP=kh_nvme KH_BUILD=small``) was stopped
-       after 2 hours 40 minutes, still in the flow's Yosys synthesis on a loaded machine, and no other unit has been
-       placed and routed. The layout size synthesizes to 631,698 standard cells and 44 RAM macros (``make synth
-       KH_BUILD=small``), about 20 times the 30,000 cells that route in about an hour. On that netlist
-       the reset check of ``make gates`` passes. Its top-level test was stopped after 910 s, still in Verilator's
-       conversion of the netlist at 6.4 GB, and a trial on kh_buf alone (a fifth of the cells) took 1,522 s to
-       convert, so the whole netlist is estimated to need several hours to build before ``io_basic`` starts
-       (doc/synthesis.rst).
-       Neither check has run on the full-size netlist (over 1,100,000 cells).
+     - Not done. Layouts are made unit by unit, because the whole design is 631,742 cells even at the layout size.
+       ``make pnr PNR_TOP=kh_pm`` and ``make pnr PNR_TOP=kh_irq KH_BUILD=small`` pass every check of
+       ``syn/pnr.sh`` (doc/synthesis.rst). ``make pnr PNR_TOP=kh_pi KH_BUILD=small`` was started and did not
+       finish. kh_sqarb, kh_dmawr and kh_regs are small enough for a layout at the layout size and have none, and
+       kh_buf, kh_ptrwalk, kh_dmard, kh_cmdctx, kh_cpl and kh_media are each above 50,000 cells at that size.
+       ``make gates`` passes its reset check on the whole-design netlist at the layout size, and its top-level test
+       has not run, because the Verilator build of that netlist takes hours (stopped after 910 s in the
+       conversion).
    * - CI within about half an hour
-     - Missed. One run of ``.ci/run`` on a clean clone on 8 cores took 2,382 s, of which ``make test`` took 2,049 s,
-       with lint, elab and formal in its background (doc/build.rst). The top-level tests with the longest random
-       traffic and their extra seeds set the time.
+     - Missed. One run of ``.ci/run`` on a clean clone on 8 cores, with a layout run beside it, took 4,427 s, of
+       which ``make test`` took 3,932 s, with lint, elab and formal in its background (doc/build.rst). The top-level
+       tests with the longest random traffic, the reset storms and their extra seeds set the time.
 
 Features not built
 ------------------
@@ -199,26 +148,13 @@ Weaknesses found by reasoning or by probes
 
    * - Unit
      - Weakness
-   * - Drain with Read chunks waiting
-     - A CC.EN or FLR drain that starts while Reads have chunks READY in the buffer does not end, with only Reads,
-       Flush and Write Zeroes in flight (``top_reset_reads`` on every seed and build, ``top_reset_storm_seed3``,
-       ``top_reset_storm_lean_seed3``). PM_STATUS stays in the wait state, UNIT_BUSY reads 080h (kh_media alone),
-       CTX_USE shows 14 to 24 Read contexts, SLOT_STATE shows 53 to 88 READY slots and up to 6 MEDIA slots, and no
-       media request is open at the back end or offered, with the host idle. ``top_disable_ready_reads`` is the
-       short case: 4 Reads of 512 KiB with host W held, then CC.EN to 0 with W released, hangs with 31 slots READY.
-       This differs from the parked-flush hang (UNIT_BUSY 068h), and from ``top_disable_parked_flush_reads``, whose
-       Reads drain because none of their chunks is READY when the drain starts. The cause was not looked for in
-       the RTL.
-   * - Media request stream in a drain
-     - In ``top_reset_storm_lean_seed2`` ``m_mreq_tvalid_o`` falls without a handshake during a CC.EN drain while
-       the back end holds TREADY low, and CSTS.RDY then falls with that request never taken. The interface requires
-       valid to stay until its handshake and the drain to let every issued media request finish.
    * - MSI-X mask latency
      - The specification gives no latency from ``msix_func_mask_i`` or from a vector control write to the message
        port. The harness takes the function mask as acting in the cycle it rises and a vector mask as acting from
-       its write's B, and in both cases the design offers a message at that point or one cycle after it, as if
-       decided the cycle before (``top_abort_storm``, ``top_abort_storm_lean_seed2``). Either the specification
-       states the latency or the design gates the offer.
+       its write's B, and the design can offer a message at that point or one cycle after it, as if decided the
+       cycle before (``top_reset_reads_seed2`` in ``make test``; earlier runs of ``top_abort_storm`` with seed 1
+       and ``top_abort_storm_lean_seed2`` showed the same, and pass on this RTL because the timing moved). Either
+       the specification states the latency or the design gates the offer.
    * - kh_cmdctx order queues
      - A Write or DSM walk job that was queued when its command was cancelled stays in the queue, and if the tag
        is given to a new Write or DSM before the entry reaches the head, the new command takes that place, which

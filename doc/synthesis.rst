@@ -955,7 +955,8 @@ run time                         928 s           7,989 s
 Most of the run time of kh_irq went into detailed routing (1,962 violations
 after the first pass, none after the last), on a machine shared with other
 builds. ``make pnr PNR_TOP=kh_pi KH_BUILD=small`` (24,681 cells after
-synthesis) was still running at the time of writing and has no result here.
+synthesis) was started and stopped unfinished in detailed routing, so it has
+no result.
 
 No other unit has been laid out. At the layout size, ``make synth
 KH_BUILD=small`` on the same RTL gives these units, each timed alone with
