@@ -556,15 +556,15 @@ The ``make test`` of the last ``.ci/run`` measured the figures below in the defa
 ==========================================  ==============  ==========================
 Figure                                      Target          Measured by
 ==========================================  ==============  ==========================
-4 KiB Writes, one per 131.2 cycles          128 cycles      ``top_cmd_rate``
-512-byte Reads and Writes, one per 46.0     128 cycles      ``top_cmd_rate``
+4 KiB Writes, one per 129.1 cycles          128 cycles      ``top_cmd_rate``
+512-byte Reads and Writes, one per 48.2     128 cycles      ``top_cmd_rate``
 WRR grant shares 57.2%, 28.6%, 14.2%        weight shares   ``top_arb_wrr``
-sequential Read payload (host W), 90.1%     at least 90%    ``top_perf_seq``
-sequential Write payload (host R), 96.3%    at least 90%    ``top_perf_seq``
+sequential Read payload (host W), 84.9%     at least 90%    ``top_perf_seq``
+sequential Write payload (host R), 94.7%    at least 90%    ``top_perf_seq``
 random Read payload (host W), 99.3%         at least 85%    ``top_perf_rand``
 bank selects, 512-byte blocks, 1.000x       at most 1.05x   ``top_bank_ratio``
 clock enables low, worst 15 cycles          32 cycles       ``top_idle_power``
-doorbell to kh_sqarb request, worst 2       4 cycles        ``top_idle_power``
+doorbell to kh_sqarb request, worst 3       4 cycles        ``top_idle_power``
 ==========================================  ==============  ==========================
 
 The arbitration figures are not requirement targets. The weight shares for HPW 7, MPW 3 and LPW 1 are 57.1%,
