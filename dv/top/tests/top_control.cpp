@@ -329,6 +329,22 @@ void print_drain_state(Bench& b) {
               b.backend.in_flight());
 }
 
+// Release the FLR or re-enable after a drain, and create the I/O queues again
+bool restart_after_drain(Bench& b, const Setup& s, bool flr) {
+  if (flr) {
+    b.pins.ctrl.flr_req = false;
+    b.run(16);
+    b.driver.discard_all(false);
+    b.phase("bring up again after the FLR");
+    b.irq.vectors.clear();
+    b.irq.cq_vector.clear();
+    return bring_up(b, s);
+  }
+  b.driver.discard_all(true);
+  b.phase("enable again and create the I/O queues");
+  return enable_again(b, s);
+}
+
 // CC.EN to 0 (or an FLR) while Flush and Write Zeroes jobs wait in kh_cmdctx. The back end holds its request
 // ready low, so kh_media's issue queue fills with the slot answers of Reads and the fills of Writes. kh_media
 // can then take one Flush or Write Zeroes job into its single-job register, and no more. The drain must still
@@ -428,19 +444,7 @@ void test_parked_flush(Bench& b, bool flr, bool writes) {
     check.fail(b.cycle, format("%zu media requests without a status after the drain", b.backend.in_flight()));
   if (!b.host.idle()) check.fail(b.cycle, "host bursts still open after the drain");
 
-  if (flr) {
-    b.pins.ctrl.flr_req = false;
-    b.run(16);
-    b.driver.discard_all(false);
-    b.phase("bring up again after the FLR");
-    b.irq.vectors.clear();
-    b.irq.cq_vector.clear();
-    if (!bring_up(b, s)) return;
-  } else {
-    b.driver.discard_all(true);
-    b.phase("enable again and create the I/O queues");
-    if (!enable_again(b, s)) return;
-  }
+  if (!restart_after_drain(b, s, flr)) return;
 
   b.phase("Reads, Writes, Flush and Write Zeroes to completion");
   Traffic again;
@@ -557,19 +561,7 @@ void test_drain_reads(Bench& b, bool flr, bool cap) {
 
   b.backend.config.latency_min = 480;
   b.backend.config.latency_max = 1920;
-  if (flr) {
-    b.pins.ctrl.flr_req = false;
-    b.run(16);
-    b.driver.discard_all(false);
-    b.phase("bring up again after the FLR");
-    b.irq.vectors.clear();
-    b.irq.cq_vector.clear();
-    if (!bring_up(b, s)) return;
-  } else {
-    b.driver.discard_all(true);
-    b.phase("enable again and create the I/O queues");
-    if (!enable_again(b, s)) return;
-  }
+  if (!restart_after_drain(b, s, flr)) return;
 
   b.phase("Reads and Writes to completion");
   Traffic again;
