@@ -151,8 +151,9 @@ W skid, against the pointers as they were before that cycle:
 
 A refused doorbell changes nothing. An accepted SQ tail doorbell pulses
 ``sq_db_o`` and an accepted CQ head doorbell pulses ``cq_db_o`` in the cycle in
-which the engine takes the beat. The pointer is written at the end of that
-cycle, and ``sq_nonempty_o`` and ``cq_room_o`` show it in the next cycle. With
+which the engine takes the beat. A doorbell that meets a clear is dropped but
+still pulses its wake, which keeps a unit's clock on for one cycle and keeps
+``clr_i`` off both outputs. The pointer is written at the end of that cycle, and ``sq_nonempty_o`` and ``cq_room_o`` show it in the next cycle. With
 the engine free, it takes the beat in the cycle after the W handshake, so
 ``sq_nonempty_o`` rises two cycles after the handshake, and kh_sqarb's request
 one cycle later. A beat that waits behind an open BAR0 burst waits longer (see

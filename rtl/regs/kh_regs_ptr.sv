@@ -169,8 +169,10 @@ module kh_regs_ptr
   end
 
   // Wake pulses
-  assign sq_db_o = sq_write;
-  assign cq_db_o = cq_write;
+  // A clear does not hold a wake back, so that clr_i reaches no output. A wake
+  // in a clear only keeps a unit's clock on for a cycle.
+  assign sq_db_o = sq_touch & sq_ok;
+  assign cq_db_o = cq_touch & cq_ok;
 
   // Register the event toward the firmware queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -393,7 +395,7 @@ module kh_regs_ptr
       cq_en_q[q] |-> cq_head_q[q] <= cq_size_q[q]);
   end
 
-  // A wake pulse only for a write that was kept
+  // A wake pulse only for a doorbell that passed its checks
   assert property (@(posedge clk_i) disable iff (!rst_ni) sq_db_o |-> db_valid_i && sq_ok);
   assert property (@(posedge clk_i) disable iff (!rst_ni) cq_db_o |-> db_valid_i && cq_ok);
 `endif
