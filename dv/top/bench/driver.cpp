@@ -302,7 +302,8 @@ bool Driver::submit(uint16_t sqid, Pending p, bool ring) {
   p.submit_cycle = now_;
   if (!p.admin) {
     if (p.command.psdt == 0 && p.command.opcode != OpFlush && p.command.opcode != OpWriteZeroes)
-      p.list_needed = walk_prp(NoFaultView(host_), p.command.dptr1, p.command.dptr2, model_.stream_bytes(p.command))
+      p.list_needed = walk_prp(NoFaultView(host_), p.command.dptr1, p.command.dptr2, model_.stream_bytes(p.command),
+                               false)
                           .list_reads;
     p.expect = model_.predict(p.command, p.cid_conflict, host_, backend_);
     if (!p.expect.status.ok()) ++stats.errors_expected;

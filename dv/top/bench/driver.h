@@ -93,7 +93,7 @@ struct Pending {
   int tag = -1;
   std::vector<uint64_t> pages;  // host pages to free
   std::vector<std::pair<uint64_t, uint64_t>> owned;  // host ranges the command may write
-  std::vector<std::pair<uint64_t, uint32_t>> list_needed;  // PRP list entries of the whole walk, faults ignored
+  std::vector<std::pair<uint64_t, uint32_t>> list_needed;  // PRP list entries of the whole walk, faults and entry offsets ignored
   unsigned writes_open = 0;
   uint64_t last_b = 0;
   std::set<uint16_t> chunks_seen;

@@ -154,7 +154,7 @@ void Completion::encode(uint8_t e[16]) const {
 }
 
 // PRP
-Walk walk_prp(const HostView& host, uint64_t prp1, uint64_t prp2, uint64_t length) {
+Walk walk_prp(const HostView& host, uint64_t prp1, uint64_t prp2, uint64_t length, bool check_offsets) {
   Walk walk;
   const uint64_t first = std::min<uint64_t>(length, 4096 - (prp1 & 0xFFF));
   walk.segments.push_back({prp1, uint32_t(first), false});
@@ -186,7 +186,7 @@ Walk walk_prp(const HostView& host, uint64_t prp1, uint64_t prp2, uint64_t lengt
       uint8_t raw[8];
       host.read(at, 8, raw);
       const uint64_t entry = get(raw, 0, 8);
-      if (entry & 0xFFF) {
+      if (check_offsets && (entry & 0xFFF)) {
         walk.status = st::PrpOffsetInvalid;
         return walk;
       }

@@ -135,7 +135,9 @@ struct Walk {
   std::vector<std::pair<uint64_t, uint32_t>> list_reads;  // list and segment bytes the walk must read
 };
 
-Walk walk_prp(const HostView& host, uint64_t prp1, uint64_t prp2, uint64_t length);
+// With check_offsets false, a list entry with a nonzero offset does not end the walk, which gives the list entries
+// that the command's length needs
+Walk walk_prp(const HostView& host, uint64_t prp1, uint64_t prp2, uint64_t length, bool check_offsets = true);
 // The first descriptor is dptr1 (address) and dptr2 (length, then the identifier in bits 63:56)
 Walk walk_sgl(const HostView& host, uint64_t dptr1, uint64_t dptr2, uint64_t length, bool is_read);
 
