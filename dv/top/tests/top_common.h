@@ -145,5 +145,12 @@ void test_reset_storm(Bench& b);
 void test_reset_reads(Bench& b);
 void test_abort_storm(Bench& b);
 void test_disable_ready_reads(Bench& b);
+void test_fetch_slots(Bench& b);
+void test_arb_rr(Bench& b);
+void test_prp_offset_error(Bench& b);
+void test_sgl_list_error(Bench& b);
+void test_pi_errors(Bench& b);
+void test_build_options(Bench& b);
+void test_admin_xfer_error(Bench& b);
 
 }  // namespace kh

@@ -2060,6 +2060,13 @@ const TopTest tests[] = {
     {"reset_reads", test_reset_reads},
     {"abort_storm", test_abort_storm},
     {"disable_ready_reads", test_disable_ready_reads},
+    {"fetch_slots", test_fetch_slots},
+    {"arb_rr", test_arb_rr},
+    {"prp_offset_error", test_prp_offset_error},
+    {"sgl_list_error", test_sgl_list_error},
+    {"pi_errors", test_pi_errors},
+    {"build_options", test_build_options},
+    {"admin_xfer_error", test_admin_xfer_error},
 };
 
 }  // namespace
