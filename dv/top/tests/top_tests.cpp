@@ -675,7 +675,24 @@ void test_cq_full_late(Bench& b) {
   t.depth = 24;
   t.commands = 160;
   t.max_blocks = 4;
+
+  // Count the cycles in which CQ 1 is full, and the CQ 2 completions taken meanwhile
+  uint64_t full_cycles = 0, cq2_while_full = 0;
+  bool cq1_full = false;
+  b.on_step = [&] {
+    unsigned posted = 0;
+    for (uint8_t p : b.driver.queue(1).posted) posted += p ? 1 : 0;
+    cq1_full = posted + 1 >= b.driver.queue(1).cq_size;
+    full_cycles += cq1_full;
+  };
+  b.driver.on_completion = [&](uint64_t, const Completion& c) { cq2_while_full += c.sqid == 2 && cq1_full; };
   run_traffic(b, t);
+  b.on_step = nullptr;
+  b.driver.on_completion = nullptr;
+  std::printf("[%10llu] CQ 1 full for %llu cycles, %llu CQ 2 completions meanwhile\n", (unsigned long long)b.cycle,
+              (unsigned long long)full_cycles, (unsigned long long)cq2_while_full);
+  if (full_cycles == 0) Checker::get().fail(b.cycle, "CQ 1 never became full");
+  if (cq2_while_full == 0) Checker::get().fail(b.cycle, "no CQ 2 completion while CQ 1 was full");
   finish(b);
 }
 
