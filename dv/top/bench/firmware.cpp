@@ -311,6 +311,7 @@ void Firmware::fill_beat(unsigned slot, unsigned beat, const AdminEntry& entry) 
     poll_until(fwreg::XferEvt, [](uint32_t v) { return (v >> 31) != 0; }, [this, slot, entry](uint32_t v) {
       apb_.write(fwreg::XferEvtPop, 1);
       const uint32_t status = (v >> 16) & 0x7FFF;
+      xfer_status_log.push_back(status);
       if ((v & 0x1FF) != entry.tag)
         Checker::get().fail(now_, format("firmware: transfer event for tag %u, expected %u", v & 0x1FF, entry.tag));
       apb_.write(fwreg::SlotOp, (uint32_t(buf_epoch_) << 24) | (2u << 20) | (uint32_t(entry.tag) << 10) | slot);

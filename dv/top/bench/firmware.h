@@ -119,6 +119,7 @@ class Firmware {
   unsigned aer_held = 0;
   std::vector<uint8_t> identify_data;  // last Identify data sent to the host
   std::vector<uint32_t> doorbell_event_log;  // DB_EVT of every refused doorbell
+  std::vector<uint32_t> xfer_status_log;  // status field of every XFER_EVT
 
   void step(uint64_t cycle, bool irq);
   void reset();

@@ -319,8 +319,8 @@ void test_build_options(Bench& b) {
   finish(b);
 }
 
-// SLVERR on the host write of an admin transfer: the Identify that firmware sends from its slot ends with an error in
-// XFER_EVT, which the firmware responder completes as Data Transfer Error; a clean Identify follows
+// SLVERR on the host write of an admin transfer: the Identify that firmware sends from its slot ends with Data
+// Transfer Error in XFER_EVT, which the firmware responder passes on in the completion; a clean Identify follows
 void test_admin_xfer_error(Bench& b) {
   Setup s;
   if (!bring_up(b, s)) return;
@@ -328,13 +328,21 @@ void test_admin_xfer_error(Bench& b) {
     b.phase(format("Identify with SLVERR on host bytes %u to %u of its page", 1024 * i + 512, 1024 * i + 543));
     const uint64_t page = b.driver.alloc_page();
     b.host.errors.push_back({page + 1024 * i + 512, 32, false, true});
+    const size_t events = b.fw.xfer_status_log.size();
     admin(b, AdmIdentify, 0, 1, 0, page, st::DataTransferError);
     b.host.errors.clear();
+    // XFER_EVT carries Data Transfer Error (SCT 0, SC 04h) without DNR
+    if (b.fw.xfer_status_log.size() != events + 1 || b.fw.xfer_status_log.back() != 0x0004)
+      Checker::get().fail(b.cycle, format("XFER_EVT status %04x, expected 0004h",
+                                          b.fw.xfer_status_log.size() > events ? b.fw.xfer_status_log.back() : 0));
     b.driver.free_page(page);
   }
   b.phase("clean Identify, data compared with the firmware slot");
   const uint64_t page = b.driver.alloc_page();
+  const size_t events = b.fw.xfer_status_log.size();
   if (admin(b, AdmIdentify, 0, 1, 0, page, st::Success)) {
+    if (b.fw.xfer_status_log.size() != events + 1 || b.fw.xfer_status_log.back() != 0)
+      Checker::get().fail(b.cycle, "XFER_EVT of the clean Identify does not show success");
     std::vector<uint8_t> got(4096);
     b.host.read(page, 4096, got.data());
     if (got != b.fw.identify_data) Checker::get().fail(b.cycle, "Identify data in host memory differs from the slot");
