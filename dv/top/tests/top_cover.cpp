@@ -376,12 +376,53 @@ void test_cpl_merge6(Bench& b) {
   finish(b);
 }
 
+// Ten entries staged far from the end of CQ 1 go out as one burst of eight, the limit, and one of two
+void test_cpl_merge8(Bench& b) {
+  Setup s;
+  s.queues = {{1, 64, MergeCqSize, 1, 2}};
+  if (!kh::bring_up(b, s)) return;
+  b.backend.config.latency_min = b.backend.config.latency_max = CyclesPerMicrosecond;
+  Traffic single;
+  single.read = single.write = 0;
+  single.flush = 1;
+  Traffic staged;
+  staged.read = 0;
+  staged.write = 50;
+  staged.flush = 50;
+  staged.max_blocks = 8;
+  uint64_t next_lba = 0;
+  uint64_t first_burst = 0;
+
+  for (int round = 0; round < 2 && b.ok(); ++round) {
+    b.phase(format("round %d: ten entries staged behind 16 held bursts", round));
+    if (!hold_bursts(b, single, next_lba, &first_burst)) return;
+    const uint16_t tail = b.driver.queue(1).write_slot;
+    if (tail + 10 > MergeCqSize) {
+      std::printf("[%10llu] CQ 1 tail %u too near the end for ten entries, round skipped\n",
+                  (unsigned long long)b.cycle, tail);
+      continue;
+    }
+    if (!stage_behind(b, staged, next_lba, 10, first_burst)) return;
+    const uint32_t eights = b.cover.count("cpl.merge_8"), twos = b.cover.count("cpl.merge_2");
+    b.host.config.write_latency_min = b.host.config.write_latency_max = CyclesPerMicrosecond;
+    b.run_until([&] { return b.driver.outstanding() == 0 && b.host.idle(); }, HoldLatency + 100000,
+                "ten staged entries");
+    const uint32_t got8 = b.cover.count("cpl.merge_8") - eights, got2 = b.cover.count("cpl.merge_2") - twos;
+    std::printf("[%10llu] ten staged entries: %u bursts of 8 and %u of 2\n", (unsigned long long)b.cycle, got8, got2);
+    if (got8 != 1 || got2 != 1)
+      Checker::get().fail(b.cycle, format("ten staged entries went out as %u bursts of 8 and %u of 2, expected one "
+                                          "of each", got8, got2));
+  }
+  finish(b);
+}
+
 const TopTest tests[] = {
     {"cover_pi", test_cover_pi},
     {"cover_sgl", test_cover_sgl},
     {"cover_sgl_reserved", test_cover_sgl_reserved},
     {"cover_resets", test_cover_resets},
     {"cpl_merge6", test_cpl_merge6},
+    {"cpl_merge8", test_cpl_merge8},
 };
 
 }  // namespace
