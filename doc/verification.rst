@@ -159,7 +159,8 @@ and the runner reports it apart.
      - SQ of 5 and CQ of 3 entries wrapping many times, admin ring of 4
      - queue rules
    * - ``top_cq_full_late``
-     - CQ of 4 entries full while its head doorbells come 3,000 cycles late, a second queue pair unblocked
+     - CQ of 4 entries full while its head doorbells come 3,000 cycles late, a second queue pair unblocked; the test
+       fails unless CQ 1 is seen full and CQ 2 completes while it is
      - DR-6, R2-3
    * - ``top_bad_doorbell``
      - doorbells of missing queues, values not below the size, heads outside the posted range; the queues still
@@ -251,6 +252,10 @@ and the runner reports it apart.
        burst, and then eight staged with the CQ tail six entries before the end of the queue go out as six and
        two; the test fails unless each step makes exactly one burst of six entries
      - ``cpl.merge_6``
+   * - ``top_cpl_merge8``
+     - as ``top_cpl_merge6``, ten entries staged far from the end of the CQ, twice: the test fails unless they go out
+       as one burst of eight entries, the limit, and one of two
+     - ``cpl.merge_8``
    * - ``top_disable_full``
      - eight Asynchronous Event Requests held by firmware (ADM_STATE all set) and 560 Flush and Write Zeroes
        commands fetched with host AW held off, so none completes and every tag is in use; CC.EN to 0; CSTS.RDY
@@ -414,18 +419,154 @@ and the runner reports it apart.
        never fetched never complete; every media store belongs to an outstanding Write or Write Zeroes of its
        LBA (also in the reset storms); every other check of ``top_reset_storm`` except the drain
      - abort, SQ deletion, data integrity
+   * - ``top_fetch_slots``
+     - 16 entries rung on each of 20 SQs with host reads at 3,000 cycles, then an admin command: every fetch takes 8
+       entries, 16 fetches open at most and at once, one per SQ, ARIDs 0 to 15 and none shared while open; at
+       arbitration burst 4, fetches of 4; with no burst limit, fetches of 4 up to the end of a 20-entry SQ and up to
+       the 4 KiB boundary of a 128-entry SQ
+     - SQ fetch
+   * - ``top_arb_rr``
+     - 24 SQs of all four priority classes kept full of Flushes under round robin, burst 1, host reads at 2,000
+       cycles so that the fetch slots are the limit: over 960 grants, every SQ within 10% of an equal share
+     - RR
+   * - ``top_prp_offset_error``
+     - a PRP2 second-page pointer, PRP list entry 4 and the last entry after a chained list page, each with a nonzero
+       offset, on Reads and Writes: each completes with PRP Offset Invalid and DNR; then 200 clean commands
+     - PRP errors
+   * - ``top_sgl_list_error``
+     - SLVERR on the second descriptor of segment 1, 2 or 3 of 16 KiB Reads and Writes of four chained segments: each
+       completes with Data Transfer Error; then clean SGL traffic (default build)
+     - SGL segment SLVERR
+   * - ``top_pi_errors``
+     - on 512+8 type 1 and 4096+8 type 2: PRACT 0 Writes and Reads with every check; a bad guard, application tag
+       and reference tag in block 9 (512) or 2 (4096) of three-chunk Writes, the failing chunk kept from media;
+       Reads of a block with a bad guard in the media (PRACT 0 and 1), and with a mismatched application and
+       reference tag (default build)
+     - PI errors
+   * - ``top_admin_xfer_error``
+     - SLVERR on 32 bytes of the host page of four Identify commands: XFER_EVT shows Data Transfer Error (0004h)
+       and the Identify completes with it; then a clean Identify with success in XFER_EVT and its data compared, and
+       traffic
+     - admin transfer SLVERR
+   * - ``top_build_options``
+     - a 512+8 PI format taken in the default build and refused in the lean build (OP_STATUS bit 6, old format
+       kept), a PI type without metadata refused in both; Reads and Writes on that namespace, SGL data blocks, PRACT
+       alone and PRCHK on a namespace without PI, with the status of each build
+     - lean build
 
-Every top-level test except ``top_sgl``, ``top_pi``, ``top_sgl_short``, ``top_sgl_walk_latency`` and the
-``top_cover_pi`` and ``top_cover_sgl`` tests also runs in the lean build as ``top_NAME_lean``. The random
-tests ``top_random_prp``, ``top_qd512``, ``top_sgl``, ``top_pi`` and ``top_media_errors`` also run on seeds 2 and
-3 as ``top_NAME_seed2`` and ``top_NAME_seed3`` (``top_NAME_lean_seed2`` and ``top_NAME_lean_seed3`` in the lean
-build). ``top_reset_storm``, ``top_reset_reads`` and ``top_abort_storm`` run on seeds 1 to 3 in both builds
-and stop at 1,000,000 cycles in all. The harness takes its seed from ``+verilator+seed``, which the runner sets from the ``seed=`` column, and
-prints it on its first line.
+Every top-level test except ``top_sgl``, ``top_pi``, ``top_sgl_short``, ``top_sgl_walk_latency``,
+``top_sgl_list_error``, ``top_pi_errors`` and the ``top_cover_pi`` and ``top_cover_sgl`` tests also runs in the lean
+build as ``top_NAME_lean``. The random tests ``top_random_prp``, ``top_qd512``, ``top_sgl``, ``top_pi`` and
+``top_media_errors`` also run on seeds 2 and 3 as ``top_NAME_seed2`` and ``top_NAME_seed3`` (``top_NAME_lean_seed2``
+and ``top_NAME_lean_seed3`` in the lean build). ``top_reset_storm``, ``top_reset_reads`` and ``top_abort_storm`` run
+on seeds 1 to 3 in both builds and stop at 1,000,000 cycles in all. The harness takes its seed from
+``+verilator+seed``, which the runner sets from the ``seed=`` column, and prints it on its first line.
 
 Six rows run at the layout size of ``make pnr`` (``KH_SMALL_BUILD``, doc/synthesis.rst) as ``top_NAME_small``:
 ``io_basic`` with seeds 1 and 2 (the second as ``top_io_basic_small_seed2``), ``cover_resets``, ``abort``, ``pi``
 and ``sgl``.
+
+Feature matrix
+--------------
+
+Each feature of the requirements is checked at the top level by the tests below, in the builds named. A feature that
+the lean build leaves out runs in the default build only, and the lean build's refusals of it are checked by
+``top_build_options``. The four invariants are checked by the driver in every top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 48 16
+
+   * - Feature
+     - Tests
+     - Builds
+   * - Read, Write, Flush, Write Zeroes, Dataset Management
+     - ``top_io_basic``, ``top_host_ooo``, ``top_flush_two_sq``
+     - default, lean
+   * - admin mailbox, queue create and delete, Identify transfer
+     - ``top_enable``, ``top_delete_cq_bound``, ``top_cq_vector_range``, ``top_stale_epoch``
+     - default, lean
+   * - PRP1, PRP2, lists, chained lists with a nonzero first offset
+     - ``top_random_prp``, ``top_io_basic``
+     - default, lean
+   * - PRP entry after PRP1 with a nonzero offset
+     - ``top_prp_offset_error``
+     - default, lean
+   * - SGL data block, segment, last segment, bit bucket
+     - ``top_sgl``, ``top_sgl_short``, ``top_cover_sgl``
+     - default
+   * - PI insert, strip and check, 512 B and 4 KiB, PI straddling a 4 KiB page
+     - ``top_pi``, ``top_cover_pi``, ``top_pi_errors``
+     - default
+   * - guard, application tag and reference tag errors, Reads and Writes
+     - ``top_pi_errors``, ``top_pi``, ``top_cover_pi``
+     - default
+   * - SGL, metadata formats and PRINFO refused
+     - ``top_build_options``, ``top_io_basic``
+     - lean
+   * - round robin
+     - ``top_arb_rr``
+     - default, lean
+   * - weighted round robin with the urgent class
+     - ``top_arb_wrr``
+     - default, lean
+   * - 8 entries per fetch, arbitration burst, 16 fetches open
+     - ``top_fetch_slots``
+     - default, lean
+   * - abort by ID
+     - ``top_abort``, ``top_abort_storm``, ``top_stale_fill``
+     - default, lean
+   * - CQ full with late head doorbells
+     - ``top_cq_full_late``
+     - default, lean
+   * - completion merging
+     - ``top_cpl_merge6``, ``top_cpl_merge8``
+     - default, lean
+   * - MSI-X table, masks and PBA
+     - ``top_registers``, ``top_msix_mask``
+     - default, lean
+   * - aggregation threshold and time
+     - ``top_msix_agg``
+     - default, lean
+   * - quiesce and resume
+     - ``top_quiesce``, ``top_quiesce_fw``
+     - default, lean
+   * - controller disable with 512 in flight
+     - ``top_disable_full``, ``top_disable``
+     - default, lean
+   * - FLR, shutdown
+     - ``top_flr``, ``top_flr_parked_flush``, ``top_flr_reads_inflight``, ``top_shutdown``
+     - default, lean
+   * - ``rst_ni``, FLR and CC.EN alone in mid-traffic, access in the first cycle after each
+     - ``top_reset_mid``, ``top_first_cycle``, ``top_flr``, ``top_disable_full``, ``top_cover_resets``,
+       ``top_reset_storm``
+     - default, lean
+   * - invalid doorbell writes
+     - ``top_bad_doorbell``
+     - default, lean
+   * - SLVERR on SQ fetch, PRP list, data read, data write, CQ write and the buffer slave
+     - ``top_sq_fetch_error``, ``top_prp_list_error``, ``top_data_errors``, ``top_cq_write_error``,
+       ``top_buf_slverr``
+     - default, lean
+   * - SLVERR on an SGL segment read
+     - ``top_sgl_list_error``
+     - default
+   * - SLVERR on the host write of an admin transfer
+     - ``top_admin_xfer_error``
+     - default, lean
+   * - media errors
+     - ``top_media_errors``
+     - default, lean
+   * - clock-enable fall, doorbell to request, test enable
+     - ``top_idle_power``, ``top_first_cycle``, ``top_dft_test_en``
+     - default, lean
+   * - payload, bank access, command rate and MSI-X targets
+     - ``top_perf_seq``, ``top_perf_rand``, ``top_bank_ratio``, ``top_cmd_rate``, ``top_msix_agg`` (the first
+       and fourth miss, doc/known_issues.rst)
+     - default, lean
+
+Completion merging is checked for exact burst sizes only where entries are staged behind held bursts
+(``top_cpl_merge6`` and ``top_cpl_merge8``). Under traffic the burst sizes are cover points.
 
 Cover points
 ------------
@@ -674,5 +815,13 @@ The model and the harness make these choices. Each is a question for the specifi
 * In ``top_arb_wrr`` an urgent SQ counts as ready from the last R beat of its previous fetch. The 256 cycles
   allowed before a weighted grant counts against it cover the hand-off to kh_cmdctx, for which the specification
   gives no figure.
+* ``top_fetch_slots`` expects every fetch to take all the entries it may: up to 8, limited by the entries rung, the
+  arbitration burst, the end of the queue and the 4 KiB page. The specification says "up to 8" and gives the other
+  limits through the NVMe arbitration burst and the host bus rules. ``top_arb_rr`` accepts 10% of an equal share
+  either way.
+* The firmware responder completes an admin command whose transfer ends with an error in XFER_EVT with Data
+  Transfer Error, whatever the error.
+* A PRP list read may cover the entries that the command's length needs beyond an entry with a nonzero offset, in
+  the same list page, because the walker can only find the offset after the read.
 * The back end writes Write Zeroes blocks as zeros, with the guard of the zeros, the application tag and the seeded
   reference tag when the request carries the PI flag.
