@@ -107,6 +107,17 @@ Port                 Direction Width Meaning
 The message port is not ordered with the host master's write channel. The block therefore sends a vector's message
 only after the B responses of all completion entries that the message reports.
 
+The port has the valid and ready rule of the AXI ports: a message is sent in a cycle in which ``msix_valid_o`` and
+``msix_ready_i`` are both high, and an offer is never withdrawn. Once ``msix_valid_o`` is high, it stays high with the
+same address and data until the message is taken, whatever the masks do meanwhile. The masks act with this latency:
+
+* No offer starts in a cycle in which ``msix_func_mask_i`` is high or ``msix_enable_i`` is low. Both inputs act in
+  the cycle they change, so ``msix_valid_o`` depends on them in the same cycle, through one gate.
+* A vector control write acts before its B response is presented. No offer for that vector starts in the first
+  cycle of ``s_bar_bvalid_o`` for that write or later.
+* An offer that started before a mask acted stays until it is taken, and that message is sent. A message that has
+  not been offered when its vector is masked sets the vector's pending bit instead.
+
 Media request and status streams
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

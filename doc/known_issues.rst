@@ -29,11 +29,6 @@ top_perf_seq                     Sequential Reads carry payload on 84.9% of open
                                  below).
 top_perf_seq_lean                Reads at 84.9%, as in the default build. Writes pass at
                                  97.7%.
-top_reset_reads_seed2            An MSI-X message is offered in the cycle in which
-                                 msix_func_mask_i rises (cycle 220,000), which the harness
-                                 takes as a message sent while the function is masked (see
-                                 the MSI-X mask latency weakness). Every drain, data and
-                                 completion check of the run passes.
 top_reset_reads_lean_seed2       The run reaches its limit of 1,000,000 cycles in its last
                                  phase (final drain, media check and idle check). By then
                                  every command has completed (0 outstanding) and the media
@@ -148,13 +143,12 @@ Weaknesses found by reasoning or by probes
 
    * - Unit
      - Weakness
-   * - MSI-X mask latency
-     - The specification gives no latency from ``msix_func_mask_i`` or from a vector control write to the message
-       port. The harness takes the function mask as acting in the cycle it rises and a vector mask as acting from
-       its write's B, and the design can offer a message at that point or one cycle after it, as if decided the
-       cycle before (``top_reset_reads_seed2`` in ``make test``; earlier runs of ``top_abort_storm`` with seed 1
-       and ``top_abort_storm_lean_seed2`` showed the same, and pass on this RTL because the timing moved). Either
-       the specification states the latency or the design gates the offer.
+   * - kh_irq
+     - A message whose offer started before its vector was masked is still sent, as the port rules require. The
+       ``irq`` unit test takes such messages in both builds, but the storms at the top level have not been seen to
+       (their SUMMARY line counts them as messages held by a mask, and the count was 0 in ``top_reset_reads``,
+       ``top_reset_reads_seed2`` and ``top_abort_storm``). The path from ``msix_func_mask_i`` and
+       ``msix_enable_i`` to ``msix_valid_o`` has not been timed by ``make synth``.
    * - kh_cmdctx order queues
      - A Write or DSM walk job that was queued when its command was cancelled stays in the queue, and if the tag
        is given to a new Write or DSM before the entry reaches the head, the new command takes that place, which

@@ -390,9 +390,10 @@ and the runner reports it apart.
        every command completes once or is lost to the reset; after every drain and at the end, every LBA a Write
        or Write Zeroes touched holds what a successful one wrote (zero data for Write Zeroes, whose PI is not
        compared), or for one without success either the old or the new contents, and no other LBA of the span is
-       written; Reads of written LBAs after each reset; no message from a masked vector after its mask's B, none
-       for the CQ created with interrupts off; every clock-enable request low at the end and UNIT_BUSY zero. Bus
-       master enable and the MSI-X function mask are toggled in some rounds. A drain that does not end prints
+       written; Reads of written LBAs after each reset; no message from a masked vector whose offer started in
+       the cycle of its mask's B or later, none for the CQ created with interrupts off, and no new offer while the
+       function mask is high; every clock-enable request low at the end and UNIT_BUSY zero. Bus master enable and
+       the MSI-X function mask are toggled in some rounds. A drain that does not end prints
        PM_STATUS, UNIT_BUSY, the media window and the slot states
      - resets under traffic, data integrity
    * - ``top_reset_reads``

@@ -62,7 +62,18 @@ vector is left out of the next pick because the registered vector still shows
 it. The engine reads the table entry, checks the mask again (a vector masked
 in between goes back to its pending bit) and queues the message in a
 four-entry queue in front of ``msix_msg_o``. A pick is made only while that
-queue can take every message in flight. A fire that finds its vector still
+queue can take every message in flight.
+
+The head of the queue is offered only while its vector is open. A head whose
+vector is masked before its offer starts leaves the queue for its pending
+bit, one per cycle, so the queue empties while the function is masked. An
+offer that has started stays until it is taken (``offer_held_q``), because
+the port does not allow a withdrawn offer. The function mask and MSI-X enable
+gate a new offer in the cycle they change. A registered offer would already
+be up in the cycle the function mask rises, so the two inputs reach
+``msix_valid_o`` through one gate. This is a path from an input to an output
+of the unit, which the port budget times at 20% of the period
+(doc/synthesis.rst). The vector mask bits and the head's vector are flops. A fire that finds its vector still
 waiting joins the waiting message, so a vector never has more than one
 message waiting. The engine can send one message per cycle, so all 129
 vectors fit well inside one 1 µs step.
@@ -84,6 +95,13 @@ Offset          Access    Reset        Fields
 PBA 8w          RO        0            bit v mod 64 of qword w = v / 64: vector v
                                        is pending
 ==============  ========  ===========  ==============================================
+
+A write of the vector control bit sets the mask bit in the cycle the request
+is taken, not with the answer. kh_regs queues the B of a table write in the
+cycle it hands the beat over, so the B can leave in the next cycle, and by
+then the bit keeps every new offer of the vector back. Requests are served
+one at a time, so a read that was taken earlier has been answered before the
+bit changes.
 
 Entries 129 and above read as zero and ignore writes, as do PBA writes. The
 address and data are kept in a single-port RAM of 129 x 94 bits
@@ -148,7 +166,12 @@ Test        What it checks
             stamp + 4, or at once when that step has passed; vector mask,
             function mask and
             MSI-X disable with pending bits set and one message each on unmask;
-            MSG_COUNT; events for vectors 129 and above sending no message and
+            vector masks written with and without the data bytes, the function
+            mask and MSI-X disable toggled under traffic at 25% port ready,
+            with no offer started for a vector masked from the cycle after its
+            write was taken or under the function mask, no offer withdrawn or
+            changed before it is taken, no pending bit left and every entry
+            signalled after the last unmask; MSG_COUNT; events for vectors 129 and above sending no message and
             raising ``irq_o`` with the vector in EVENT, six of them keeping the
             four oldest and setting OVF, a good event among them still
             signalled, and a clear emptying the queue; controller reset clear

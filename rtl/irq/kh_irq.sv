@@ -135,6 +135,16 @@ module kh_irq
   logic [$clog2(MsgDepth+1)-1:0] msg_count;
   logic msg_done;
 
+  // Message port
+  logic head_valid;
+  msix_msg_t head;
+  logic [VecIdxW-1:0] head_vector;
+  logic head_ready;
+  logic head_open;
+  logic head_drop;
+  logic function_open;
+  logic offer_held_q;
+
   // Table access
   tbl_state_e tbl_state_q;
   msix_req_t tbl_req_q;
@@ -144,6 +154,8 @@ module kh_irq
   logic [7:0] tbl_entry;
   logic tbl_in_range;
   logic tbl_needs_ram;
+  logic [7:0] take_entry;
+  logic take_mask_write;
   logic [VecIdxW-1:0] tbl_vector;
   entry_t tbl_entry_q;
   entry_t tbl_merged;
@@ -326,6 +338,9 @@ module kh_irq
       if (msg_drop) begin
         pba_q[ld_vector_q] <= 1'b1;
       end
+      if (head_drop) begin
+        pba_q[head_vector] <= 1'b1;
+      end
     end
   end
 
@@ -405,11 +420,35 @@ module kh_irq
       .in_valid_i (msg_push),
       .in_ready_o (msg_in_ready),
       .in_data_i  (msg_in),
-      .out_valid_o(msix_valid_o),
-      .out_ready_i(msix_ready_i),
-      .out_data_o (msix_msg_o),
+      .out_valid_o(head_valid),
+      .out_ready_i(head_ready),
+      .out_data_o (head),
       .count_o    (msg_count)
   );
+
+  // Offer the head only while its vector is open
+  // The function mask and MSI-X enable act in the cycle they change, which
+  // takes one gate from those inputs to msix_valid_o. An offer that has
+  // started stays until it is taken, because the port does not allow a
+  // withdrawn offer. A head that finds its vector masked before its offer
+  // starts goes back to its pending bit.
+  assign head_vector = VecIdxW'(head.vector);
+  assign head_open = head_valid && !mask_q[head_vector];
+  assign function_open = msix_enable_i && !msix_func_mask_i;
+  assign msix_valid_o = (head_valid && offer_held_q) || (head_open && function_open);
+  assign head_drop = head_valid && !offer_held_q && masked[head_vector];
+  assign head_ready = msix_ready_i || head_drop;
+  assign msix_msg_o = head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_held_q <= 1'b0;
+    end else if (clr_i) begin
+      offer_held_q <= 1'b0;
+    end else begin
+      offer_held_q <= msix_valid_o && !msix_ready_i;
+    end
+  end
 
   assign msg_done = msix_valid_o && msix_ready_i;
 
@@ -436,6 +475,14 @@ module kh_irq
 
   assign tbl_ready = alive_q && !clr_i && (tbl_state_q == TblIdle);
   assign tbl_take = msix_req_i.valid && tbl_ready;
+
+  // Decode a vector control write at its take
+  // kh_regs queues the B of a table write in the cycle of the take, so the
+  // mask bit is written then, and acts from the cycle before the B can
+  // leave.
+  assign take_entry = msix_req_i.addr[11:4];
+  assign take_mask_write = tbl_take && msix_req_i.write && !msix_req_i.pba &&
+      (32'(take_entry) < NumV) && msix_req_i.addr[3] && msix_req_i.wstrb[4];
 
   // The message engine has the port first
   assign tbl_ram_rd = (tbl_state_q == TblRead) && tbl_needs_ram && !rd_valid_q;
@@ -556,9 +603,8 @@ module kh_irq
       mask_q        <= '1;
       entry_valid_q <= '0;
     end else begin
-      if (tbl_state_q == TblAnswer && tbl_req_q.write && !tbl_req_q.pba && tbl_in_range &&
-          tbl_req_q.addr[3] && tbl_req_q.wstrb[4]) begin
-        mask_q[tbl_vector] <= tbl_req_q.wdata[32];
+      if (take_mask_write) begin
+        mask_q[VecIdxW'(take_entry)] <= msix_req_i.wdata[32];
       end
       if (tbl_ram_wr) begin
         entry_valid_q[tbl_vector] <= 1'b1;
@@ -669,7 +715,7 @@ module kh_irq
   // Armed timers alone do not keep the clock on. Each time-base step wakes
   // the unit for the cycles it needs to see tb_now_i move.
   assign busy_o = e1_valid_q || e2_valid_q || (|want_q) || (|msg_req_q) || rd_valid_q ||
-      ld_valid_q || msix_valid_o || (tbl_state_q != TblIdle) || tbl_rvalid_q || rb_busy;
+      ld_valid_q || head_valid || (tbl_state_q != TblIdle) || tbl_rvalid_q || rb_busy;
 
   // An armed timer asks for the time-base wake
   assign timer_run_o = |armed_q;
@@ -685,6 +731,19 @@ module kh_irq
 
   // A message never leaves for a vector masked when it was loaded
   assert property (@(posedge clk_i) disable iff (!rst_ni) msg_push |-> !masked[ld_vector_q]);
+
+  // An offer starts only for an open vector
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    msix_valid_o && !offer_held_q |-> !masked[head_vector]);
+
+  // An offer stays, unchanged, until it is taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    msix_valid_o && !msix_ready_i && !clr_i |=> msix_valid_o && $stable(
+      msix_msg_o
+  ) || clr_i);
+
+  // Only an offer that has not started goes back to the PBA
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_drop |-> !msix_valid_o);
 
   // A picked vector is not picked again in the next cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -599,8 +599,9 @@ class Storm {
       fail(format("MSI-X for vector %u, whose only CQ has interrupts disabled", SilentVector));
     for (const auto& entry : masks_) {
       if (m.data != MsixDataBase + entry.first || !entry.second.masked) continue;
-      if (start > entry.second.since)
-        fail(format("MSI-X for vector %u offered at %llu, after its mask took effect at %llu", entry.first,
+      // The mask acts no later than the B of its write, so only an offer that started before that B may be taken
+      if (start >= entry.second.since)
+        fail(format("MSI-X for vector %u offered at %llu, not before the B of its mask write at %llu", entry.first,
                     (unsigned long long)start, (unsigned long long)entry.second.since));
       else
         ++masked_messages_held;

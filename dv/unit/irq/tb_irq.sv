@@ -105,6 +105,12 @@ module tb_irq;
   int merged;
   int bad_sent;
 
+  // Port-side view of the masks
+  bit port_mask[NumV];
+  bit offer_held;
+  kh_msix_msg_t offer_msg;
+  int held_taken;
+
   // --------------------------------------------------------------------------
   // Time base
   // --------------------------------------------------------------------------
@@ -179,8 +185,8 @@ module tb_irq;
       int v;
       v = int'(msg.vector);
       if (v >= NumV) $fatal(1, "tb_irq: message for vector %0d", v);
-      if (tbl_mask[v] || func_mask || !msix_enable)
-        $fatal(1, "tb_irq: message for masked vector %0d", v);
+      // An offer that started before its vector was masked is still taken
+      if (offer_held && (port_mask[v] || func_mask || !msix_enable)) held_taken++;
       if (msg.addr != tbl_addr[v] || msg.data != tbl_data[v]) begin
         $fatal(1, "tb_irq: vector %0d message %h/%h, table has %h/%h", v, msg.addr, msg.data,
                tbl_addr[v], tbl_data[v]);
@@ -191,6 +197,39 @@ module tb_irq;
       while (uncovered[v].size() != 0 && uncovered[v][0].accepted <= cycle - 5) begin
         void'(uncovered[v].pop_front());
       end
+    end
+  end
+
+  // Follow the masks as the port must see them
+  // A vector control write acts from the cycle after the request is taken,
+  // because kh_regs queues the write's B in that cycle. The function mask
+  // and MSI-X enable act in the cycle they change.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int v = 0; v < NumV; v++) port_mask[v] <= 1'b1;
+    end else if (clr && pm_ctl.flr) begin
+      for (int v = 0; v < NumV; v++) port_mask[v] <= 1'b1;
+    end else if (mreq.valid && mrsp.ready && mreq.write && !mreq.pba &&
+                 int'(mreq.addr[11:4]) < NumV && mreq.addr[3] && mreq.wstrb[4]) begin
+      port_mask[int'(mreq.addr[11:4])] <= mreq.wdata[32];
+    end
+  end
+
+  // Check that an offer starts only for an open vector and stays until taken
+  always @(posedge clk) begin
+    if (!rst_n || clr) begin
+      offer_held <= 1'b0;
+    end else begin
+      if (offer_held && (!msg_valid || msg != offer_msg)) begin
+        $fatal(1, "tb_irq: offer of vector %0d withdrawn or changed before it was taken",
+               offer_msg.vector);
+      end
+      if (msg_valid && !offer_held && int'(msg.vector) < NumV &&
+          (port_mask[int'(msg.vector)] || func_mask || !msix_enable)) begin
+        $fatal(1, "tb_irq: offer of masked vector %0d started at cycle %0d", msg.vector, cycle);
+      end
+      offer_held <= msg_valid && !msg_ready;
+      offer_msg  <= msg;
     end
   end
 
@@ -564,6 +603,65 @@ module tb_irq;
       $fatal(1, "tb_irq: message count %0d, expected %0d", d, total_msgs);
   endtask
 
+  // Masks that change while messages wait at a stalled port
+  task automatic mask_race_phase();
+    bit pending;
+    int held_before;
+    $display("tb_irq: masks changed under traffic with the port held back");
+    model_clear_counts();
+    set_coalesce(0, 32000);
+    held_before = held_taken;
+    msg_ready_pct = 25;
+    vec_low = 20;
+    vec_high = 27;
+    to_send = 1500;
+    send_on = 1'b1;
+    while (to_send > 0) begin
+      int v;
+      v = $urandom_range(vec_low, vec_high);
+      unique case ($urandom_range(
+          3
+      ))
+        0, 1: begin
+          tbl_write(v, 1'b1, {31'd0, 1'($urandom), tbl_data[v]}, ($urandom_range(1
+                    ) != 0) ? 8'hf0 : 8'hff);
+        end
+        2: begin
+          @(negedge clk);
+          func_mask = 1'b1;
+          repeat ($urandom_range(1, 30)) @(negedge clk);
+          func_mask = 1'b0;
+        end
+        default: begin
+          @(negedge clk);
+          msix_enable = 1'b0;
+          repeat ($urandom_range(1, 30)) @(negedge clk);
+          msix_enable = 1'b1;
+        end
+      endcase
+      repeat ($urandom_range(0, 20)) @(negedge clk);
+    end
+    for (int w = vec_low; w <= vec_high; w++) tbl_write(w, 1'b1, {32'd0, tbl_data[w]}, 8'hf0);
+    wait_quiet();
+    send_on = 1'b0;
+    msg_ready_pct = 70;
+    for (int w = vec_low; w <= vec_high; w++) begin
+      pba_bit(w, pending);
+      if (pending) $fatal(1, "tb_irq: vector %0d still pending after the last unmask", w);
+      if (msgs_seen[w] > msgs_expected[w] || msgs_seen[w] == 0)
+        $fatal(
+            1,
+            "tb_irq: vector %0d sent %0d messages for %0d fires",
+            w,
+            msgs_seen[w],
+            msgs_expected[w]
+        );
+      if (uncovered[w].size() != 0) $fatal(1, "tb_irq: vector %0d has entries never signalled", w);
+    end
+    $display("tb_irq: %0d offers taken after their vector was masked, each started before",
+             held_taken - held_before);
+  endtask
+
   // Send one event for a vector beyond the table
   task automatic bad_event(int v);
     @(negedge clk);
@@ -692,6 +790,7 @@ module tb_irq;
     msg_ready_pct = 70;
     timer_exact_phase();
     mask_phase();
+    mask_race_phase();
     bad_vector_phase();
 
     // Controller reset clear keeps the table, FLR clear empties it
