@@ -62,7 +62,10 @@ vector is left out of the next pick because the registered vector still shows
 it. The engine reads the table entry, checks the mask again (a vector masked
 in between goes back to its pending bit) and queues the message in a
 four-entry queue in front of ``msix_msg_o``. A pick is made only while that
-queue can take every message in flight.
+queue can take every message in flight. A fire that finds its vector still
+waiting joins the waiting message, so a vector never has more than one
+message waiting. The engine can send one message per cycle, so all 129
+vectors fit well inside one 1 µs step.
 
 The head of the queue is offered only while its vector is open. A head whose
 vector is masked before its offer starts leaves the queue for its pending
@@ -73,10 +76,7 @@ gate a new offer in the cycle they change. A registered offer would already
 be up in the cycle the function mask rises, so the two inputs reach
 ``msix_valid_o`` through one gate. This is a path from an input to an output
 of the unit, which the port budget times at 20% of the period
-(doc/synthesis.rst). The vector mask bits and the head's vector are flops. A fire that finds its vector still
-waiting joins the waiting message, so a vector never has more than one
-message waiting. The engine can send one message per cycle, so all 129
-vectors fit well inside one 1 µs step.
+(doc/synthesis.rst). The vector mask bits and the head's vector are flops.
 
 MSI-X table and PBA
 -------------------
@@ -171,7 +171,8 @@ Test        What it checks
             with no offer started for a vector masked from the cycle after its
             write was taken or under the function mask, no offer withdrawn or
             changed before it is taken, no pending bit left and every entry
-            signalled after the last unmask; MSG_COUNT; events for vectors 129 and above sending no message and
+            signalled after the last unmask; MSG_COUNT; events for vectors 129
+            and above sending no message and
             raising ``irq_o`` with the vector in EVENT, six of them keeping the
             four oldest and setting OVF, a good event among them still
             signalled, and a clear emptying the queue; controller reset clear
