@@ -147,8 +147,7 @@ Weaknesses found by reasoning or by probes
      - A message whose offer started before its vector was masked is still sent, as the port rules require. The
        ``irq`` unit test takes such messages in both builds, but the storms at the top level have not been seen to
        (their SUMMARY line counts them as messages held by a mask, and the count was 0 in ``top_reset_reads``,
-       ``top_reset_reads_seed2`` and ``top_abort_storm``). The path from ``msix_func_mask_i`` and
-       ``msix_enable_i`` to ``msix_valid_o`` has not been timed by ``make synth``.
+       ``top_reset_reads_seed2`` and ``top_abort_storm``, and in their lean twins).
    * - kh_cmdctx order queues
      - A Write or DSM walk job that was queued when its command was cancelled stays in the queue, and if the tag
        is given to a new Write or DSM before the entry reaches the head, the new command takes that place, which

@@ -536,6 +536,15 @@ made to them since:
 
 None of these changes has been measured by a finished ``make synth`` yet.
 
+kh_irq was timed alone again after ``msix_func_mask_i`` and ``msix_enable_i``
+were made to gate ``msix_valid_o`` in the same cycle (doc/units/kh_irq.rst),
+on the RTL whose copy has the digest ``63a211b072dd`` (``make synth
+SYNTH_TOPS=kh_irq NUM_CORES=1``, speed script). It has 42,470 cells and 5,264
+flops, and meets the clock with 96.5 ps of slack and no failing end. The
+worst path is the new one from ``msix_func_mask_i`` to ``msix_valid_o``,
+within the 20% port-to-port budget, and the worst path between flops has
+1090.0 ps of slack (the message queue head to ``msg_count_q``).
+
 .. list-table::
    :header-rows: 1
    :widths: 12 10 30 48

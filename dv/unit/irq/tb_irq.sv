@@ -618,14 +618,13 @@ module tb_irq;
     send_on = 1'b1;
     while (to_send > 0) begin
       int v;
+      int choice;
+      logic [7:0] strobes;
       v = $urandom_range(vec_low, vec_high);
-      unique case ($urandom_range(
-          3
-      ))
-        0, 1: begin
-          tbl_write(v, 1'b1, {31'd0, 1'($urandom), tbl_data[v]}, ($urandom_range(1
-                    ) != 0) ? 8'hf0 : 8'hff);
-        end
+      choice = $urandom_range(3);
+      strobes = ($urandom_range(1) != 0) ? 8'hf0 : 8'hff;
+      unique case (choice)
+        0, 1: tbl_write(v, 1'b1, {31'd0, 1'($urandom), tbl_data[v]}, strobes);
         2: begin
           @(negedge clk);
           func_mask = 1'b1;
