@@ -29,13 +29,6 @@ top_perf_seq                     Sequential Reads carry payload on 84.9% of open
                                  below).
 top_perf_seq_lean                Reads at 84.9%, as in the default build. Writes pass at
                                  97.7%.
-top_reset_reads_lean_seed2       The run reaches its limit of 1,000,000 cycles in its last
-                                 phase (final drain, media check and idle check). By then
-                                 every command has completed (0 outstanding) and the media
-                                 check has passed, after six resets with drains of at most
-                                 2,757 cycles, so the log shows a run that outgrew its
-                                 cycle budget rather than a hang. Whether the last phase
-                                 would have ended was not checked with a longer budget.
 ===============================  ==========================================================
 
 Missed targets

@@ -421,7 +421,7 @@ Every top-level test except ``top_sgl``, ``top_pi``, ``top_sgl_short``, ``top_sg
 tests ``top_random_prp``, ``top_qd512``, ``top_sgl``, ``top_pi`` and ``top_media_errors`` also run on seeds 2 and
 3 as ``top_NAME_seed2`` and ``top_NAME_seed3`` (``top_NAME_lean_seed2`` and ``top_NAME_lean_seed3`` in the lean
 build). ``top_reset_storm``, ``top_reset_reads`` and ``top_abort_storm`` run on seeds 1 to 3 in both builds
-and stop at 1,000,000 cycles in all. The harness takes its seed from ``+verilator+seed``, which the runner sets from the ``seed=`` column, and
+and stop at 1,500,000 cycles in all. The harness takes its seed from ``+verilator+seed``, which the runner sets from the ``seed=`` column, and
 prints it on its first line.
 
 Six rows run at the layout size of ``make pnr`` (``KH_SMALL_BUILD``, doc/synthesis.rst) as ``top_NAME_small``:

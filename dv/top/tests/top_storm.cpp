@@ -29,8 +29,9 @@ constexpr Status SqDeletion{0, 0x08};
 constexpr uint64_t DrainBound = 200 * CyclesPerMicrosecond;
 // Commands outstanding and no completion for this long is a hang
 constexpr uint64_t StallBound = 300000;
-// Total cycles of one run; the bench fails the test when it is reached
-constexpr uint64_t CycleBudget = 1000000;
+// Total cycles of one run; the bench fails the test when it is reached. Six reset rounds with back-end holds have
+// needed 1,000,105 cycles (reset_reads, lean build, seed 2), so the watchdog sits half as much again above that.
+constexpr uint64_t CycleBudget = 1500000;
 
 // A CQ created with interrupts off signals this vector, which no other CQ uses
 constexpr uint16_t SilentQueue = 5;
