@@ -395,9 +395,10 @@ and the runner reports it apart.
        every command completes once or is lost to the reset; after every drain and at the end, every LBA a Write
        or Write Zeroes touched holds what a successful one wrote (zero data for Write Zeroes, whose PI is not
        compared), or for one without success either the old or the new contents, and no other LBA of the span is
-       written; Reads of written LBAs after each reset; no message from a masked vector after its mask's B, none
-       for the CQ created with interrupts off; every clock-enable request low at the end and UNIT_BUSY zero. Bus
-       master enable and the MSI-X function mask are toggled in some rounds. A drain that does not end prints
+       written; Reads of written LBAs after each reset; no message from a masked vector whose offer started in
+       the cycle of its mask's B or later, none for the CQ created with interrupts off, and no new offer while the
+       function mask is high; every clock-enable request low at the end and UNIT_BUSY zero. Bus master enable and
+       the MSI-X function mask are toggled in some rounds. A drain that does not end prints
        PM_STATUS, UNIT_BUSY, the media window and the slot states
      - resets under traffic, data integrity
    * - ``top_reset_reads``
@@ -459,7 +460,7 @@ Every top-level test except ``top_sgl``, ``top_pi``, ``top_sgl_short``, ``top_sg
 build as ``top_NAME_lean``. The random tests ``top_random_prp``, ``top_qd512``, ``top_sgl``, ``top_pi`` and
 ``top_media_errors`` also run on seeds 2 and 3 as ``top_NAME_seed2`` and ``top_NAME_seed3`` (``top_NAME_lean_seed2``
 and ``top_NAME_lean_seed3`` in the lean build). ``top_reset_storm``, ``top_reset_reads`` and ``top_abort_storm`` run
-on seeds 1 to 3 in both builds and stop at 1,000,000 cycles in all. The harness takes its seed from
+on seeds 1 to 3 in both builds and stop at 1,500,000 cycles in all. The harness takes its seed from
 ``+verilator+seed``, which the runner sets from the ``seed=`` column, and prints it on its first line.
 
 Six rows run at the layout size of ``make pnr`` (``KH_SMALL_BUILD``, doc/synthesis.rst) as ``top_NAME_small``:

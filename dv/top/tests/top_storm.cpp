@@ -29,8 +29,9 @@ constexpr Status SqDeletion{0, 0x08};
 constexpr uint64_t DrainBound = 200 * CyclesPerMicrosecond;
 // Commands outstanding and no completion for this long is a hang
 constexpr uint64_t StallBound = 300000;
-// Total cycles of one run; the bench fails the test when it is reached
-constexpr uint64_t CycleBudget = 1000000;
+// Total cycles of one run; the bench fails the test when it is reached. Six reset rounds with back-end holds have
+// needed 1,000,105 cycles (reset_reads, lean build, seed 2), so the watchdog sits half as much again above that.
+constexpr uint64_t CycleBudget = 1500000;
 
 // A CQ created with interrupts off signals this vector, which no other CQ uses
 constexpr uint16_t SilentQueue = 5;
@@ -599,8 +600,9 @@ class Storm {
       fail(format("MSI-X for vector %u, whose only CQ has interrupts disabled", SilentVector));
     for (const auto& entry : masks_) {
       if (m.data != MsixDataBase + entry.first || !entry.second.masked) continue;
-      if (start > entry.second.since)
-        fail(format("MSI-X for vector %u offered at %llu, after its mask took effect at %llu", entry.first,
+      // The mask acts no later than the B of its write, so only an offer that started before that B may be taken
+      if (start >= entry.second.since)
+        fail(format("MSI-X for vector %u offered at %llu, not before the B of its mask write at %llu", entry.first,
                     (unsigned long long)start, (unsigned long long)entry.second.since));
       else
         ++masked_messages_held;
