@@ -141,9 +141,6 @@ Weaknesses found by reasoning or by probes
        ``irq`` unit test takes such messages in both builds, but the storms at the top level have not been seen to
        (their SUMMARY line counts them as messages held by a mask, and the count was 0 in ``top_reset_reads``,
        ``top_reset_reads_seed2`` and ``top_abort_storm``, and in their lean twins).
-   * - Reset storms
-     - ``top_reset_reads_lean_seed2`` runs for 1,000,105 cycles, which took 387 s and 418 s of wall time on a
-       loaded machine against the 600 s time-out of its row in ``dv/tests.txt``.
    * - kh_cmdctx order queues
      - A Write or DSM walk job that was queued when its command was cancelled stays in the queue, and if the tag
        is given to a new Write or DSM before the entry reaches the head, the new command takes that place, which
