@@ -214,8 +214,12 @@ Read, Write, Flush, Write Zeroes and Dataset Management run in hardware. Every o
 Invalid Command Opcode. Every admin command is fetched by hardware and handed to firmware through the admin mailbox,
 and firmware completes it.
 
-The block holds up to 512 commands in flight, of which 8 tags are kept for admin commands. It fetches up to 8 entries
-per read from one SQ, with up to 16 fetches outstanding and at most one per SQ.
+The block holds up to 512 commands in flight, of which 8 tags are kept for admin commands. It fetches from one SQ per
+read, with up to 16 fetches outstanding and at most one per SQ. Each fetch takes the smallest of these counts: 8
+entries, the arbitration burst (2\ :sup:`AB` entries, no limit at AB = 7), the entries between head and tail, the
+entries up to the end of the queue, the entries up to the next 4 KiB boundary, and for an I/O SQ the free entries of
+its CQ less the commands already fetched for that CQ and not yet posted. A fetch that comes to no entries is not
+issued.
 
 Commands in flight
 ~~~~~~~~~~~~~~~~~~

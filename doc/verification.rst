@@ -816,10 +816,7 @@ The model and the harness make these choices. Each is a question for the specifi
 * In ``top_arb_wrr`` an urgent SQ counts as ready from the last R beat of its previous fetch. The 256 cycles
   allowed before a weighted grant counts against it cover the hand-off to kh_cmdctx, for which the specification
   gives no figure.
-* ``top_fetch_slots`` expects every fetch to take all the entries it may: up to 8, limited by the entries rung, the
-  arbitration burst, the end of the queue and the 4 KiB page. The specification says "up to 8" and gives the other
-  limits through the NVMe arbitration burst and the host bus rules. ``top_arb_rr`` accepts 10% of an equal share
-  either way.
+* ``top_arb_rr`` accepts 10% of an equal share either way.
 * The firmware responder completes an admin command whose transfer ends with an error in XFER_EVT with Data
   Transfer Error, whatever the error.
 * A PRP list read may cover the entries that the command's length needs beyond an entry with a nonzero offset, in
