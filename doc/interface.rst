@@ -325,8 +325,7 @@ between CQs, and the order of completions within a CQ relative to the order of s
 
 A completion is written only after every data write of its command has its B response. No completion overwrites an
 entry that the host has not released by a CQ head doorbell, so a full CQ waits for the host. A full CQ never blocks
-the other CQs, and I/O fetch from an SQ is limited to the free entries of its CQ, after subtracting commands already
-fetched for that CQ and not yet posted.
+the other CQs, because the fetch from an SQ is limited by the free entries of its CQ (see the fetch size above).
 
 A completion write that receives an error response halts its CQ, and a completion for a CQ that does not exist is
 dropped. Window 5 gives the details of both, and window 0 gives the queue checks that keep the second from happening.
