@@ -41,6 +41,14 @@ top_reset_reads_lean_seed2       The run reaches its limit of 1,000,000 cycles i
                                  2,757 cycles, so the log shows a run that outgrew its
                                  cycle budget rather than a hang. Whether the last phase
                                  would have ended was not checked with a longer budget.
+top_doorbell_read_beside         An SQ tail doorbell whose AW comes in the same cycle as
+                                 the AR of a 4-beat BAR0 read, after a write burst, waits
+                                 5 cycles in the BAR0 intake while the burst engine
+                                 serves the read, so kh_sqarb's request rises 7 cycles
+                                 after the doorbell's W handshake, against 4. No channel
+                                 is held back. The doorbell assertion of kh_nvme stops
+                                 the run at the first doorbell (see the kh_regs
+                                 weakness below).
 ===============================  ==========================================================
 
 Missed targets
@@ -200,10 +208,13 @@ Weaknesses found by reasoning or by probes
    * - kh_regs
      - The 4-cycle doorbell target is counted from the W handshake at the port, and a W beat is accepted only
        behind its AW, so a doorbell waits one cycle in the intake and ``top_idle_power`` measures 3 cycles. A
-       beat that is accepted while the burst engine still serves an earlier burst waits longer, for example
+       beat that is accepted while the burst engine still serves another burst waits longer, for example
        behind a long read burst held by R backpressure, or when two earlier B responses have not been taken. The
        request then still rises 2 cycles after the engine takes the beat, but more than 4 cycles after the
-       handshake. The top-level harness issues one BAR0 access at a time and does not reach this case.
+       handshake. No backpressure is needed: after a write burst the engine gives an AR its turn first, so a read
+       of two or more beats whose AR comes in the same cycle as the doorbell's AW delays the doorbell by its
+       length. ``top_doorbell_read_beside`` shows 7 cycles with a 4-beat read and fails. The other top-level
+       tests issue one BAR0 access at a time and do not reach this case.
    * - kh_regs
      - The BAR0 intake skids are not cleared, so the slave can accept a beat in the cycle of a controller clear,
        although no port should accept a transfer while the logic behind it is in a clear. The beat takes effect

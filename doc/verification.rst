@@ -221,6 +221,10 @@ and the runner reports it apart.
    * - ``top_idle_power``
      - clock-enable fall and doorbell-to-request targets
      - targets
+   * - ``top_doorbell_read_beside``
+     - doorbell-to-request target for SQ tail doorbells whose AW comes in the same cycle as the AR of a 4-beat BAR0
+       read, after a write burst (fails, see doc/known_issues.rst)
+     - targets
    * - ``top_msix_agg``
      - aggregation threshold 8 and the aggregation time, then the function mask set for a third of the time with
        every entry still signalled after it clears

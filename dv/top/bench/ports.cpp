@@ -36,13 +36,28 @@ void BarMaster::read32(uint16_t address, std::function<void(uint64_t, uint32_t)>
   queue_.push_back(op);
 }
 
+void BarMaster::read_beside(uint16_t trigger, uint16_t address, unsigned beats,
+                            std::function<void(uint64_t, const std::vector<uint64_t>&)> done) {
+  side_op_ = BarOp{};
+  side_op_.write = false;
+  side_op_.address = address;
+  side_op_.size = 3;
+  side_op_.beats = std::max(1u, beats);
+  side_op_.done = std::move(done);
+  side_trigger_ = trigger;
+  side_armed_ = true;
+}
+
 void BarMaster::reset() {
   queue_.clear();
   busy_ = false;
+  side_armed_ = false;
+  side_active_ = false;
 }
 
 void BarMaster::drive(BarPins& pins) {
-  if (!busy_ && !queue_.empty()) {
+  // A read beside a write keeps the next access back until its last R beat
+  if (!busy_ && !queue_.empty() && !side_active_) {
     op_ = queue_.front();
     queue_.pop_front();
     op_.beats = op_.write ? unsigned(op_.data.size()) : std::max(1u, op_.beats);
@@ -74,12 +89,46 @@ void BarMaster::drive(BarPins& pins) {
   pins.arsize = op_.size;
   pins.arburst = op_.fixed ? 0 : 1;
   pins.rready = rng_.chance(r_ready);
+
+  // Start the read beside in the cycle in which the trigger write first presents its AW
+  if (side_armed_ && writing && !aw_done_ && op_.address == side_trigger_) {
+    side_armed_ = false;
+    side_active_ = true;
+    side_ar_done_ = false;
+    side_r_got_ = 0;
+    side_data_.clear();
+    side_id_ = uint8_t(id_ ^ 0x80);
+  }
+  if (side_active_) {
+    pins.arvalid = !side_ar_done_;
+    pins.arid = side_id_;
+    pins.araddr = side_op_.address;
+    pins.arlen = uint8_t(side_op_.beats - 1);
+    pins.arsize = side_op_.size;
+    pins.arburst = 1;
+  }
 }
 
 void BarMaster::sample(uint64_t cycle, const BarPins& pins) {
   Checker& check = Checker::get();
+  const bool side_was_active = side_active_;
+  if (side_active_) {
+    if (pins.arvalid && pins.arready) side_ar_done_ = true;
+    if (pins.rvalid && pins.rready) {
+      if (!side_ar_done_) check.fail(cycle, "BAR0: R before the AR of the read beside");
+      if (pins.rid != side_id_) check.fail(cycle, format("BAR0: RID %02x, expected %02x", pins.rid, side_id_));
+      if (pins.rresp != 0) check.fail(cycle, format("BAR0: RRESP %u at %04x", pins.rresp, side_op_.address));
+      side_data_.push_back(pins.rdata);
+      ++side_r_got_;
+      if (pins.rlast != (side_r_got_ == side_op_.beats)) check.fail(cycle, "BAR0: RLAST misplaced");
+      if (side_r_got_ == side_op_.beats) {
+        side_active_ = false;
+        if (side_op_.done) side_op_.done(cycle, side_data_);
+      }
+    }
+  }
   if (!busy_) {
-    if (pins.bvalid || pins.rvalid) check.fail(cycle, "BAR0: response without a request");
+    if (pins.bvalid || (pins.rvalid && !side_was_active)) check.fail(cycle, "BAR0: response without a request");
     return;
   }
   if (op_.write) {

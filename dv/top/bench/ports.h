@@ -34,13 +34,16 @@ class BarMaster {
   void write64(uint16_t address, uint64_t value, std::function<void(uint64_t)> done = nullptr);
   void read32(uint16_t address, std::function<void(uint64_t, uint32_t)> done);
   void push(const BarOp& op) { queue_.push_back(op); }
+  // A read presented on AR in the same cycle as the AW of the next write to trigger, and run beside that write
+  void read_beside(uint16_t trigger, uint16_t address, unsigned beats,
+                   std::function<void(uint64_t cycle, const std::vector<uint64_t>&)> done);
   // Cycle of the W handshake of the last doorbell or register write
   std::function<void(uint64_t cycle, uint16_t address, uint32_t value)> on_w;
 
   void drive(BarPins& pins);
   void sample(uint64_t cycle, const BarPins& pins);
   void reset();
-  bool idle() const { return queue_.empty() && !busy_; }
+  bool idle() const { return queue_.empty() && !busy_ && !side_armed_ && !side_active_; }
 
  private:
   Rng& rng_;
@@ -53,6 +56,15 @@ class BarMaster {
   std::vector<uint64_t> read_data_;
   bool w_wait_ = false;
   uint8_t id_ = 0;
+  // Read beside a write
+  BarOp side_op_;
+  uint16_t side_trigger_ = 0;
+  bool side_armed_ = false;
+  bool side_active_ = false;
+  bool side_ar_done_ = false;
+  unsigned side_r_got_ = 0;
+  uint8_t side_id_ = 0;
+  std::vector<uint64_t> side_data_;
 };
 
 struct ApbOp {

@@ -1445,6 +1445,45 @@ void test_idle_power(Bench& b) {
   finish(b);
 }
 
+// A BAR0 read presented in the same cycle as an SQ tail doorbell. The previous access is a write, so the
+// burst engine serves the read first, while the doorbell's W beat is already accepted at the port. The
+// request of kh_sqarb must still rise within 4 cycles of that W handshake.
+void test_doorbell_read_beside(Bench& b) {
+  Setup s;
+  if (!bring_up(b, s)) return;
+  b.phase("SQ tail doorbells with a 4-beat BAR0 read of CAP to CSTS in the same cycle");
+  const size_t first = b.doorbell_request.size();
+  unsigned reads = 0;
+  for (int i = 0; i < 10 && b.ok(); ++i) {
+    // Make a write the last burst, so that the read wins the turn in the engine
+    bar_write(b, 0x0040, 0);
+    b.bar.read_beside(sq_doorbell(1), 0x0000, 4, [&](uint64_t cycle, const std::vector<uint64_t>& data) {
+      if (data.size() != 4 || data[1] != 0x0000000000010400ull) {
+        Checker::get().fail(cycle, format("BAR0 read beside the doorbell returned VS %016llx",
+                                          (unsigned long long)(data.size() > 1 ? data[1] : 0)));
+      }
+      ++reads;
+    });
+    Traffic t;
+    t.commands = 1;
+    t.depth = 1;
+    t.max_blocks = 8;
+    run_traffic(b, t);
+    b.run(200);
+  }
+  if (reads != 10) Checker::get().fail(b.cycle, format("%u of 10 reads beside a doorbell ended", reads));
+  uint64_t worst = 0;
+  for (size_t i = first; i < b.doorbell_request.size(); ++i) worst = std::max(worst, b.doorbell_request[i]);
+  std::printf("[%10llu] MEASURE doorbell W handshake to kh_sqarb request beside a 4-beat read: worst %llu cycles "
+              "over %zu doorbells, target 4\n",
+              (unsigned long long)b.cycle, (unsigned long long)worst, b.doorbell_request.size() - first);
+  if (!b.have_probes) Checker::get().fail(b.cycle, "no doorbell probe in this model, request not measured");
+  else if (b.doorbell_request.size() == first) Checker::get().fail(b.cycle, "no doorbell reached kh_sqarb's request");
+  if (worst > 4)
+    Checker::get().fail(b.cycle, format("doorbell to kh_sqarb request %llu cycles", (unsigned long long)worst));
+  finish(b);
+}
+
 void test_msix_agg(Bench& b) {
   Setup s;
   s.queues = {{1, 128, 128, 1, 2}, {2, 128, 128, 2, 2}};
@@ -2029,6 +2068,7 @@ const TopTest tests[] = {
     {"perf_seq", test_perf_seq},
     {"perf_rand", test_perf_rand},
     {"idle_power", test_idle_power},
+    {"doorbell_read_beside", test_doorbell_read_beside},
     {"msix_agg", test_msix_agg},
     {"bank_ratio", test_bank_ratio},
     {"cq_write_error", test_cq_write_error},
