@@ -49,6 +49,13 @@ top_doorbell_read_beside         An SQ tail doorbell whose AW comes in the same 
                                  is held back. The doorbell assertion of kh_nvme stops
                                  the run at the first doorbell (see the kh_regs
                                  weakness below).
+top_msix_write_at_clear          A BAR0 write of an MSI-X message data dword issued 2
+                                 cycles or 1 cycle ahead of the reset acknowledge of a
+                                 CC.EN drain gets its B, but the clear returns kh_irq's
+                                 table port to idle before the RAM write, so the table
+                                 keeps the old value (2 of 15 offsets), although a CC.EN
+                                 drain keeps the MSI-X table (see the kh_irq weakness
+                                 below).
 ===============================  ==========================================================
 
 Missed targets
@@ -215,6 +222,12 @@ Weaknesses found by reasoning or by probes
        of two or more beats whose AR comes in the same cycle as the doorbell's AW delays the doorbell by its
        length. ``top_doorbell_read_beside`` shows 7 cycles with a 4-beat read and fails. The other top-level
        tests issue one BAR0 access at a time and do not reach this case.
+   * - kh_irq
+     - kh_regs returns the B of an MSI-X table write when kh_irq takes the request, and every clear, the one of a
+       CC.EN drain included, returns kh_irq's table port to idle. A write taken in the last cycles before the clear
+       is therefore lost after its B (message address, message data or mask bit), and a read waiting for its
+       answer returns zero data, although a CC.EN drain keeps the table. ``top_msix_write_at_clear`` shows the lost
+       write. Only an FLR clear, which empties the table anyway, may drop a table request.
    * - kh_regs
      - The BAR0 intake skids are not cleared, so the slave can accept a beat in the cycle of a controller clear,
        although no port should accept a transfer while the logic behind it is in a clear. The beat takes effect

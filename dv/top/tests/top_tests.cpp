@@ -1484,6 +1484,99 @@ void test_doorbell_read_beside(Bench& b) {
   finish(b);
 }
 
+// An MSI-X table write whose B has been returned must survive the clear of a CC.EN drain, which keeps the table.
+// The table write and the reset acknowledge are issued at a range of cycle offsets, so that kh_irq takes the
+// write in each of the cycles before the clear.
+void test_msix_write_at_clear(Bench& b) {
+  Setup s;
+  if (!bring_up(b, s)) return;
+  b.phase("MSI-X message data writes timed against the clear of CC.EN drains");
+  const uint16_t entry = uint16_t(0x2000 + 16 * 5 + 8);  // message data of vector 5, no queue uses it
+  unsigned lost = 0;
+  unsigned rounds = 0;
+  for (int k = -12; k <= 2 && b.ok(); ++k) {
+    const uint32_t before = 0x5A000000u | uint32_t(k + 100);
+    const uint32_t value = 0xA5000000u | uint32_t(k + 100);
+    bar_write(b, entry, before);
+
+    // Disable, and answer the reset event from the test rather than the firmware model
+    b.fw_polling = false;
+    b.run_until([&] { return b.apb.idle(); }, 10000, "firmware poll");
+    bar_write(b, RegCc, CcQueueSizes);
+    bool error = false;
+    uint32_t pm = 0;
+    for (int i = 0; i < 400 && !((pm >> 3) & 1) && b.ok(); ++i) {
+      b.run(16);
+      pm = apb_read(b, fwreg::PmStatus, &error);
+    }
+    if (!((pm >> 3) & 1)) {
+      Checker::get().fail(b.cycle, format("no reset event, PM_STATUS %08x", pm));
+      return;
+    }
+    bool w_done = false;
+    bool ack_done = false;
+    uint64_t b_cycle = 0;
+    uint64_t ack_cycle = 0;
+    auto table_write = [&] {
+      b.bar.write32(entry, value, [&](uint64_t c) {
+        w_done = true;
+        b_cycle = c;
+      });
+    };
+    auto ack = [&] {
+      b.apb.write(fwreg::ResetAck, 1, [&](uint64_t c, uint32_t, bool) {
+        ack_done = true;
+        ack_cycle = c;
+      });
+    };
+    if (k < 0) {
+      table_write();
+      b.run(unsigned(-k));
+      ack();
+    } else {
+      ack();
+      b.run(unsigned(k));
+      table_write();
+    }
+    b.run_until([&] { return w_done && ack_done; }, 10000, "table write and reset acknowledge");
+    b.fw_polling = true;
+    uint32_t csts = 1;
+    for (int i = 0; i < 200 && (csts & 1); ++i) {
+      b.run(32);
+      csts = bar_read(b, RegCsts);
+    }
+    if (csts & 1) {
+      Checker::get().fail(b.cycle, "CSTS.RDY did not fall");
+      return;
+    }
+    b.driver.discard_all(true);
+    const uint32_t got = bar_read(b, entry);
+    ++rounds;
+    if (got != value) {
+      ++lost;
+      Checker::get().fail(b.cycle, format("offset %d: message data %08x after the drain, written %08x with its B at "
+                                          "cycle %llu, reset acknowledge at cycle %llu",
+                                          k, got, value, (unsigned long long)b_cycle,
+                                          (unsigned long long)ack_cycle));
+    }
+
+    // Enable again for the next round
+    bar_write(b, RegCc, CcEnable | CcQueueSizes);
+    csts = 0;
+    for (int i = 0; i < 400 && !(csts & 1); ++i) {
+      b.run(64);
+      csts = bar_read(b, RegCsts);
+    }
+    if (!(csts & 1)) {
+      Checker::get().fail(b.cycle, "CSTS.RDY did not rise after the enable");
+      return;
+    }
+  }
+  std::printf("[%10llu] MEASURE MSI-X table writes lost at a CC.EN clear: %u of %u\n", (unsigned long long)b.cycle,
+              lost, rounds);
+  finish(b);
+}
+
 void test_msix_agg(Bench& b) {
   Setup s;
   s.queues = {{1, 128, 128, 1, 2}, {2, 128, 128, 2, 2}};
@@ -2069,6 +2162,7 @@ const TopTest tests[] = {
     {"perf_rand", test_perf_rand},
     {"idle_power", test_idle_power},
     {"doorbell_read_beside", test_doorbell_read_beside},
+    {"msix_write_at_clear", test_msix_write_at_clear},
     {"msix_agg", test_msix_agg},
     {"bank_ratio", test_bank_ratio},
     {"cq_write_error", test_cq_write_error},
