@@ -45,10 +45,11 @@ top_doorbell_read_beside         An SQ tail doorbell whose AW comes in the same 
                                  the AR of a 4-beat BAR0 read, after a write burst, waits
                                  5 cycles in the BAR0 intake while the burst engine
                                  serves the read, so kh_sqarb's request rises 7 cycles
-                                 after the doorbell's W handshake, against 4. No channel
-                                 is held back. The doorbell assertion of kh_nvme stops
-                                 the run at the first doorbell (see the kh_regs
-                                 weakness below).
+                                 after the doorbell's W handshake, against 4. Beside a
+                                 single-beat read of an MSI-X table entry, which waits
+                                 for kh_irq, it rises after 10 cycles. No channel is held
+                                 back. The doorbell assertion of kh_nvme stops the run at
+                                 the first doorbell (see the kh_regs weakness below).
 top_msix_write_at_clear          A BAR0 write of an MSI-X message data dword issued 2
                                  cycles or 1 cycle ahead of the reset acknowledge of a
                                  CC.EN drain gets its B, but the clear returns kh_irq's
@@ -219,8 +220,9 @@ Weaknesses found by reasoning or by probes
        behind a long read burst held by R backpressure, or when two earlier B responses have not been taken. The
        request then still rises 2 cycles after the engine takes the beat, but more than 4 cycles after the
        handshake. No backpressure is needed: after a write burst the engine gives an AR its turn first, so a read
-       of two or more beats whose AR comes in the same cycle as the doorbell's AW delays the doorbell by its
-       length. ``top_doorbell_read_beside`` shows 7 cycles with a 4-beat read and fails. The other top-level
+       whose AR comes in the same cycle as the doorbell's AW delays the doorbell by the read's length, or by
+       kh_irq's answer for an MSI-X read. ``top_doorbell_read_beside`` shows 7 cycles beside a 4-beat register
+       read and 10 cycles beside a single-beat MSI-X table read, and fails. The other top-level
        tests issue one BAR0 access at a time and do not reach this case.
    * - kh_irq
      - kh_regs returns the B of an MSI-X table write when kh_irq takes the request, and every clear, the one of a

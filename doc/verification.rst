@@ -223,7 +223,7 @@ and the runner reports it apart.
      - targets
    * - ``top_doorbell_read_beside``
      - doorbell-to-request target for SQ tail doorbells whose AW comes in the same cycle as the AR of a 4-beat BAR0
-       read, after a write burst (fails, see doc/known_issues.rst)
+       register read or of a single-beat MSI-X table read, after a write burst (fails, see doc/known_issues.rst)
      - targets
    * - ``top_msix_write_at_clear``
      - MSI-X message data writes timed at 15 offsets against the reset acknowledge of CC.EN drains, each read back

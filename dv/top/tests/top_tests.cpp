@@ -1481,6 +1481,31 @@ void test_doorbell_read_beside(Bench& b) {
   else if (b.doorbell_request.size() == first) Checker::get().fail(b.cycle, "no doorbell reached kh_sqarb's request");
   if (worst > 4)
     Checker::get().fail(b.cycle, format("doorbell to kh_sqarb request %llu cycles", (unsigned long long)worst));
+
+  // A single-beat read of an MSI-X vector control dword, answered by kh_irq
+  b.phase("SQ tail doorbells with a single-beat read of an MSI-X table entry in the same cycle");
+  const size_t second = b.doorbell_request.size();
+  reads = 0;
+  for (int i = 0; i < 10 && b.ok(); ++i) {
+    bar_write(b, 0x0040, 0);
+    b.bar.read_beside(sq_doorbell(1), uint16_t(0x2000 + 16 * 5 + 8), 1,
+                      [&](uint64_t, const std::vector<uint64_t>&) { ++reads; });
+    Traffic t;
+    t.commands = 1;
+    t.depth = 1;
+    t.max_blocks = 8;
+    run_traffic(b, t);
+    b.run(200);
+  }
+  if (reads != 10) Checker::get().fail(b.cycle, format("%u of 10 MSI-X reads beside a doorbell ended", reads));
+  worst = 0;
+  for (size_t i = second; i < b.doorbell_request.size(); ++i) worst = std::max(worst, b.doorbell_request[i]);
+  std::printf("[%10llu] MEASURE doorbell W handshake to kh_sqarb request beside a single-beat MSI-X read: worst %llu "
+              "cycles over %zu doorbells, target 4\n",
+              (unsigned long long)b.cycle, (unsigned long long)worst, b.doorbell_request.size() - second);
+  if (b.doorbell_request.size() == second) Checker::get().fail(b.cycle, "no doorbell reached kh_sqarb's request");
+  if (worst > 4)
+    Checker::get().fail(b.cycle, format("doorbell to kh_sqarb request %llu cycles", (unsigned long long)worst));
   finish(b);
 }
 
