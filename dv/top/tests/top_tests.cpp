@@ -1462,6 +1462,163 @@ void test_idle_power(Bench& b) {
   finish(b);
 }
 
+// A BAR0 read presented in the same cycle as an SQ tail doorbell. The previous access is a write, so the
+// burst engine serves the read first, while the doorbell's W beat is already accepted at the port. The
+// request of kh_sqarb must still rise within 4 cycles of that W handshake.
+void test_doorbell_read_beside(Bench& b) {
+  Setup s;
+  if (!bring_up(b, s)) return;
+  b.phase("SQ tail doorbells with a 4-beat BAR0 read of CAP to CSTS in the same cycle");
+  const size_t first = b.doorbell_request.size();
+  unsigned reads = 0;
+  for (int i = 0; i < 10 && b.ok(); ++i) {
+    // Make a write the last burst, so that the read wins the turn in the engine
+    bar_write(b, 0x0040, 0);
+    b.bar.read_beside(sq_doorbell(1), 0x0000, 4, [&](uint64_t cycle, const std::vector<uint64_t>& data) {
+      if (data.size() != 4 || data[1] != 0x0000000000010400ull) {
+        Checker::get().fail(cycle, format("BAR0 read beside the doorbell returned VS %016llx",
+                                          (unsigned long long)(data.size() > 1 ? data[1] : 0)));
+      }
+      ++reads;
+    });
+    Traffic t;
+    t.commands = 1;
+    t.depth = 1;
+    t.max_blocks = 8;
+    run_traffic(b, t);
+    b.run(200);
+  }
+  if (reads != 10) Checker::get().fail(b.cycle, format("%u of 10 reads beside a doorbell ended", reads));
+  uint64_t worst = 0;
+  for (size_t i = first; i < b.doorbell_request.size(); ++i) worst = std::max(worst, b.doorbell_request[i]);
+  std::printf("[%10llu] MEASURE doorbell W handshake to kh_sqarb request beside a 4-beat read: worst %llu cycles "
+              "over %zu doorbells, target 4\n",
+              (unsigned long long)b.cycle, (unsigned long long)worst, b.doorbell_request.size() - first);
+  if (!b.have_probes) Checker::get().fail(b.cycle, "no doorbell probe in this model, request not measured");
+  else if (b.doorbell_request.size() == first) Checker::get().fail(b.cycle, "no doorbell reached kh_sqarb's request");
+  if (worst > 4)
+    Checker::get().fail(b.cycle, format("doorbell to kh_sqarb request %llu cycles", (unsigned long long)worst));
+
+  // A single-beat read of an MSI-X vector control dword, answered by kh_irq
+  b.phase("SQ tail doorbells with a single-beat read of an MSI-X table entry in the same cycle");
+  const size_t second = b.doorbell_request.size();
+  reads = 0;
+  for (int i = 0; i < 10 && b.ok(); ++i) {
+    bar_write(b, 0x0040, 0);
+    b.bar.read_beside(sq_doorbell(1), uint16_t(0x2000 + 16 * 5 + 8), 1,
+                      [&](uint64_t, const std::vector<uint64_t>&) { ++reads; });
+    Traffic t;
+    t.commands = 1;
+    t.depth = 1;
+    t.max_blocks = 8;
+    run_traffic(b, t);
+    b.run(200);
+  }
+  if (reads != 10) Checker::get().fail(b.cycle, format("%u of 10 MSI-X reads beside a doorbell ended", reads));
+  worst = 0;
+  for (size_t i = second; i < b.doorbell_request.size(); ++i) worst = std::max(worst, b.doorbell_request[i]);
+  std::printf("[%10llu] MEASURE doorbell W handshake to kh_sqarb request beside a single-beat MSI-X read: worst %llu "
+              "cycles over %zu doorbells, target 4\n",
+              (unsigned long long)b.cycle, (unsigned long long)worst, b.doorbell_request.size() - second);
+  if (b.doorbell_request.size() == second) Checker::get().fail(b.cycle, "no doorbell reached kh_sqarb's request");
+  if (worst > 4)
+    Checker::get().fail(b.cycle, format("doorbell to kh_sqarb request %llu cycles", (unsigned long long)worst));
+  finish(b);
+}
+
+// An MSI-X table write whose B has been returned must survive the clear of a CC.EN drain, which keeps the table.
+// The table write and the reset acknowledge are issued at a range of cycle offsets, so that kh_irq takes the
+// write in each of the cycles before the clear.
+void test_msix_write_at_clear(Bench& b) {
+  Setup s;
+  if (!bring_up(b, s)) return;
+  b.phase("MSI-X message data writes timed against the clear of CC.EN drains");
+  const uint16_t entry = uint16_t(0x2000 + 16 * 5 + 8);  // message data of vector 5, no queue uses it
+  unsigned lost = 0;
+  unsigned rounds = 0;
+  for (int k = -12; k <= 2 && b.ok(); ++k) {
+    const uint32_t before = 0x5A000000u | uint32_t(k + 100);
+    const uint32_t value = 0xA5000000u | uint32_t(k + 100);
+    bar_write(b, entry, before);
+
+    // Disable, and answer the reset event from the test rather than the firmware model
+    b.fw_polling = false;
+    b.run_until([&] { return b.apb.idle(); }, 10000, "firmware poll");
+    bar_write(b, RegCc, CcQueueSizes);
+    bool error = false;
+    uint32_t pm = 0;
+    for (int i = 0; i < 400 && !((pm >> 3) & 1) && b.ok(); ++i) {
+      b.run(16);
+      pm = apb_read(b, fwreg::PmStatus, &error);
+    }
+    if (!((pm >> 3) & 1)) {
+      Checker::get().fail(b.cycle, format("no reset event, PM_STATUS %08x", pm));
+      return;
+    }
+    bool w_done = false;
+    bool ack_done = false;
+    uint64_t b_cycle = 0;
+    uint64_t ack_cycle = 0;
+    auto table_write = [&] {
+      b.bar.write32(entry, value, [&](uint64_t c) {
+        w_done = true;
+        b_cycle = c;
+      });
+    };
+    auto ack = [&] {
+      b.apb.write(fwreg::ResetAck, 1, [&](uint64_t c, uint32_t, bool) {
+        ack_done = true;
+        ack_cycle = c;
+      });
+    };
+    if (k < 0) {
+      table_write();
+      b.run(unsigned(-k));
+      ack();
+    } else {
+      ack();
+      b.run(unsigned(k));
+      table_write();
+    }
+    b.run_until([&] { return w_done && ack_done; }, 10000, "table write and reset acknowledge");
+    b.fw_polling = true;
+    uint32_t csts = 1;
+    for (int i = 0; i < 200 && (csts & 1); ++i) {
+      b.run(32);
+      csts = bar_read(b, RegCsts);
+    }
+    if (csts & 1) {
+      Checker::get().fail(b.cycle, "CSTS.RDY did not fall");
+      return;
+    }
+    b.driver.discard_all(true);
+    const uint32_t got = bar_read(b, entry);
+    ++rounds;
+    if (got != value) {
+      ++lost;
+      Checker::get().fail(b.cycle, format("offset %d: message data %08x after the drain, written %08x with its B at "
+                                          "cycle %llu, reset acknowledge at cycle %llu",
+                                          k, got, value, (unsigned long long)b_cycle,
+                                          (unsigned long long)ack_cycle));
+    }
+
+    // Enable again for the next round
+    bar_write(b, RegCc, CcEnable | CcQueueSizes);
+    csts = 0;
+    for (int i = 0; i < 400 && !(csts & 1); ++i) {
+      b.run(64);
+      csts = bar_read(b, RegCsts);
+    }
+    if (!(csts & 1)) {
+      Checker::get().fail(b.cycle, "CSTS.RDY did not rise after the enable");
+      return;
+    }
+  }
+  std::printf("[%10llu] MEASURE MSI-X table writes lost at a CC.EN clear: %u of %u\n", (unsigned long long)b.cycle,
+              lost, rounds);
+  finish(b);
+}
+
 void test_msix_agg(Bench& b) {
   Setup s;
   s.queues = {{1, 128, 128, 1, 2}, {2, 128, 128, 2, 2}};
@@ -2046,6 +2203,8 @@ const TopTest tests[] = {
     {"perf_seq", test_perf_seq},
     {"perf_rand", test_perf_rand},
     {"idle_power", test_idle_power},
+    {"doorbell_read_beside", test_doorbell_read_beside},
+    {"msix_write_at_clear", test_msix_write_at_clear},
     {"msix_agg", test_msix_agg},
     {"bank_ratio", test_bank_ratio},
     {"cq_write_error", test_cq_write_error},
