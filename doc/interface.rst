@@ -245,8 +245,8 @@ settings of kh_sqarb in the register map): in weighted round-robin mode urgent c
 low by their weights, one weight credit per command, and in the order in which they were fetched within a class.
 Reads and other commands are served apart, each with its own credits. In round-robin mode every command of a kind is
 served in fetch order. Writes and Dataset Management commands waiting for a walker are served in the order in which
-kh_media took their media jobs, except that a command on a tag whose previous Write was cancelled while its walker
-job waited takes the place of that job, which can be ahead of jobs that became ready before it. Reads whose chunk 0
+kh_media took their media jobs, except that a command on a tag whose previous Write or Dataset Management command was
+cancelled while its walker job waited takes the place of that job, which can be ahead of jobs that became ready before it. Reads whose chunk 0
 is in the buffer are served round robin by tag, and the two groups take turns.
 
 Reads and the other commands have separate caps but share the 32 contexts, so a kind is sure of only 8 contexts
