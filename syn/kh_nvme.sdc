@@ -12,14 +12,27 @@ set io_max_fraction 0.40
 set io_min 0
 set io_max [expr {$io_max_fraction * $clk_period}]
 
+# Reference the port delays to a clock pin of the design
+# The flops that drive and take these ports sit on the same clock tree, so
+# once the clock is propagated the port delays start from the clock's arrival
+# at a flop of this design, not from the clock port. Before clock tree
+# synthesis the arrival is zero and nothing changes. Without it a unit laid
+# out alone sees its inputs arrive one tree insertion delay early and its
+# hold repair buffers every input path.
+set io_ref_pins [lsort [get_full_name [all_registers -edge_triggered -clock_pins]]]
+set io_ref {}
+if {[llength $io_ref_pins] > 0} {
+  set io_ref [list -reference_pin [get_pins [lindex $io_ref_pins 0]]]
+}
+
 # Input delays on every port but the clock
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -clock clk -max $io_max $data_inputs
-set_input_delay -clock clk -min $io_min $data_inputs
+set_input_delay -clock clk {*}$io_ref -max $io_max $data_inputs
+set_input_delay -clock clk {*}$io_ref -min $io_min $data_inputs
 
 # Output delays on every port
-set_output_delay -clock clk -max $io_max [all_outputs]
-set_output_delay -clock clk -min $io_min [all_outputs]
+set_output_delay -clock clk {*}$io_ref -max $io_max [all_outputs]
+set_output_delay -clock clk {*}$io_ref -min $io_min [all_outputs]
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
