@@ -16,7 +16,9 @@ because it served parked commands in tag order and so lost the urgent class of `
 for the design without it. Its successor, which parks the jobs in order queues, was reviewed from its note and RTL
 (PO-1 to PO-7), and the case PO-8 was found by ``top_arb_wrr`` on its first RTL. The case DR3-1 was found by
 top-level tests and worked through from its note and the RTL, and its fix, which changed what kh_media does in a
-drain, was then read by an independent reviewer, who found the Read-side cases DR3-2 to DR3-4. Each row gives the
+drain, was then read by an independent reviewer, who found the Read-side cases DR3-2 to DR3-4. The BAR0 intake
+skids of kh_regs were read in their RTL by an independent reviewer, who found the doorbell wait RV-1 and the lost
+MSI-X table write RV-3. Each row gives the
 failing case, its severity, the fix now in the design, and the test or run that covers it. A test that fails today
 is listed in doc/known_issues.rst, and the row then stands on its unit test alone.
 
@@ -434,3 +436,20 @@ is listed in doc/known_issues.rst, and the row then stands on its unit test alon
      - low
      - None needed for correctness. The wait is stated in the unit documents of kh_buf and kh_pi.
      - ``ptrwalk``, ``pi``, ``buf``
+   * - RV-1
+     - After a BAR0 write, a read whose AR comes in the same cycle as a doorbell's AW is served first while the
+       doorbell's W beat waits in the intake skid, so kh_sqarb's request rises 7 cycles after the W handshake
+       (10 beside a single-beat MSI-X table read), against 4.
+     - medium
+     - W ready is a flop that is high only for the beats of the burst that the engine serves, with room for its B,
+       so the W handshake again marks the take. Reads and writes that wait together are served in turn.
+     - ``top_doorbell_read_beside``, ``top_idle_power``, ``regs``
+   * - RV-3
+     - kh_regs sends the B of an MSI-X table write when kh_irq takes it, and every clear returned kh_irq's table
+       port to idle, so a write taken 1 to 3 cycles before the clear of a CC.EN drain was lost after its B, and a
+       table read waiting at that clear returned zero.
+     - high
+     - Only an FLR clear, which empties the table, resets kh_irq's table port and answer and kh_regs' count of
+       outstanding answers. A controller reset clear lets a taken request finish, and a waiting read returns the
+       table's data.
+     - ``top_msix_write_at_clear``, ``irq``, ``regs``

@@ -57,9 +57,14 @@ addresses of 16 bits and 64-bit data. The slave accepts INCR, FIXED and WRAP bur
 and every response is OKAY. Each 64-bit beat covers two 32-bit registers, and each 32-bit half is written only if
 one of its strobes is set (a doorbell takes its value from the whole 32-bit word). Writes take effect in the order
 in which their beats are accepted. A read that is accepted after the B response of a write returns a value that
-includes that write. ``s_bar_wready_o`` is high only after the AW of the beat's burst has been accepted. The slave
-may accept a beat in the cycle of a controller clear, and that beat takes effect after the clear, so a doorbell
-written then finds its queue deleted and is refused.
+includes that write. The slave may accept a beat in the cycle of a controller clear, and that beat takes effect
+after the clear, so a doorbell written then finds its queue deleted and is refused.
+
+The slave serves one burst at a time. ``s_bar_wready_o`` is high only for the beats of the write burst being
+served, from the cycle after the slave starts to serve it, so no W beat is accepted while a read is served. When an
+AW and an AR both wait, they are served in turn, so a read waits for at most one write burst however many writes
+follow, and a write for at most one read burst. A write burst is served until its last W beat arrives, so a master
+that holds W back also holds reads back.
 
 Host memory AXI4 master
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -193,7 +198,9 @@ Firmware accepts, which sets CSTS.RDY and starts fetching from the admin SQ, or 
 When CC.EN goes from 1 to 0, the block drains. It stops fetching and every issue point, lets every issued host burst
 and media request finish, discards completions that have not yet been posted, raises a reset event to firmware and
 waits for its acknowledge. It then clears the I/O queues, tags, buffer slots and the admin mailbox, and CSTS.RDY
-falls. AQA, ASQ, ACQ, the MSI-X table and the firmware settings are kept. A media request whose first beat was
+falls. AQA, ASQ, ACQ, the MSI-X table and the firmware settings are kept. A write to the MSI-X table whose B
+response was sent before the clear is in the table after it, and a table read that is in flight at the clear
+returns the table's data. A PBA read in flight then returns the pending bits from before or after the clear. A media request whose first beat was
 offered before the drain is still sent, and the drain waits until the back end takes it and returns its status. No
 other media request is offered from the start of the drain until the clear.
 
@@ -201,7 +208,10 @@ When the host writes a nonzero CC.SHN, CSTS.SHST becomes 01b and firmware is tol
 complete bit in its window when it has finished, and CSTS.SHST becomes 10b.
 
 A function-level reset drains the same way and then clears every BAR0 register, the MSI-X table and the PBA as well.
-After it, every MSI-X vector control mask bit reads 1, as the PCI Express Base Specification requires.
+After it, every MSI-X vector control mask bit reads 1, as the PCI Express Base Specification requires. A write to
+the table that was accepted before the clear is lost with the rest of the table. A table or PBA read whose beat is
+waiting for the table at the clear returns zero data with OKAY, and one whose beat has not reached the table yet
+returns the values after the FLR.
 Firmware-window settings are kept.
 
 Commands
@@ -1203,6 +1213,9 @@ Requests                                                        Outcome
 =============================================================== ==============================================
 two BAR0 writes to one register                                 applied in order of acceptance, last wins
 BAR0 read and write to one register, not ordered by a B         order free
+BAR0 read and write bursts waiting together                     served in turn, one burst each
+MSI-X table write or read in flight at a CC.EN clear            write kept, read returns the table's data
+MSI-X table write or read in flight at an FLR clear             table cleared, a waiting read returns zero
 SQ tail doorbell while that SQ is being fetched                 the new tail is used by the next fetch
 CQ head doorbell while entries of that CQ are being posted      room is judged against the reserved tail
 two commands writing one host address                           order free

@@ -29,22 +29,6 @@ top_perf_seq                     Sequential Reads carry payload on 84.9% of open
                                  below).
 top_perf_seq_lean                Reads at 84.9%, as in the default build. Writes pass at
                                  97.7%.
-top_doorbell_read_beside         An SQ tail doorbell whose AW comes in the same cycle as
-                                 the AR of a 4-beat BAR0 read, after a write burst, waits
-                                 5 cycles in the BAR0 intake while the burst engine
-                                 serves the read, so kh_sqarb's request rises 7 cycles
-                                 after the doorbell's W handshake, against 4. Beside a
-                                 single-beat read of an MSI-X table entry, which waits
-                                 for kh_irq, it rises after 10 cycles. No channel is held
-                                 back. The doorbell assertion of kh_nvme stops the run at
-                                 the first doorbell (see the kh_regs weakness below).
-top_msix_write_at_clear          A BAR0 write of an MSI-X message data dword issued 2
-                                 cycles or 1 cycle ahead of the reset acknowledge of a
-                                 CC.EN drain gets its B, but the clear returns kh_irq's
-                                 table port to idle before the RAM write, so the table
-                                 keeps the old value (2 of 15 offsets), although a CC.EN
-                                 drain keeps the MSI-X table (see the kh_irq weakness
-                                 below).
 ===============================  ==========================================================
 
 Missed targets
@@ -200,22 +184,12 @@ Weaknesses found by reasoning or by probes
        was not derived for any other unit. No top-level test makes kh_media act on a cancel in the last cycles of a
        drain, so the case is covered by reasoning and by the cycle model of ``pm`` only.
    * - kh_regs
-     - The 4-cycle doorbell target is counted from the W handshake at the port, and a W beat is accepted only
-       behind its AW, so a doorbell waits one cycle in the intake and ``top_idle_power`` measures 3 cycles. A
-       beat that is accepted while the burst engine still serves another burst waits longer, for example
-       behind a long read burst held by R backpressure, or when two earlier B responses have not been taken. The
-       request then still rises 2 cycles after the engine takes the beat, but more than 4 cycles after the
-       handshake. No backpressure is needed: after a write burst the engine gives an AR its turn first, so a read
-       whose AR comes in the same cycle as the doorbell's AW delays the doorbell by the read's length, or by
-       kh_irq's answer for an MSI-X read. ``top_doorbell_read_beside`` shows 7 cycles beside a 4-beat register
-       read and 10 cycles beside a single-beat MSI-X table read, and fails. The other top-level
-       tests issue one BAR0 access at a time and do not reach this case.
-   * - kh_irq
-     - kh_regs returns the B of an MSI-X table write when kh_irq takes the request, and every clear, the one of a
-       CC.EN drain included, returns kh_irq's table port to idle. A write taken in the last cycles before the clear
-       is therefore lost after its B (message address, message data or mask bit), and a read waiting for its
-       answer returns zero data, although a CC.EN drain keeps the table. ``top_msix_write_at_clear`` shows the lost
-       write. Only an FLR clear, which empties the table anyway, may drop a table request.
+     - W ready is raised only for the beats of the burst that the burst engine serves, and only while the B queue
+       will have room, so the first beat of a write burst is accepted in the cycle after the engine takes its AW.
+       Single-beat BAR0 writes are therefore taken every second cycle, where the intake skids alone allowed one per
+       cycle. A beat of the MSI-X window still waits in the intake for kh_irq, and so does a later beat of the same
+       burst outside the window (an INCR burst past the table end). No latency target applies to them, and a
+       doorbell beat never follows them in a burst.
    * - kh_regs
      - The BAR0 intake skids are not cleared, so the slave can accept a beat in the cycle of a controller clear,
        although no port should accept a transfer while the logic behind it is in a clear. The beat takes effect

@@ -224,11 +224,11 @@ and the runner reports it apart.
      - targets
    * - ``top_doorbell_read_beside``
      - doorbell-to-request target for SQ tail doorbells whose AW comes in the same cycle as the AR of a 4-beat BAR0
-       register read or of a single-beat MSI-X table read, after a write burst (fails, see doc/known_issues.rst)
+       register read or of a single-beat MSI-X table read, after a write burst
      - targets
    * - ``top_msix_write_at_clear``
      - MSI-X message data writes timed at 15 offsets against the reset acknowledge of CC.EN drains, each read back
-       after the drain (fails, see doc/known_issues.rst)
+       after the drain
      - CC.EN drain
    * - ``top_msix_agg``
      - aggregation threshold 8 and the aggregation time, then the function mask set for a third of the time with

@@ -118,7 +118,14 @@ Reset and clear
 and keeps the table and the mask bits. An FLR clear (``clr_i`` with
 ``pm_ctl_i.flr``) also empties the table and sets every mask bit. The window
 settings are kept over both clears, and both clears empty the event queue
-and its overflow bit. The event queue and the one-cycle window answer are
+and its overflow bit.
+
+A table request that was taken before a controller reset clear runs to its
+end and is answered after the clear, because kh_regs has already sent the B
+of a write and the clear keeps the table. Only an FLR clear returns the table
+port to idle and drops an answer not yet given. ``busy_o`` stays high from
+the take until the answer, so kh_pm sees a request in flight. No request is
+taken in a clear cycle. The event queue and the one-cycle window answer are
 the shared ``kh_fw_window``.
 
 Firmware registers
@@ -177,7 +184,11 @@ Test        What it checks
             four oldest and setting OVF, a good event among them still
             signalled, and a clear emptying the queue; controller reset clear
             keeping the table and FLR clear
-            emptying it; reset in mid-traffic; ``busy_o`` low while only timers
+            emptying it; data, mask-only and address writes and reads taken 1
+            to 6 cycles before a controller reset clear, each answered with
+            ``busy_o`` high until the answer and found in the table after it,
+            and writes taken 1 to 6 cycles before an FLR clear leaving the
+            entry empty; reset in mid-traffic; ``busy_o`` low while only timers
             run. Random backpressure on the message port, a cycle watchdog
 ==========  =========================================================================
 

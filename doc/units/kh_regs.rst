@@ -25,17 +25,31 @@ BAR0 slave
 
 Each request channel (AW, AR and W) enters through a two-entry skid buffer
 (``kh_skid``), so the AXI readies come from flops alone. The B and R channels
-leave through two-entry queues, so every signal of ``bar_rsp_o`` is a flop. W
-beats are accepted at the port only while an accepted AW still waits for its
-last beat, so a W beat never waits in its skid for an AW that has not arrived.
-The skids are not cleared. A beat accepted at the port in a clear cycle waits in
+leave through two-entry queues, so every signal of ``bar_rsp_o`` is a flop.
+
+W ready is a flop that is high only while the engine holds a write burst whose
+beats have not all been accepted at the port and the B queue will still have
+room in the next cycle. A W beat is therefore taken by the engine in the cycle
+after its handshake, so the handshake marks the take. Two cases wait longer: a
+beat of the MSI-X window, which also waits for kh_irq, together with any beat
+of its burst behind it, and a beat whose next cycle is a clear, which is taken
+one cycle after the clear. Because only the burst that the engine holds has
+beats accepted, no read or other burst is served while a W beat waits in the
+intake, and a doorbell beat (which never follows an MSI-X beat in a burst) is
+always taken in the cycle after its handshake outside a clear. The skids are
+not cleared. A beat accepted at the port in a clear cycle waits in
 its skid and reaches the registers after the clear, as a beat stalled by the
 clear would. A reset empties them.
 
 Behind the skids one burst is served at a time, one beat per cycle. The engine
 takes a new AW or AR when it is idle or in the cycle of the last beat of the
-current burst, so single-beat doorbell writes can be taken in every cycle. When
-both an AW and an AR wait, they are taken in turn. A read is taken only when no
+current burst. The first W beat of a burst is accepted in the cycle after the
+engine takes its AW, so a write burst of n beats takes n + 1 cycles when the
+host presents every beat at once, and single-beat writes are taken every second
+cycle. When both an AW and an AR wait, they are taken in turn, so a read waits
+for at most one write burst, however many writes follow, and a write for at
+most one read burst. A write burst keeps the engine until its last W beat
+arrives, so a host that holds W back holds reads back too. A read is taken only when no
 write burst is open, so its data includes every write whose B has been sent.
 Nothing is taken from the skids while ``clr_i`` is high. Every response is
 OKAY.
@@ -63,8 +77,11 @@ Every beat in the MSI-X ranges is one ``msix_req_o`` request with the offset in
 its window and ``pba`` set for the PBA. kh_irq answers every request, read or
 write, with one ``rvalid`` in order. A write beat is complete when kh_irq takes
 it, and up to six write answers may be outstanding. A read beat waits for its
-answer. If a clear reaches kh_irq while a read answer is outstanding, the beat
-returns zero data.
+answer. A controller reset clear keeps the table, and kh_irq finishes every
+request it has taken and answers it after the clear, so a read that waits at
+that clear returns the table data. An FLR clear empties the table and drops
+the answers not yet given, so a read that waits at an FLR clear returns zero
+data, and the outstanding count restarts from zero.
 
 Controller registers
 --------------------
@@ -153,11 +170,11 @@ A refused doorbell changes nothing. An accepted SQ tail doorbell pulses
 ``sq_db_o`` and an accepted CQ head doorbell pulses ``cq_db_o`` in the cycle in
 which the engine takes the beat. A doorbell that meets a clear is dropped but
 still pulses its wake, which keeps a unit's clock on for one cycle and keeps
-``clr_i`` off both outputs. The pointer is written at the end of that cycle, and ``sq_nonempty_o`` and ``cq_room_o`` show it in the next cycle. With
-the engine free, it takes the beat in the cycle after the W handshake, so
+``clr_i`` off both outputs. The pointer is written at the end of that cycle, and ``sq_nonempty_o`` and ``cq_room_o`` show it in the next cycle. The
+engine takes a doorbell beat in the cycle after its W handshake (after the
+clear if that cycle is a clear), so
 ``sq_nonempty_o`` rises two cycles after the handshake, and kh_sqarb's request
-one cycle later. A beat that waits behind an open BAR0 burst waits longer (see
-doc/known_issues.rst). Both flags are
+one cycle later. Both flags are
 registered from the next pointer values, so a head or tail pulse from a unit is
 also reflected in the next cycle. ``sq_nonempty_o[q]`` is the enabled bit and
 tail not equal to head. ``cq_room_o[q]`` is the enabled bit and the slot after
@@ -274,7 +291,10 @@ request into kh_irq and the windows, every queue config and every APB answer.
 The model follows the beats as the engine takes them from the intake skids, and
 a separate check compares them with the beats accepted at the port, so that
 every port beat reaches the engine once, in order and unchanged, and no W beat
-is accepted before its AW. Every output channel sees random backpressure, the
+is accepted before its AW. The same check fails when a doorbell beat is taken
+later than the cycle after its W handshake, or another beat outside the MSI-X
+window later than that cycle and not right behind an earlier beat, unless a
+clear came between. Every output channel sees random backpressure, the
 host leaves random gaps, and the run starts from random flop values.
 
 ============================== ====================================================================
@@ -298,16 +318,19 @@ random traffic                 doorbells, pointer writes from the units, firmwar
                                backpressure
 shutdown                       SHST 01b and 10b, fetch enable
 disable and drain              drain handshake, queues cleared, ASQ kept
-clear aborts                   a clear while a window answer and an MSI-X read are outstanding,
-                               and a kh_pm window answer that arrives after a clear
+clear aborts                   a controller reset clear while a window answer and an MSI-X read
+                               are outstanding (the window transfer ends with PSLVERR, the MSI-X
+                               read returns the table data), and a kh_pm window answer that
+                               arrives after a clear
 clears under traffic           10 drain and FLR clears with back-to-back host accesses
 enable during drain            CC.EN written back to 1 before ``drain_done_i``
 FLR under traffic              BAR registers back to reset values
+FLR and an MSI-X read          an FLR clear while an MSI-X read waits returns zero data
 reset under traffic            reset at a random cycle, then an APB access and host read and
                                write in the first cycle after reset
 ============================== ====================================================================
 
 The test fails if any of the counted cases (accepted and refused doorbells of
 both kinds, dropped events, MSI-X requests, window accesses, clears and FLR
-clears, pointer writes from the units, aborted MSI-X reads and window answers)
-was never reached.
+clears, pointer writes from the units, aborted and kept MSI-X reads and window
+answers) was never reached.

@@ -488,10 +488,13 @@ module kh_irq
   assign tbl_ram_rd = (tbl_state_q == TblRead) && tbl_needs_ram && !rd_valid_q;
   assign tbl_ram_wr = (tbl_state_q == TblWrite) && !rd_valid_q;
 
+  // Finish a taken request across a controller reset clear
+  // kh_regs has already queued the B of a write, and the clear keeps the
+  // table, so only an FLR clear, which empties the table, drops the request.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tbl_state_q <= TblIdle;
-    end else if (clr_i) begin
+    end else if (flr_clr) begin
       tbl_state_q <= TblIdle;
     end else begin
       unique case (tbl_state_q)
@@ -578,7 +581,7 @@ module kh_irq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tbl_rvalid_q <= 1'b0;
-    end else if (clr_i) begin
+    end else if (flr_clr) begin
       tbl_rvalid_q <= 1'b0;
     end else begin
       tbl_rvalid_q <= tbl_state_q == TblAnswer;
@@ -755,6 +758,10 @@ module kh_irq
   assert property (@(posedge clk_i) disable iff (!rst_ni) tbl_rvalid_q |-> $past(
       tbl_state_q
   ) == TblAnswer);
+
+  // Only an FLR clear drops a taken table request
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tbl_state_q != TblIdle && !flr_clr |=> tbl_state_q != TblIdle || tbl_rvalid_q);
 
   // An event beyond the table never reaches the vectors
   assert property (@(posedge clk_i) disable iff (!rst_ni) e2_valid_q |-> 32'(e2_vector_q) < NumV);

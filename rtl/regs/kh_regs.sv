@@ -123,6 +123,7 @@ module kh_regs
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .clr_i     (clr_i),
+      .clr_flr_i (pm_ctl_i.flr),
       .bar_req_i (bar_req_i),
       .bar_rsp_o (bar_rsp_o),
       .wr_valid_o(wr_valid),

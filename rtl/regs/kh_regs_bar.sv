@@ -12,6 +12,7 @@ module kh_regs_bar
     input logic clk_i,
     input logic rst_ni,
     input logic clr_i,
+    input logic clr_flr_i,
 
     input  bar_req_t bar_req_i,
     output bar_rsp_t bar_rsp_o,
@@ -66,7 +67,7 @@ module kh_regs_bar
   logic [7:0] left_q;
 
   // Intake skid buffers
-  localparam int unsigned AwOpenW = 2;
+  localparam int unsigned PortLeftW = 9;
   bar_ax_t aw_in;
   bar_ax_t ar_in;
   bar_w_t w_in;
@@ -77,11 +78,11 @@ module kh_regs_bar
   logic ar_in_ready;
   logic w_in_ready;
   logic w_skid_ready;
-  logic aw_port_hs;
-  logic w_port_last;
-  logic [AwOpenW-1:0] aw_open_q;
-  logic [AwOpenW-1:0] aw_open_d;
-  logic w_open_q;
+  logic w_port_hs;
+  logic [PortLeftW-1:0] port_left_q;
+  logic [PortLeftW-1:0] port_left_d;
+  logic w_accept_q;
+  logic b_room_next;
 
   // Beat address decode
   region_e region;
@@ -101,7 +102,7 @@ module kh_regs_bar
   logic take_ar;
 
   // B and R queues
-  logic [1:0] unused_b_count;
+  logic [1:0] b_count;
   logic [1:0] unused_r_count;
   bar_b_t b_in;
   logic b_in_valid;
@@ -111,6 +112,7 @@ module kh_regs_bar
   logic r_in_ready;
 
   // MSI-X forwarding
+  logic flr_clr;
   logic msix_rd_valid_q;
   logic msix_rd_wait_q;
   logic [MsixOutW-1:0] msix_out_q;
@@ -157,16 +159,14 @@ module kh_regs_bar
       .out_data_o (ar_in)
   );
 
-  // Take W beats only behind an accepted AW
-  // A beat then waits in the intake for its own burst alone, which keeps the
-  // doorbell latency counted from the W handshake short.
+  // Take W beats only for the burst the engine holds
   kh_skid #(
       .T(bar_w_t)
   ) u_w_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clr_i      (1'b0),
-      .in_valid_i (bar_req_i.w_valid & w_open_q),
+      .in_valid_i (bar_req_i.w_valid & w_accept_q),
       .in_ready_o (w_skid_ready),
       .in_data_i  (bar_req_i.w),
       .out_valid_o(w_in_valid),
@@ -174,20 +174,35 @@ module kh_regs_bar
       .out_data_o (w_in)
   );
 
-  assign bar_rsp_o.w_ready = w_skid_ready & w_open_q;
+  assign bar_rsp_o.w_ready = w_skid_ready & w_accept_q;
+  assign w_port_hs = bar_req_i.w_valid & bar_rsp_o.w_ready;
 
-  // Count AWs whose last W beat is still to come
-  assign aw_port_hs = bar_req_i.aw_valid & bar_rsp_o.aw_ready;
-  assign w_port_last = bar_req_i.w_valid & bar_rsp_o.w_ready & bar_req_i.w.last;
-  assign aw_open_d = aw_open_q + AwOpenW'(aw_port_hs) - AwOpenW'(w_port_last);
+  // Count the beats of the engine's write burst still to come
+  // No beat is accepted in the cycle the engine takes a burst, because the
+  // previous burst had all its beats accepted before its last one was taken.
+  always_comb begin
+    port_left_d = port_left_q;
+    if (aw_hs) begin
+      port_left_d = PortLeftW'(aw_in.len) + 1'b1;
+    end else if (w_port_hs) begin
+      port_left_d = port_left_q - 1'b1;
+    end
+  end
+
+  // Raise W ready only when the engine takes the beat in the next cycle
+  // The engine holds the beat's burst and, by the B count, has room for its
+  // B, so the W handshake marks the take for every beat outside the MSI-X
+  // window and outside a clear. This keeps the doorbell latency, which is
+  // counted from the handshake, and lets no read pass a beat in the intake.
+  assign b_room_next = (3'(b_count) + 3'(b_in_valid)) < 3'd2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_open_q <= '0;
-      w_open_q  <= 1'b0;
+      port_left_q <= '0;
+      w_accept_q  <= 1'b0;
     end else begin
-      aw_open_q <= aw_open_d;
-      w_open_q  <= (aw_open_d != '0);
+      port_left_q <= port_left_d;
+      w_accept_q  <= (port_left_d != '0) & b_room_next;
     end
   end
 
@@ -353,7 +368,7 @@ module kh_regs_bar
       .out_valid_o(bar_rsp_o.b_valid),
       .out_ready_i(bar_req_i.b_ready),
       .out_data_o (bar_rsp_o.b),
-      .count_o    (unused_b_count)
+      .count_o    (b_count)
   );
 
   kh_fifo #(
@@ -390,13 +405,16 @@ module kh_regs_bar
 
   // Issue a read beat once the R queue has room for its answer
   // kh_irq answers every request, write or read, with one rvalid in order, so
-  // the read data is the answer that leaves no request outstanding.
+  // the read data is the answer that leaves no request outstanding. A
+  // controller reset clear keeps kh_irq's table and its pending answers. An
+  // FLR clear drops them, so a read waiting then returns zero data.
+  assign flr_clr = clr_i & clr_flr_i;
   assign msix_take = msix_req_o.valid & msix_rsp_i.ready;
   assign msix_out_now = msix_out_q + MsixOutW'(msix_take);
   assign msix_room = (msix_out_q < MsixOutMax);
   assign msix_rd_done = (msix_rd_wait_q | (msix_take & msix_rd_valid_q)) & msix_rsp_i.rvalid &
       (msix_out_now == MsixOutW'(1));
-  assign msix_rd_abort = msix_rd_wait_q & clr_i & ~msix_rd_done;
+  assign msix_rd_abort = msix_rd_wait_q & flr_clr & ~msix_rd_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -415,7 +433,7 @@ module kh_regs_bar
       end else if (msix_take && msix_rd_valid_q) begin
         msix_rd_wait_q <= 1'b1;
       end
-      if (clr_i) begin
+      if (flr_clr) begin
         msix_out_q <= '0;
       end else begin
         msix_out_q <= msix_out_now - MsixOutW'(msix_rsp_i.rvalid && msix_out_now != '0);
@@ -454,9 +472,15 @@ module kh_regs_bar
   // WLAST matches the burst length
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_hs |-> w_in.last == (left_q == '0));
 
-  // The open AW count never wraps
+  // W beats belong to the engine's write burst alone
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_port_hs |-> !aw_hs);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_in_valid |-> state_q == EngWrite);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    aw_port_hs && !w_port_last |-> aw_open_q != '1);
+    w_port_hs |-> state_q == EngWrite && port_left_q != '0);
+
+  // A beat outside the MSI-X window is taken in the cycle after its handshake
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w_in_valid && region != RegionMsix && !clr_i |-> w_in_ready);
 
   // The engine takes nothing in a clear
   assert property (@(posedge clk_i) disable iff (!rst_ni) clr_i |-> !aw_hs && !ar_hs && !w_hs);

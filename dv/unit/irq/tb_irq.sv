@@ -290,6 +290,11 @@ module tb_irq;
   task automatic tbl_write(int v, bit qword, logic [63:0] wdata, logic [7:0] wstrb);
     logic [63:0] d;
     msix_access(1'b1, 1'b0, 12'(16 * v + 8 * qword), wdata, wstrb, d);
+    model_write(v, qword, wdata, wstrb);
+  endtask
+
+  // Merge a table write into the model
+  task automatic model_write(int v, bit qword, logic [63:0] wdata, logic [7:0] wstrb);
     if (v >= NumV) return;
     for (int b = 0; b < 8; b++) begin
       if (wstrb[b]) begin
@@ -303,6 +308,44 @@ module tb_irq;
       end
     end
     tbl_addr[v][1:0] = 2'b00;
+  endtask
+
+  // Issue one table request and clear the unit in the cycle delay after its take
+  // busy must stay high until the answer. An FLR clear may drop the answer.
+  task automatic clear_after_take(
+      input bit write, input logic [11:0] addr, input logic [63:0] wdata, input logic [7:0] wstrb,
+      input int delay, input bit flr, output bit answered, output logic [63:0] rdata);
+    @(negedge clk);
+    mreq.valid = 1'b1;
+    mreq.write = write;
+    mreq.pba   = 1'b0;
+    mreq.addr  = addr;
+    mreq.wdata = wdata;
+    mreq.wstrb = write ? wstrb : 8'h00;
+    @(posedge clk);
+    while (!mrsp.ready) @(posedge clk);
+    @(negedge clk);
+    mreq.valid = 1'b0;
+    answered = 1'b0;
+    rdata = 'x;
+    for (int k = 1; k <= 12 && !(answered && k > delay); k++) begin
+      clr = (k == delay);
+      pm_ctl.flr = (k == delay) && flr;
+      if (mrsp.rvalid) begin
+        if (answered) $fatal(1, "tb_irq: table request answered twice");
+        answered = 1'b1;
+        rdata = mrsp.rdata;
+      end else if (flr && k > delay) begin
+        break;
+      end else if (!busy && !answered) begin
+        $fatal(1, "tb_irq: busy low with a table request in flight, cycle %0d after the take", k);
+      end
+      @(negedge clk);
+    end
+    clr = 1'b0;
+    pm_ctl.flr = 1'b0;
+    if (!answered && !flr)
+      $fatal(1, "tb_irq: table request not answered after a controller reset clear");
   endtask
 
   task automatic tbl_check(int v);
@@ -662,6 +705,67 @@ module tb_irq;
   endtask
 
   // Send one event for a vector beyond the table
+  // Table requests taken 1 to 6 cycles before a clear
+  // A controller reset clear keeps the table, so every write reaches it and
+  // every read returns the entry. An FLR clear empties the table whatever
+  // request it meets.
+  task automatic clear_race_phase();
+    bit answered;
+    logic [63:0] d;
+    logic [63:0] want;
+    logic [63:0] wdata;
+    logic [7:0] wstrb;
+    bit qword;
+    int v;
+    int n_kept;
+    $display("tb_irq: table requests at a clear");
+    n_kept = 0;
+    for (int kind = 0; kind < 4; kind++) begin
+      for (int delay = 1; delay <= 6; delay++) begin
+        v = 40 + 6 * kind + delay;
+        tbl_write(v, 1'b1, {32'd1, 32'h5a00_0000 | 32'(v)}, 8'hff);
+        wdata = {31'd0, 1'b0, 32'ha500_0000 | 32'(v)};
+        qword = 1'b1;
+        wstrb = 8'hff;
+        if (kind == 1) wstrb = 8'h10;
+        if (kind == 2) begin
+          qword = 1'b0;
+          wdata = {32'h0000_00fe, 32'hfee0_0000 | 32'(v << 4)};
+        end
+        if (kind == 3) begin
+          clear_after_take(1'b0, 12'(16 * v + 8), '0, '0, delay, 1'b0, answered, d);
+          want = {31'd0, tbl_mask[v], tbl_data[v]};
+          if (d != want)
+            $fatal(1, "tb_irq: read of entry %0d at a clear %h, expected %h", v, d, want);
+        end else begin
+          clear_after_take(1'b1, 12'(16 * v + 8 * qword), wdata, wstrb, delay, 1'b0, answered, d);
+          model_write(v, qword, wdata, wstrb);
+        end
+        @(negedge clk);
+        if (busy) $fatal(1, "tb_irq: busy after a table request and a clear");
+        tbl_check(v);
+        n_kept++;
+      end
+    end
+
+    // Check that an FLR clear empties the table whatever request it meets
+    for (int delay = 1; delay <= 6; delay++) begin
+      v = 70 + delay;
+      tbl_write(v, 1'b1, {32'd0, 32'h5a00_0000 | 32'(v)}, 8'hff);
+      clear_after_take(1'b1, 12'(16 * v + 8), {32'd0, 32'ha500_0000 | 32'(v)}, 8'h0f, delay, 1'b1,
+                       answered, d);
+      for (int e = 0; e < NumV; e++) begin
+        tbl_addr[e] = '0;
+        tbl_data[e] = '0;
+        tbl_mask[e] = 1'b1;
+      end
+      @(negedge clk);
+      if (busy) $fatal(1, "tb_irq: busy after an FLR clear");
+      tbl_check(v);
+    end
+    $display("tb_irq: %0d table requests kept over a controller reset clear", n_kept);
+  endtask
+
   task automatic bad_event(int v);
     @(negedge clk);
     while (evt_valid) @(negedge clk);
@@ -821,6 +925,7 @@ module tb_irq;
       tbl_mask[v] = 1'b1;
     end
     for (int v = 0; v < NumV; v += 5) tbl_check(v);
+    clear_race_phase();
 
     // Reset in mid-traffic, then a table access in the first cycle after it
     $display("tb_irq: reset in mid-traffic");

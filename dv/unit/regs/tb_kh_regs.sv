@@ -254,7 +254,8 @@ module tb_kh_regs;
 
   // Counters for the end report
   int unsigned n_db_ok, n_db_bad_reg, n_db_bad_val, n_evt_drop, n_rbeats, n_wbeats, n_msix;
-  int unsigned n_cfg, n_clr, n_flr, n_win, n_win_abort, n_head_wr, n_tail_wr, n_msix_abort;
+  int unsigned
+      n_cfg, n_clr, n_flr, n_win, n_win_abort, n_head_wr, n_tail_wr, n_msix_abort, n_msix_kept;
 
   function automatic bit cq_full(input int head, input int tail, input int size);
     int next;
@@ -514,6 +515,12 @@ module tb_kh_regs;
   bar_ax_t port_aw[$];
   bar_ax_t port_ar[$];
   bar_w_t port_w[$];
+  int port_w_cycle[$];
+  int last_clr_cycle = -1;
+  int w_wait;
+  bit w_clr_between;
+  int n_late_beats;
+  int last_w_take_cycle = -2;
   int port_aw_open;
   int n_wait_beats;
 
@@ -572,16 +579,17 @@ module tb_kh_regs;
       free_exp_valid = 0;
       sq_exp_valid = 0;
       aw_fire = 0;
-      w_fire  = 0;
+      w_fire = 0;
       ar_fire = 0;
-      r_fire  = 0;
-      b_fire  = 0;
+      r_fire = 0;
+      b_fire = 0;
       aw_take = 0;
-      w_take  = 0;
+      w_take = 0;
       ar_take = 0;
       port_aw.delete();
       port_ar.delete();
       port_w.delete();
+      port_w_cycle.delete();
       port_aw_open = 0;
     end else begin
       model_edge();
@@ -642,7 +650,11 @@ module tb_kh_regs;
     end
     if (w_take) begin
       if (port_w.size() == 0 || take_w !== port_w[0]) fail("W taken that the port did not give");
-      else void'(port_w.pop_front());
+      else begin
+        void'(port_w.pop_front());
+        w_wait = int'(cycle) - port_w_cycle.pop_front();
+        w_clr_between = last_clr_cycle >= int'(cycle) - w_wait;
+      end
     end
     if (w_fire && port_aw_open == 0) fail("W beat accepted at the port before its AW");
     if (aw_fire) begin
@@ -650,8 +662,10 @@ module tb_kh_regs;
       port_aw_open++;
     end
     if (ar_fire) port_ar.push_back(bar_req.ar);
+    if (clr) last_clr_cycle = int'(cycle);
     if (w_fire) begin
       port_w.push_back(bar_req.w);
+      port_w_cycle.push_back(int'(cycle));
       if (bar_req.w.last) port_aw_open--;
     end
     if (port_aw.size() > 2 || port_ar.size() > 2 || port_w.size() > 2)
@@ -707,6 +721,19 @@ module tb_kh_regs;
       base = {a[15:3], 3'b000};
       r = region_of(base);
       n_wbeats++;
+      // Check that a doorbell beat is taken in the cycle after its W handshake
+      // unless a clear came between. Other beats outside the MSI-X window may
+      // also wait behind an earlier beat of their burst.
+      if (r == RegionDoorbell && !w_clr_between) begin
+        if (w_wait != 1)
+          fail($sformatf("doorbell beat at %h taken %0d cycles after its handshake", base, w_wait));
+      end else if (r != RegionTable && r != RegionPba && !w_clr_between && w_wait != 1 &&
+                   last_w_take_cycle != int'(cycle) - 1) begin
+        fail($sformatf("W beat at %h taken %0d cycles after its handshake", base, w_wait));
+      end else if (w_wait > 1) begin
+        n_late_beats++;
+      end
+      last_w_take_cycle = int'(cycle);
       if (take_w.last !== (b.beat == b.len)) fail("wlast driven wrong by the testbench");
       case (r)
         RegionLocal: begin
@@ -872,9 +899,9 @@ module tb_kh_regs;
       ans = msix_ans.pop_front();
       if (ans.read) msix_rd_log.push_back(ans.data);
     end
-    if (clr) begin
-      // kh_irq is cleared, so answers not yet given are lost and a waiting read
-      // completes with zero data
+    if (flr) begin
+      // An FLR clear empties kh_irq's table, so answers not yet given are lost
+      // and a waiting read completes with zero data
       foreach (msix_ans[i]) begin
         if (msix_ans[i].read) begin
           msix_rd_log.push_back('0);
@@ -882,6 +909,11 @@ module tb_kh_regs;
         end
       end
       msix_ans.delete();
+    end else if (clr) begin
+      // A controller reset clear keeps the table, so every answer still comes
+      foreach (msix_ans[i]) begin
+        if (msix_ans[i].read) n_msix_kept++;
+      end
     end
 
     // ---- APB
@@ -2132,13 +2164,17 @@ module tb_kh_regs;
   endtask
 
   // A clear while a window answer or an MSI-X read is pending
+  // The window transfer ends with an error, and the MSI-X read waits for its
+  // answer from the kept table.
   task automatic test_clear_aborts();
     logic [31:0] f;
     int n0;
     int m0;
+    int k0;
     $display("[%0d] clear with pending window and MSI-X answers", cycle);
     n0 = n_win_abort;
     m0 = n_msix_abort;
+    k0 = n_msix_kept;
     slow_units = 1;
     drain_auto = 0;
     bar_wr32(16'h0014, m_cc & ~32'h1);
@@ -2173,7 +2209,28 @@ module tb_kh_regs;
     fw_rd(16'h5020, f);
     bar_rd(16'h2010, 1, 3, 1);
     bar_wait();
-    if (n_win_abort == n0 || n_msix_abort == m0) fail("aborts not reached");
+    if (n_win_abort == n0) fail("window abort not reached");
+    if (n_msix_kept == k0) fail("MSI-X read across a controller reset clear not reached");
+    if (n_msix_abort != m0) fail("MSI-X read cut by a controller reset clear");
+  endtask
+
+  // FLR clear while an MSI-X table read waits for its answer
+  task automatic test_flr_msix_read();
+    int m0;
+    $display("[%0d] FLR clear with a pending MSI-X read", cycle);
+    m0 = n_msix_abort;
+    slow_units = 1;
+    fork
+      bar_rd(16'h2010, 1, 3, 1);
+      begin
+        tick(8);
+        flr_pulse = 1;
+        tick(2);
+      end
+    join
+    bar_wait();
+    slow_units = 0;
+    if (n_msix_abort == m0) fail("MSI-X read at an FLR clear not reached");
   endtask
 
   // Enable with random configurations, every check bit read by firmware
@@ -2298,6 +2355,7 @@ module tb_kh_regs;
     test_clear_under_traffic(10);
     test_enable_during_drain();
     test_flr_mid_traffic();
+    test_flr_msix_read();
     test_reset_mid_traffic();
     test_enable_accept();
     test_random_traffic(100);
@@ -2311,8 +2369,11 @@ module tb_kh_regs;
         n_wbeats, n_rbeats, n_msix, n_cfg, n_win, n_win_abort);
     $display("tb_kh_regs: %0d W beats taken at the port during a clear", n_wait_beats);
     $display(
-        "tb_kh_regs: clears %0d (FLR %0d), head writes %0d, tail writes %0d, MSI-X reads aborted %0d",
-        n_clr, n_flr, n_head_wr, n_tail_wr, n_msix_abort);
+        "tb_kh_regs: %0d W beats of the MSI-X window or at a clear taken later than the next cycle",
+        n_late_beats);
+    $display(
+        "tb_kh_regs: clears %0d (FLR %0d), head writes %0d, tail writes %0d, MSI-X reads aborted %0d, kept %0d",
+        n_clr, n_flr, n_head_wr, n_tail_wr, n_msix_abort, n_msix_kept);
     if (n_db_ok == 0 || n_db_bad_reg == 0 || n_db_bad_val == 0 || n_evt_drop == 0 || n_msix == 0 ||
         n_win == 0 || n_clr < 3 || n_flr == 0 || n_head_wr == 0 || n_tail_wr == 0) begin
       fail("a case was never reached");
