@@ -17,10 +17,11 @@ for the design without it. Its successor, which parks the jobs in order queues, 
 (PO-1 to PO-7), and the case PO-8 was found by ``top_arb_wrr`` on its first RTL. The case DR3-1 was found by
 top-level tests and worked through from its note and the RTL, and its fix, which changed what kh_media does in a
 drain, was then read by an independent reviewer, who found the Read-side cases DR3-2 to DR3-4. The BAR0 intake
-skids of kh_regs were read in their RTL by an independent reviewer, who found the doorbell wait RV-1 and the lost
-MSI-X table write RV-3. Each row gives the
-failing case, its severity, the fix now in the design, and the test or run that covers it. A test that fails today
-is listed in doc/known_issues.rst, and the row then stands on its unit test alone.
+skids of kh_regs were read in their RTL by an independent reviewer, who found the doorbell wait RV-1, the lost
+MSI-X table write RV-3 and the specification slip RV-2. The case IM-1 was found by a reset storm at the top level,
+and its fix, which gates MSI-X offers by the masks, was then read in its RTL by an independent reviewer. Each row
+gives the failing case, its severity, the fix now in the design, and the test or run that covers it. A test that
+fails today is listed in doc/known_issues.rst, and the row then stands on its unit test alone.
 
 .. list-table::
    :header-rows: 1
@@ -453,3 +454,21 @@ is listed in doc/known_issues.rst, and the row then stands on its unit test alon
        outstanding answers. A controller reset clear lets a taken request finish, and a waiting read returns the
        table's data.
      - ``top_msix_write_at_clear``, ``irq``, ``regs``
+   * - RV-2
+     - The exception to the walk order in the specification named a Write whose tag is given again while its
+       cancelled walk job still waits in the order queue. A Dataset Management command's walk job waits in the
+       same queue and meets the same case, and the text did not say so.
+     - low
+     - The exception names both commands. The design was not changed.
+     - None (specification text). The case is listed as a weakness of the order queues in doc/known_issues.rst.
+   * - IM-1
+     - An MSI-X offer could start in the cycle in which kh_regs gave the B of a write that set the vector's mask
+       bit, or while the function mask was set, because the vector control bit was written after the request was
+       taken and the offer was not gated by the masks. ``top_reset_reads_seed2`` in both builds saw a message
+       leave for a vector masked by a completed write.
+     - medium
+     - A new offer starts only while the function mask is low, MSI-X is enabled and the vector's mask bit is
+       clear, and the mask bit is written when kh_irq takes the request, before its B. A queued message whose
+       vector is masked before its offer starts returns to its pending bit. An offer that has started stays until
+       it is taken, as the port rules require.
+     - ``top_reset_reads_seed2``, ``top_reset_reads_lean_seed2``, ``irq``
