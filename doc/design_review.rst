@@ -462,13 +462,13 @@ fails today is listed in doc/known_issues.rst, and the row then stands on its un
      - The exception names both commands. The design was not changed.
      - None (specification text). The case is listed as a weakness of the order queues in doc/known_issues.rst.
    * - IM-1
-     - An MSI-X offer could start in the cycle in which kh_regs gave the B of a write that set the vector's mask
-       bit, or while the function mask was set, because the vector control bit was written after the request was
-       taken and the offer was not gated by the masks. ``top_reset_reads_seed2`` in both builds saw a message
-       leave for a vector masked by a completed write.
+     - An MSI-X offer could start in the cycle in which ``msix_func_mask_i`` rose, or in the cycle of the B of a
+       write that set the vector's mask bit, because the offer was decided a cycle before and the vector control
+       bit was written after the request was taken. ``top_reset_reads_seed2`` saw a message offered in the cycle
+       in which the function mask rose, and earlier runs of ``top_abort_storm`` showed the same.
      - medium
      - A new offer starts only while the function mask is low, MSI-X is enabled and the vector's mask bit is
        clear, and the mask bit is written when kh_irq takes the request, before its B. A queued message whose
        vector is masked before its offer starts returns to its pending bit. An offer that has started stays until
        it is taken, as the port rules require.
-     - ``top_reset_reads_seed2``, ``top_reset_reads_lean_seed2``, ``irq``
+     - ``top_reset_reads_seed2``, ``top_abort_storm``, ``irq``
