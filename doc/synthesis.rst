@@ -318,6 +318,8 @@ input delay, maximum           40% of the period (833.2 ps) on every input
 input delay, minimum           0 ps
 output delay, maximum          40% of the period (833.2 ps) on every output
 output delay, minimum          0 ps
+port delay reference           the clock pin of the design's first flop by
+                               name (``-reference_pin``)
 input drive                    ``BUFx2_ASAP7_75t_R``
 output load                    4 fF
 clock uncertainty              none
@@ -328,6 +330,15 @@ flop or from a flop to an output, and 20% (416.6 ps) for a path from an
 input straight to an output. A unit timed alone gets the same budget on
 every port. The stitched run of the whole design has no such budget inside:
 a path between units is timed from its start flop to its end flop.
+
+Every port delay is referenced to the clock pin of one flop of the design
+(the first by instance name), not to the clock port. Before clock tree
+synthesis the clock is ideal and the two are the same. Once the clock is
+propagated, the port delays start where the design's own flops see the
+clock, as they would for a neighbouring unit on the same tree. Referenced to
+the clock port, a unit laid out alone saw its inputs arrive one tree
+insertion delay (about 300 ps) early at every flop, and the hold repair of
+kh_sqarb ran out of buffers (4,720 inserted for 3,232 failing ends).
 
 The clock gates need no constraint of their own. OpenSTA carries the clock
 through each ICG cell, so every gated unit clock is timed as ``clk``, and
