@@ -29,6 +29,21 @@ top_perf_seq                     Sequential Reads carry payload on 84.9% of open
                                  below).
 top_perf_seq_lean                Reads at 84.9%, as in the default build. Writes pass at
                                  97.7%.
+regs_db_before_clear             An SQ tail doorbell whose W beat is accepted in the cycle
+                                 before the clear of a CC.EN drain is held in the BAR0
+                                 intake by the clear and taken in the cycle after it. It
+                                 then finds its queue deleted and leaves a refused
+                                 doorbell event for firmware after the clear, although
+                                 doc/interface.rst lets only a beat accepted in the clear
+                                 cycle take effect after the clear.
+regs_wr_before_flr               A CC write and an MSI-X table write whose W beats are
+                                 accepted in the cycle before an FLR clear are taken
+                                 after it. CC then reads 00460000h after the FLR, and the
+                                 table write reaches kh_irq after its table was emptied,
+                                 although doc/interface.rst clears every BAR0 register at
+                                 an FLR and loses a table write accepted before it. A
+                                 table write beat that waits in the intake for kh_irq
+                                 meets the same case for as long as it waits.
 ===============================  ==========================================================
 
 Missed targets
@@ -195,6 +210,12 @@ Weaknesses found by reasoning or by probes
        although no port should accept a transfer while the logic behind it is in a clear. The beat takes effect
        after the clear (a doorbell then finds its queue deleted and is refused), and nothing is lost. Readies
        that fell with ``clr_i`` would again depend on an input of kh_regs.
+   * - kh_regs unit testbench
+     - The register model of ``regs`` applies a W beat in the cycle in which the burst engine takes it from the
+       intake (``w_hs`` inside the unit), not at the port handshake. A beat that the port accepts ahead of a clear
+       but the engine takes after it is therefore applied after the clear by both the model and the design, and
+       ``regs`` cannot see a difference from doc/interface.rst there. ``regs_db_before_clear`` and
+       ``regs_wr_before_flr`` check that case against the specification directly.
    * - kh_regs
      - The registered reads of the pointer file (``cq_free_q``, ``sq_rd_tail_q``, ``sq_rd_head_q``) load in every
        cycle, because kh_sqarb gives kh_regs no valid with the queue it names. The read ports toward kh_cpl

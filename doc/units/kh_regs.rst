@@ -281,8 +281,8 @@ arrives continues after it.
 Tests
 -----
 
-``dv/unit/regs/tb_kh_regs.sv`` (tests ``regs`` and ``regs_seed3`` in
-``dv/tests.txt``) drives the unit alone with a host AXI master, an APB master,
+``dv/unit/regs/tb_kh_regs.sv`` (tests ``regs``, ``regs_seed3``,
+``regs_db_before_clear`` and ``regs_wr_before_flr`` in ``dv/tests.txt``) drives the unit alone with a host AXI master, an APB master,
 models of kh_irq, kh_sqarb, kh_cpl, kh_pm and the window units, and a
 cycle-level reference model of the registers, the pointer file, the event queue
 and the enable state machine written from this page. The model checks every
@@ -334,3 +334,22 @@ The test fails if any of the counted cases (accepted and refused doorbells of
 both kinds, dropped events, MSI-X requests, window accesses, clears and FLR
 clears, pointer writes from the units, aborted and kept MSI-X reads and window
 answers) was never reached.
+
+With ``+case=NAME`` the testbench runs one directed case alone after reset.
+Each times a clear from a W handshake at the port and checks the outcome that
+``doc/interface.rst`` gives for a beat accepted before the clear, independently
+of the register model.
+
+========================= ==========================================================
+Case                      What it checks
+========================= ==========================================================
+``doorbell_before_clear`` an SQ tail doorbell accepted in the cycle before the clear
+                          of a CC.EN drain leaves no doorbell event after the clear
+                          (test ``regs_db_before_clear``)
+``write_before_flr``      a CC write accepted in the cycle before an FLR clear reads
+                          0 after it, and an MSI-X table write accepted in the cycle
+                          before an FLR clear does not reach kh_irq after it (test
+                          ``regs_wr_before_flr``)
+========================= ==========================================================
+
+Both cases fail on the current RTL (doc/known_issues.rst).

@@ -1444,6 +1444,44 @@ module tb_kh_regs;
 
   bit flr_pulse;
 
+  // Clear timed from the next W handshake at the port
+  // clr_after_w is the number of cycles from the handshake to the clear (1 is
+  // the next cycle). clr_after_w_flr selects an FLR clear, otherwise the clear
+  // ends a controller reset drain.
+  int clr_after_w = 0;
+  bit clr_after_w_flr;
+  int clr_after_w_count = -1;
+  int w_hs_cycle = -1;
+  int timed_clr_cycle = -1;
+  int msix_wr_take_cycle = -1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clr_after_w = 0;
+      clr_after_w_count = -1;
+    end else begin
+      if (clr) timed_clr_cycle = int'(cycle);
+      if (msix_req.valid && msix_rsp.ready && msix_req.write) msix_wr_take_cycle = int'(cycle);
+      if (clr_after_w > 0 && clr_after_w_count < 0 && bar_req.w_valid && bar_rsp.w_ready) begin
+        w_hs_cycle = int'(cycle);
+        clr_after_w_count = clr_after_w - 1;
+      end else if (clr_after_w_count > 0) begin
+        clr_after_w_count--;
+      end
+      // Request the clear for the next rising edge
+      if (clr_after_w_count == 0) begin
+        if (clr_after_w_flr) begin
+          flr_pulse = 1;
+        end else begin
+          drain_auto = 1;
+          drain_wait = 1;
+        end
+        clr_after_w = 0;
+        clr_after_w_count = -1;
+      end
+    end
+  end
+
   // kh_pm model: answers a drain request after a delay with a clear and done
   always @(negedge clk) begin
     #1;
@@ -2233,6 +2271,91 @@ module tb_kh_regs;
     if (n_msix_abort == m0) fail("MSI-X read at an FLR clear not reached");
   endtask
 
+  // A doorbell accepted in the cycle before the clear of a controller reset
+  // The beat is accepted ahead of the clear, so it takes effect before it: its
+  // queue is still live, and the clear then empties the event queue. No
+  // doorbell event may be left for firmware after the clear.
+  task automatic test_doorbell_before_clear();
+    logic [31:0] v;
+    $display("[%0d] SQ tail doorbell accepted in the cycle before a controller reset clear", cycle);
+    bp_pct = 0;
+    gap_pct = 0;
+    unit_traffic = 0;
+    enable_ctrl(15, 15, 1);
+    create_pair(1, 20, 20);
+    drain_events(EvtDepth + 1);
+    drain_auto = 0;
+    bar_wr32(16'h0014, m_cc & ~32'h1);
+    bar_wait();
+    wait_state(StDrain);
+    fw_rd(FwDbEvtCount, v);
+    if (v != 0) fail("doorbell events queued before the test doorbell");
+    clr_after_w_flr = 0;
+    clr_after_w = 1;
+    bar_wr32(16'h1000 + 16'(8 * 1), 32'd3);
+    bar_wait();
+    wait_state(StOff, 1000);
+    $display("[%0d] W handshake at cycle %0d, clear at cycle %0d", cycle, w_hs_cycle,
+             timed_clr_cycle);
+    if (timed_clr_cycle != w_hs_cycle + 1) fail("clear not in the cycle after the W handshake");
+    fw_rd(FwDbEvtCount, v);
+    $display("[%0d] doorbell events after the clear: %0d", cycle, v);
+    if (v != 0)
+      fail($sformatf("%0d doorbell events after the clear from a doorbell accepted before it", v));
+  endtask
+
+  // A CC write and an MSI-X table write accepted in the cycle before an FLR clear
+  // Both are accepted ahead of the clear, which returns every BAR0 register to
+  // its reset value and empties the MSI-X table. CC must read 0 after the FLR,
+  // and the table write must not reach kh_irq after the clear.
+  task automatic test_write_before_flr();
+    logic [63:0] v;
+    int faults;
+    $display("[%0d] CC and MSI-X table writes accepted in the cycle before an FLR clear", cycle);
+    bp_pct = 0;
+    gap_pct = 0;
+    unit_traffic = 0;
+    faults = 0;
+
+    // Write CC.IOSQES and CC.IOCQES alone, so the controller stays off
+    clr_after_w_flr = 1;
+    clr_after_w = 1;
+    bar_wr32(16'h0014, 32'h0046_0000);
+    bar_wait();
+    tick(4);
+    $display("[%0d] CC W handshake at cycle %0d, FLR clear at cycle %0d", cycle, w_hs_cycle,
+             timed_clr_cycle);
+    if (timed_clr_cycle != w_hs_cycle + 1) fail("FLR clear not in the cycle after the W handshake");
+    bar_peek(16'h0010, v);
+    $display("[%0d] CC after the FLR: %h", cycle, v[63:32]);
+    if (v[63:32] != 0) begin
+      $display("[%0d] MISMATCH CC reads %h after an FLR, written in the cycle before it", cycle,
+               v[63:32]);
+      faults++;
+    end
+
+    // Write the message data of vector 5
+    msix_wr_take_cycle = -1;
+    clr_after_w_flr = 1;
+    clr_after_w = 1;
+    bar_wr32(16'h2000 + 16'(16 * 5 + 8), 32'ha500_0005);
+    bar_wait();
+    tick(4);
+    $display(
+        "[%0d] table W handshake at cycle %0d, FLR clear at cycle %0d, kh_irq take at cycle %0d",
+        cycle, w_hs_cycle, timed_clr_cycle, msix_wr_take_cycle);
+    if (timed_clr_cycle != w_hs_cycle + 1) fail("FLR clear not in the cycle after the W handshake");
+    if (msix_wr_take_cycle < 0) fail("MSI-X table write never reached kh_irq");
+    if (msix_wr_take_cycle > timed_clr_cycle) begin
+      $display(
+          "[%0d] MISMATCH MSI-X table write accepted before the FLR clear reaches kh_irq after it",
+          cycle);
+      faults++;
+    end
+    if (faults != 0)
+      fail($sformatf("%0d writes accepted before an FLR clear took effect after it", faults));
+  endtask
+
   // Enable with random configurations, every check bit read by firmware
   task automatic test_enable_checks(input int rounds);
     logic [31:0] f;
@@ -2309,6 +2432,7 @@ module tb_kh_regs;
 
   initial begin
     logic [31:0] seed;
+    string case_name;
     if (!$value$plusargs("seed=%d", seed)) seed = 32'd11;
     void'($urandom(seed));
     $display("tb_kh_regs: seed %0d", seed);
@@ -2328,6 +2452,19 @@ module tb_kh_regs;
     for (int i = 0; i < PbaWords; i++) msix_pba[i] = {$urandom, $urandom};
     for (int w = 0; w < 8; w++) for (int i = 0; i < 1024; i++) win_mem[w][i] = $urandom;
     do_reset(5);
+
+    // Run one directed case alone when one is named
+    if ($value$plusargs("case=%s", case_name)) begin
+      $display("tb_kh_regs: case %s", case_name);
+      case (case_name)
+        "doorbell_before_clear": test_doorbell_before_clear();
+        "write_before_flr": test_write_before_flr();
+        default: fail($sformatf("unknown case %s", case_name));
+      endcase
+      tick(20);
+      if (errors == 0) $display("TEST PASSED");
+      $finish;
+    end
 
     test_reset_values();
     test_bursts();
