@@ -29,6 +29,13 @@ top_perf_seq                     Sequential Reads carry payload on 84.9% of open
                                  below).
 top_perf_seq_lean                Reads at 84.9%, as in the default build. Writes pass at
                                  97.7%.
+top_msix_write_at_flr            MSI-X message data writes whose W handshake comes 2
+                                 cycles or 1 cycle before the clear of an FLR drain are
+                                 in the table after the FLR (2 of 15 offsets), although
+                                 doc/interface.rst loses a table write accepted before
+                                 the clear. The beat waits in the BAR0 intake through
+                                 the clear, for kh_irq to wake and for the clear itself,
+                                 and kh_irq takes it after the clear.
 regs_db_before_clear             An SQ tail doorbell whose W beat is accepted in the cycle
                                  before the clear of a CC.EN drain is held in the BAR0
                                  intake by the clear and taken in the cycle after it. It

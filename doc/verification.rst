@@ -230,6 +230,11 @@ and the runner reports it apart.
      - MSI-X message data writes timed at 15 offsets against the reset acknowledge of CC.EN drains, each read back
        after the drain
      - CC.EN drain
+   * - ``top_msix_write_at_flr``
+     - MSI-X message data writes timed at 15 offsets against the reset acknowledge of FLR drains, each read back
+       after the FLR and expected as zero when its W handshake came before the clear (the one cycle in which every
+       clock-enable request is high) and as written otherwise (fails, see doc/known_issues.rst)
+     - FLR drain
    * - ``top_msix_agg``
      - aggregation threshold 8 and the aggregation time, then the function mask set for a third of the time with
        every entry still signalled after it clears

@@ -192,6 +192,13 @@ Test        What it checks
             run. Random backpressure on the message port, a cycle watchdog
 ==========  =========================================================================
 
+The phase of table requests at a clear was run against a deliberate test bug,
+applied to a copy of the RTL and never to the product: a table port returned to
+idle by every clear. ``irq`` fails on it at its ``busy_o`` check. With that
+check turned into a message on a copy of the testbench, the assertion that only
+an FLR clear drops a taken table request fails at the first controller reset
+clear that meets a request, so the assertion is not vacuous.
+
 The random timer phases check only that no entry waits too long. The exact
 step of a timer is checked by the single events, and the threshold phases,
 which run with TIME = 32,000, would show a timer that fires early as extra

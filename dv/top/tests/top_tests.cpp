@@ -1619,6 +1619,118 @@ void test_msix_write_at_clear(Bench& b) {
   finish(b);
 }
 
+// An MSI-X table write whose W beat is accepted before the clear of an FLR is lost with the rest of the table, and
+// one accepted in or after the clear cycle is kept. The table write and the reset acknowledge are issued at a range
+// of cycle offsets. The clear is the cycle in which every clock-enable request is high, which kh_pm forces for the
+// clear alone while the drained units are idle.
+void test_msix_write_at_flr(Bench& b) {
+  Setup s;
+  if (!bring_up(b, s)) return;
+  b.phase("MSI-X message data writes timed against the clear of FLR drains");
+  const uint16_t entry = uint16_t(RegMsixTable + 16 * 5 + 8);  // message data of vector 5, no queue uses it
+  unsigned wrong = 0;
+  unsigned before = 0;
+  unsigned rounds = 0;
+  for (int k = -12; k <= 2 && b.ok(); ++k) {
+    const uint32_t value = 0xA5000000u | uint32_t(k + 100);
+
+    // Request the FLR, and answer the reset event from the test rather than the firmware model
+    b.fw_polling = false;
+    b.run_until([&] { return b.apb.idle(); }, 10000, "firmware poll");
+    b.pins.ctrl.flr_req = true;
+    bool error = false;
+    uint32_t pm = 0;
+    for (int i = 0; i < 400 && !((pm >> 3) & 1) && b.ok(); ++i) {
+      b.run(16);
+      pm = apb_read(b, fwreg::PmStatus, &error);
+    }
+    if (!((pm >> 3) & 1)) {
+      Checker::get().fail(b.cycle, format("no reset event in the FLR drain, PM_STATUS %08x", pm));
+      return;
+    }
+
+    // Record the W handshake of the table write beside the bench's own use of it
+    uint64_t w_cycle = 0;
+    bool w_seen = false;
+    const auto bench_on_w = b.bar.on_w;
+    b.bar.on_w = [&](uint64_t c, uint16_t address, uint32_t v) {
+      if (bench_on_w) bench_on_w(c, address, v);
+      if (address == entry) {
+        w_cycle = c;
+        w_seen = true;
+      }
+    };
+    bool w_done = false;
+    bool ack_done = false;
+    auto table_write = [&] { b.bar.write32(entry, value, [&](uint64_t) { w_done = true; }); };
+    auto ack = [&] { b.apb.write(fwreg::ResetAck, 1, [&](uint64_t, uint32_t, bool) { ack_done = true; }); };
+    uint64_t clear_cycle = 0;
+    auto note_clear = [&] {
+      if (clear_cycle == 0 && b.clk_en_prev == 0x3FF) clear_cycle = b.cycle - 1;
+    };
+    auto run_noting = [&](unsigned cycles) {
+      for (unsigned i = 0; i < cycles; ++i) {
+        b.run(1);
+        note_clear();
+      }
+    };
+    if (k < 0) {
+      table_write();
+      run_noting(unsigned(-k));
+      ack();
+    } else {
+      ack();
+      run_noting(unsigned(k));
+      table_write();
+    }
+
+    // Find the clear cycle while both finish and the FLR ends
+    b.run_until(
+        [&] {
+          note_clear();
+          return w_done && ack_done && b.pins.ctrl.flr_done;
+        },
+        10000, "table write, reset acknowledge and flr_done_o");
+    b.bar.on_w = bench_on_w;
+    b.fw_polling = true;
+    b.pins.ctrl.flr_req = false;
+    b.run(16);
+    if (!w_seen || clear_cycle == 0) {
+      Checker::get().fail(b.cycle, format("offset %d: W handshake %s, clear %s", k, w_seen ? "seen" : "not seen",
+                                          clear_cycle ? "seen" : "not seen"));
+      return;
+    }
+    b.driver.discard_all(false);
+    const uint32_t got = bar_read(b, entry);
+    const bool lost_expected = w_cycle < clear_cycle;
+    const uint32_t want = lost_expected ? 0 : value;
+    ++rounds;
+    if (lost_expected) ++before;
+    std::printf("[%10llu] offset %d: W handshake at cycle %llu, clear at cycle %llu, message data %08x after the "
+                "FLR, expected %08x\n",
+                (unsigned long long)b.cycle, k, (unsigned long long)w_cycle, (unsigned long long)clear_cycle, got,
+                want);
+    if (got != want) {
+      ++wrong;
+      Checker::get().fail(b.cycle, format("offset %d: message data %08x after the FLR, expected %08x (W handshake "
+                                          "%lld cycles from the clear)",
+                                          k, got, want, (long long)w_cycle - (long long)clear_cycle));
+    }
+
+    // Bring the controller up again for the next round
+    b.phase("bring up again after the FLR");
+    b.irq.vectors.clear();
+    b.irq.cq_vector.clear();
+    if (!bring_up(b, s)) return;
+  }
+  std::printf("[%10llu] MEASURE MSI-X table writes against an FLR clear: %u of %u wrong, %u accepted before the "
+              "clear\n",
+              (unsigned long long)b.cycle, wrong, rounds, before);
+  if (before == 0 || before == rounds)
+    Checker::get().fail(b.cycle, "the offsets did not put table writes on both sides of the clear");
+  finish(b);
+}
+
 void test_msix_agg(Bench& b) {
   Setup s;
   s.queues = {{1, 128, 128, 1, 2}, {2, 128, 128, 2, 2}};
@@ -2205,6 +2317,7 @@ const TopTest tests[] = {
     {"idle_power", test_idle_power},
     {"doorbell_read_beside", test_doorbell_read_beside},
     {"msix_write_at_clear", test_msix_write_at_clear},
+    {"msix_write_at_flr", test_msix_write_at_flr},
     {"msix_agg", test_msix_agg},
     {"bank_ratio", test_bank_ratio},
     {"cq_write_error", test_cq_write_error},
