@@ -89,7 +89,7 @@ Controller registers
 ======= ======== ====== ============ =================================================
 Offset  Name     Access Reset        Fields
 ======= ======== ====== ============ =================================================
-00h     CAP      RO     0000_0020_   MQES 15:0 = FFFFh, CQR 16 = 1, AMS 18:17 = 01b,
+00h     CAP      RO     0000_0020\_  MQES 15:0 = FFFFh, CQR 16 = 1, AMS 18:17 = 01b,
                         1403_FFFFh   TO 31:24 = 20, DSTRD 35:32 = 0, CSS 44:37 = 01h,
                                      MPSMIN 51:48 = 0, MPSMAX 55:52 = 0
 08h     VS       RO     0001_0400h
@@ -353,3 +353,30 @@ Case                      What it checks
 ========================= ==========================================================
 
 Both cases fail on the current RTL (doc/known_issues.rst).
+
+The intake check, the model and the assertions at the end of kh_regs_bar were
+run against deliberate test bugs, each applied to a copy of the RTL and never to
+the product, with ``regs`` in the default build (seed 11). Each row gives the
+first check that failed. Where the testbench stopped first, that check was
+turned into a message on a copy of the testbench and the run repeated, to show
+that the assertion fires as well.
+
+============================================ ===================================================
+Deliberate test bug (copy only)              First failure
+============================================ ===================================================
+W ready behind any accepted AW, as before W  intake check, a W beat at 0020h taken 2 cycles
+ready followed the engine                    after its handshake (cycle 36)
+every clear drops MSI-X answers, as before   model, an R beat of the MSI-X window without an
+only an FLR clear did                        answer (cycle 19,015)
+W ready without the B room term              assertion that a beat outside the MSI-X window is
+                                             taken in the cycle after its handshake
+one W beat too many counted for each burst   assertion that no W handshake comes with an AW
+                                             take
+W ready from the engine state alone          the same assertion
+W ready also while the engine is idle        assertion that a W handshake comes only for the
+                                             engine's write burst with beats left
+a write burst ends one beat early            model check that no read is taken while a write
+                                             burst is unfinished, and with that check turned
+                                             into a message, the assertion that only the
+                                             engine's write burst has beats in the intake
+============================================ ===================================================
