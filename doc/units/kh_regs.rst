@@ -89,7 +89,7 @@ Controller registers
 ======= ======== ====== ============ =================================================
 Offset  Name     Access Reset        Fields
 ======= ======== ====== ============ =================================================
-00h     CAP      RO     0000_0020_   MQES 15:0 = FFFFh, CQR 16 = 1, AMS 18:17 = 01b,
+00h     CAP      RO     0000_0020\_  MQES 15:0 = FFFFh, CQR 16 = 1, AMS 18:17 = 01b,
                         1403_FFFFh   TO 31:24 = 20, DSTRD 35:32 = 0, CSS 44:37 = 01h,
                                      MPSMIN 51:48 = 0, MPSMAX 55:52 = 0
 08h     VS       RO     0001_0400h
@@ -281,8 +281,8 @@ arrives continues after it.
 Tests
 -----
 
-``dv/unit/regs/tb_kh_regs.sv`` (tests ``regs`` and ``regs_seed3`` in
-``dv/tests.txt``) drives the unit alone with a host AXI master, an APB master,
+``dv/unit/regs/tb_kh_regs.sv`` (tests ``regs``, ``regs_seed3``,
+``regs_db_before_clear`` and ``regs_wr_before_flr`` in ``dv/tests.txt``) drives the unit alone with a host AXI master, an APB master,
 models of kh_irq, kh_sqarb, kh_cpl, kh_pm and the window units, and a
 cycle-level reference model of the registers, the pointer file, the event queue
 and the enable state machine written from this page. The model checks every
@@ -334,3 +334,49 @@ The test fails if any of the counted cases (accepted and refused doorbells of
 both kinds, dropped events, MSI-X requests, window accesses, clears and FLR
 clears, pointer writes from the units, aborted and kept MSI-X reads and window
 answers) was never reached.
+
+With ``+case=NAME`` the testbench runs one directed case alone after reset.
+Each times a clear from a W handshake at the port and checks the outcome that
+``doc/interface.rst`` gives for a beat accepted before the clear, independently
+of the register model.
+
+========================= ==========================================================
+Case                      What it checks
+========================= ==========================================================
+``doorbell_before_clear`` an SQ tail doorbell accepted in the cycle before the clear
+                          of a CC.EN drain leaves no doorbell event after the clear
+                          (test ``regs_db_before_clear``)
+``write_before_flr``      a CC write accepted in the cycle before an FLR clear reads
+                          0 after it, and an MSI-X table write accepted in the cycle
+                          before an FLR clear does not reach kh_irq after it (test
+                          ``regs_wr_before_flr``)
+========================= ==========================================================
+
+Both cases fail on the current RTL (doc/known_issues.rst).
+
+The intake check, the model and the assertions at the end of kh_regs_bar were
+run against deliberate test bugs, each applied to a copy of the RTL and never to
+the product, with ``regs`` in the default build (seed 11). Each row gives the
+first check that failed. Where the testbench stopped first, that check was
+turned into a message on a copy of the testbench and the run repeated, to show
+that the assertion fires as well.
+
+============================================ ===================================================
+Deliberate test bug (copy only)              First failure
+============================================ ===================================================
+W ready behind any accepted AW, as before W  intake check, a W beat at 0020h taken 2 cycles
+ready followed the engine                    after its handshake (cycle 36)
+every clear drops MSI-X answers, as before   model, an R beat of the MSI-X window without an
+only an FLR clear did                        answer (cycle 19,015)
+W ready without the B room term              assertion that a beat outside the MSI-X window is
+                                             taken in the cycle after its handshake
+one W beat too many counted for each burst   assertion that no W handshake comes with an AW
+                                             take
+W ready from the engine state alone          the same assertion
+W ready also while the engine is idle        assertion that a W handshake comes only for the
+                                             engine's write burst with beats left
+a write burst ends one beat early            model check that no read is taken while a write
+                                             burst is unfinished, and with that check turned
+                                             into a message, the assertion that only the
+                                             engine's write burst has beats in the intake
+============================================ ===================================================
