@@ -53,9 +53,218 @@ void BarMaster::reset() {
   busy_ = false;
   side_armed_ = false;
   side_active_ = false;
+  for (Lane& lane : lanes_) lane = Lane{};
+  aw_order_.clear();
+  w_order_.clear();
+  ar_order_.clear();
+  b_hold_.reset();
+  r_hold_.reset();
+}
+
+bool BarMaster::idle() const {
+  if (!queue_.empty() || busy_ || side_armed_ || side_active_) return false;
+  for (const Lane& lane : lanes_) {
+    if (lane.active || !lane.queue.empty()) return false;
+  }
+  return true;
+}
+
+void BarMaster::set_lanes(unsigned lanes) {
+  // Bursts still queued move between lane 0 and the serial master; one in flight would be lost
+  bool open = busy_ || side_armed_ || side_active_;
+  for (const Lane& lane : lanes_) open = open || lane.active || !lane.queue.empty();
+  if (open) Checker::get().fail(0, "BAR0 master: lanes changed with a burst in flight");
+  lanes_.assign(lanes > 1 ? lanes : 0, Lane{});
+  aw_order_.clear();
+  w_order_.clear();
+  ar_order_.clear();
+  b_hold_.reset();
+  r_hold_.reset();
+}
+
+uint16_t bar_beat_address(const BarOp& op, unsigned beat) {
+  const unsigned bytes = 1u << op.size;
+  if (op.fixed) return op.address;
+  if (op.wrap) {
+    const unsigned span = bytes * op.beats;
+    const unsigned low = op.address & ~(span - 1);
+    return uint16_t(low + (op.address - low + beat * bytes) % span);
+  }
+  if (beat == 0) return op.address;
+  return uint16_t((op.address & ~(bytes - 1)) + beat * bytes);
+}
+
+BarMaster::Lane* BarMaster::find_lane(uint8_t id, bool write) {
+  for (Lane& lane : lanes_) {
+    if (lane.active && lane.id == id && lane.op.write == write) return &lane;
+  }
+  return nullptr;
+}
+
+void BarMaster::complete(Lane& lane) {
+  lane.active = false;
+  const BarOp op = lane.op;
+  const std::vector<uint64_t> data = lane.data;
+  if (op.done) op.done(op.response_cycle, data);
+  if (on_complete) on_complete(op, data);
+}
+
+void BarMaster::drive_lanes(BarPins& pins) {
+  // Start the next burst of every idle lane, from a random first lane so that none is favoured
+  const unsigned count = unsigned(lanes_.size());
+  const unsigned first = rng_.below(count);
+  for (unsigned i = 0; i < count; ++i) {
+    const unsigned index = (first + i) % count;
+    Lane& lane = lanes_[index];
+    std::deque<BarOp>& queue = index == 0 ? queue_ : lane.queue;
+    if (lane.active || queue.empty()) continue;
+    lane.op = queue.front();
+    queue.pop_front();
+    lane.op.beats = lane.op.write ? unsigned(lane.op.data.size()) : std::max(1u, lane.op.beats);
+    lane.op.lane = index;
+    lane.op.serial = ++serial_;
+    lane.op.beat_cycles.clear();
+    lane.op.valid_cycles.clear();
+    lane.active = true;
+    lane.addr_done = false;
+    lane.addr_shown = false;
+    lane.w_shown = false;
+    lane.sent = 0;
+    lane.got = 0;
+    lane.data.clear();
+    lane.id = uint8_t((lane.op.write ? 0x40 : 0x80) | index);
+    lane.w_wait = lane.op.write && rng_.chance(aw_w_skew);
+    (lane.op.write ? aw_order_ : ar_order_).push_back(index);
+  }
+
+  // AW of the oldest waiting write; its W beats may follow from the same cycle
+  pins.awvalid = !aw_order_.empty();
+  if (pins.awvalid) {
+    Lane& lane = lanes_[aw_order_.front()];
+    pins.awid = lane.id;
+    pins.awaddr = lane.op.address;
+    pins.awlen = uint8_t(lane.op.beats - 1);
+    pins.awsize = lane.op.size;
+    pins.awburst = lane.op.fixed ? 0 : lane.op.wrap ? 2 : 1;
+    if (!lane.addr_shown) {
+      lane.addr_shown = true;
+      w_order_.push_back(aw_order_.front());
+    }
+  }
+
+  // W beats in AW order; a beat once presented stays until taken
+  pins.wvalid = false;
+  pins.wdata = 0;
+  pins.wstrb = 0;
+  pins.wlast = false;
+  if (!w_order_.empty()) {
+    Lane& lane = lanes_[w_order_.front()];
+    const bool held = lane.w_wait && !lane.addr_done;
+    if (!held && (lane.w_shown || !rng_.chance(w_gap))) {
+      lane.w_shown = true;
+      pins.wvalid = true;
+      pins.wdata = lane.op.data[lane.sent];
+      pins.wstrb = lane.op.strobe[lane.sent];
+      pins.wlast = lane.sent + 1 == lane.op.beats;
+    }
+  }
+
+  pins.arvalid = !ar_order_.empty();
+  if (pins.arvalid) {
+    Lane& lane = lanes_[ar_order_.front()];
+    pins.arid = lane.id;
+    pins.araddr = lane.op.address;
+    pins.arlen = uint8_t(lane.op.beats - 1);
+    pins.arsize = lane.op.size;
+    pins.arburst = lane.op.fixed ? 0 : lane.op.wrap ? 2 : 1;
+  }
+  pins.bready = rng_.chance(b_ready);
+  pins.rready = rng_.chance(r_ready);
+}
+
+void BarMaster::sample_lanes(uint64_t cycle, const BarPins& pins) {
+  Checker& check = Checker::get();
+  b_hold_.sample(cycle, pins.bvalid, pins.bready, {pins.bid, 0, pins.bresp, false});
+  r_hold_.sample(cycle, pins.rvalid, pins.rready, {pins.rid, pins.rdata, pins.rresp, pins.rlast});
+
+  // W ready only for the beats of a burst whose AW was accepted in an earlier cycle
+  if (pins.wready) {
+    bool open = false;
+    if (!w_order_.empty()) {
+      const Lane& lane = lanes_[w_order_.front()];
+      open = lane.addr_done && lane.op.addr_cycle < cycle && lane.sent < lane.op.beats;
+    }
+    if (!open) check.fail(cycle, "BAR0: s_bar_wready_o high with no write burst whose AW was accepted earlier");
+  }
+
+  if (pins.awvalid) {
+    Lane& lane = lanes_[aw_order_.front()];
+    if (!lane.op.addr_valid_cycle) lane.op.addr_valid_cycle = cycle;
+    if (pins.awready) {
+      lane.addr_done = true;
+      lane.op.addr_cycle = cycle;
+      aw_order_.pop_front();
+    }
+  }
+  if (pins.wvalid && pins.wready) {
+    Lane& lane = lanes_[w_order_.front()];
+    const uint8_t strobe = lane.op.strobe[lane.sent];
+    const uint64_t data = lane.op.data[lane.sent];
+    uint16_t address = bar_beat_address(lane.op, lane.sent);
+    if (lane.op.size >= 3 && !(strobe & 0x0F) && (strobe & 0xF0)) address = uint16_t(address | 4);
+    if (on_w) on_w(cycle, address, uint32_t((strobe & 0xF0) ? data >> 32 : data));
+    lane.op.beat_cycles.push_back(cycle);
+    lane.op.w_cycle = cycle;
+    lane.w_shown = false;
+    if (++lane.sent == lane.op.beats) w_order_.pop_front();
+  }
+  if (pins.bvalid && pins.bready) {
+    Lane* lane = find_lane(pins.bid, true);
+    if (!lane) {
+      check.fail(cycle, format("BAR0: B with BID %02x for no open write", pins.bid));
+    } else {
+      if (lane->sent < lane->op.beats || !lane->addr_done) check.fail(cycle, "BAR0: B before the write was complete");
+      if (pins.bresp != 0) check.fail(cycle, format("BAR0: BRESP %u at %04x", pins.bresp, lane->op.address));
+      lane->op.response_cycle = cycle;
+      complete(*lane);
+    }
+  }
+
+  if (pins.arvalid) {
+    Lane& lane = lanes_[ar_order_.front()];
+    if (!lane.op.addr_valid_cycle) lane.op.addr_valid_cycle = cycle;
+    if (pins.arready) {
+      lane.addr_done = true;
+      lane.op.addr_cycle = cycle;
+      ar_order_.pop_front();
+    }
+  }
+  if (pins.rvalid) {
+    Lane* lane = find_lane(pins.rid, false);
+    if (!lane || !lane->addr_done) {
+      check.fail(cycle, format("BAR0: R with RID %02x for no accepted read", pins.rid));
+    } else {
+      if (lane->op.valid_cycles.size() == lane->got) lane->op.valid_cycles.push_back(cycle);
+      if (pins.rready) {
+        if (pins.rresp != 0) check.fail(cycle, format("BAR0: RRESP %u at %04x", pins.rresp, lane->op.address));
+        lane->data.push_back(pins.rdata);
+        lane->op.beat_cycles.push_back(cycle);
+        ++lane->got;
+        if (pins.rlast != (lane->got == lane->op.beats)) check.fail(cycle, "BAR0: RLAST misplaced");
+        if (lane->got == lane->op.beats) {
+          lane->op.response_cycle = cycle;
+          complete(*lane);
+        }
+      }
+    }
+  }
 }
 
 void BarMaster::drive(BarPins& pins) {
+  if (!lanes_.empty()) {
+    drive_lanes(pins);
+    return;
+  }
   // A read beside a write keeps the next access back until its last R beat
   if (!busy_ && !queue_.empty() && !side_active_) {
     op_ = queue_.front();
@@ -110,6 +319,10 @@ void BarMaster::drive(BarPins& pins) {
 }
 
 void BarMaster::sample(uint64_t cycle, const BarPins& pins) {
+  if (!lanes_.empty()) {
+    sample_lanes(cycle, pins);
+    return;
+  }
   Checker& check = Checker::get();
   const bool side_was_active = side_active_;
   if (side_active_) {

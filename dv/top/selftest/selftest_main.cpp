@@ -8,6 +8,7 @@
 
 #include "Vkh_dv_selftest.h"
 #include "backend.h"
+#include "bar_order.h"
 #include "bench.h"
 #include "fake_nvme.h"
 #include "host_mem.h"
@@ -723,6 +724,65 @@ void test_apb() {
   expect(apb.idle(), "APB queue drained");
 }
 
+// BAR0 ordering model on hand-made orders, explained and not
+void test_bar_order() {
+  std::printf("BAR0 order model: B order, data timing, monotone reads, FLR clear\n");
+  auto base = [] {
+    BarOrder m;
+    m.track(0x2008, 1);
+    m.track(0x200C, 0);
+    m.set_cleared(0x200C, 1);
+    m.track_constant(0x1000, 0);
+    m.write_beat(10, 1, 0x2008, 2, 0x0F);
+    m.write_response(12, 1);
+    m.write_beat(20, 2, 0x2008, 3, 0x0F);
+    m.write_response(22, 2);
+    return m;
+  };
+  std::string report;
+  BarOrder m = base();
+  m.read_beat(15, 16, 0x2008, 2, 1);
+  m.read_beat(18, 21, 0x2008, 2, 1);
+  m.read_beat(25, 26, 0x2008, 3, 1);
+  m.write_beat(30, 3, 0x1000, 7, 0x0F);
+  m.read_beat(31, 32, 0x1000, 0, 1);
+  expect(m.check(&report), "reads in order are explained: " + report);
+  expect(m.final_values().at(0x2008) == 3, "final value is the last write");
+
+  m = base();
+  m.read_beat(23, 24, 0x2008, 2, 1);
+  expect(!m.check(&report), "a read accepted after a B that misses that write is reported");
+  m = base();
+  m.read_beat(5, 8, 0x2008, 2, 1);
+  expect(!m.check(&report), "a read whose data shows a write accepted later is reported");
+  m = base();
+  m.read_beat(21, 24, 0x2008, 3, 1);
+  m.read_beat(21, 25, 0x2008, 2, 1);
+  expect(!m.check(&report), "a later read that sees an older value is reported");
+  m = base();
+  m.write_beat(40, 4, 0x2008, 0x0000AB00, 0x02);
+  m.write_response(42, 4);
+  m.read_beat(43, 44, 0x2008, 0x0000AB03, 1);
+  expect(m.check(&report), "strobed bytes merge into the dword: " + report);
+
+  // An FLR clear acknowledged at cycle 15 with flr_done_o at 50: the write at 10 is lost, the one at 20 kept
+  m = base();
+  m.write_beat(30, 5, 0x2008, 0, 0xF0);
+  m.flr_clear(15, 50);
+  m.read_beat(16, 18, 0x2008, 0, 3);
+  m.read_beat(60, 61, 0x2008, 0x0000000100000003ull, 3);
+  expect(m.check(&report), "an FLR clear between the two writes explains the reads: " + report);
+  expect(m.clear_position() == 1, "the clear is placed after the first write");
+  m = base();
+  m.flr_clear(15, 50);
+  m.read_beat(60, 61, 0x2008, 0x0000000000000003ull, 3);
+  expect(!m.check(&report), "a control dword left unmasked by an FLR is reported");
+  m = base();
+  m.flr_clear(25, 50);
+  m.read_beat(60, 61, 0x2008, 0x0000000100000003ull, 3);
+  expect(!m.check(&report), "a write accepted before the acknowledge that survives the FLR is reported");
+}
+
 // The whole harness against a serial stand-in for the controller
 void test_loopback(bool corrupt) {
   std::printf("loopback: driver, host memory, back end and invariant checks against a serial stand-in%s\n",
@@ -838,6 +898,7 @@ int main(int argc, char** argv) {
   test_host_memory();
   test_backend();
   test_apb();
+  test_bar_order();
   test_loopback(false);
   Checker::get().expect_violations(true);
   test_loopback(true);
