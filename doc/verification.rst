@@ -21,7 +21,11 @@ host driver          ``dv/top/bench/driver.*``           builds the admin and I/
                                                          entries, rings doorbells, takes completions by phase tag,
                                                          frees SQ slots by SQHD and rings CQ head doorbells after a
                                                          set delay and in batches
-BAR0 master          ``dv/top/bench/ports.*``            AXI4 master with bursts, strobes and W skew after AW
+BAR0 master          ``dv/top/bench/ports.*``            AXI4 master with bursts, strobes and W skew after AW; with
+                                                         lanes, several issuers of one burst each share the channels
+                                                         (FIXED, INCR and WRAP bursts, W gaps), and the master checks
+                                                         that W ready is high only for a burst whose AW was accepted in
+                                                         an earlier cycle and that B and R hold their payload
 host memory          ``dv/top/bench/host_mem.*``         AXI4 slave on the 256-bit master: out of order by ID,
                                                          interleaved read data, random latency (480 cycles nominal),
                                                          random AR, AW, W and R backpressure, SLVERR by address range
@@ -46,6 +50,8 @@ serial stand-in      ``dv/top/bench/fake_nvme.*``        a slow controller that 
 reference model      ``dv/top/model/kh_tlm.*``           entry checks, PRP and SGL walks, chunking, PI insert, strip
                                                          and check (bit-serial CRC-16 T10-DIF), expected host bytes,
                                                          media blocks, media requests and completion status
+BAR0 order model     ``dv/top/model/bar_order.*``        the values a BAR0 read may return under the ordering rules of
+                                                         the slave, with an FLR clear at an unknown point
 ===================  ==================================  ===============================================================
 
 The host memory model checks every burst it sees: INCR with 32-byte beats, at most 16 beats, no 4 KiB crossing,
@@ -65,6 +71,14 @@ The back end can also make buffer accesses of its own (``Backend::probe``), each
 and can write one beat with a partial strobe into a Read slot after the slot's data and before its status. A probe
 answered with SLVERR must carry zero read data. A test can set the back-end latency of each request, and the
 host memory model reports the last R beat of every burst, which the arbitration test uses.
+
+The BAR0 order model takes every burst that the BAR0 master ends. Writes take effect in the order in which their W
+beats are accepted, so a read must return the values of some prefix of that order. The prefix includes every write
+whose B came before the read's AR, and no beat accepted after the read's data was first presented. Because the
+slave serves one burst at a time, R beats in the order in which they are presented see prefixes that never shrink.
+The model gives each R beat the shortest prefix that fits and reports the first beat that no prefix explains. For an
+FLR the clear is one more step in the order, and the model tries every place for it from the reset acknowledge to
+the rise of ``flr_done_o``. A read in flight at that clear may also return zero.
 
 Invariants
 ----------
@@ -119,8 +133,9 @@ measures, and ends with ``TEST PASSED`` or ``TEST FAILED``. A test fails on the 
 watchdog (no completion for 200,000 cycles while commands are outstanding, a step not done within its cycle limit, or 6,000,000 cycles in all) and on any check listed above.
 ``dv_selftest`` checks the models on their own: the CRC against its published check value (D0DBh for the nine
 ASCII digits 1 to 9), the walk cases in ``dv/tests/cases/tlm_walk_cases.txt``, the entry checks, PI and layouts
-against hand-computed values, and the host memory and back-end models against small masters and slaves, including
-violations that are provoked on purpose and must be reported.
+against hand-computed values, the BAR0 order model against small orders that it must explain or report, and the
+host memory and back-end models against small masters and slaves, including violations that are provoked on purpose
+and must be reported.
 
 Test plan
 ---------
@@ -230,6 +245,31 @@ and the runner reports it apart.
      - MSI-X message data writes timed at 15 offsets against the reset acknowledge of CC.EN drains, each read back
        after the drain
      - CC.EN drain
+   * - ``top_bar_interleave``
+     - BAR0 reads and writes from four master lanes at once (FIXED, INCR and WRAP bursts of up to 8 beats, 4-byte
+       beats, byte strobes) over the controller registers and eight MSI-X entries, beside I/O traffic whose doorbells
+       share the channels; R ready high, then 50%, B ready 60% and 50%, W late after AW and with gaps. Every R beat is
+       checked against the BAR0 order model, W ready only for a burst whose AW was accepted earlier, and the turn
+       rule: a read waits for at most one write burst, and with R ready high a write for at most one read burst
+     - BAR0 ordering and turns
+   * - ``top_bar_doorbell_busy``
+     - 60 single commands, each SQ tail doorbell issued while three lanes keep 16-beat reads of the registers, the
+       doorbells and the MSI-X table, shorter table reads and table writes going with R ready 40%; doorbell to
+       kh_sqarb request within 4 cycles of the W handshake for every doorbell (probe), reads against the order model
+     - targets
+   * - ``top_msix_table_disable``
+     - MSI-X table reads and writes from four lanes over the entries of vectors 1, 2 and 8 to 15 in ten CC.EN drains,
+       from 0 to 60 cycles before the reset acknowledge to 0 to 200 cycles after it; every R beat against the order
+       model straight through the clear, the table read back after each drain, and the messages of traffic after the
+       enable matched to the table values
+     - CC.EN drain
+   * - ``top_msix_table_flr``
+     - the same in eight FLRs, with the clear placed in the write order between the reset acknowledge and
+       ``flr_done_o``: earlier writes lost, reads in flight at the clear zero or explained by the order, every entry
+       read back (control dwords not written again read masked), then vector 0, the unmask of vectors 1 and 2, the
+       admin queue, and the messages of traffic after the enable matched to the table values (fails, see
+       doc/known_issues.rst)
+     - FLR
    * - ``top_msix_agg``
      - aggregation threshold 8 and the aggregation time, then the function mask set for a third of the time with
        every entry still signalled after it clears
@@ -829,5 +869,19 @@ The model and the harness make these choices. Each is a question for the specifi
   Transfer Error, whatever the error.
 * A PRP list read may cover the entries that the command's length needs beyond an entry with a nonzero offset, in
   the same list page, because the walker can only find the offset after the read.
+* The BAR0 turn rule is measured at the port. A read waits from its AR handshake, or from the last R beat of the
+  read before it if that is later, until its first R beat is presented. A write burst counts against it when the
+  burst has a W beat in that time and its last beat comes before that R beat. A write waits from its AW handshake,
+  or from the last W beat of the write before it, until its first W beat, and a read counts when it has an R beat in
+  that time after the cycle that follows the AW handshake. That cycle is left out because the specification gives no
+  R latency, and a read that the slave finished in the cycle of the handshake presents its last beat one cycle
+  later. While R is held back, R beats of reads served earlier can fall into that time, so the write side is checked
+  only while R ready is high.
+* "A read that is accepted after the B response of a write" is read as an AR handshake in a later cycle than the B
+  handshake. The order model takes R data as stable from its first valid cycle, which the BAR0 master checks.
+* MSI-X message address dwords are written with bits 1:0 zero, as the PCI Express Base Specification asks of
+  software, and vector control dwords with bit 0 only. A partial strobe merges its bytes into the dword.
+* An FLR clear is taken to fall no earlier than the APB handshake of RESET_ACK and before ``flr_done_o`` rises, and
+  a read whose data is presented from that handshake on and whose AR came before ``flr_done_o`` may return zero.
 * The back end writes Write Zeroes blocks as zeros, with the guard of the zeros, the application tag and the seeded
   reference tag when the request carries the PI flag.

@@ -2243,6 +2243,10 @@ const TopTest tests[] = {
     {"pi_errors", test_pi_errors},
     {"build_options", test_build_options},
     {"admin_xfer_error", test_admin_xfer_error},
+    {"bar_interleave", test_bar_interleave},
+    {"bar_doorbell_busy", test_bar_doorbell_busy},
+    {"msix_table_disable", test_msix_table_disable},
+    {"msix_table_flr", test_msix_table_flr},
 };
 
 }  // namespace
