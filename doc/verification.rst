@@ -261,10 +261,11 @@ and the runner reports it apart.
      - MSI-X table reads and writes from four lanes over the entries of vectors 1, 2 and 8 to 15 in ten CC.EN drains,
        from 0 to 60 cycles before the reset acknowledge to 0 to 200 cycles after it; every R beat against the order
        model straight through the clear, the table read back after each drain, and the messages of traffic after the
-       enable matched to the table values
+       enable matched to the table values; the test fails unless some table read and some table write are open at a
+       reset acknowledge
      - CC.EN drain
    * - ``top_msix_table_flr``
-     - the same in eight FLRs, with the clear placed in the write order between the reset acknowledge and
+     - as ``top_msix_table_disable`` in eight FLRs, with the clear placed in the write order between the reset acknowledge and
        ``flr_done_o``: earlier writes lost, reads in flight at the clear zero or explained by the order, every entry
        read back (control dwords not written again read masked), then vector 0, the unmask of vectors 1 and 2, the
        admin queue, and the messages of traffic after the enable matched to the table values (fails, see

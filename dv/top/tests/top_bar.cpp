@@ -513,6 +513,16 @@ bool wait_reset_event(Bench& b) {
   return true;
 }
 
+// Count the table reads and writes that were open at the reset acknowledge: accepted at or before it, and with
+// their last R beat or their B after it
+void count_open(const std::vector<BarOp>& ops, uint64_t ack, unsigned* reads, unsigned* writes) {
+  for (const BarOp& op : ops) {
+    if (op.lane == 0 || !in_table(op.address) || !op.addr_cycle || op.addr_cycle > ack || op.response_cycle <= ack)
+      continue;
+    ++*(op.write ? writes : reads);
+  }
+}
+
 // Bursts on every lane while the test acknowledges the reset event at a random point among them. Returns the
 // cycle of the acknowledge's APB handshake.
 bool churn_across_ack(Bench& b, BarChurn& churn, unsigned lead, unsigned tail, const std::function<bool()>& ended,
@@ -660,6 +670,7 @@ void test_msix_table_disable(Bench& b) {
 
   uint64_t reads = 0;
   unsigned failed = 0;
+  unsigned open_reads = 0, open_writes = 0;
   for (int round = 0; round < 10 && b.ok(); ++round) {
     const unsigned lead = b.rng.range(0, 60);
     const unsigned tail = b.rng.range(0, 200);
@@ -682,7 +693,7 @@ void test_msix_table_disable(Bench& b) {
     }
     b.driver.discard_all(true);
     if (!churn.read_back()) return;
-    churn.take_ops();
+    count_open(churn.take_ops(), ack, &open_reads, &open_writes);
     if (!churn.check(format("CC.EN clear %d, acknowledge at %llu", round, (unsigned long long)ack).c_str(), &reads))
       ++failed;
 
@@ -704,8 +715,9 @@ void test_msix_table_disable(Bench& b) {
     if (!traffic_with_messages(b, 24)) return;
   }
   std::printf("[%10llu] MEASURE MSI-X table across CC.EN clears: %llu R beats checked in 10 rounds, %u rounds "
-              "unexplained\n",
-              (unsigned long long)b.cycle, (unsigned long long)reads, failed);
+              "unexplained; %u table reads and %u table writes open at a reset acknowledge\n",
+              (unsigned long long)b.cycle, (unsigned long long)reads, failed, open_reads, open_writes);
+  if (!open_reads || !open_writes) Checker::get().fail(b.cycle, "no table read or no table write met an acknowledge");
   finish(b);
 }
 
@@ -729,6 +741,7 @@ void test_msix_table_flr(Bench& b) {
 
   uint64_t reads = 0;
   unsigned failed = 0;
+  unsigned open_reads = 0, open_writes = 0;
   for (int round = 0; round < 8 && b.ok(); ++round) {
     const unsigned lead = b.rng.range(0, 60);
     const unsigned tail = b.rng.range(0, 200);
@@ -750,7 +763,7 @@ void test_msix_table_flr(Bench& b) {
     b.driver.discard_all(false);
     churn.flr_clear(ack, done);
     if (!churn.read_back()) return;
-    churn.take_ops();
+    count_open(churn.take_ops(), ack, &open_reads, &open_writes);
     if (!churn.check(format("FLR clear %d, acknowledge at %llu, flr_done_o at %llu", round, (unsigned long long)ack,
                             (unsigned long long)done)
                          .c_str(),
@@ -785,8 +798,9 @@ void test_msix_table_flr(Bench& b) {
     if (!traffic_with_messages(b, 24)) return;
   }
   std::printf("[%10llu] MEASURE MSI-X table across FLR clears: %llu R beats checked in 8 rounds, %u rounds "
-              "unexplained\n",
-              (unsigned long long)b.cycle, (unsigned long long)reads, failed);
+              "unexplained; %u table reads and %u table writes open at a reset acknowledge\n",
+              (unsigned long long)b.cycle, (unsigned long long)reads, failed, open_reads, open_writes);
+  if (!open_reads || !open_writes) Checker::get().fail(b.cycle, "no table read or no table write met an acknowledge");
   finish(b);
 }
 
