@@ -248,14 +248,17 @@ and the runner reports it apart.
    * - ``top_bar_interleave``
      - BAR0 reads and writes from four master lanes at once (FIXED, INCR and WRAP bursts of up to 8 beats, 4-byte
        beats, byte strobes) over the controller registers and eight MSI-X entries, beside I/O traffic whose doorbells
-       share the channels; R ready high, then 50%, B ready 60% and 50%, W late after AW and with gaps. Every R beat is
-       checked against the BAR0 order model, W ready only for a burst whose AW was accepted earlier, and the turn
-       rule: a read waits for at most one write burst, and with R ready high a write for at most one read burst
+       share the channels; R ready high, then 50%, B ready 60% and 50%, W late after AW and with gaps, then
+       single-beat bursts. Every R beat is checked against the BAR0 order model, W ready only for a burst whose AW
+       was accepted earlier, and the turn rule: a read waits for at most one write burst, and with R ready high a
+       write for at most one read burst
      - BAR0 ordering and turns
    * - ``top_bar_doorbell_busy``
      - 60 single commands, each SQ tail doorbell issued while three lanes keep 16-beat reads of the registers, the
        doorbells and the MSI-X table, shorter table reads and table writes going with R ready 40%; doorbell to
-       kh_sqarb request within 4 cycles of the W handshake for every doorbell (probe), reads against the order model
+       kh_sqarb request within 4 cycles of the W handshake for every doorbell (probe), reads against the order model;
+       the test fails unless 40 doorbells are measured and half of them are presented while another lane's read is
+       open
      - targets
    * - ``top_msix_table_disable``
      - MSI-X table reads and writes from four lanes over the entries of vectors 1, 2 and 8 to 15 in ten CC.EN drains,
@@ -265,11 +268,11 @@ and the runner reports it apart.
        reset acknowledge
      - CC.EN drain
    * - ``top_msix_table_flr``
-     - as ``top_msix_table_disable`` in eight FLRs, with the clear placed in the write order between the reset acknowledge and
-       ``flr_done_o``: earlier writes lost, reads in flight at the clear zero or explained by the order, every entry
-       read back (control dwords not written again read masked), then vector 0, the unmask of vectors 1 and 2, the
-       admin queue, and the messages of traffic after the enable matched to the table values (fails, see
-       doc/known_issues.rst)
+     - as ``top_msix_table_disable`` in eight FLRs, with the clear placed in the write order between the reset
+       acknowledge and ``flr_done_o``: earlier writes lost, reads in flight at the clear zero or explained by the
+       order, every entry read back (control dwords not written again read masked), then vector 0, the unmask of
+       vectors 1 and 2, the admin queue, and the messages of traffic after the enable matched to the table values
+       (fails, see doc/known_issues.rst)
      - FLR
    * - ``top_msix_agg``
      - aggregation threshold 8 and the aggregation time, then the function mask set for a third of the time with
