@@ -29,6 +29,26 @@ top_perf_seq                     Sequential Reads carry payload on 84.9% of open
                                  below).
 top_perf_seq_lean                Reads at 84.9%, as in the default build. Writes pass at
                                  97.7%.
+irq_unmask_new_data              A 64-bit write to vector control that clears the mask bit
+                                 and also carries new message data sends the pending
+                                 message with the old data. The mask bit falls at the take,
+                                 so the message engine reads the entry from the RAM one
+                                 cycle before the merged write reaches it (it has the RAM
+                                 port first), and the pending bit is cleared by that
+                                 message. Both builds.
+irq_queued_new_data              A message that waits in the queue behind an offer that is
+                                 not taken keeps the address and data read at its load. If
+                                 its vector is masked, given new data and unmasked while it
+                                 waits, it never reaches the head masked, so it is sent
+                                 with the old data. Both builds.
+top_msix_unmask_gated            A pending bit set under the function mask or with MSI-X
+                                 disabled is not sent when the input is lifted while the
+                                 clock of kh_irq is stopped, because a change of
+                                 ``msix_func_mask_i`` or ``msix_enable_i`` does not wake
+                                 the unit and pending bits do not keep it busy. The message
+                                 leaves only at the next wake (an event, an armed timer's
+                                 step or a BAR0 or window access).
+top_msix_unmask_gated_lean       The same as ``top_msix_unmask_gated``.
 ===============================  ==========================================================
 
 Missed targets

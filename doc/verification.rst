@@ -391,6 +391,10 @@ and the runner reports it apart.
      - per-vector mask, function mask and MSI-X disable: a masked vector sets its PBA bit and sends nothing, and
        sends one message when unmasked
      - MSI-X masks, PBA
+   * - ``top_msix_unmask_gated``
+     - function mask, then MSI-X disable, with vector 1 pending, lifted once the clock enable of kh_irq is low:
+       one message within 1,000 cycles, and one message in all after a PBA read. Fails (doc/known_issues.rst)
+     - MSI-X masks, clock gating
    * - ``top_reset_storm``
      - six resets at random points of mixed traffic on five SQs (Reads, Writes, Flush, Write Zeroes and DSM over
        2,048 LBAs of every namespace, PI with and without PRACT and SGL in the default build), each one CC.EN to

@@ -192,6 +192,14 @@ Test        What it checks
             run. Random backpressure on the message port, a cycle watchdog
 ==========  =========================================================================
 
+Two more tests run one case each of the same testbench, chosen with
+``+tb_case=``. ``irq_unmask_new_data`` unmasks a pending vector with one
+64-bit write that also carries new message data, and expects one message
+with the new data. ``irq_queued_new_data`` masks a vector whose message waits
+behind an offer that the port does not take, writes new message data and
+unmasks it, and expects the message to carry the new data. Both fail
+(doc/known_issues.rst).
+
 The random timer phases check only that no entry waits too long. The exact
 step of a timer is checked by the single events, and the threshold phases,
 which run with TIME = 32,000, would show a timer that fires early as extra

@@ -1966,6 +1966,66 @@ void test_msix_mask(Bench& b) {
   finish(b);
 }
 
+// Function mask, then MSI-X disable, cleared while kh_irq has its clock stopped and a pending bit set
+void test_msix_unmask_gated(Bench& b) {
+  Setup s;
+  if (!bring_up(b, s)) return;
+  Checker& check = Checker::get();
+  Traffic t;
+  t.queues = {1};
+  t.commands = 4;
+  t.depth = 2;
+  t.max_blocks = 2;
+  constexpr uint16_t IrqClock = 1u << 9;
+
+  for (int pass = 0; pass < 2; ++pass) {
+    const bool by_enable = pass == 1;
+    const char* cause = by_enable ? "MSI-X disable" : "function mask";
+    b.phase(format("%s: vector 1 pending", cause));
+    if (by_enable)
+      b.pins.msix.enable = false;
+    else
+      b.pins.msix.func_mask = true;
+    const size_t before = vector_messages(b, 1);
+    run_traffic(b, t);
+    b.run(500);
+    if (vector_messages(b, 1) != before) check.fail(b.cycle, format("MSI-X message sent under the %s", cause));
+    if (!(read_pba(b) & 0x2)) check.fail(b.cycle, format("vector 1 not pending under the %s", cause));
+
+    // Wait for the clock of kh_irq to stop
+    uint64_t waited = 0;
+    while ((b.pins.ctrl.clk_en & IrqClock) && waited < 2000) {
+      b.run(1);
+      ++waited;
+    }
+    if (b.pins.ctrl.clk_en & IrqClock) check.fail(b.cycle, "kh_irq clock still on 2,000 cycles after the PBA read");
+    b.run(100);
+    std::printf("  kh_irq clock enable %s at cycle %llu, vector 1 pending\n",
+                (b.pins.ctrl.clk_en & IrqClock) ? "high" : "low", (unsigned long long)b.cycle);
+
+    // Open the function and give the message time to leave
+    b.phase(format("%s lifted with the clock of kh_irq stopped", cause));
+    if (by_enable)
+      b.pins.msix.enable = true;
+    else
+      b.pins.msix.func_mask = false;
+    b.run(1000);
+    const size_t sent = vector_messages(b, 1) - before;
+    if (sent != 1)
+      check.fail(b.cycle, format("%zu messages for pending vector 1 within 1,000 cycles after the %s was lifted, "
+                                 "expected 1",
+                                 sent, cause));
+
+    // Wake the unit by a PBA read, so the next pass starts with nothing pending
+    read_pba(b);
+    b.run(300);
+    if (vector_messages(b, 1) - before != 1)
+      check.fail(b.cycle, format("%zu messages for vector 1 after the PBA read, expected 1",
+                                 vector_messages(b, 1) - before));
+  }
+  finish(b);
+}
+
 // SGL data made of many short pieces
 enum class SglPieces { Blocks64, OddWithBuckets, Blocks1K, Mixed };
 
@@ -2211,6 +2271,7 @@ const TopTest tests[] = {
     {"delete_cq_bound", test_delete_cq_bound},
     {"cq_vector_range", test_cq_vector_range},
     {"msix_mask", test_msix_mask},
+    {"msix_unmask_gated", test_msix_unmask_gated},
     {"sgl_short", test_sgl_short},
     {"sgl_walk_latency", test_sgl_walk_latency},
     {"disable_full", test_disable_full},

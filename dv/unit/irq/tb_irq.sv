@@ -704,6 +704,101 @@ module tb_irq;
              held_taken - held_before);
   endtask
 
+  // Send one event and return once it is taken
+  task automatic send_event(int v);
+    @(negedge clk);
+    while (evt_valid) @(negedge clk);
+    evt.vector = VecW'(v);
+    evt.count  = 4'd1;
+    evt.stamp  = tb_now;
+    evt_valid  = 1'b1;
+    while (evt_valid) @(negedge clk);
+  endtask
+
+  // Wait for a number of messages of one vector
+  task automatic wait_messages(int v, int count_msgs, string what);
+    longint start;
+    start = cycle;
+    while (msgs_seen[v] < count_msgs) begin
+      @(negedge clk);
+      if (cycle - start > 2000) $fatal(1, "tb_irq: no message for vector %0d %s", v, what);
+    end
+  endtask
+
+  // Unmask a pending vector and give it new data in the same write
+  // The message that the unmask releases must carry the data of that write.
+  task automatic unmask_new_data_case();
+    bit pending;
+    logic [63:0] d;
+    logic [31:0] new_data;
+    int v;
+    $display("tb_irq: unmask and new message data in one vector control write");
+    model_clear_counts();
+    set_coalesce(0, 32000);
+    msg_ready_pct = 100;
+    v = 11;
+    tbl_write(v, 1'b1, {31'd0, 1'b1, tbl_data[v]}, 8'hf0);
+    send_event(v);
+    repeat (10) @(negedge clk);
+    pba_bit(v, pending);
+    if (!pending) $fatal(1, "tb_irq: masked vector %0d has no pending bit", v);
+
+    // Write data and mask bit together, the model first
+    new_data = tbl_data[v] ^ 32'h00a5_5a00;
+    tbl_data[v] = new_data;
+    tbl_mask[v] = 1'b0;
+    $display("tb_irq: vector %0d unmasked with data %h at cycle %0d", v, new_data, cycle);
+    msix_access(1'b1, 1'b0, 12'(16 * v + 8), {31'd0, 1'b0, new_data}, 8'hff, d);
+    wait_messages(v, 1, "after its unmask");
+    repeat (20) @(negedge clk);
+    if (msgs_seen[v] != 1)
+      $fatal(1, "tb_irq: vector %0d sent %0d messages on unmask", v, msgs_seen[v]);
+  endtask
+
+  // Mask a queued vector, rewrite its data and unmask it behind a held offer
+  // The message waits behind the offer of another vector the whole time, so
+  // it is never at the head while masked, and it must still leave with the
+  // data that the table holds when it is sent.
+  task automatic queued_new_data_case();
+    bit pending;
+    logic [31:0] new_data;
+    int a;
+    int b;
+    longint start;
+    $display("tb_irq: message data rewritten while its vector waits masked in the queue");
+    model_clear_counts();
+    set_coalesce(0, 32000);
+    msg_ready_pct = 0;
+    a = 12;
+    b = 13;
+    send_event(a);
+    start = cycle;
+    while (!(msg_valid && int'(msg.vector) == a)) begin
+      @(negedge clk);
+      if (cycle - start > 100) $fatal(1, "tb_irq: no offer for vector %0d", a);
+    end
+    send_event(b);
+    repeat (10) @(negedge clk);
+    if (!(msg_valid && int'(msg.vector) == a)) $fatal(1, "tb_irq: offer of vector %0d not held", a);
+
+    // Mask, rewrite the data, unmask
+    tbl_write(b, 1'b1, {31'd0, 1'b1, tbl_data[b]}, 8'hf0);
+    new_data = tbl_data[b] ^ 32'h0f0f_0000;
+    tbl_write(b, 1'b1, {32'd0, new_data}, 8'h0f);
+    tbl_write(b, 1'b1, {31'd0, 1'b0, tbl_data[b]}, 8'hf0);
+    $display("tb_irq: vector %0d rewritten to data %h while queued, port released at cycle %0d", b,
+             new_data, cycle);
+
+    // Release the port
+    msg_ready_pct = 100;
+    wait_messages(a, 1, "held at the port");
+    wait_messages(b, 1, "after its unmask");
+    repeat (20) @(negedge clk);
+    pba_bit(b, pending);
+    if (pending || msgs_seen[b] != 1)
+      $fatal(1, "tb_irq: vector %0d sent %0d messages, pending %0d", b, msgs_seen[b], pending);
+  endtask
+
   // Send one event for a vector beyond the table
   // Table requests taken 1 to 6 cycles before a clear
   // A controller reset clear keeps the table, so every write reaches it and
@@ -852,6 +947,7 @@ module tb_irq;
   endtask
 
   int tb_seed;
+  string tb_case;
 
   initial begin
     logic [63:0] d;
@@ -882,80 +978,90 @@ module tb_irq;
     repeat (3) @(negedge clk);
     reset_all();
 
-    table_phase();
-    open_all();
-    threshold_phase(7, 3000);
-    threshold_phase(0, 500);
-    threshold_phase(3, 1500);
-    msg_ready_pct = 95;
-    timer_phase(4, 1500);
-    timer_phase(0, 300);
-    msg_ready_pct = 70;
-    timer_exact_phase();
-    mask_phase();
-    mask_race_phase();
-    bad_vector_phase();
+    // Run one named case alone
+    if ($value$plusargs("tb_case=%s", tb_case)) begin
+      open_all();
+      if (tb_case == "unmask_new_data") unmask_new_data_case();
+      else if (tb_case == "queued_new_data") queued_new_data_case();
+      else $fatal(1, "tb_irq: unknown case %s", tb_case);
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      table_phase();
+      open_all();
+      threshold_phase(7, 3000);
+      threshold_phase(0, 500);
+      threshold_phase(3, 1500);
+      msg_ready_pct = 95;
+      timer_phase(4, 1500);
+      timer_phase(0, 300);
+      msg_ready_pct = 70;
+      timer_exact_phase();
+      mask_phase();
+      mask_race_phase();
+      bad_vector_phase();
 
-    // Controller reset clear keeps the table, FLR clear empties it
-    $display("tb_irq: controller reset and FLR clears");
-    to_send  = 200;
-    vec_low  = 0;
-    vec_high = 30;
-    set_coalesce(7, 10);
-    send_on = 1'b1;
-    repeat (300) @(negedge clk);
-    send_on = 1'b0;
-    @(negedge clk);
-    evt_valid = 1'b0;
-    clr = 1'b1;
-    @(negedge clk);
-    clr = 1'b0;
-    @(negedge clk);
-    if (busy) $fatal(1, "tb_irq: busy after clear");
-    for (int v = 0; v < NumV; v += 9) tbl_check(v);
-    @(negedge clk);
-    clr = 1'b1;
-    pm_ctl.flr = 1'b1;
-    @(negedge clk);
-    clr = 1'b0;
-    pm_ctl.flr = 1'b0;
-    for (int v = 0; v < NumV; v++) begin
-      tbl_addr[v] = '0;
-      tbl_data[v] = '0;
-      tbl_mask[v] = 1'b1;
+      // Controller reset clear keeps the table, FLR clear empties it
+      $display("tb_irq: controller reset and FLR clears");
+      to_send  = 200;
+      vec_low  = 0;
+      vec_high = 30;
+      set_coalesce(7, 10);
+      send_on = 1'b1;
+      repeat (300) @(negedge clk);
+      send_on = 1'b0;
+      @(negedge clk);
+      evt_valid = 1'b0;
+      clr = 1'b1;
+      @(negedge clk);
+      clr = 1'b0;
+      @(negedge clk);
+      if (busy) $fatal(1, "tb_irq: busy after clear");
+      for (int v = 0; v < NumV; v += 9) tbl_check(v);
+      @(negedge clk);
+      clr = 1'b1;
+      pm_ctl.flr = 1'b1;
+      @(negedge clk);
+      clr = 1'b0;
+      pm_ctl.flr = 1'b0;
+      for (int v = 0; v < NumV; v++) begin
+        tbl_addr[v] = '0;
+        tbl_data[v] = '0;
+        tbl_mask[v] = 1'b1;
+      end
+      for (int v = 0; v < NumV; v += 5) tbl_check(v);
+      clear_race_phase();
+
+      // Reset in mid-traffic, then a table access in the first cycle after it
+      $display("tb_irq: reset in mid-traffic");
+      open_all();
+      model_clear_counts();
+      to_send  = 500;
+      vec_low  = 0;
+      vec_high = 40;
+      send_on  = 1'b1;
+      repeat (200) @(negedge clk);
+      reset_all();
+      send_on = 1'b0;
+      to_send = 0;
+      tbl_check(3);
+      open_all();
+      threshold_phase(7, 1000);
+
+      // Idle: armed timers and pending bits of masked vectors keep nothing busy
+      set_coalesce(200, 30000);
+      vec_low  = 1;
+      vec_high = 3;
+      to_send  = 3;
+      send_on  = 1'b1;
+      wait_quiet();
+      repeat (10) @(negedge clk);
+      if (busy) $fatal(1, "tb_irq: busy while only timers run");
+
+      $display("tb_irq: %0d messages over %0d ticks", total_msgs, ticks);
+      $display("TEST PASSED");
+      $finish;
     end
-    for (int v = 0; v < NumV; v += 5) tbl_check(v);
-    clear_race_phase();
-
-    // Reset in mid-traffic, then a table access in the first cycle after it
-    $display("tb_irq: reset in mid-traffic");
-    open_all();
-    model_clear_counts();
-    to_send  = 500;
-    vec_low  = 0;
-    vec_high = 40;
-    send_on  = 1'b1;
-    repeat (200) @(negedge clk);
-    reset_all();
-    send_on = 1'b0;
-    to_send = 0;
-    tbl_check(3);
-    open_all();
-    threshold_phase(7, 1000);
-
-    // Idle: armed timers and pending bits of masked vectors keep nothing busy
-    set_coalesce(200, 30000);
-    vec_low  = 1;
-    vec_high = 3;
-    to_send  = 3;
-    send_on  = 1'b1;
-    wait_quiet();
-    repeat (10) @(negedge clk);
-    if (busy) $fatal(1, "tb_irq: busy while only timers run");
-
-    $display("tb_irq: %0d messages over %0d ticks", total_msgs, ticks);
-    $display("TEST PASSED");
-    $finish;
   end
 
 endmodule
