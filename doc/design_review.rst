@@ -18,7 +18,8 @@ for the design without it. Its successor, which parks the jobs in order queues, 
 top-level tests and worked through from its note and the RTL, and its fix, which changed what kh_media does in a
 drain, was then read by an independent reviewer, who found the Read-side cases DR3-2 to DR3-4. The BAR0 intake
 skids of kh_regs were read in their RTL by an independent reviewer, who found the doorbell wait RV-1 and the lost
-MSI-X table write RV-3. Each row gives the
+MSI-X table write RV-3. The cases MX-1 and MX-2 were first recorded as failing tests of kh_irq, and their fixes
+made a message carry the table entry as it is when its offer starts. Each row gives the
 failing case, its severity, the fix now in the design, and the test or run that covers it. A test that fails today
 is listed in doc/known_issues.rst, and the row then stands on its unit test alone.
 
@@ -453,3 +454,19 @@ is listed in doc/known_issues.rst, and the row then stands on its unit test alon
        outstanding answers. A controller reset clear lets a taken request finish, and a waiting read returns the
        table's data.
      - ``top_msix_write_at_clear``, ``irq``, ``regs``
+   * - MX-1
+     - Vector 11 is masked with its pending bit set. One 64-bit write to its vector control clears the mask bit and
+       carries new message data. The mask bit falls at the take, and the message engine, which has the RAM port first,
+       reads the entry before the merged write reaches the RAM, so the message leaves with the old data.
+     - high
+     - A vector is not picked while a write of its address or data waits for the RAM. A message read before such a
+       write is marked stale from the take and goes back to its pending bit unless its offer has started.
+     - ``irq_unmask_new_data``, ``irq``
+   * - MX-2
+     - The message of vector 13 waits in the queue behind an offer of vector 12 that the port does not take. Vector
+       13 is masked, given new data and unmasked meanwhile. It never reaches the head while masked, so it is sent
+       with the data read at its load.
+     - high
+     - Each queue entry keeps a stale mark, which a write of its vector's address or data sets. A stale head is not
+       offered, goes back to its pending bit and is read again.
+     - ``irq_queued_new_data``, ``irq``

@@ -123,6 +123,12 @@ same address and data until the message is taken, whatever the masks do meanwhil
 * An offer that started before a mask acted stays until it is taken, and that message is sent. A message that has
   not been offered when its vector is masked sets the vector's pending bit instead.
 
+A message carries the address and data that the vector's table entry holds when its offer starts. A write of the
+message address or data acts before its B response is presented, like a vector control write, so an offer of that
+vector that starts in the first cycle of ``s_bar_bvalid_o`` for that write or later carries the written value. An offer
+that started earlier is sent unchanged. A 64-bit write that clears the mask bit and carries new message data releases
+a pending message with the new data.
+
 Media request and status streams
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -29,18 +29,6 @@ top_perf_seq                     Sequential Reads carry payload on 84.9% of open
                                  below).
 top_perf_seq_lean                Reads at 84.9%, as in the default build. Writes pass at
                                  97.7%.
-irq_unmask_new_data              A 64-bit write to vector control that clears the mask bit
-                                 and also carries new message data sends the pending
-                                 message with the old data. The mask bit falls at the take,
-                                 so the message engine reads the entry from the RAM one
-                                 cycle before the merged write reaches it (it has the RAM
-                                 port first), and the pending bit is cleared by that
-                                 message. Both builds.
-irq_queued_new_data              A message that waits in the queue behind an offer that is
-                                 not taken keeps the address and data read at its load. If
-                                 its vector is masked, given new data and unmasked while it
-                                 waits, it never reaches the head masked, so it is sent
-                                 with the old data. Both builds.
 top_msix_unmask_gated            A pending bit set under the function mask or with MSI-X
                                  disabled is not sent when the input is lifted while the
                                  clock of kh_irq is stopped, because a change of
@@ -161,6 +149,11 @@ Weaknesses found by reasoning or by probes
        ``irq`` unit test takes such messages in both builds, but the storms at the top level have not been seen to
        (their SUMMARY line counts them as messages held by a mask, and the count was 0 in ``top_reset_reads``,
        ``top_reset_reads_seed2`` and ``top_abort_storm``, and in their lean twins).
+   * - kh_irq
+     - A message that is marked stale by a write of its table entry goes back to its pending bit and is read again,
+       so a PBA read in those few cycles can find the bit of a vector that is not masked set. The ``irq`` test
+       makes such drops (8 in the default build, counted on a copy of the RTL), but it reads the PBA only after its
+       traffic has stopped.
    * - kh_cmdctx order queues
      - A Write or DSM walk job that was queued when its command was cancelled stays in the queue, and if the tag
        is given to a new Write or DSM before the entry reaches the head, the new command takes that place, which

@@ -56,4 +56,5 @@ media/kh_media_regs.sv
 cpl/kh_cpl.sv
 cpl/kh_cpl_post.sv
 irq/kh_irq.sv
+irq/kh_irq_msgq.sv
 kh_nvme.sv

@@ -76,7 +76,30 @@ gate a new offer in the cycle they change. A registered offer would already
 be up in the cycle the function mask rises, so the two inputs reach
 ``msix_valid_o`` through one gate. This is a path from an input to an output
 of the unit, which the port budget times at 20% of the period
-(doc/synthesis.rst). The vector mask bits and the head's vector are flops.
+(doc/synthesis.rst). The vector mask bits, the head's vector and its stale
+mark (below) are flops.
+
+Table writes and waiting messages
+---------------------------------
+
+A message carries the table entry as it is when its offer starts. A write of
+a vector's address or data bytes is taken at once, but it reaches the RAM
+only after the entry has been read and merged, at least three cycles later.
+From the take until that RAM write, the engine does not pick the vector, and
+every message of the vector that is already in the read stage, the load
+stage or the queue (``kh_irq_msgq``) is marked stale, because its entry was
+read before the write. A stale head is not offered. It goes back to its pending bit like a
+masked head, and the vector is picked and read again. If the vector is
+picked in the cycle of such a drop, that pick stands in for the dropped
+message and the pending bit stays clear, so the message is not sent twice.
+An offer that has already started is not affected, because it cannot be
+withdrawn.
+
+This covers a 64-bit write that unmasks a pending vector and gives it new
+data in the same access, and a vector that is masked, rewritten and unmasked
+while its message waits behind an offer that the port does not take. A stale
+message can leave the PBA bit of a vector that is not masked set for a few
+cycles.
 
 MSI-X table and PBA
 -------------------
@@ -197,8 +220,7 @@ Two more tests run one case each of the same testbench, chosen with
 64-bit write that also carries new message data, and expects one message
 with the new data. ``irq_queued_new_data`` masks a vector whose message waits
 behind an offer that the port does not take, writes new message data and
-unmasks it, and expects the message to carry the new data. Both fail
-(doc/known_issues.rst).
+unmasks it, and expects the message to carry the new data.
 
 The random timer phases check only that no entry waits too long. The exact
 step of a timer is checked by the single events, and the threshold phases,

@@ -128,6 +128,9 @@ module kh_irq
   logic [VecIdxW-1:0] rd_vector_q;
   logic ld_valid_q;
   logic [VecIdxW-1:0] ld_vector_q;
+  logic [NumV-1:0] msg_hold;
+  logic [NumV-1:0] msg_eligible;
+  logic ld_stale_q;
   logic msg_drop;
   logic msg_push;
   logic msg_in_ready;
@@ -138,6 +141,7 @@ module kh_irq
   // Message port
   logic head_valid;
   msix_msg_t head;
+  logic head_stale;
   logic [VecIdxW-1:0] head_vector;
   logic head_ready;
   logic head_open;
@@ -156,6 +160,10 @@ module kh_irq
   logic tbl_needs_ram;
   logic [7:0] take_entry;
   logic take_mask_write;
+  logic take_data_write;
+  logic tbl_data_pend;
+  logic touch;
+  logic [VecIdxW-1:0] touch_vector;
   logic [VecIdxW-1:0] tbl_vector;
   entry_t tbl_entry_q;
   entry_t tbl_merged;
@@ -331,15 +339,19 @@ module kh_irq
       want_q    <= (want_q | fire) & ~masked;
       pba_q     <= pba_q | ((want_q | fire) & masked);
       msg_req_q <= (want_q | pba_q) & ~masked;
-      if (msg_pick) begin
-        want_q[msg_idx] <= 1'b0;
-        pba_q[msg_idx]  <= 1'b0;
-      end
       if (msg_drop) begin
         pba_q[ld_vector_q] <= 1'b1;
       end
       if (head_drop) begin
         pba_q[head_vector] <= 1'b1;
+      end
+
+      // A pick in the cycle of a drop of its own vector stands in for the
+      // dropped message, because its entry is read later. Setting the pending
+      // bit as well would send the message twice.
+      if (msg_pick) begin
+        want_q[msg_idx] <= 1'b0;
+        pba_q[msg_idx]  <= 1'b0;
       end
     end
   end
@@ -360,33 +372,43 @@ module kh_irq
   ))'(ld_valid_q) < ($clog2(
       MsgDepth + 1
   ))'(MsgDepth);
-  assign msg_pick = alive_q && !clr_i && msg_room && (|msg_cand);
+
+  // Hold back a vector while a write of its address or data is on its way to
+  // the RAM, so that its entry is read only after the write
+  assign msg_hold = tbl_data_pend ? (NumV'(1) << tbl_vector) : '0;
+  assign msg_eligible = msg_cand & ~msg_hold;
+  assign msg_pick = alive_q && !clr_i && msg_room && (|msg_eligible);
 
   kh_rr_arb #(
       .N(NumV)
   ) u_msg_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (msg_cand),
+      .req_i    (msg_eligible),
       .gnt_o    (msg_gnt),
       .gnt_idx_o(msg_idx),
       .advance_i(msg_pick)
   );
 
   // Read the entry, then load it unless the vector was masked meanwhile
+  // A read in a cycle in which a write of the same entry is taken or still
+  // waits for the RAM returns the old entry, so its message is marked stale.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_pick_q <= '0;
       rd_valid_q  <= 1'b0;
       ld_valid_q  <= 1'b0;
+      ld_stale_q  <= 1'b0;
     end else if (clr_i) begin
       last_pick_q <= '0;
       rd_valid_q  <= 1'b0;
       ld_valid_q  <= 1'b0;
+      ld_stale_q  <= 1'b0;
     end else begin
       last_pick_q <= msg_pick ? msg_gnt : '0;
       rd_valid_q  <= msg_pick;
       ld_valid_q  <= rd_valid_q;
+      ld_stale_q  <= rd_valid_q && touch && (rd_vector_q == touch_vector);
     end
   end
 
@@ -410,33 +432,39 @@ module kh_irq
   end
 
   // Queue messages for the port
-  kh_fifo #(
-      .T    (msix_msg_t),
-      .Depth(MsgDepth)
-  ) u_msg_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clr_i      (clr_i),
-      .in_valid_i (msg_push),
-      .in_ready_o (msg_in_ready),
-      .in_data_i  (msg_in),
-      .out_valid_o(head_valid),
-      .out_ready_i(head_ready),
-      .out_data_o (head),
-      .count_o    (msg_count)
+  kh_irq_msgq #(
+      .msg_t  (msix_msg_t),
+      .Depth  (MsgDepth),
+      .VecIdxW(VecIdxW)
+  ) u_msg_queue (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clr_i         (clr_i),
+      .in_valid_i    (msg_push),
+      .in_ready_o    (msg_in_ready),
+      .in_msg_i      (msg_in),
+      .in_stale_i    (ld_stale_q),
+      .touch_i       (touch),
+      .touch_vector_i(touch_vector),
+      .out_valid_o   (head_valid),
+      .out_ready_i   (head_ready),
+      .out_msg_o     (head),
+      .out_stale_o   (head_stale),
+      .count_o       (msg_count)
   );
 
-  // Offer the head only while its vector is open
+  // Offer the head only while its vector is open and its entry unchanged
   // The function mask and MSI-X enable act in the cycle they change, which
   // takes one gate from those inputs to msix_valid_o. An offer that has
   // started stays until it is taken, because the port does not allow a
-  // withdrawn offer. A head that finds its vector masked before its offer
-  // starts goes back to its pending bit.
+  // withdrawn offer. A head that finds its vector masked, or its entry
+  // rewritten since it was read, before its offer starts goes back to its
+  // pending bit and is read again.
   assign head_vector = VecIdxW'(head.vector);
-  assign head_open = head_valid && !mask_q[head_vector];
+  assign head_open = head_valid && !mask_q[head_vector] && !head_stale;
   assign function_open = msix_enable_i && !msix_func_mask_i;
   assign msix_valid_o = (head_valid && offer_held_q) || (head_open && function_open);
-  assign head_drop = head_valid && !offer_held_q && masked[head_vector];
+  assign head_drop = head_valid && !offer_held_q && (masked[head_vector] || head_stale);
   assign head_ready = msix_ready_i || head_drop;
   assign msix_msg_o = head;
 
@@ -483,6 +511,17 @@ module kh_irq
   assign take_entry = msix_req_i.addr[11:4];
   assign take_mask_write = tbl_take && msix_req_i.write && !msix_req_i.pba &&
       (32'(take_entry) < NumV) && msix_req_i.addr[3] && msix_req_i.wstrb[4];
+
+  // Track a write of address or data bytes from its take to its RAM write
+  // Messages of that vector read in this span carry the old entry. They are
+  // marked from the take, so no offer with the old entry starts once the B
+  // can leave.
+  assign take_data_write = tbl_take && msix_req_i.write && !msix_req_i.pba &&
+      (32'(take_entry) < NumV) && (!msix_req_i.addr[3] || (|msix_req_i.wstrb[3:0]));
+  assign tbl_data_pend = tbl_req_q.write && tbl_needs_ram &&
+      (tbl_state_q == TblRead || tbl_state_q == TblHold || tbl_state_q == TblWrite);
+  assign touch = take_data_write || tbl_data_pend;
+  assign touch_vector = tbl_data_pend ? tbl_vector : VecIdxW'(take_entry);
 
   // The message engine has the port first
   assign tbl_ram_rd = (tbl_state_q == TblRead) && tbl_needs_ram && !rd_valid_q;
@@ -738,6 +777,13 @@ module kh_irq
   // An offer starts only for an open vector
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     msix_valid_o && !offer_held_q |-> !masked[head_vector]);
+
+  // An offer never starts with an entry read before a write of it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    msix_valid_o && !offer_held_q |-> !head_stale);
+
+  // A vector is never read while a write of its entry waits
+  assert property (@(posedge clk_i) disable iff (!rst_ni) msg_pick |-> !msg_hold[msg_idx]);
 
   // An offer stays, unchanged, until it is taken
   assert property (@(posedge clk_i) disable iff (!rst_ni)
