@@ -164,7 +164,9 @@ Power and resets
 
 kh_pm raises a unit's clock-enable request while the unit is busy or offered a transfer, and drops it 4 cycles after
 both end. A cancel is a per-tag level, not a transfer, so kh_media is also woken while a cancelled command waits for
-its media phase, because it reads the cancel bits only while its clock runs. The top level masks every ready output of a gated unit with its enable, so that no transfer is accepted on
+its media phase, because it reads the cancel bits only while its clock runs. The function mask and MSI-X enable are levels as
+well, so kh_irq is woken while a pending bit of a vector that its own mask bit does not hold meets an open function.
+The top level masks every ready output of a gated unit with its enable, so that no transfer is accepted on
 an edge the unit does not receive. A controller reset or FLR drains every issued transfer, waits for firmware's
 acknowledge and then clears the units with a one-cycle synchronous clear.
 

@@ -18,8 +18,9 @@ for the design without it. Its successor, which parks the jobs in order queues, 
 top-level tests and worked through from its note and the RTL, and its fix, which changed what kh_media does in a
 drain, was then read by an independent reviewer, who found the Read-side cases DR3-2 to DR3-4. The BAR0 intake
 skids of kh_regs were read in their RTL by an independent reviewer, who found the doorbell wait RV-1 and the lost
-MSI-X table write RV-3. The cases MX-1 and MX-2 were first recorded as failing tests of kh_irq, and their fixes
-made a message carry the table entry as it is when its offer starts. Each row gives the
+MSI-X table write RV-3. The cases MX-1 to MX-3 were first recorded as failing tests of kh_irq and of the top level.
+Their fixes made a message carry the table entry as it is when its offer starts and added a wake source to the clock
+gating rule. Each row gives the
 failing case, its severity, the fix now in the design, and the test or run that covers it. A test that fails today
 is listed in doc/known_issues.rst, and the row then stands on its unit test alone.
 
@@ -470,3 +471,12 @@ is listed in doc/known_issues.rst, and the row then stands on its unit test alon
      - Each queue entry keeps a stale mark, which a write of its vector's address or data sets. A stale head is not
        offered, goes back to its pending bit and is read again.
      - ``irq_queued_new_data``, ``irq``
+   * - MX-3
+     - Vector 1 is pending under the function mask, or with MSI-X disabled, and the clock of kh_irq has stopped,
+       because pending bits do not keep it busy. Lifting the mask or setting the enable does not wake the unit, so
+       the message leaves only at the next event, timer step or access, and the host can wait for it without bound.
+     - high
+     - kh_irq raises ``pending_open_o`` while a pending bit is set for a vector whose own mask bit is clear, and
+       kh_nvme wakes the unit while that level meets an open function. Pending bits under a mask still keep no clock
+       on.
+     - ``top_msix_unmask_gated``, ``top_msix_unmask_gated_lean``, ``irq``

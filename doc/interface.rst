@@ -129,6 +129,10 @@ vector that starts in the first cycle of ``s_bar_bvalid_o`` for that write or la
 that started earlier is sent unchanged. A 64-bit write that clears the mask bit and carries new message data releases
 a pending message with the new data.
 
+When ``msix_func_mask_i`` falls or ``msix_enable_i`` rises, a pending message of a vector whose own mask bit is clear
+is offered at most 5 cycles later, whether or not the block was idle, unless messages of other vectors or an offer
+that the port has not taken are ahead of it. Messages of other vectors leave one per cycle.
+
 Media request and status streams
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1202,7 +1206,9 @@ Power management
 
 Every unit except the register unit and the power unit has its own clock gate, whose enable request is visible on
 ``pm_clk_en_o``. A request is high while its unit has work or a neighbour offers it a transfer, and falls at most 4
-cycles after both end, so every request is low within 32 cycles of the last completion. ``dft_test_en_i`` forces every
+cycles after both end, so every request is low within 32 cycles of the last completion. The request of kh_irq is also
+high while a pending bit is set for a vector whose own mask bit is clear and the function is open (``msix_enable_i``
+high and ``msix_func_mask_i`` low). Pending bits held by a mask never keep a request high. ``dft_test_en_i`` forces every
 gate open. It also forces every request high from the cycle after it rises, so ``pm_clk_en_o`` and UNIT_CLK_EN read
 3FFh while it is high, and the requests follow their units again from the cycle after it falls.
 

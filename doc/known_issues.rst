@@ -29,14 +29,6 @@ top_perf_seq                     Sequential Reads carry payload on 84.9% of open
                                  below).
 top_perf_seq_lean                Reads at 84.9%, as in the default build. Writes pass at
                                  97.7%.
-top_msix_unmask_gated            A pending bit set under the function mask or with MSI-X
-                                 disabled is not sent when the input is lifted while the
-                                 clock of kh_irq is stopped, because a change of
-                                 ``msix_func_mask_i`` or ``msix_enable_i`` does not wake
-                                 the unit and pending bits do not keep it busy. The message
-                                 leaves only at the next wake (an event, an armed timer's
-                                 step or a BAR0 or window access).
-top_msix_unmask_gated_lean       The same as ``top_msix_unmask_gated``.
 ===============================  ==========================================================
 
 Missed targets

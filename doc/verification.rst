@@ -393,7 +393,8 @@ and the runner reports it apart.
      - MSI-X masks, PBA
    * - ``top_msix_unmask_gated``
      - function mask, then MSI-X disable, with vector 1 pending, lifted once the clock enable of kh_irq is low:
-       one message within 1,000 cycles, and one message in all after a PBA read. Fails (doc/known_issues.rst)
+       one message within 1,000 cycles, and one message in all after a PBA read. The cycles from the lift to the
+       message are reported.
      - MSI-X masks, clock gating
    * - ``top_reset_storm``
      - six resets at random points of mixed traffic on five SQs (Reads, Writes, Flush, Write Zeroes and DSM over

@@ -389,6 +389,7 @@ module kh_nvme
   logic irq_evt_ready;
   kh_msix_msg_t msix_msg;
   logic irq_timer_run;
+  logic irq_pending_open;
 
   // Walkers
   kh_walker_bind_t walker_bind;
@@ -907,6 +908,7 @@ module kh_nvme
       .clr_i              (unit_clr),
       .busy_o             (unit_busy[UnitIrq]),
       .timer_run_o        (irq_timer_run),
+      .pending_open_o     (irq_pending_open),
       .pm_ctl_i           (pm_ctl),
       .irq_evt_i          (irq_evt),
       .irq_evt_valid_i    (irq_evt_valid),
@@ -1043,8 +1045,10 @@ module kh_nvme
   assign unit_wake[UnitMedia] = media_job_valid | walker_bind_valid | slot_fill_valid |
       slot_rsp_valid | s_msts_tvalid_i | win_req[ApbWinMedia].valid | media_cancel;
   assign unit_wake[UnitCpl] = cq_db | cq_cfg_valid | cpl_req_valid | win_req[ApbWinCpl].valid;
+  // The function mask and MSI-X enable are levels, not transfers, so kh_irq is
+  // also woken while they let a pending bit of an unmasked vector through
   assign unit_wake[UnitIrq] = irq_evt_valid | (tb_tick & irq_timer_run) | msix_tbl_req.valid |
-      win_req[ApbWinIrq].valid;
+      win_req[ApbWinIrq].valid | (irq_pending_open & msix_enable_i & ~msix_func_mask_i);
 
   // --------------------------------------------------------------------------
   // Assertions

@@ -101,6 +101,22 @@ while its message waits behind an offer that the port does not take. A stale
 message can leave the PBA bit of a vector that is not masked set for a few
 cycles.
 
+Clock and pending bits
+----------------------
+
+Pending bits do not keep ``busy_o`` high, so the clock of the unit can stop
+while pending bits wait for an unmask. A vector masked by its own bit can be
+unmasked only by a table write, and the table request wakes the unit. The
+function mask and MSI-X enable are levels that do not clock the unit, so
+``pending_open_o`` is high while a pending bit is set for a vector whose own
+mask bit is clear. The top level wakes the unit while that output is high,
+``msix_enable_i`` is high and ``msix_func_mask_i`` is low. Pending bits under a
+mask therefore never keep the clock on. With the clock stopped, the first
+pending message is offered 5 cycles after the function opens: one cycle for
+the clock-enable request of kh_pm, one for the registered request vector, and
+one each for the pick, the read and the load. ``top_msix_unmask_gated``
+reports this figure.
+
 MSI-X table and PBA
 -------------------
 
@@ -195,7 +211,10 @@ Test        What it checks
             and stamps 0 to 5 steps old, each signalled at exactly the step
             stamp + 4, or at once when that step has passed; vector mask,
             function mask and
-            MSI-X disable with pending bits set and one message each on unmask;
+            MSI-X disable with pending bits set and one message each on unmask,
+            ``pending_open_o`` low while only a vector mask holds a bit, and high
+            with ``busy_o`` low while the function mask or MSI-X disable holds
+            them;
             vector masks written with and without the data bytes, the function
             mask and MSI-X disable toggled under traffic at 25% port ready,
             with no offer started for a vector masked from the cycle after its

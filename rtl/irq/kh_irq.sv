@@ -16,6 +16,7 @@ module kh_irq
     input  logic       clr_i,
     output logic       busy_o,
     output logic       timer_run_o,
+    output logic       pending_open_o,
     input  kh_pm_ctl_t pm_ctl_i,
 
     // Interrupt events from kh_cpl
@@ -761,6 +762,11 @@ module kh_irq
 
   // An armed timer asks for the time-base wake
   assign timer_run_o = |armed_q;
+
+  // Pending bits of vectors whose own mask bit is clear wait only for the
+  // function mask and MSI-X enable, which do not clock the unit. The top
+  // level wakes the unit with this level while the function is open.
+  assign pending_open_o = |(pba_q & ~mask_q);
 
   // Inputs this unit does not use
   logic unused_inputs;

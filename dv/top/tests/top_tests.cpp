@@ -2009,8 +2009,17 @@ void test_msix_unmask_gated(Bench& b) {
       b.pins.msix.enable = true;
     else
       b.pins.msix.func_mask = false;
+    const uint64_t lifted = b.cycle;
     b.run(1000);
     const size_t sent = vector_messages(b, 1) - before;
+    const IrqCheck::Vector& vector1 = b.irq.vectors[1];
+    for (const MsixMessage& m : b.msix.messages) {
+      if (m.cycle >= lifted && m.address == vector1.address && m.data == vector1.data) {
+        std::printf("  vector 1 message %llu cycles after the %s was lifted\n",
+                    (unsigned long long)(m.cycle - lifted), cause);
+        break;
+      }
+    }
     if (sent != 1)
       check.fail(b.cycle, format("%zu messages for pending vector 1 within 1,000 cycles after the %s was lifted, "
                                  "expected 1",

@@ -20,6 +20,7 @@ module tb_irq;
   logic rst_n = 1'b1;
   logic clr = 1'b0;
   logic busy;
+  logic pending_open;
   kh_pm_ctl_t pm_ctl;
   kh_irq_evt_t evt;
   logic evt_valid;
@@ -44,6 +45,7 @@ module tb_irq;
       .rst_ni          (rst_n),
       .clr_i           (clr),
       .busy_o          (busy),
+      .pending_open_o  (pending_open),
       .pm_ctl_i        (pm_ctl),
       .irq_evt_i       (evt),
       .irq_evt_valid_i (evt_valid),
@@ -609,6 +611,7 @@ module tb_irq;
     if (msgs_seen[5] != 0) $fatal(1, "tb_irq: masked vector sent");
     pba_bit(5, pending);
     if (!pending) $fatal(1, "tb_irq: masked vector has no pending bit");
+    if (pending_open) $fatal(1, "tb_irq: pending_open_o high with only a masked vector pending");
     tbl_write(5, 1'b1, {32'd0, tbl_data[5]}, 8'hf0);
     wait_quiet();
     if (msgs_seen[5] != 1) $fatal(1, "tb_irq: unmasked vector sent %0d messages", msgs_seen[5]);
@@ -630,6 +633,11 @@ module tb_irq;
           $fatal(1, "tb_irq: vector %0d pending bit %0d", v, pending);
         if (msgs_seen[v] != 0) $fatal(1, "tb_irq: message while the function is masked");
       end
+      // The function mask alone holds these bits back, and the unit is idle
+      // once the last PBA read is answered
+      repeat (2) @(negedge clk);
+      if (!pending_open || busy)
+        $fatal(1, "tb_irq: pending_open_o %0d busy_o %0d in pass %0d", pending_open, busy, pass);
       func_mask   = 1'b0;
       msix_enable = 1'b1;
       repeat (2 * TickCycles) @(negedge clk);
@@ -639,6 +647,7 @@ module tb_irq;
           $fatal(1, "tb_irq: vector %0d sent %0d after unmask", v, msgs_seen[v]);
         end
       end
+      if (pending_open) $fatal(1, "tb_irq: pending_open_o high after every pending message left");
     end
     send_on = 1'b0;
     rb_access(1'b0, RegMsgCount, '0, d, err);
