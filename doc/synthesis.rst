@@ -545,6 +545,33 @@ worst path is the new one from ``msix_func_mask_i`` to ``msix_valid_o``,
 within the 20% port-to-port budget, and the worst path between flops has
 1090.0 ps of slack (the message queue head to ``msg_count_q``).
 
+kh_irq was timed alone once more after the stale marks of the message queue
+and ``pending_open_o`` were added (digest ``95e3cc99b80e``), together with the
+RTL just before that change (digest ``c0389e88d17d``). ``make synth
+SYNTH_TOPS=kh_irq NUM_CORES=1`` wrote both netlists, but the flow stopped when
+it read ``syn/kh_nvme.sdc``, because the reference pin of the port delays
+(``get_full_name`` on a list of clock pins) is not accepted there. Each
+netlist was therefore timed by ``syn/synth_report.tcl`` with the constraint
+file as it was before the reference pin was added. Before clock tree synthesis
+the reference pin does not change any delay.
+
+=============================  ==================  ==================
+Figure                         before the change   after the change
+=============================  ==================  ==================
+cells                          51,706              56,144
+flops                          5,264               5,371
+area, macros included          7,701.1 um2         7,909.7 um2
+setup WNS at WC                66.4 ps             115.1 ps
+failing ends                   0                   0
+worst slack between flops      1,135.5 ps          981.8 ps
+=============================  ==================  ==================
+
+In both runs the worst path is ``msix_func_mask_i`` to ``msix_valid_o``.
+After the change the worst path between flops runs from the table request
+register through the pick hold into the mask of the message arbiter. The
+42,470 cells above were mapped from older RTL, and why they differ from the
+first column has not been looked into.
+
 .. list-table::
    :header-rows: 1
    :widths: 12 10 30 48
