@@ -19,9 +19,11 @@ top-level tests and worked through from its note and the RTL, and its fix, which
 drain, was then read by an independent reviewer, who found the Read-side cases DR3-2 to DR3-4. The BAR0 intake
 skids of kh_regs were read in their RTL by an independent reviewer, who found the doorbell wait RV-1, the lost
 MSI-X table write RV-3 and the specification slip RV-2. The case IM-1 was found by a reset storm at the top level,
-and its fix, which gates MSI-X offers by the masks, was then read in its RTL by an independent reviewer. Each row
-gives the failing case, its severity, the fix now in the design, and the test or run that covers it. A test that
-fails today is listed in doc/known_issues.rst, and the row then stands on its unit test alone.
+and its fix, which gates MSI-X offers by the masks, was then read in its RTL by an independent reviewer, who
+recorded MX-1 to MX-3 as failing tests of kh_irq and of the top level. Their fixes made a message carry the table
+entry as it is when its offer starts and added a wake source to the clock gating rule. Each row gives the failing
+case, its severity, the fix now in the design, and the test or run that covers it. A test that fails today is
+listed in doc/known_issues.rst, and the row then stands on its unit test alone.
 
 .. list-table::
    :header-rows: 1
@@ -472,3 +474,28 @@ fails today is listed in doc/known_issues.rst, and the row then stands on its un
        vector is masked before its offer starts returns to its pending bit. An offer that has started stays until
        it is taken, as the port rules require.
      - ``top_reset_reads_seed2``, ``top_abort_storm``, ``irq``
+   * - MX-1
+     - Vector 11 is masked with its pending bit set. One 64-bit write to its vector control clears the mask bit and
+       carries new message data. The mask bit falls at the take, and the message engine, which has the RAM port first,
+       reads the entry before the merged write reaches the RAM, so the message leaves with the old data.
+     - high
+     - A vector is not picked while a write of its address or data waits for the RAM. A message read before such a
+       write is marked stale from the take and goes back to its pending bit unless its offer has started.
+     - ``irq_unmask_new_data``, ``irq``
+   * - MX-2
+     - The message of vector 13 waits in the queue behind an offer of vector 12 that the port does not take. Vector
+       13 is masked, given new data and unmasked meanwhile. It never reaches the head while masked, so it is sent
+       with the data read at its load.
+     - high
+     - Each queue entry keeps a stale mark, which a write of its vector's address or data sets. A stale head is not
+       offered, goes back to its pending bit and is read again.
+     - ``irq_queued_new_data``, ``irq``
+   * - MX-3
+     - Vector 1 is pending under the function mask, or with MSI-X disabled, and the clock of kh_irq has stopped,
+       because pending bits do not keep it busy. Lifting the mask or setting the enable does not wake the unit, so
+       the message leaves only at the next event, timer step or access, and the host can wait for it without bound.
+     - high
+     - kh_irq raises ``pending_open_o`` while a pending bit is set for a vector whose own mask bit is clear, and
+       kh_nvme wakes the unit while that level meets an open function. Pending bits under a mask still keep no clock
+       on.
+     - ``top_msix_unmask_gated``, ``top_msix_unmask_gated_lean``, ``irq``

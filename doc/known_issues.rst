@@ -174,6 +174,11 @@ Weaknesses found by reasoning or by probes
        ``irq`` unit test takes such messages in both builds, but the storms at the top level have not been seen to
        (their SUMMARY line counts them as messages held by a mask, and the count was 0 in ``top_reset_reads``,
        ``top_reset_reads_seed2`` and ``top_abort_storm``, and in their lean twins).
+   * - kh_irq
+     - A message that is marked stale by a write of its table entry goes back to its pending bit and is read again,
+       so a PBA read in those few cycles can find the bit of a vector that is not masked set. The ``irq`` test
+       makes such drops (8 in the default build, counted on a copy of the RTL), but it reads the PBA only after its
+       traffic has stopped.
    * - kh_cmdctx order queues
      - A Write or DSM walk job that was queued when its command was cancelled stays in the queue, and if the tag
        is given to a new Write or DSM before the entry reaches the head, the new command takes that place, which

@@ -76,7 +76,46 @@ gate a new offer in the cycle they change. A registered offer would already
 be up in the cycle the function mask rises, so the two inputs reach
 ``msix_valid_o`` through one gate. This is a path from an input to an output
 of the unit, which the port budget times at 20% of the period
-(doc/synthesis.rst). The vector mask bits and the head's vector are flops.
+(doc/synthesis.rst). The vector mask bits, the head's vector and its stale
+mark (below) are flops.
+
+Table writes and waiting messages
+---------------------------------
+
+A message carries the table entry as it is when its offer starts. A write of
+a vector's address or data bytes is taken at once, but it reaches the RAM
+only after the entry has been read and merged, at least three cycles later.
+From the take until that RAM write, the engine does not pick the vector, and
+every message of the vector that is already in the read stage, the load
+stage or the queue (``kh_irq_msgq``) is marked stale, because its entry was
+read before the write. A stale head is not offered. It goes back to its pending bit like a
+masked head, and the vector is picked and read again. If the vector is
+picked in the cycle of such a drop, that pick stands in for the dropped
+message and the pending bit stays clear, so the message is not sent twice.
+An offer that has already started is not affected, because it cannot be
+withdrawn.
+
+This covers a 64-bit write that unmasks a pending vector and gives it new
+data in the same access, and a vector that is masked, rewritten and unmasked
+while its message waits behind an offer that the port does not take. A stale
+message can leave the PBA bit of a vector that is not masked set for a few
+cycles.
+
+Clock and pending bits
+----------------------
+
+Pending bits do not keep ``busy_o`` high, so the clock of the unit can stop
+while pending bits wait for an unmask. A vector masked by its own bit can be
+unmasked only by a table write, and the table request wakes the unit. The
+function mask and MSI-X enable are levels that do not clock the unit, so
+``pending_open_o`` is high while a pending bit is set for a vector whose own
+mask bit is clear. The top level wakes the unit while that output is high,
+``msix_enable_i`` is high and ``msix_func_mask_i`` is low. Pending bits under a
+mask therefore never keep the clock on. With the clock stopped, the first
+pending message is offered 5 cycles after the function opens: one cycle for
+the clock-enable request of kh_pm, one for the registered request vector, and
+one each for the pick, the read and the load. ``top_msix_unmask_gated``
+reports this figure.
 
 MSI-X table and PBA
 -------------------
@@ -172,7 +211,10 @@ Test        What it checks
             and stamps 0 to 5 steps old, each signalled at exactly the step
             stamp + 4, or at once when that step has passed; vector mask,
             function mask and
-            MSI-X disable with pending bits set and one message each on unmask;
+            MSI-X disable with pending bits set and one message each on unmask,
+            ``pending_open_o`` low while only a vector mask holds a bit, and high
+            with ``busy_o`` low while the function mask or MSI-X disable holds
+            them;
             vector masks written with and without the data bytes, the function
             mask and MSI-X disable toggled under traffic at 25% port ready,
             with no offer started for a vector masked from the cycle after its
@@ -198,6 +240,13 @@ idle by every clear. ``irq`` fails on it at its ``busy_o`` check. With that
 check turned into a message on a copy of the testbench, the assertion that only
 an FLR clear drops a taken table request fails at the first controller reset
 clear that meets a request, so the assertion is not vacuous.
+
+Two more tests run one case each of the same testbench, chosen with
+``+tb_case=``. ``irq_unmask_new_data`` unmasks a pending vector with one
+64-bit write that also carries new message data, and expects one message
+with the new data. ``irq_queued_new_data`` masks a vector whose message waits
+behind an offer that the port does not take, writes new message data and
+unmasks it, and expects the message to carry the new data.
 
 The random timer phases check only that no entry waits too long. The exact
 step of a timer is checked by the single events, and the threshold phases,
