@@ -559,9 +559,9 @@ within the 20% port-to-port budget, and the worst path between flops has
 kh_irq was timed alone once more after the stale marks of the message queue
 and ``pending_open_o`` were added (digest ``95e3cc99b80e``), together with the
 RTL just before that change (digest ``c0389e88d17d``). ``make synth
-SYNTH_TOPS=kh_irq NUM_CORES=1`` wrote both netlists, but the flow stopped when
-it read ``syn/kh_nvme.sdc``, because the reference pin of the port delays
-(``get_full_name`` on a list of clock pins) is not accepted there. Each
+SYNTH_TOPS=kh_irq NUM_CORES=1`` wrote both netlists, but its timing step
+stopped in ``syn/kh_nvme.sdc``, whose first version of the reference pin of
+the port delays passed a list to ``get_full_name`` (corrected since). Each
 netlist was therefore timed by ``syn/synth_report.tcl`` with the constraint
 file as it was before the reference pin was added. Before clock tree synthesis
 the reference pin does not change any delay.
