@@ -57,14 +57,27 @@ addresses of 16 bits and 64-bit data. The slave accepts INCR, FIXED and WRAP bur
 and every response is OKAY. Each 64-bit beat covers two 32-bit registers, and each 32-bit half is written only if
 one of its strobes is set (a doorbell takes its value from the whole 32-bit word). Writes take effect in the order
 in which their beats are accepted. A read that is accepted after the B response of a write returns a value that
-includes that write. The slave may accept a beat in the cycle of a controller clear, and that beat takes effect
-after the clear, so a doorbell written then finds its queue deleted and is refused.
+includes that write.
 
 The slave serves one burst at a time. ``s_bar_wready_o`` is high only for the beats of the write burst being
 served, from the cycle after the slave starts to serve it, so no W beat is accepted while a read is served. When an
 AW and an AR both wait, they are served in turn, so a read waits for at most one write burst however many writes
 follow, and a write for at most one read burst. A write burst is served until its last W beat arrives, so a master
-that holds W back also holds reads back.
+that holds W back also holds reads back. The slave queues up to two B responses. While two are untaken,
+``s_bar_wready_o`` stays low, so a master that leaves two B responses untaken also holds back the reads behind the
+next write burst.
+
+A W beat takes effect in the cycle after its handshake. A beat of the MSI-X table or PBA can wait longer for the
+table, and the later beats of its burst wait behind it. Nothing takes effect in the cycle of a clear, although the
+slave can still accept a beat in that cycle. A beat that has been accepted and has not taken effect when a clear
+comes is treated as follows:
+
+* At the clear of a controller reset, it takes effect after the clear. This is the case for a beat accepted in the
+  clear cycle or in the cycle before it, and for a table beat still waiting. A doorbell among them finds its queue
+  deleted and is refused.
+* At an FLR clear, it is discarded, because the host sent it ahead of the FLR. It changes no register, doorbell or
+  table entry and raises no doorbell event, and its burst still ends with an OKAY B response. Beats of the same burst
+  that are accepted after the clear take effect.
 
 Host memory AXI4 master
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -208,10 +221,10 @@ When the host writes a nonzero CC.SHN, CSTS.SHST becomes 01b and firmware is tol
 complete bit in its window when it has finished, and CSTS.SHST becomes 10b.
 
 A function-level reset drains the same way and then clears every BAR0 register, the MSI-X table and the PBA as well.
-After it, every MSI-X vector control mask bit reads 1, as the PCI Express Base Specification requires. A write to
-the table that was accepted before the clear is lost with the rest of the table. A table or PBA read whose beat is
-waiting for the table at the clear returns zero data with OKAY, and one whose beat has not reached the table yet
-returns the values after the FLR.
+After it, every MSI-X vector control mask bit reads 1, as the PCI Express Base Specification requires. A BAR0 write
+beat accepted before the clear or in its cycle has no effect after it, whether it took effect before the clear or
+was discarded at it (see `BAR0 AXI4 slave`_). A table or PBA read whose beat is waiting for the table at the clear
+returns zero data with OKAY, and one whose beat has not reached the table yet returns the values after the FLR.
 Firmware-window settings are kept.
 
 Commands
@@ -1214,6 +1227,8 @@ Requests                                                        Outcome
 two BAR0 writes to one register                                 applied in order of acceptance, last wins
 BAR0 read and write to one register, not ordered by a B         order free
 BAR0 read and write bursts waiting together                     served in turn, one burst each
+BAR0 write beat accepted and not yet applied at a CC.EN clear   applied after the clear
+BAR0 write beat accepted and not yet applied at an FLR clear    discarded, its burst still gets an OKAY B
 MSI-X table write or read in flight at a CC.EN clear            write kept, read returns the table's data
 MSI-X table write or read in flight at an FLR clear             table cleared, a waiting read returns zero
 SQ tail doorbell while that SQ is being fetched                 the new tail is used by the next fetch

@@ -30,16 +30,31 @@ leave through two-entry queues, so every signal of ``bar_rsp_o`` is a flop.
 W ready is a flop that is high only while the engine holds a write burst whose
 beats have not all been accepted at the port and the B queue will still have
 room in the next cycle. A W beat is therefore taken by the engine in the cycle
-after its handshake, so the handshake marks the take. Two cases wait longer: a
-beat of the MSI-X window, which also waits for kh_irq, together with any beat
-of its burst behind it, and a beat whose next cycle is a clear, which is taken
-one cycle after the clear. Because only the burst that the engine holds has
-beats accepted, no read or other burst is served while a W beat waits in the
-intake, and a doorbell beat (which never follows an MSI-X beat in a burst) is
-always taken in the cycle after its handshake outside a clear. The skids are
-not cleared. A beat accepted at the port in a clear cycle waits in
-its skid and reaches the registers after the clear, as a beat stalled by the
-clear would. A reset empties them.
+after its handshake, so the handshake marks the take. These beats wait longer:
+
+* a beat of the MSI-X window, which also waits for kh_irq's ``ready`` and for
+  fewer than six outstanding kh_irq answers,
+* a later beat of the same burst behind such a beat (an INCR burst past the
+  end of the table or PBA),
+* a beat whose handshake comes in the cycle before a clear, which is taken in
+  the cycle after the clear, two cycles after its handshake.
+
+Because only the burst that the engine holds has beats accepted, no read or
+other burst is served while a W beat waits in the intake, and a doorbell beat
+(which never follows an MSI-X beat in a burst) is always taken in the cycle
+after its handshake outside a clear. The skids are not cleared, so a beat
+accepted at the port in a clear cycle waits in its skid and reaches the engine
+after the clear. A reset empties them.
+
+The engine counts the W beats that have passed the port and not yet reached it
+(``w_held_q``, at most two). At an FLR clear the count, with any beat accepted
+in the clear cycle, is copied into ``w_drop_q``, and the engine then takes that
+many beats without effect. A discarded beat writes no register, rings no
+doorbell, sends no request to kh_irq and does not wait for kh_irq. Its address
+and the burst's beat count advance as usual, and the burst's B is queued with
+its last beat. At a controller reset clear nothing is discarded, and the
+waiting beats act after the clear, so a doorbell among them finds its queue
+deleted and is refused.
 
 Behind the skids one burst is served at a time, one beat per cycle. The engine
 takes a new AW or AR when it is idle or in the cycle of the last beat of the
@@ -158,7 +173,8 @@ writes the SQ tail and the CQ head through the doorbells. A clear wins over a
 config, and a config wins over a pointer write in the same cycle.
 
 A doorbell is checked in the cycle in which the engine takes its beat from the
-W skid, against the pointers as they were before that cycle:
+W skid (a beat discarded by an FLR clear is not checked), against the pointers
+as they were before that cycle:
 
 * a queue that is not enabled gives an invalid doorbell register event,
 * an SQ tail or CQ head greater than the queue size gives an invalid doorbell
@@ -288,10 +304,15 @@ cycle-level reference model of the registers, the pointer file, the event queue
 and the enable state machine written from this page. The model checks every
 registered output and read port in every cycle, every B and R response, every
 request into kh_irq and the windows, every queue config and every APB answer.
-The model follows the beats as the engine takes them from the intake skids, and
-a separate check compares them with the beats accepted at the port, so that
-every port beat reaches the engine once, in order and unchanged, and no W beat
-is accepted before its AW. The same check fails when a doorbell beat is taken
+The model applies each W beat from its handshake at the port by the rule of
+``doc/interface.rst``: in the cycle after the handshake, one beat per cycle in
+port order, an MSI-X beat when kh_irq takes it with the beats behind it waiting,
+after the clear for a beat held at a controller reset clear, and never for a
+beat held at an FLR clear, whose burst still expects its B. The model follows
+AW and AR bursts as the engine takes them. A separate check compares the beats
+that the engine takes from the intake skids with the beats accepted at the
+port, so that every port beat reaches the engine once, in order and unchanged,
+and no W beat is accepted before its AW. The same check fails when a doorbell beat is taken
 later than the cycle after its W handshake, or another beat outside the MSI-X
 window later than that cycle and not right behind an earlier beat, unless a
 clear came between. Every output channel sees random backpressure, the
@@ -330,10 +351,14 @@ reset under traffic            reset at a random cycle, then an APB access and h
                                write in the first cycle after reset
 ============================== ====================================================================
 
-The test fails if any of the counted cases (accepted and refused doorbells of
-both kinds, dropped events, MSI-X requests, window accesses, clears and FLR
-clears, pointer writes from the units, aborted and kept MSI-X reads and window
-answers) was never reached.
+At the end of the full run the test fails if any of these counts is zero:
+accepted doorbells, doorbells refused as an invalid register and as an invalid
+value, dropped events, MSI-X requests, window accesses, FLR clears, head writes
+from kh_sqarb and tail writes from kh_cpl, W beats applied after a controller
+reset clear that followed their handshake, and W beats discarded by an FLR
+clear. It also fails with fewer than three clears. The aborted window answer,
+the kept MSI-X read and the aborted MSI-X read are not counted at the end, and
+each is required by its own phase (clear aborts, and FLR and an MSI-X read).
 
 With ``+case=NAME`` the testbench runs one directed case alone after reset.
 Each times a clear from a W handshake at the port and checks the outcome that
@@ -343,16 +368,16 @@ of the register model.
 ========================= ==========================================================
 Case                      What it checks
 ========================= ==========================================================
-``doorbell_before_clear`` an SQ tail doorbell accepted in the cycle before the clear
-                          of a CC.EN drain leaves no doorbell event after the clear
-                          (test ``regs_db_before_clear``)
+``doorbell_before_clear`` an SQ tail doorbell accepted two cycles before the clear
+                          of a CC.EN drain leaves no doorbell event, and one
+                          accepted in the cycle before the clear leaves exactly one
+                          invalid doorbell register event for its queue (test
+                          ``regs_db_before_clear``)
 ``write_before_flr``      a CC write accepted in the cycle before an FLR clear reads
                           0 after it, and an MSI-X table write accepted in the cycle
                           before an FLR clear does not reach kh_irq after it (test
                           ``regs_wr_before_flr``)
 ========================= ==========================================================
-
-Both cases fail on the current RTL (doc/known_issues.rst).
 
 The intake check, the model and the assertions at the end of kh_regs_bar were
 run against deliberate test bugs, each applied to a copy of the RTL and never to
@@ -380,3 +405,10 @@ a write burst ends one beat early            model check that no read is taken w
                                              into a message, the assertion that only the
                                              engine's write burst has beats in the intake
 ============================================ ===================================================
+
+These runs used the testbench from before its model applied W beats from the
+port handshake, and they have not been repeated with the current one. The RTL
+from before the FLR discard, run on a copy with the current testbench, fails
+``regs`` at cycle 19,931 and ``regs_seed3`` at cycle 21,495. In both runs a
+doorbell beat held at an FLR clear is taken after it and raises a doorbell
+event that the model does not expect.

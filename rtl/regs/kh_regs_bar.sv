@@ -84,6 +84,14 @@ module kh_regs_bar
   logic w_accept_q;
   logic b_room_next;
 
+  // W beats held in the intake, and those an FLR clear discards
+  localparam int unsigned HeldW = 2;
+  logic [HeldW-1:0] w_held_q;
+  logic [HeldW-1:0] w_held_d;
+  logic [HeldW-1:0] w_drop_q;
+  logic [HeldW-1:0] w_drop_d;
+  logic w_drop;
+
   // Beat address decode
   region_e region;
   logic is_pba;
@@ -129,8 +137,8 @@ module kh_regs_bar
 
   // Register every request channel
   // The AXI readies then come from flops alone. The skids are not cleared, so
-  // a beat taken at the port in a clear cycle waits and reaches the engine
-  // after the clear. A reset empties them.
+  // a beat taken at the port before or in a clear cycle waits and reaches the
+  // engine after the clear. A reset empties them.
   kh_skid #(
       .T(bar_ax_t)
   ) u_aw_skid (
@@ -206,6 +214,34 @@ module kh_regs_bar
     end
   end
 
+  // Count the W beats between the port and the engine
+  assign w_held_d = w_held_q + HeldW'(w_port_hs) - HeldW'(w_hs);
+
+  // Mark the held beats at an FLR clear
+  // The host sent them ahead of the FLR, so they must not act after it. The
+  // engine still takes each one in turn, without effect, so that its burst
+  // ends and gets its B.
+  assign w_drop   = (w_drop_q != '0);
+
+  always_comb begin
+    w_drop_d = w_drop_q;
+    if (flr_clr) begin
+      w_drop_d = w_held_d;
+    end else if (w_hs && w_drop) begin
+      w_drop_d = w_drop_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_held_q <= '0;
+      w_drop_q <= '0;
+    end else begin
+      w_held_q <= w_held_d;
+      w_drop_q <= w_drop_d;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Decode
   // --------------------------------------------------------------------------
@@ -249,10 +285,11 @@ module kh_regs_bar
   assign ar_hs = ar_in_valid & ar_in_ready;
 
   // Take a W beat when its B slot and any MSI-X target are ready
+  // A discarded beat does not wait for kh_irq.
   assign msix_wr_valid = (state_q == EngWrite) & alive_q & ~clr_i & w_in_valid &
-      b_in_ready & msix_room & (region == RegionMsix);
+      b_in_ready & msix_room & ~w_drop & (region == RegionMsix);
   assign w_in_ready = (state_q == EngWrite) & alive_q & ~clr_i & b_in_ready &
-      ((region != RegionMsix) | (msix_room & msix_rsp_i.ready));
+      ((region != RegionMsix) | w_drop | (msix_room & msix_rsp_i.ready));
   assign w_hs = w_in_valid & w_in_ready;
 
   // Push a read beat
@@ -391,11 +428,11 @@ module kh_regs_bar
   // Register and doorbell beats
   // --------------------------------------------------------------------------
 
-  assign wr_valid_o = w_hs & (region == RegionLocal);
+  assign wr_valid_o = w_hs & ~w_drop & (region == RegionLocal);
   assign wr_addr_o = beat_base;
   assign wr_data_o = w_in.data;
   assign wr_strb_o = w_in.strb;
-  assign db_valid_o = w_hs & (region == RegionDoorbell);
+  assign db_valid_o = w_hs & ~w_drop & (region == RegionDoorbell);
   assign db_qid_o = QidW'(beat_base[11:3]);
   assign rd_addr_o = beat_base;
 
@@ -481,6 +518,16 @@ module kh_regs_bar
   // A beat outside the MSI-X window is taken in the cycle after its handshake
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     w_in_valid && region != RegionMsix && !clr_i |-> w_in_ready);
+
+  // The held count follows the W skid
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (w_held_q != '0) == w_in_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_held_q <= HeldW'(2));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_drop_q <= w_held_q);
+
+  // Every beat held at an FLR clear is discarded, and none reaches a register
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flr_clr |=> w_drop_q == w_held_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w_drop |-> !wr_valid_o && !db_valid_o && !msix_req_o.valid);
 
   // The engine takes nothing in a clear
   assert property (@(posedge clk_i) disable iff (!rst_ni) clr_i |-> !aw_hs && !ar_hs && !w_hs);

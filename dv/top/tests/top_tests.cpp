@@ -1619,10 +1619,10 @@ void test_msix_write_at_clear(Bench& b) {
   finish(b);
 }
 
-// An MSI-X table write whose W beat is accepted before the clear of an FLR is lost with the rest of the table, and
-// one accepted in or after the clear cycle is kept. The table write and the reset acknowledge are issued at a range
-// of cycle offsets. The clear is the cycle in which every clock-enable request is high, which kh_pm forces for the
-// clear alone while the drained units are idle.
+// An MSI-X table write whose W beat is accepted before the clear of an FLR, or in the clear cycle, is lost with the
+// rest of the table, and one accepted after the clear cycle is kept. The table write and the reset acknowledge are
+// issued at a range of cycle offsets. The clear is the cycle in which every clock-enable request is high, which kh_pm
+// forces for the clear alone while the drained units are idle.
 void test_msix_write_at_flr(Bench& b) {
   Setup s;
   if (!bring_up(b, s)) return;
@@ -1702,7 +1702,7 @@ void test_msix_write_at_flr(Bench& b) {
     }
     b.driver.discard_all(false);
     const uint32_t got = bar_read(b, entry);
-    const bool lost_expected = w_cycle < clear_cycle;
+    const bool lost_expected = w_cycle <= clear_cycle;
     const uint32_t want = lost_expected ? 0 : value;
     ++rounds;
     if (lost_expected) ++before;
@@ -1723,8 +1723,8 @@ void test_msix_write_at_flr(Bench& b) {
     b.irq.cq_vector.clear();
     if (!bring_up(b, s)) return;
   }
-  std::printf("[%10llu] MEASURE MSI-X table writes against an FLR clear: %u of %u wrong, %u accepted before the "
-              "clear\n",
+  std::printf("[%10llu] MEASURE MSI-X table writes against an FLR clear: %u of %u wrong, %u accepted before or in "
+              "the clear cycle\n",
               (unsigned long long)b.cycle, wrong, rounds, before);
   if (before == 0 || before == rounds)
     Checker::get().fail(b.cycle, "the offsets did not put table writes on both sides of the clear");

@@ -211,7 +211,7 @@ module tb_kh_regs;
   bit m_evt_pending;
   evt_t m_evt_next;
 
-  // Host write bursts accepted and not yet finished
+  // Host write bursts taken by the engine whose beats the port has not all accepted
   typedef struct {
     logic [7:0] id;
     logic [15:0] addr;
@@ -221,6 +221,17 @@ module tb_kh_regs;
     int beat;
   } burst_t;
   burst_t m_wr_burst[$];
+
+  // W beats accepted at the port and not yet applied
+  typedef struct {
+    logic [7:0] id;
+    logic [15:0] base;
+    bit last;
+    logic [63:0] data;
+    logic [7:0] strb;
+    int cycle;
+  } wbeat_t;
+  wbeat_t m_w_held[$];
 
   // Expected host responses
   typedef struct {
@@ -256,6 +267,7 @@ module tb_kh_regs;
   int unsigned n_db_ok, n_db_bad_reg, n_db_bad_val, n_evt_drop, n_rbeats, n_wbeats, n_msix;
   int unsigned
       n_cfg, n_clr, n_flr, n_win, n_win_abort, n_head_wr, n_tail_wr, n_msix_abort, n_msix_kept;
+  int unsigned n_w_after_clr, n_w_dropped;
 
   function automatic bit cq_full(input int head, input int tail, input int size);
     int next;
@@ -324,6 +336,7 @@ module tb_kh_regs;
     m_evt_fifo.delete();
     m_evt_pending = 0;
     m_wr_burst.delete();
+    m_w_held.delete();
     exp_r.delete();
     exp_b.delete();
     exp_msix.delete();
@@ -516,6 +529,7 @@ module tb_kh_regs;
   bar_ax_t port_ar[$];
   bar_w_t port_w[$];
   int port_w_cycle[$];
+  logic [15:0] port_w_base[$];
   int last_clr_cycle = -1;
   int w_wait;
   bit w_clr_between;
@@ -590,6 +604,7 @@ module tb_kh_regs;
       port_ar.delete();
       port_w.delete();
       port_w_cycle.delete();
+      port_w_base.delete();
       port_aw_open = 0;
     end else begin
       model_edge();
@@ -618,6 +633,9 @@ module tb_kh_regs;
     db_t d;
     logic [31:0] cc_new;
     bit flr;
+    bit msix_wr_take;
+    bit w_apply;
+    wbeat_t held;
     bit sq_apply;
     bit cq_apply;
     bit next_irq;
@@ -651,9 +669,28 @@ module tb_kh_regs;
     if (w_take) begin
       if (port_w.size() == 0 || take_w !== port_w[0]) fail("W taken that the port did not give");
       else begin
+        logic [15:0] base;
+        region_e r;
         void'(port_w.pop_front());
         w_wait = int'(cycle) - port_w_cycle.pop_front();
         w_clr_between = last_clr_cycle >= int'(cycle) - w_wait;
+        base = port_w_base.pop_front();
+        r = region_of(base);
+
+        // Check that a doorbell beat is taken in the cycle after its W handshake
+        // unless a clear came between. Other beats outside the MSI-X window may
+        // also wait behind an earlier beat of their burst.
+        if (r == RegionDoorbell && !w_clr_between) begin
+          if (w_wait != 1)
+            fail($sformatf(
+                 "doorbell beat at %h taken %0d cycles after its W handshake", base, w_wait));
+        end else if (r != RegionTable && r != RegionPba && !w_clr_between && w_wait != 1 &&
+                     last_w_take_cycle != int'(cycle) - 1) begin
+          fail($sformatf("W beat at %h taken %0d cycles after its handshake", base, w_wait));
+        end else if (w_wait > 1) begin
+          n_late_beats++;
+        end
+        last_w_take_cycle = int'(cycle);
       end
     end
     if (w_fire && port_aw_open == 0) fail("W beat accepted at the port before its AW");
@@ -667,6 +704,30 @@ module tb_kh_regs;
       port_w.push_back(bar_req.w);
       port_w_cycle.push_back(int'(cycle));
       if (bar_req.w.last) port_aw_open--;
+    end
+
+    // ---- Host write beats, held from the port handshake
+    if (w_fire) begin
+      burst_t b;
+      wbeat_t hb;
+      logic [15:0] a;
+      if (m_wr_burst.size() == 0) fail("W beat accepted before its AW was taken");
+      else begin
+        b = m_wr_burst[0];
+        a = beat_addr(b.addr, b.size, b.burst, b.len, b.beat);
+        hb.id = b.id;
+        hb.base = {a[15:3], 3'b000};
+        hb.last = (b.beat == b.len);
+        hb.data = bar_req.w.data;
+        hb.strb = bar_req.w.strb;
+        hb.cycle = int'(cycle);
+        if (bar_req.w.last !== hb.last) fail("wlast driven wrong by the testbench");
+        m_w_held.push_back(hb);
+        port_w_base.push_back(hb.base);
+        b.beat++;
+        if (b.beat > b.len) void'(m_wr_burst.pop_front());
+        else m_wr_burst[0] = b;
+      end
     end
     if (port_aw.size() > 2 || port_ar.size() > 2 || port_w.size() > 2)
       fail("intake holds more than two beats");
@@ -710,37 +771,32 @@ module tb_kh_regs;
     en_rise = 0;
     shn_start = 0;
     cc_new = m_cc;
-    if (w_take) begin
-      burst_t b;
-      logic [15:0] a;
+
+    // Apply the oldest held beat
+    // A beat acts in the cycle after its W handshake, one beat per cycle in
+    // port order. A beat of the MSI-X window acts when kh_irq takes it, and
+    // the beats behind it wait. Nothing acts in a clear.
+    msix_wr_take = msix_req.valid && msix_rsp.ready && msix_req.write;
+    w_apply = 0;
+    if (!clr && m_w_held.size() != 0 && m_w_held[0].cycle < int'(cycle)) begin
+      region_e r;
+      r = region_of(m_w_held[0].base);
+      w_apply = (r == RegionTable || r == RegionPba) ? msix_wr_take : 1'b1;
+    end
+    if (w_apply) begin
       logic [15:0] base;
       region_e r;
-      if (m_wr_burst.size() == 0) fail("W beat before its AW was taken");
-      b = m_wr_burst[0];
-      a = beat_addr(b.addr, b.size, b.burst, b.len, b.beat);
-      base = {a[15:3], 3'b000};
+      held = m_w_held.pop_front();
+      base = held.base;
       r = region_of(base);
       n_wbeats++;
-      // Check that a doorbell beat is taken in the cycle after its W handshake
-      // unless a clear came between. Other beats outside the MSI-X window may
-      // also wait behind an earlier beat of their burst.
-      if (r == RegionDoorbell && !w_clr_between) begin
-        if (w_wait != 1)
-          fail($sformatf("doorbell beat at %h taken %0d cycles after its handshake", base, w_wait));
-      end else if (r != RegionTable && r != RegionPba && !w_clr_between && w_wait != 1 &&
-                   last_w_take_cycle != int'(cycle) - 1) begin
-        fail($sformatf("W beat at %h taken %0d cycles after its handshake", base, w_wait));
-      end else if (w_wait > 1) begin
-        n_late_beats++;
-      end
-      last_w_take_cycle = int'(cycle);
-      if (take_w.last !== (b.beat == b.len)) fail("wlast driven wrong by the testbench");
+      if (last_clr_cycle > held.cycle) n_w_after_clr++;
       case (r)
         RegionLocal: begin
           logic [63:0] data;
           logic [ 7:0] strb;
-          data = take_w.data;
-          strb = take_w.strb;
+          data = held.data;
+          strb = held.strb;
           if (base == 16'h0010 && strb[7:4] != 0) begin
             cc_new = merge(m_cc, data[63:32], strb[7:4]) & 32'h00ff_fff1;
             en_rise = cc_new[0] & ~m_cc[0];
@@ -764,28 +820,14 @@ module tb_kh_regs;
           db_valid = 1;
           db_q = (base - 16'h1000) >> 3;
         end
-        RegionTable, RegionPba: begin
-          msix_exp_t e;
-          e.write = 1;
-          e.pba   = (r == RegionPba);
-          e.addr  = 12'(base - (e.pba ? 16'h3000 : 16'h2000));
-          e.wdata = take_w.data;
-          e.wstrb = take_w.strb;
-          exp_msix.push_back(e);
-        end
         default: ;
       endcase
-      b.beat++;
-      if (b.beat > b.len) begin
-        exp_b.push_back(b.id);
-        void'(m_wr_burst.pop_front());
-      end else begin
-        m_wr_burst[0] = b;
-      end
+      if (held.last) exp_b.push_back(held.id);
     end
+    if (msix_wr_take && !w_apply) fail("MSI-X table write taken with no table beat held");
 
     // ---- Doorbell
-    if (db_valid) d = doorbell(db_q, take_w.data, take_w.strb);
+    if (db_valid) d = doorbell(db_q, held.data, held.strb);
     if (sq_db !== (db_valid && d.sq_touch && d.sq_ok)) fail($sformatf("sq_db %b", sq_db));
     if (cq_db !== (db_valid && d.cq_touch && d.cq_ok)) fail($sformatf("cq_db %b", cq_db));
 
@@ -793,7 +835,8 @@ module tb_kh_regs;
     if (ar_take) begin
       int size;
       size = (take_ar.size > 3) ? 3 : take_ar.size;
-      if (m_wr_burst.size() != 0) fail("read accepted while a write burst is unfinished");
+      if (m_wr_burst.size() != 0 || m_w_held.size() != 0)
+        fail("read accepted while a write burst is unfinished");
       for (int n = 0; n <= take_ar.len; n++) begin
         logic [15:0] a;
         logic [15:0] base;
@@ -862,8 +905,17 @@ module tb_kh_regs;
       msix_exp_t e;
       msix_ans_t ans;
       int idx;
-      if (exp_msix.size() == 0) fail("unexpected MSI-X request");
-      e = exp_msix.pop_front();
+      if (msix_req.write) begin
+        e.write = 1;
+        e.pba   = (region_of(held.base) == RegionPba);
+        e.addr  = 12'(held.base - (e.pba ? 16'h3000 : 16'h2000));
+        e.wdata = held.data;
+        e.wstrb = held.strb;
+      end else if (exp_msix.size() == 0) begin
+        fail("unexpected MSI-X request");
+      end else begin
+        e = exp_msix.pop_front();
+      end
       if (msix_req.write !== e.write || msix_req.addr !== e.addr || msix_req.pba !== e.pba) begin
         fail($sformatf(
              "MSI-X request w%b a%h p%b expected w%b a%h p%b",
@@ -898,6 +950,15 @@ module tb_kh_regs;
       msix_ans_t ans;
       ans = msix_ans.pop_front();
       if (ans.read) msix_rd_log.push_back(ans.data);
+    end
+    if (flr) begin
+      // An FLR clear discards every held beat, which the host sent ahead of
+      // the FLR, and its burst still ends with a B
+      foreach (m_w_held[i]) begin
+        if (m_w_held[i].last) exp_b.push_back(m_w_held[i].id);
+        n_w_dropped++;
+      end
+      m_w_held.delete();
     end
     if (flr) begin
       // An FLR clear empties kh_irq's table, so answers not yet given are lost
@@ -2271,16 +2332,22 @@ module tb_kh_regs;
     if (n_msix_abort == m0) fail("MSI-X read at an FLR clear not reached");
   endtask
 
-  // A doorbell accepted in the cycle before the clear of a controller reset
-  // The beat is accepted ahead of the clear, so it takes effect before it: its
-  // queue is still live, and the clear then empties the event queue. No
-  // doorbell event may be left for firmware after the clear.
+  // Doorbells accepted just ahead of the clear of a controller reset
+  // A doorbell accepted two cycles before the clear acts before it, on a live
+  // queue, and the clear then leaves no event. One accepted in the cycle
+  // before the clear acts after it, finds its queue deleted and leaves one
+  // invalid doorbell register event for firmware.
   task automatic test_doorbell_before_clear();
-    logic [31:0] v;
-    $display("[%0d] SQ tail doorbell accepted in the cycle before a controller reset clear", cycle);
+    $display("[%0d] SQ tail doorbells accepted ahead of a controller reset clear", cycle);
     bp_pct = 0;
     gap_pct = 0;
     unit_traffic = 0;
+    doorbell_at_clear(2, 0);
+    doorbell_at_clear(1, 1);
+  endtask
+
+  task automatic doorbell_at_clear(input int lead, input int events);
+    logic [31:0] v;
     enable_ctrl(15, 15, 1);
     create_pair(1, 20, 20);
     drain_events(EvtDepth + 1);
@@ -2291,17 +2358,26 @@ module tb_kh_regs;
     fw_rd(FwDbEvtCount, v);
     if (v != 0) fail("doorbell events queued before the test doorbell");
     clr_after_w_flr = 0;
-    clr_after_w = 1;
+    clr_after_w = lead;
     bar_wr32(16'h1000 + 16'(8 * 1), 32'd3);
     bar_wait();
     wait_state(StOff, 1000);
+    drain_auto = 1;
     $display("[%0d] W handshake at cycle %0d, clear at cycle %0d", cycle, w_hs_cycle,
              timed_clr_cycle);
-    if (timed_clr_cycle != w_hs_cycle + 1) fail("clear not in the cycle after the W handshake");
+    if (timed_clr_cycle != w_hs_cycle + lead)
+      fail($sformatf("clear not %0d cycles after the W handshake", lead));
+    tick(4);
     fw_rd(FwDbEvtCount, v);
-    $display("[%0d] doorbell events after the clear: %0d", cycle, v);
-    if (v != 0)
-      fail($sformatf("%0d doorbell events after the clear from a doorbell accepted before it", v));
+    $display("[%0d] doorbell events after the clear: %0d, expected %0d", cycle, v, events);
+    if (v != 32'(events))
+      fail($sformatf("%0d doorbell events after the clear, expected %0d", v, events));
+    if (events != 0) begin
+      fw_rd(FwDbEvt, v);
+      $display("[%0d] DB_EVT %h", cycle, v);
+      if (v != 32'h8000_0101) fail($sformatf("DB_EVT %h, expected 80000101", v));
+      drain_events(EvtDepth + 1);
+    end
   endtask
 
   // A CC write and an MSI-X table write accepted in the cycle before an FLR clear
@@ -2345,7 +2421,6 @@ module tb_kh_regs;
         "[%0d] table W handshake at cycle %0d, FLR clear at cycle %0d, kh_irq take at cycle %0d",
         cycle, w_hs_cycle, timed_clr_cycle, msix_wr_take_cycle);
     if (timed_clr_cycle != w_hs_cycle + 1) fail("FLR clear not in the cycle after the W handshake");
-    if (msix_wr_take_cycle < 0) fail("MSI-X table write never reached kh_irq");
     if (msix_wr_take_cycle > timed_clr_cycle) begin
       $display(
           "[%0d] MISMATCH MSI-X table write accepted before the FLR clear reaches kh_irq after it",
@@ -2506,13 +2581,17 @@ module tb_kh_regs;
         n_wbeats, n_rbeats, n_msix, n_cfg, n_win, n_win_abort);
     $display("tb_kh_regs: %0d W beats taken at the port during a clear", n_wait_beats);
     $display(
+        "tb_kh_regs: %0d W beats applied after a clear that followed their handshake, %0d discarded by an FLR clear",
+        n_w_after_clr, n_w_dropped);
+    $display(
         "tb_kh_regs: %0d W beats of the MSI-X window or at a clear taken later than the next cycle",
         n_late_beats);
     $display(
         "tb_kh_regs: clears %0d (FLR %0d), head writes %0d, tail writes %0d, MSI-X reads aborted %0d, kept %0d",
         n_clr, n_flr, n_head_wr, n_tail_wr, n_msix_abort, n_msix_kept);
     if (n_db_ok == 0 || n_db_bad_reg == 0 || n_db_bad_val == 0 || n_evt_drop == 0 || n_msix == 0 ||
-        n_win == 0 || n_clr < 3 || n_flr == 0 || n_head_wr == 0 || n_tail_wr == 0) begin
+        n_win == 0 || n_clr < 3 || n_flr == 0 || n_head_wr == 0 || n_tail_wr == 0 ||
+        n_w_after_clr == 0 || n_w_dropped == 0) begin
       fail("a case was never reached");
     end
     if (errors == 0) $display("TEST PASSED");
