@@ -18,7 +18,8 @@ for the design without it. Its successor, which parks the jobs in order queues, 
 top-level tests and worked through from its note and the RTL, and its fix, which changed what kh_media does in a
 drain, was then read by an independent reviewer, who found the Read-side cases DR3-2 to DR3-4. The BAR0 intake
 skids of kh_regs were read in their RTL by an independent reviewer, who found the doorbell wait RV-1, the lost
-MSI-X table write RV-3 and the specification slip RV-2. The case IM-1 was found by a reset storm at the top level,
+MSI-X table write RV-3 and the specification slip RV-2. A later reading of the same RTL found RV-4 and RV-5, writes
+accepted before a clear that act after it. The case IM-1 was found by a reset storm at the top level,
 and its fix, which gates MSI-X offers by the masks, was then read in its RTL by an independent reviewer. Each row
 gives the failing case, its severity, the fix now in the design, and the test or run that covers it. A test that
 fails today is listed in doc/known_issues.rst, and the row then stands on its unit test alone.
@@ -454,6 +455,27 @@ fails today is listed in doc/known_issues.rst, and the row then stands on its un
        outstanding answers. A controller reset clear lets a taken request finish, and a waiting read returns the
        table's data.
      - ``top_msix_write_at_clear``, ``irq``, ``regs``
+   * - RV-4
+     - An MSI-X table write whose W handshake comes 1 or 2 cycles before the clear of an FLR drain waits in the BAR0
+       intake, for kh_irq to wake and then for the clear, and kh_irq takes it after the clear. The write lands in the
+       emptied table (2 of 15 offsets in ``top_msix_write_at_flr``), so a vector control write can leave a mask bit
+       clear after the FLR, although a table write accepted before the FLR is lost with the table.
+     - high
+     - kh_regs_bar counts the W beats between the port and the engine. An FLR clear marks every one of them, a beat
+       accepted in the clear cycle included, and the engine takes each marked beat without effect and without
+       waiting for kh_irq, so its burst still ends with an OKAY B. kh_irq already dropped a request that it had
+       taken before the FLR clear.
+     - ``top_msix_write_at_flr``, ``regs_wr_before_flr``, ``regs``
+   * - RV-5
+     - A CC write whose W handshake comes in the cycle before an FLR clear is taken by the engine after the clear,
+       so CC reads 00460000h after the FLR, where every BAR0 register must read its reset value. A doorbell accepted
+       in the cycle before the clear of a CC.EN drain is also taken after it and refused, while the specification
+       let only a beat accepted in the clear cycle act after the clear.
+     - medium
+     - The discard of RV-4 covers every beat held at an FLR clear. At a controller reset clear, whose timing the
+       host does not control, the design was kept, and the specification now says that a beat accepted and not yet
+       applied at that clear acts after it, so a doorbell among them is refused.
+     - ``regs_wr_before_flr``, ``regs_db_before_clear``, ``regs``, ``top_flr``
    * - RV-2
      - The exception to the walk order in the specification named a Write whose tag is given again while its
        cancelled walk job still waits in the order queue. A Dataset Management command's walk job waits in the

@@ -29,28 +29,6 @@ top_perf_seq                     Sequential Reads carry payload on 84.9% of open
                                  below).
 top_perf_seq_lean                Reads at 84.9%, as in the default build. Writes pass at
                                  97.7%.
-top_msix_write_at_flr            MSI-X message data writes whose W handshake comes 2
-                                 cycles or 1 cycle before the clear of an FLR drain are
-                                 in the table after the FLR (2 of 15 offsets), although
-                                 doc/interface.rst loses a table write accepted before
-                                 the clear. The beat waits in the BAR0 intake through
-                                 the clear, for kh_irq to wake and for the clear itself,
-                                 and kh_irq takes it after the clear.
-regs_db_before_clear             An SQ tail doorbell whose W beat is accepted in the cycle
-                                 before the clear of a CC.EN drain is held in the BAR0
-                                 intake by the clear and taken in the cycle after it. It
-                                 then finds its queue deleted and leaves a refused
-                                 doorbell event for firmware after the clear, although
-                                 doc/interface.rst lets only a beat accepted in the clear
-                                 cycle take effect after the clear.
-regs_wr_before_flr               A CC write and an MSI-X table write whose W beats are
-                                 accepted in the cycle before an FLR clear are taken
-                                 after it. CC then reads 00460000h after the FLR, and the
-                                 table write reaches kh_irq after its table was emptied,
-                                 although doc/interface.rst clears every BAR0 register at
-                                 an FLR and loses a table write accepted before it. A
-                                 table write beat that waits in the intake for kh_irq
-                                 meets the same case for as long as it waits.
 ===============================  ==========================================================
 
 Missed targets
@@ -213,16 +191,16 @@ Weaknesses found by reasoning or by probes
        burst outside the window (an INCR burst past the table end). No latency target applies to them, and a
        doorbell beat never follows them in a burst.
    * - kh_regs
-     - The BAR0 intake skids are not cleared, so the slave can accept a beat in the cycle of a controller clear,
-       although no port should accept a transfer while the logic behind it is in a clear. The beat takes effect
-       after the clear (a doorbell then finds its queue deleted and is refused), and nothing is lost. Readies
-       that fell with ``clr_i`` would again depend on an input of kh_regs.
-   * - kh_regs unit testbench
-     - The register model of ``regs`` applies a W beat in the cycle in which the burst engine takes it from the
-       intake (``w_hs`` inside the unit), not at the port handshake. A beat that the port accepts ahead of a clear
-       but the engine takes after it is therefore applied after the clear by both the model and the design, and
-       ``regs`` cannot see a difference from doc/interface.rst there. ``regs_db_before_clear`` and
-       ``regs_wr_before_flr`` check that case against the specification directly.
+     - The BAR0 intake skids are not cleared, so the slave can accept a beat in the cycle of a clear, although no
+       port should accept a transfer while the logic behind it is in a clear. At a controller reset clear the beat
+       takes effect after the clear (a doorbell then finds its queue deleted and is refused), and at an FLR clear
+       it is discarded and its burst still gets its B. Readies that fell with ``clr_i`` would again depend on an
+       input of kh_regs.
+   * - kh_regs
+     - The FLR discard covers the W beats that the BAR0 slave has accepted up to the end of the clear. A write that
+       the host sent before the FLR but that the PCIe controller presents only after the clear would still take
+       effect, so the design relies on the PCIe controller delivering every posted write ahead of ``flr_req_i``.
+       A burst that spans the clear is split: its beats up to the clear are discarded and the later ones act.
    * - kh_regs
      - The registered reads of the pointer file (``cq_free_q``, ``sq_rd_tail_q``, ``sq_rd_head_q``) load in every
        cycle, because kh_sqarb gives kh_regs no valid with the queue it names. The read ports toward kh_cpl
