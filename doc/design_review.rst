@@ -467,7 +467,7 @@ doc/known_issues.rst, and the row then stands on its unit test alone.
        accepted in the clear cycle included, and the engine takes each marked beat without effect and without
        waiting for kh_irq, so its burst still ends with an OKAY B. kh_irq already dropped a request that it had
        taken before the FLR clear.
-     - ``top_msix_write_at_flr``, ``regs_wr_before_flr``, ``regs``
+     - ``top_msix_write_at_flr``, ``top_msix_table_flr``, ``regs_wr_before_flr``, ``regs``
    * - RV-5
      - A CC write whose W handshake comes in the cycle before an FLR clear is taken by the engine after the clear,
        so CC reads 00460000h after the FLR, where every BAR0 register must read its reset value. A doorbell accepted

@@ -29,17 +29,6 @@ top_perf_seq                     Sequential Reads carry payload on 84.9% of open
                                  below).
 top_perf_seq_lean                Reads at 84.9%, as in the default build. Writes pass at
                                  97.7%.
-top_msix_table_flr               An MSI-X table write that the BAR0 slave accepts before
-                                 the reset acknowledge of an FLR drain takes effect after
-                                 the clear, although the specification says that it is
-                                 lost with the table. In a dv/run_tests.py run, 3 of 8
-                                 rounds fail, with writes accepted 2, 3 and 2 cycles
-                                 before the acknowledge. In round 0 a write to 2090h
-                                 (vector 9 address, strobes F7h) left 000000B4h and
-                                 0000002Eh, its bytes merged into the cleared entry.
-                                 flr_done_o rises one cycle after the acknowledge.
-top_msix_table_flr_lean          2 of 8 rounds fail in the same way, with writes accepted
-                                 2 and 10 cycles before the acknowledge.
 ===============================  ==========================================================
 
 Missed targets

@@ -247,8 +247,8 @@ and the runner reports it apart.
      - CC.EN drain
    * - ``top_msix_write_at_flr``
      - MSI-X message data writes timed at 15 offsets against the reset acknowledge of FLR drains, each read back
-       after the FLR and expected as zero when its W handshake came before the clear (the one cycle in which every
-       clock-enable request is high) and as written otherwise (fails, see doc/known_issues.rst)
+       after the FLR and expected as zero when its W handshake came before the clear or in it (the one cycle in
+       which every clock-enable request is high) and as written otherwise
      - FLR drain
    * - ``top_bar_interleave``
      - BAR0 reads and writes from four master lanes at once (FIXED, INCR and WRAP bursts of up to 8 beats, 4-byte
@@ -277,7 +277,6 @@ and the runner reports it apart.
        acknowledge and ``flr_done_o``: earlier writes lost, reads in flight at the clear zero or explained by the
        order, every entry read back (control dwords not written again read masked), then vector 0, the unmask of
        vectors 1 and 2, the admin queue, and the messages of traffic after the enable matched to the table values
-       (fails, see doc/known_issues.rst)
      - FLR
    * - ``top_msix_agg``
      - aggregation threshold 8 and the aggregation time, then the function mask set for a third of the time with
