@@ -1003,7 +1003,50 @@ Most of the run time of kh_irq went into detailed routing (1,962 violations
 after the first pass, none after the last), on a machine shared with other
 builds. ``make pnr PNR_TOP=kh_pi KH_BUILD=small`` (24,681 cells after
 synthesis) was started and stopped unfinished in detailed routing, so it has
-no result.
+no result. Both passing layouts were made with the port delays referenced to
+the clock port, before the reference pin described under "Constraints", and
+kh_irq has changed since (the mask gate, the stale marks of its message queue
+and the clear rule of its table port). Its layout was started again on the
+RTL of this release and stopped in global routing to free memory, so the
+figures above are those of the older RTL.
+
+A first ``make pnr PNR_TOP=kh_sqarb KH_BUILD=small``, with the port delays
+referenced to the clock port, failed in clock tree synthesis: the hold
+repair found 3,232 failing ends (worst -312.6 ps) and stopped at its buffer
+limit after 4,720 buffers, with -30.1 ps left. With the reference pin, four
+units were then run at the layout size, each with ``NUM_CORES=2``, side by
+side on a machine with a load average of 20 to 60 on 8 cores and 24 GB of
+memory. None reached the end of detailed routing, so none has a result of
+``syn/pnr.sh``. The figures after global routing come from the flow's own
+report (``5_global_route.rpt``, slow corner, parasitics estimated from the
+global routes, not extracted). They are not sign-off figures, and the fast
+corner was not timed.
+
+=================  =========  ======  ======  ======  ============================
+Unit               Instances  Hold    Setup   Hold    How the run ended
+                   placed     buffers WC      WC
+=================  =========  ======  ======  ======  ============================
+kh_sqarb           23,083     40      133.5   9.7     stopped after 1 h 46 min of
+                                      ps      ps      detailed routing (first pass
+                                                      70% done, 1,786 violations)
+kh_pi              24,632     0       47.5    32.7    stopped after 1 h 48 min
+                                      ps      ps      (first pass 70% done, 2,532
+                                                      violations)
+kh_dmawr           28,669     1       14.3    10.4    killed by the kernel's
+                                      ps      ps      out-of-memory handler after
+                                                      42 min of detailed routing
+kh_regs            16,671     0       13.0    18.5    killed by the kernel's
+                                      ps      ps      out-of-memory handler after
+                                                      1 h 11 min of detailed
+                                                      routing (first pass 80%
+                                                      done, 2,137 violations)
+=================  =========  ======  ======  ======  ============================
+
+kh_sqarb needed 40 hold buffers for 78 failing ends where it had needed
+4,720. The detailed router took 5.8 to 7.7 GB per unit, so two or three at a
+time filled the memory beside the test builds. kh_regs was run on the RTL
+before the discard of held BAR0 beats at an FLR clear, and the other three
+on RTL that has not changed since.
 
 No other unit has been laid out. At the layout size, ``make synth
 KH_BUILD=small`` on the same RTL gives these units, each timed alone with
