@@ -1007,7 +1007,7 @@ no result. Both passing layouts were made with the port delays referenced to
 the clock port, before the reference pin described under "Constraints", and
 kh_irq has changed since (the mask gate, the stale marks of its message queue
 and the clear rule of its table port). Its layout was started again on the
-RTL of this release and stopped in global routing to free memory, so the
+RTL of this release and stopped in detailed routing to free memory, so the
 figures above are those of the older RTL.
 
 A first ``make pnr PNR_TOP=kh_sqarb KH_BUILD=small``, with the port delays
@@ -1022,25 +1022,41 @@ report (``5_global_route.rpt``, slow corner, parasitics estimated from the
 global routes, not extracted). They are not sign-off figures, and the fast
 corner was not timed.
 
-=================  =========  ======  ======  ======  ============================
-Unit               Instances  Hold    Setup   Hold    How the run ended
-                   placed     buffers WC      WC
-=================  =========  ======  ======  ======  ============================
-kh_sqarb           23,083     40      133.5   9.7     stopped after 1 h 46 min of
-                                      ps      ps      detailed routing (first pass
-                                                      70% done, 1,786 violations)
-kh_pi              24,632     0       47.5    32.7    stopped after 1 h 48 min
-                                      ps      ps      (first pass 70% done, 2,532
-                                                      violations)
-kh_dmawr           28,669     1       14.3    10.4    killed by the kernel's
-                                      ps      ps      out-of-memory handler after
-                                                      42 min of detailed routing
-kh_regs            16,671     0       13.0    18.5    killed by the kernel's
-                                      ps      ps      out-of-memory handler after
-                                                      1 h 11 min of detailed
-                                                      routing (first pass 80%
-                                                      done, 2,137 violations)
-=================  =========  ======  ======  ======  ============================
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 10 12 12 40
+
+   * - Unit
+     - Instances placed
+     - Hold buffers
+     - Setup slack, WC
+     - Hold slack, WC
+     - How the run ended
+   * - kh_sqarb
+     - 23,083
+     - 40
+     - 133.5 ps
+     - 9.7 ps
+     - stopped after 1 h 46 min of detailed routing (first pass 70% done, 1,786 violations)
+   * - kh_pi
+     - 24,632
+     - 0
+     - 47.5 ps
+     - 32.7 ps
+     - stopped after 1 h 48 min of detailed routing (first pass 70% done, 2,532 violations)
+   * - kh_dmawr
+     - 28,669
+     - 1
+     - 14.3 ps
+     - 10.4 ps
+     - killed by the kernel's out-of-memory handler after 42 min of detailed routing
+   * - kh_regs
+     - 16,671
+     - 0
+     - 13.0 ps
+     - 18.5 ps
+     - killed by the kernel's out-of-memory handler after 1 h 11 min of detailed routing (first pass 80% done,
+       2,137 violations)
 
 kh_sqarb needed 40 hold buffers for 78 failing ends where it had needed
 4,720. The detailed router took 5.8 to 7.7 GB per unit, so two or three at a
