@@ -23,10 +23,11 @@ top_cmd_rate_lean                4 KiB Writes at one command per 130.9 cycles, f
                                  reason, and 512-byte commands at one per 46.2.
 top_perf_seq                     Sequential Reads carry payload on 84.9% of open host W
                                  cycles (16,138 beats over 19,001), against 90%, and 14.3%
-                                 of the open cycles wait for a ready chunk from kh_media.
-                                 Sequential Writes pass at 94.7%. The Read figure moves by
-                                 several points with the seed (see the missed target
-                                 below).
+                                 of the open cycles wait for a ready chunk from kh_media,
+                                 nearly all in the first 3,500 cycles of the window, while
+                                 the read slots are still held by chunks prefetched for
+                                 commands without a walker (see the missed target below).
+                                 Sequential Writes pass at 94.7%.
 top_perf_seq_lean                Reads at 84.9%, as in the default build. Writes pass at
                                  97.7%.
 ===============================  ==========================================================
@@ -68,8 +69,40 @@ Missed targets
 
        The last column is the share of open W cycles that wait for a ready chunk from kh_media. The harness draws
        the back-end latencies from one random stream that the BAR0 master also draws from, so any change of BAR0
-       timing redraws every later latency. Why the read lookahead of kh_media does not cover back-end latencies of
-       1 to 4 µs in this window has not been worked out.
+       timing redraws every later latency.
+
+       The cause is the start of the Read phase, not a steady shortfall. A per-cycle trace of kh_media on
+       ``top_perf_seq`` (``dv/run_tests.py``, default build, seed 1, taken with a probe that is not part of the
+       design) shows the host W at 94% of all cycles (about 99% of open cycles) in every 4,000-cycle bin from cycle
+       20,000 until the queues drain, and at 13%, 13%, 6% and 24% in the bins from 4,000 to 20,000. The window runs
+       from 16,108 to 36,108, so nearly all of its chunk-wait cycles fall in its first 3,500 cycles. At the start
+       kh_media opens 24 Read contexts, none with a walker, and commands without a walker may allocate up to 8
+       chunks each while kh_media holds fewer than 88 read slots. About 88 chunk requests therefore reach the back
+       end at once, spread over 24 commands. The back end moves 32 B per cycle, the rate of the host W, and starts
+       its data in order of due time, so these requests keep it busy from about cycle 8,000 to 20,000. The read
+       class of kh_buf is at its cap of 96 in 16,551 of the 20,000 window cycles, so the four walker commands get
+       a slot only when the host frees one of their own chunks. They hold about 15 slots together, 12.3 chunks at
+       the back end and 2.3 ready on average, a lookahead of 4.0 of 8 on average (8 in only 7.7% of the
+       command-cycles), and their new requests wait behind the start-up requests (request to status 2,900 to
+       3,700 cycles for the first walker commands). The 20 commands without a walker meanwhile hold 70.5 READY
+       chunks on average, which no walker can take before the first walker command ends at cycle 32,400. In the
+       window the back end returns 148 chunks and the host takes 126. The lookahead is thus not short; the walker
+       commands never get the slots for it. Neither the media request stream (0 cycles held), the slot channel
+       (0), the job port (0) nor the issue queue limits the rate.
+
+       The lean build runs the same cycles in this window (16,138 beats over 19,001 open cycles, 2,716 of them
+       waiting for a chunk).
+
+       Two changes were measured on a modified copy of rtl/ (``dv/run_tests.py --rtl-dir``, and the same binary
+       with ``+verilator+seed+N``, default build). Allowing a command without a walker only its first chunk, the
+       one its walk job waits for, gave 99.2%, 94.4% and 99.3% with seeds 1 to 3, with the host W at 94% from
+       cycle 12,000. Raising ``walker_reserve`` from 8 to 32 gave 95.0%, 96.3% and 94.1%, with the start still
+       reaching cycle 17,000. Neither is in the design, because with either one kh_media never holds the whole
+       read class. ``top_disable_reads_cap`` then waits for its state (96 read slots, all held by kh_media, the
+       case of DR3-3 in doc/design_review.rst) until its limit and fails before the drain, with READ_SLOTS at 52
+       after the first change and 58 after the second, and ``top_flr_reads_cap`` fails the same way after the
+       first. With the first change the DR3-3 case cannot arise at all (kh_media holds at most 4 x 8 + 20 x 1 =
+       52 read slots), so taking it means re-deriving those tests and that review row.
    * - 480 MHz at the ASAP7 slow corner
      - Missed by 114.8 ps before placement, the best figure after two rounds of changes. The first whole-design timing
        (``make synth SYNTH_JOBS=4 NUM_CORES=1 ABC_AREA=1``, the units synthesized apart and the stitched netlist timed
@@ -156,6 +189,18 @@ Weaknesses found by reasoning or by probes
    * - kh_cmdctx unit testbench
      - The testbench draws the room inputs independently of its media ready, so the take within two cycles that
        kh_media promises for a job of a kind with room is checked only at the top level (assertion in kh_media).
+   * - kh_media
+     - An allocation of a command without a walker is issued while kh_media holds fewer than 88 read slots, but
+       kh_buf grants it only while its read class, which also counts the slots delivered to walkers and not yet
+       freed, is below 88. It then waits in kh_buf, and since kh_media keeps one allocation in flight, the walker
+       commands' allocations wait behind it. In the traced ``top_perf_seq`` window (seed 1) three such
+       allocations waited 1,072 to 1,227 cycles each, and walker allocations were held behind them for 2,634
+       cycles.
+   * - kh_cmdctx
+     - Reads whose chunk 0 is ready are handed to walkers round robin by tag, not by age, so a Read whose chunks
+       have been ready longest can wait while newer ones are served. In the traced ``top_perf_seq`` run (seed 1)
+       tag 8 had chunk 0 ready at cycle 15,560 and got a walker at 69,508, after tags 33 and 35, whose contexts
+       opened near cycle 33,000. Its READY slots stay out of use all that time.
    * - kh_ptrwalk
      - A chunk that needs more SGL descriptors than a walker may hold (data blocks shorter than about 1 KiB with one
        per segment, or a chunk spread over more than about 4 segments) is opened before all of them are read. The
