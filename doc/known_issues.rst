@@ -91,7 +91,8 @@ Missed targets
        (0), the job port (0) nor the issue queue limits the rate.
 
        The lean build runs the same cycles in this window (16,138 beats over 19,001 open cycles, 2,716 of them
-       waiting for a chunk).
+       waiting for a chunk). Seeds 2 and 3 give 86.8% and 87.1% in both builds (the binaries of
+       ``dv/run_tests.py`` with ``+verilator+seed+N``).
 
        Two changes were measured on a modified copy of rtl/ (``dv/run_tests.py --rtl-dir``, and the same binary
        with ``+verilator+seed+N``, default build). Allowing a command without a walker only its first chunk, the
