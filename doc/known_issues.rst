@@ -100,10 +100,12 @@ Missed targets
        cycle 12,000. Raising ``walker_reserve`` from 8 to 32 gave 95.0%, 96.3% and 94.1%, with the start still
        reaching cycle 17,000. Neither is in the design, because with either one kh_media never holds the whole
        read class. ``top_disable_reads_cap`` then waits for its state (96 read slots, all held by kh_media, the
-       case of DR3-3 in doc/design_review.rst) until its limit and fails before the drain, with READ_SLOTS at 52
-       after the first change and 58 after the second, and ``top_flr_reads_cap`` fails the same way after the
-       first. With the first change the DR3-3 case cannot arise at all (kh_media holds at most 4 x 8 + 20 x 1 =
-       52 read slots), so taking it means re-deriving those tests and that review row.
+       case of DR3-3 in doc/design_review.rst) until its limit and fails before the drain (READ_SLOTS reads 52
+       after the first change and 58 after the second when it stops). After the first change
+       ``top_flr_reads_cap`` fails the same way, and the ``media`` unit tests stop at their watchdog in the part
+       that waits for the read class to reach the open limit. With the first change the DR3-3 case cannot arise
+       at all (kh_media holds at most 4 x 8 + 20 x 1 = 52 read slots), so taking it means re-deriving those tests
+       and that review row.
    * - 480 MHz at the ASAP7 slow corner
      - Missed by 114.8 ps before placement, the best figure after two rounds of changes. The first whole-design timing
        (``make synth SYNTH_JOBS=4 NUM_CORES=1 ABC_AREA=1``, the units synthesized apart and the stitched netlist timed
