@@ -12,24 +12,25 @@ Failing tests
 ===============================  ==========================================================
 Test                             Reason
 ===============================  ==========================================================
-top_cmd_rate                     4 KiB Writes complete one command per 129.1 host R cycles
-                                 not held back, against one per 128. The R channel carries
-                                 18,855 beats in those 18,978 cycles (99.4%), because each
-                                 command needs its 64-byte SQ entry on that channel as well
-                                 as its 128 payload beats, so the bus allows one command
-                                 per 130 cycles at best. 512-byte Reads and Writes pass at
-                                 one command per 48.2 cycles.
-top_cmd_rate_lean                4 KiB Writes at one command per 130.9 cycles, for the same
-                                 reason, and 512-byte commands at one per 46.2.
-top_perf_seq                     Sequential Reads carry payload on 84.9% of open host W
-                                 cycles (16,138 beats over 19,001), against 90%, and 14.3%
-                                 of the open cycles wait for a ready chunk from kh_media,
-                                 nearly all in the first 3,500 cycles of the window, while
-                                 the read slots are still held by chunks prefetched for
-                                 commands without a walker (see the missed target below).
-                                 Sequential Writes pass at 94.7%.
-top_perf_seq_lean                Reads at 84.9%, as in the default build. Writes pass at
-                                 97.7%.
+top_cmd_rate                     4 KiB Writes complete one command per 132.2 host R cycles
+                                 not held back, against one per 128 (``dv/run_tests.py``).
+                                 The R channel carries 18,610 beats in those 19,031 cycles
+                                 (97.8%). Each command needs its 64-byte SQ entry on that
+                                 channel as well as its 128 payload beats, so the bus
+                                 allows one command per 130 cycles at best. The rest of the
+                                 gap has not been broken down. 512-byte Reads and Writes
+                                 pass at one command per 47.4 cycles.
+top_cmd_rate_lean                4 KiB Writes at one command per 129.3 cycles, and 512-byte
+                                 commands at one per 48.0.
+top_perf_seq                     Sequential Reads carry payload on 88.8% of open host W
+                                 cycles (16,840 beats over 18,969), against 90%
+                                 (``dv/run_tests.py``), and 10.4% of the open cycles wait
+                                 for a ready chunk from kh_media, because chunks prefetched
+                                 for commands without a walker hold the read slots at the
+                                 start of the window (see the missed target below).
+                                 Sequential Writes pass at 94.5%.
+top_perf_seq_lean                Reads at 88.8%, as in the default build. Writes pass at
+                                 94.8%.
 ===============================  ==========================================================
 
 Missed targets
@@ -42,14 +43,18 @@ Missed targets
    * - Target
      - Status
    * - One command per 128 cycles on 4 KiB Writes
-     - Missed in ``top_cmd_rate`` (``make test``): one per 129.1 cycles, and 130.9 in the lean build, because
-       the SQ entries share the host R channel with the payload. The command path itself sustains one command per
-       48.2 cycles on 512-byte commands (46.2 in the lean build).
+     - Missed in ``top_cmd_rate`` (``dv/run_tests.py``): one per 132.2 cycles, and 129.3 in the lean build, mainly
+       because the SQ entries share the host R channel with the payload. The command path itself sustains one
+       command per 47.4 cycles on 512-byte commands (48.0 in the lean build). The lean figures were measured with
+       the candidate change of kh_media described below, which acts only on Reads of more than one chunk, and
+       this test has none.
    * - 90% payload on 128 KiB sequential reads and writes
-     - Missed on Reads in ``top_perf_seq`` and ``top_perf_seq_lean`` (``make test``): 84.9% of open host W cycles
-       in both builds, of which 14.3% wait for a ready chunk from kh_media. Writes reach 94.7% and 97.7%. The
-       best Read figure was 90.1%, with seed 1 on the RTL of the previous landing, and it moves by several points
-       with the seed. With the media job store alone (before the BAR0 skids and the drain changes), ``dv/run_tests.py`` runs
+     - Missed on Reads in ``top_perf_seq`` and ``top_perf_seq_lean`` (``dv/run_tests.py``): 88.8% of open host W
+       cycles in both builds, of which 10.4% wait for a ready chunk from kh_media. Writes reach 94.5% and 94.8%.
+       In the lean build seeds 2 to 5 give Reads of 86.1%, 85.8%, 83.5% and 86.3% and Writes of 97.4%, 90.1%,
+       96.2% and 97.2% (the binary of ``dv/run_tests.py`` with ``+verilator+seed+N``). The last ``make test`` gave
+       84.9% on the RTL before the BAR0 W ready change of kh_regs. The best Read figure was 90.1%, with seed 1 on
+       the RTL of the previous landing, and it moves by several points with the seed. With the media job store alone (before the BAR0 skids and the drain changes), ``dv/run_tests.py`` runs
        gave 88.3%, 87.0% and 88.0% with seeds 1 to 3. Runs of ``perf_seq`` with other seeds on the RTL before the media job store
        (the binary of ``make test`` with ``+verilator+seed+N``, default build), without and with the BAR0 intake
        skids of kh_regs, gave these Read figures:
@@ -72,8 +77,8 @@ Missed targets
        timing redraws every later latency.
 
        The cause is the start of the Read phase, not a steady shortfall. A per-cycle trace of kh_media on
-       ``top_perf_seq`` (``dv/run_tests.py``, default build, seed 1, taken with a probe that is not part of the
-       design) shows the host W at 94% of all cycles (about 99% of open cycles) in every 4,000-cycle bin from cycle
+       ``top_perf_seq`` (``dv/run_tests.py``, default build, seed 1, on the RTL before the BAR0 W ready change,
+       taken with a probe that is not part of the design) shows the host W at 94% of all cycles (about 99% of open cycles) in every 4,000-cycle bin from cycle
        20,000 until the queues drain, and at 13%, 13%, 6% and 24% in the bins from 4,000 to 20,000. The window runs
        from 16,108 to 36,108, so nearly all of its chunk-wait cycles fall in its first 3,500 cycles. At the start
        kh_media opens 24 Read contexts, none with a walker, and commands without a walker may allocate up to 8
@@ -90,12 +95,12 @@ Missed targets
        commands never get the slots for it. Neither the media request stream (0 cycles held), the slot channel
        (0), the job port (0) nor the issue queue limits the rate.
 
-       The lean build runs the same cycles in this window (16,138 beats over 19,001 open cycles, 2,716 of them
+       On that RTL the lean build runs the same cycles in this window (16,138 beats over 19,001 open cycles, 2,716 of them
        waiting for a chunk). Seeds 2 and 3 give 86.8% and 87.1% in both builds (the binaries of
        ``dv/run_tests.py`` with ``+verilator+seed+N``).
 
-       Two changes were measured on a modified copy of rtl/ (``dv/run_tests.py --rtl-dir``, and the same binary
-       with ``+verilator+seed+N``, default build). Allowing a command without a walker only its first chunk, the
+       Two changes were measured on a modified copy of that RTL (``dv/run_tests.py --rtl-dir``, and the same
+       binary with ``+verilator+seed+N``, default build). Allowing a command without a walker only its first chunk, the
        one its walk job waits for, gave 99.2%, 94.4% and 99.3% with seeds 1 to 3, with the host W at 94% from
        cycle 12,000. Raising ``walker_reserve`` from 8 to 32 gave 95.0%, 96.3% and 94.1%, with the start still
        reaching cycle 17,000. Neither is in the design, because with either one kh_media never holds the whole
@@ -106,6 +111,33 @@ Missed targets
        that waits for the read class to reach the open limit. With the first change the DR3-3 case cannot arise
        at all (kh_media holds at most 4 x 8 + 20 x 1 = 52 read slots), so taking it means re-deriving those tests
        and that review row.
+
+       The first change was then carried out in full on this RTL. ``top_disable_reads_cap``,
+       ``top_flr_reads_cap`` and the drain part of the ``media`` unit test at the read cap were re-derived to
+       drain with kh_media at the 52 read slots that it can then hold (all READY in the unit test), with the
+       reason in the test and in the review row. An assertion in kh_media and a check in the unit testbench hold
+       a Read without a walker to its chunk 0. With ``top_perf_seq`` (seed 1 by ``dv/run_tests.py``, seeds 2 and
+       3 by its binaries) it gives these figures:
+
+       ====  ===============  ================  ===============  ================
+       Seed  Reads, default   Writes, default   Reads, lean      Writes, lean
+       ====  ===============  ================  ===============  ================
+       1     96.9%            96.0%             96.9%            95.8%
+       2     99.2%            93.8%             99.2%            99.1%
+       3     96.5%            94.5%             96.5%            76.1%
+       ====  ===============  ================  ===============  ================
+
+       ``top_perf_rand`` (99.3%, both builds), ``top_cmd_rate`` (132.2 and 47.4 cycles, the same as without it)
+       and the bank ratio do not move, and the re-derived tests and the ``media`` unit tests pass in both builds.
+       ``top_bank_ratio`` gives 1.000x, and 1.016x with PI, in 729,249 cycles against 730,103 without the change,
+       and 1.000x in the lean build. Its default run under ``dv/run_tests.py`` stopped at the test's 600 s
+       wall-clock limit on a loaded machine, so the figure comes from its binary run alone, which took 1,326 s
+       (1,015 s without the change). The
+       change is not in the design, because the lean Writes with seed 3 fall from 90.1% to 76.1%. The loss comes
+       from the read tag weakness of kh_dmard listed below, which the change only sets off through the timing
+       that the Writes start from, but it is a loss of the Write target all the same. The change would also make
+       a single large Read at QD 1 wait one more back-end latency, because a Read that gets a walker would have
+       only its chunk 0 in the buffer. Not every top-level test has been run with it.
    * - 480 MHz at the ASAP7 slow corner
      - Missed by 114.8 ps before placement, the best figure after two rounds of changes. The first whole-design timing
        (``make synth SYNTH_JOBS=4 NUM_CORES=1 ABC_AREA=1``, the units synthesized apart and the stitched netlist timed
@@ -224,6 +256,19 @@ Weaknesses found by reasoning or by probes
      - The drain design for chunks of any number of segments relies on kh_ptrwalk keeping each chunk together on the
        segment channel. It was reviewed from its design note (DR2-1 to DR2-7 in doc/design_review.rst) and is covered
        by ``dmard`` and ``top_sgl_short``, but it has not been model-checked.
+   * - kh_dmard
+     - Sequential Writes can lose host R cycles to read tags held by the wrong chunks. Bursts are issued round robin
+       between streams, but the drain starts, at each chunk boundary, any stream whose head burst is complete, so
+       it can lock onto a chunk whose later bursts are not issued yet while complete bursts of chunks that it will
+       take later hold every shared tag. That chunk then issues through the 2 tags its stream keeps, one pair per
+       host latency, and the R channel idles. In the Writes of ``top_perf_seq`` the probe class "no read tag,
+       drain waits for the burst at its head" takes 8.7% of the open R cycles with seed 3 in the lean build
+       (Writes at 90.1%), and 21.7% in the same run with the candidate change of kh_media described under Missed
+       targets (Writes at 76.1%), although that change only moves the timing that the Writes start from. In
+       eight other runs (seeds 1 to 3, both builds, with and without that change) it takes at most 4.7%. These
+       runs used the binaries of ``dv/run_tests.py`` with ``+verilator+seed+N``. The cause was found by reading
+       the RTL against the probe classes, not by a trace. Draining chunks in the order in which their first burst
+       was issued would remove the case, but it changes the drain rules of DR2-1 to DR2-7 and has not been built.
    * - kh_sqarb
      - An SQ whose CQ has no credit is retried every 64 cycles, so the unit's clock stays on while a CQ is full.
    * - kh_pm
