@@ -258,17 +258,28 @@ Weaknesses found by reasoning or by probes
        by ``dmard`` and ``top_sgl_short``, but it has not been model-checked.
    * - kh_dmard
      - Sequential Writes can lose host R cycles to read tags held by the wrong chunks. Bursts are issued round robin
-       between streams, but the drain starts, at each chunk boundary, any stream whose head burst is complete, so
-       it can lock onto a chunk whose later bursts are not issued yet while complete bursts of chunks that it will
-       take later hold every shared tag. That chunk then issues through the 2 tags its stream keeps, one pair per
-       host latency, and the R channel idles. In the Writes of ``top_perf_seq`` the probe class "no read tag,
-       drain waits for the burst at its head" takes 8.7% of the open R cycles with seed 3 in the lean build
-       (Writes at 90.1%), and 21.7% in the same run with the candidate change of kh_media described under Missed
-       targets (Writes at 76.1%), although that change only moves the timing that the Writes start from. In
-       eight other runs (seeds 1 to 3, both builds, with and without that change) it takes at most 4.7%. These
-       runs used the binaries of ``dv/run_tests.py`` with ``+verilator+seed+N``. The cause was found by reading
-       the RTL against the probe classes, not by a trace. Draining chunks in the order in which their first burst
-       was issued would remove the case, but it changes the drain rules of DR2-1 to DR2-7 and has not been built.
+       between streams, but the drain starts, at each chunk boundary, any stream whose head burst is complete, so it
+       can lock onto a chunk whose later bursts are not issued yet while complete bursts of chunks that it will take
+       later hold every shared tag. That chunk then issues through the 2 tags its stream keeps, one pair per host
+       latency, and the R channel idles. In the Writes of ``top_perf_seq`` the probe class "no read tag, drain waits
+       for the burst at its head" takes 8.7% of the open R cycles with seed 3 in the lean build (Writes at 90.1%), and
+       21.7% in the same run with the candidate change of kh_media described under Missed targets (Writes at 76.1%),
+       although that change only moves the timing that the Writes start from. In every other run measured, ten in all,
+       it takes at most 4.7%. These runs used the binaries of ``dv/run_tests.py`` with ``+verilator+seed+N``. The
+       cause was found by reading the RTL against the probe classes, not by a trace. Draining chunks in the order in
+       which their first burst was issued would remove the case, but it changes the drain rules of DR2-1 to DR2-7 and
+       has not been built. A smaller change was measured on a copy of the RTL, together with the chunk-0 change of
+       kh_media: the drain picks, round robin, a stream whose head chunk is fully issued (a count per stream of
+       chunk-end bursts issued and not yet drained), and any startable stream only when none is. The lean Writes with
+       seed 3 then reach 99.0% instead of 76.1%, with the probe class at 0.22%. With seeds 1 to 3 the Writes are
+       96.0%, 93.8% and 97.4% in the default build and 95.8%, 99.1% and 99.0% in the lean build, and the Reads do not
+       move. ``top_cmd_rate``, ``top_perf_rand`` and ``top_bank_ratio`` give the same figures as without it, and the
+       ``dmard`` unit tests pass with it in both builds, as do 13 other lean and 12 other default top-level tests that
+       were run with it. In that default run ``top_host_ooo`` and ``top_data_errors`` stopped at their 900 s
+       wall-clock limit on a loaded machine near cycle 150,000 and have not been run to the end with it, and the
+       read-cap tests ran in their old form and stopped at their precondition, as they do with the chunk-0 change
+       alone. It is not in the design, because it has not been reviewed against DR2-1 to DR2-7 and the rest of the
+       tests have not been run with it.
    * - kh_sqarb
      - An SQ whose CQ has no credit is retried every 64 cycles, so the unit's clock stays on while a CQ is full.
    * - kh_pm
