@@ -112,12 +112,13 @@ Missed targets
        at all (kh_media holds at most 4 x 8 + 20 x 1 = 52 read slots), so taking it means re-deriving those tests
        and that review row.
 
-       The first change was then carried out in full on this RTL. ``top_disable_reads_cap``,
-       ``top_flr_reads_cap`` and the drain part of the ``media`` unit test at the read cap were re-derived to
-       drain with kh_media at the 52 read slots that it can then hold (all READY in the unit test), with the
-       reason in the test and in the review row. An assertion in kh_media and a check in the unit testbench hold
-       a Read without a walker to its chunk 0. With ``top_perf_seq`` (seed 1 by ``dv/run_tests.py``, seeds 2 and
-       3 by its binaries) it gives these figures:
+       The first change was then carried out in full on a copy of this RTL and its tests. ``top_disable_reads_cap``,
+       ``top_flr_reads_cap`` and the drain part of the ``media`` unit test at the read cap were re-derived to drain
+       with kh_media at the 52 read slots that it can then hold (all READY in the unit test), with the reason in the
+       test and in the review row. With the scrub of READY slots in a drain limited to cancelled commands, as before
+       DR3-3, the re-derived unit part fails. An assertion in kh_media and a check in the unit testbench hold a Read
+       without a walker to its chunk 0. With ``top_perf_seq`` (seed 1 by ``dv/run_tests.py``, seeds 2 and 3 by its
+       binaries) it gives these figures:
 
        ====  ===============  ================  ===============  ================
        Seed  Reads, default   Writes, default   Reads, lean      Writes, lean
