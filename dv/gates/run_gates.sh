@@ -26,20 +26,34 @@ case "$build" in
   *) fail "KH_BUILD must be default, lean or small, not '$build'" ;;
 esac
 
-# Check the tools and the cell models
-command -v verilator >/dev/null || fail "verilator is not on PATH"
-command -v iverilog >/dev/null || fail "iverilog is not on PATH"
-command -v vvp >/dev/null || fail "vvp is not on PATH"
+# Check what both checks need
 [ -n "${FLOW_HOME:-}" ] || fail "FLOW_HOME is not set"
-cells="$FLOW_HOME/platforms/asap7/verilog/stdcell"
-models=()
-for group in AO_RVT_TT_201020 OA_RVT_TT_201020 INVBUF_RVT_TT_201020 SIMPLE_RVT_TT_201020 SEQ_RVT_TT_220101; do
-  file="$cells/asap7sc7p5t_$group.v"
-  [ -f "$file" ] || fail "no ASAP7 cell models $file"
-  models+=("$file")
-done
 rams="$root/dv/unit/common/fakeram7_models.sv"
 [ -f "$rams" ] || fail "no fakeram7 models $rams"
+
+# Check the tools and the PDK's cell models of the reset check
+reset_missing=""
+command -v iverilog >/dev/null || reset_missing+=" iverilog"
+command -v vvp >/dev/null || reset_missing+=" vvp"
+models=()
+for group in AO_RVT_TT_201020 OA_RVT_TT_201020 INVBUF_RVT_TT_201020 SIMPLE_RVT_TT_201020 SEQ_RVT_TT_220101; do
+  file="$FLOW_HOME/platforms/asap7/verilog/stdcell/asap7sc7p5t_$group.v"
+  [ -f "$file" ] || reset_missing+=" $file"
+  models+=("$file")
+done
+
+# Check the tools and the Liberty files of the test, the slow corner that synthesis maps to
+test_missing=$reset_missing
+command -v verilator >/dev/null || test_missing+=" verilator"
+command -v python3 >/dev/null || test_missing+=" python3"
+[ -x /usr/bin/time ] || test_missing+=" /usr/bin/time"
+libs=()
+for group in AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib; do
+  file="$FLOW_HOME/platforms/asap7/lib/NLDM/asap7sc7p5t_$group"
+  [ -f "$file" ] || test_missing+=" $file"
+  libs+=(--lib "$file")
+done
 
 # Find the netlist: the stitched one of make synth, or the flat one of make synth or make pnr
 netlist_dir=${GATES_DIR:-}
@@ -91,6 +105,10 @@ status=0
 # Run from unknown state through reset in Icarus
 run_reset() {
   local log="$work/reset.log"
+  if [ -n "$reset_missing" ]; then
+    echo "gates: reset check: FAIL, missing:$reset_missing"
+    return 1
+  fi
   echo "gates: reset check in Icarus, log in $log"
   if ! timeout "$build_limit" iverilog -g2012 -o "$work/reset.vvp" -s tb_gates_reset "$root/dv/gates/tb_gates_reset.sv" \
     "$rams" "${models[@]}" "${netlists[@]}" >"$work/reset_build.log" 2>&1; then
@@ -115,9 +133,50 @@ run_reset() {
   fi
 }
 
+# Stop a build when the machine runs short of memory
+watch_memory() {
+  local pid=$1 floor=$2 flag=$3 available
+  while kill -0 "$pid" 2>/dev/null; do
+    available=$(awk '/^MemAvailable:/ {print int($2 / 1048576)}' /proc/meminfo)
+    if [ "$available" -lt "$floor" ]; then
+      echo "$available" >"$flag"
+      kill -- -"$pid" 2>/dev/null || true
+      return
+    fi
+    sleep 10
+  done
+}
+
+# Run one build step with a time-out and a memory floor, and report its time and peak memory
+measured() {
+  local step=$1 log=$2
+  shift 2
+  local times="$log.time" flag="$log.memory" pid watcher rc=0 elapsed peak
+  rm -f "$times" "$flag"
+  setsid timeout "$build_limit" /usr/bin/time -v -o "$times" "$@" >"$log" 2>&1 &
+  pid=$!
+  watch_memory "$pid" "${GATES_MIN_MEMORY:-3}" "$flag" &
+  watcher=$!
+  wait "$pid" || rc=$?
+  kill "$watcher" 2>/dev/null || true
+  wait "$watcher" 2>/dev/null || true
+  elapsed=$(sed -n 's/^\s*Elapsed (wall clock) time (h:mm:ss or m:ss): //p' "$times" 2>/dev/null || true)
+  peak=$(sed -n 's/^\s*Maximum resident set size (kbytes): //p' "$times" 2>/dev/null || true)
+  echo "gates: $step took ${elapsed:-an unknown time} (h:mm:ss or m:ss), largest process ${peak:-unknown} kB"
+  if [ -f "$flag" ]; then
+    echo "gates: test $test_name: FAIL, $step stopped when available memory fell to $(cat "$flag") GB"
+    return 1
+  fi
+  if [ "$rc" != 0 ]; then
+    tail -n 20 "$log" >&2
+    echo "gates: test $test_name: FAIL, $step failed or took over $build_limit s, see $log"
+    return 1
+  fi
+}
+
 # Build the top-level harness around the netlist and run one test
 run_test() {
-  local obj="$work/obj" log="$work/test_$test_name.log"
+  local obj="$work/obj" log="$work/test_$test_name.log" cells="$work/cells.sv" flat="$work/netlist"
   local defines=(-CFLAGS -DKH_GATES)
   [ "$build" = lean ] && defines+=(-CFLAGS -DKH_LEAN_BUILD)
   [ "$build" = small ] && defines+=(-CFLAGS -DKH_SMALL_BUILD)
@@ -126,24 +185,55 @@ run_test() {
   for dir in model bench tests; do
     sources+=("$root"/dv/top/"$dir"/*.cpp)
   done
+  if [ -n "$test_missing" ]; then
+    echo "gates: test $test_name: FAIL, missing:$test_missing"
+    return 1
+  fi
+
+  # Write functional models of the cells from Liberty, and a copy of the netlist with every cell as statements
+  echo "gates: writing functional cell models from Liberty to $cells, and the netlist with them to $flat"
+  rm -rf "$flat"
+  if ! python3 "$root/dv/gates/lib_models.py" --out "$cells" --bench "$work/cell_models_tb.v" --inline "$flat" \
+    "${libs[@]}" --models "$rams" "${netlists[@]}"; then
+    echo "gates: test $test_name: FAIL, a cell of the netlist has no functional model"
+    return 1
+  fi
+
+  # Compare the models with the PDK's own in Icarus
+  if ! iverilog -g2012 -o "$work/cell_models.vvp" -s tb_cell_models "$work/cell_models_tb.v" "${models[@]}" \
+    >"$work/cell_models_build.log" 2>&1 || ! vvp -n "$work/cell_models.vvp" >"$work/cell_models.log" 2>&1; then
+    tail -n 20 "$work/cell_models_build.log" "$work/cell_models.log" >&2
+    echo "gates: test $test_name: FAIL, the comparison of the cell models did not run"
+    return 1
+  fi
+  grep '^cell models:' "$work/cell_models.log"
+  if ! grep -qx "TEST PASSED" "$work/cell_models.log"; then
+    echo "gates: test $test_name: FAIL, a cell model differs from the PDK's"
+    return 1
+  fi
+
+  # Convert the netlist, then compile it one file at a time to bound the compiler's memory
   echo "gates: building the harness on the netlist in $obj"
+  rm -rf "$obj"
   local start
   start=$(date +%s)
-  if ! timeout "$build_limit" verilator --cc --exe --build --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-    --timescale 1ns/1ps -x-assign unique -x-initial unique --build-jobs "$jobs" \
-    --MAKEFLAGS OPT_FAST=-O1 --MAKEFLAGS OPT_SLOW=-O0 --MAKEFLAGS OPT_GLOBAL=-O1 \
+  measured "conversion" "$work/test_convert.log" verilator --cc --exe --no-timing --output-groups 0 \
+    -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps -x-assign unique -x-initial unique \
     -Mdir "$obj" --top-module kh_nvme -o Vkh_nvme \
     -CFLAGS -std=c++17 -CFLAGS "-I$root/dv/top/model" -CFLAGS "-I$root/dv/top/bench" \
     -CFLAGS "-I$root/dv/top/tests" "${defines[@]}" \
-    "$rams" "${models[@]}" "${netlists[@]}" "${sources[@]}" >"$work/test_build.log" 2>&1; then
-    tail -n 20 "$work/test_build.log" >&2
-    echo "gates: test $test_name: FAIL, the netlist did not build, or took over $build_limit s"
+    "$rams" -f "$flat/netlists.f" "${sources[@]}" || return 1
+  echo "gates: $(find "$obj" -name '*.cpp' | wc -l) C++ files, $(du -sm "$obj" | cut -f1) MB"
+  measured "compilation" "$work/test_compile.log" make -C "$obj" -f Vkh_nvme.mk -j "$jobs" \
+    OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 Vkh_nvme || return 1
+  if [ ! -x "$obj/Vkh_nvme" ]; then
+    echo "gates: test $test_name: FAIL, no harness binary $obj/Vkh_nvme"
     return 1
   fi
   echo "gates: harness built in $(($(date +%s) - start)) s, running $test_name"
   start=$(date +%s)
   local limit=${GATES_TEST_TIMEOUT:-3600} every=${GATES_REPORT:-300} pid rc=0
-  timeout "$limit" "$obj/Vkh_nvme" "+test=$test_name" +verilator+rand+reset+2 \
+  timeout "$limit" "$obj/Vkh_nvme" "+test=$test_name" +verilator+rand+reset+2 "+verilator+seed+${GATES_SEED:-1}" \
     "+progress=${GATES_PROGRESS:-10000}" >"$log" 2>&1 &
   pid=$!
 
