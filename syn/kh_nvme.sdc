@@ -19,7 +19,11 @@ set io_max [expr {$io_max_fraction * $clk_period}]
 # synthesis the arrival is zero and nothing changes. Without it a unit laid
 # out alone sees its inputs arrive one tree insertion delay early and its
 # hold repair buffers every input path.
-set io_ref_pins [lsort [get_full_name [all_registers -edge_triggered -clock_pins]]]
+set io_ref_pins {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  lappend io_ref_pins [get_full_name $pin]
+}
+set io_ref_pins [lsort $io_ref_pins]
 set io_ref {}
 if {[llength $io_ref_pins] > 0} {
   set io_ref [list -reference_pin [get_pins [lindex $io_ref_pins 0]]]
