@@ -219,10 +219,7 @@ Run::
 ``glue.v`` with the twelve units' ``1_2_yosys.v``, or the flat netlist of
 ``KH_FLAT=1``) or else from the synthesis step of ``make pnr``
 (``build/synth/pnr_kh_nvme_<build>/``). ``GATES_DIR`` names another folder.
-It simulates the netlist with the Verilog models of the ASAP7 cells in the
-flow's platform folder (``platforms/asap7/verilog/stdcell``, the RVT AO, OA,
-INVBUF, SIMPLE and SEQ files), which are read in place and never copied. The
-fakeram7 macros have no simulation models in the PDK, so the netlist is
+The fakeram7 macros have no simulation models in the PDK, so the netlist is
 simulated with the project's own models in
 ``dv/unit/common/fakeram7_models.sv``, which also serve the unit test of
 ``kh_sram_sp``.
@@ -230,28 +227,65 @@ simulated with the project's own models in
 It runs two checks, both by default, or those named in ``GATES_CHECKS``:
 
 ``reset``
-    Icarus Verilog runs ``dv/gates/tb_gates_reset.sv`` with every input idle.
-    The netlist starts from unknown values and runs 8 cycles with ``rst_ni``
-    high, then 16 cycles in reset and 2,000 cycles after it. Every control
-    output (each valid, ready, interrupt, acknowledge and done, ``apb_pready_o``,
-    ``apb_pslverr_o`` and ``pm_clk_en_o``) must be 0 or 1 at the end of the
-    reset and in every cycle from the 8th after it. The largest number of
-    unknown payload bits (data, addresses, IDs, ``last`` and responses) is
-    printed, but it does not fail the check.
+    Icarus Verilog runs ``dv/gates/tb_gates_reset.sv`` with every input idle,
+    on the PDK's Verilog models of the ASAP7 cells (the RVT AO, OA, INVBUF,
+    SIMPLE and SEQ files in ``platforms/asap7/verilog/stdcell`` of the flow,
+    read in place and never copied). The netlist starts from unknown values
+    and runs 8 cycles with ``rst_ni`` high, then 16 cycles in reset and 2,000
+    cycles after it. Every control output (each valid, ready, interrupt,
+    acknowledge and done, ``apb_pready_o``, ``apb_pslverr_o`` and
+    ``pm_clk_en_o``) must be 0 or 1 at the end of the reset and in every
+    cycle from the 8th after it. The largest number of unknown payload bits
+    (data, addresses, IDs, ``last`` and responses) is printed, but it does
+    not fail the check.
 ``test``
     Verilator builds the C++ top-level harness of ``dv/top`` around the
-    netlist, with ``KH_GATES`` defined, and runs ``io_basic``
-    (``GATES_TEST`` names another). A netlist keeps no internal signals, so
-    the idle-cause probes are absent and the tests that need them fail.
+    netlist, with ``KH_GATES`` defined, and runs ``io_basic`` with seed 1
+    (``GATES_TEST`` and ``GATES_SEED`` name others). At the layout size the
+    harness is built with ``KH_SMALL_BUILD``, as ``top_io_basic_small`` is.
 
-Either check fails if a tool, a cell model, the fakeram7 models or the
-netlist is missing, if the netlist does not compile, if the build or the
-simulation runs past its time-out, or if the simulation does not end with
-``TEST PASSED``. The script prints the RTL digest that each part of the
-netlist was synthesized from (``unknown`` for a part whose ``make synth``
-summary is missing), and it writes its output to ``build/gates/<build>/``
-under ``BUILD_DIR``, so the netlist folder can belong to another build.
-These variables change a run:
+The test does not use the PDK's cell models in Verilator. Instead,
+``dv/gates/lib_models.py`` writes a functional model of every cell type in
+the netlist from the Liberty files that synthesis maps to (the RVT AO, OA,
+INVBUF, SIMPLE and SEQ libraries of the slow corner), taking the
+``function``, ``state_function``, ``ff``, ``latch`` and ``statetable``
+groups. A model is made of ``assign``, ``always_ff`` and ``always_latch``
+statements, with no delays. The script fails if a cell of the netlist has no
+Liberty description, or if the description holds something it cannot
+translate (a bus pin, a three-state output or an edge in a state table). It
+also writes a copy of the netlist in which every cell instance is replaced
+by its model's statements, so that Verilator has no cell instances to
+inline. The models, the copy and the build go to the output folder and
+never to the repository.
+
+Before the build, a testbench written by the same script compares each
+model with the PDK's model of the cell in Icarus. A cell without state is
+driven with every input pattern. A flop, latch or clock gate gets 400 random
+steps around clock edges and is compared wherever the PDK's output is
+known. The test fails if any output differs, or if a cell never has a known
+output.
+
+Verilator then converts the copy, and the C++ is compiled one file at a
+time (``--output-groups 0``, ``KH_BUILD_JOBS`` compiler jobs, at most
+``-O1``) to bound the memory of each compiler process. Each of these two
+steps prints its wall time and the peak resident memory of its largest
+process. A step is stopped, and the test fails, if the machine's available
+memory falls under ``GATES_MIN_MEMORY`` GB.
+
+A netlist keeps no internal signals, so under ``KH_GATES`` the harness has
+no probes. The tests that measure idle causes or doorbell delays from
+``kh_nvme``'s probe signals therefore fail. ``io_basic`` does not use them,
+and it checks every data byte and every completion against the
+transaction-level model as it does on the RTL.
+
+A check fails if a tool, a Liberty file or a cell model that it needs, the
+fakeram7 models or the netlist is missing, if the netlist does not compile,
+if a step runs past its time-out, or if the simulation does not end with
+``TEST PASSED``. A tool that only the test needs fails the test alone. The
+script prints the RTL digest that each part of the netlist was synthesized
+from (``unknown`` for a part whose ``make synth`` summary is missing), and
+it writes its output to ``build/gates/<build>/`` under ``BUILD_DIR``, so the
+netlist folder can belong to another build. These variables change a run:
 
 ========================  ===================================================
 Variable                  Use
@@ -259,12 +293,15 @@ Variable                  Use
 ``GATES_DIR``             folder of the netlist, ``glue.v`` or a flow result
 ``GATES_CHECKS``          ``reset``, ``test`` or both
 ``GATES_TEST``            top-level test, ``io_basic`` unless set
-``GATES_BUILD_TIMEOUT``   time-out of each netlist build, 14,400 s unless
-                          set
+``GATES_SEED``            seed of the test, 1 unless set
+``GATES_BUILD_TIMEOUT``   time-out of each build step, 14,400 s unless set
+``GATES_MIN_MEMORY``      available memory in GB under which a build step
+                          is stopped, 3 unless set
 ``GATES_RESET_TIMEOUT``   time-out of the reset check, 3,600 s unless set
 ``GATES_TEST_TIMEOUT``    time-out of the test, 3,600 s unless set
 ``GATES_PROGRESS``        cycles between the test's progress lines (10,000)
 ``GATES_REPORT``          seconds between the script's progress lines (300)
+``KH_BUILD_JOBS``         compiler jobs of the test's build, 2 unless set
 ========================  ===================================================
 
 Flow configuration
