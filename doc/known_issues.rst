@@ -155,14 +155,20 @@ Missed targets
        port budget: kh_ptrwalk -72.4 ps after its list read register (``make synth SYNTH_TOPS=kh_ptrwalk ABC_AREA=1
        NUM_CORES=1``), both failing ends from ``clr_i``; kh_cmdctx's registered ports have not been measured.
    * - Place and route, and the gate-level checks of a release
-     - Not done. Layouts are made unit by unit, because the whole design is 631,742 cells even at the layout size.
-       ``make pnr PNR_TOP=kh_pm`` and ``make pnr PNR_TOP=kh_irq KH_BUILD=small`` pass every check of
-       ``syn/pnr.sh`` (doc/synthesis.rst). ``make pnr PNR_TOP=kh_pi KH_BUILD=small`` was started and did not
-       finish. kh_sqarb, kh_dmawr and kh_regs are small enough for a layout at the layout size and have none, and
-       kh_buf, kh_ptrwalk, kh_dmard, kh_cmdctx, kh_cpl and kh_media are each above 50,000 cells at that size.
-       ``make gates`` passes its reset check on the whole-design netlist at the layout size, and its top-level test
-       has not run, because the Verilator build of that netlist takes hours (stopped after 910 s in the
-       conversion).
+     - Missed after two rounds of layout runs. Layouts are made unit by unit, because the whole design is 631,742
+       cells even at the layout size. ``make pnr PNR_TOP=kh_pm`` and ``make pnr PNR_TOP=kh_irq KH_BUILD=small``
+       passed every check of ``syn/pnr.sh`` on older RTL (doc/synthesis.rst), and kh_irq has changed since. In the
+       second round, with the port delays referenced to a clock pin of the design, kh_sqarb, kh_pi, kh_dmawr and
+       kh_regs at the layout size met setup and hold at the slow corner after global routing (worst setup slack
+       13.0 ps in kh_regs, worst hold slack 9.7 ps in kh_sqarb, parasitics estimated), but none finished detailed
+       routing: two were stopped after about 1 h 45 min in its first pass, and two were killed when the machine ran
+       out of memory. So no unit has a layout of the RTL of this release, and the fast corner, the router DRC count
+       and the extracted timing are not known for any of these four. kh_buf, kh_ptrwalk, kh_dmard, kh_cmdctx,
+       kh_cpl and kh_media are each above 50,000 cells at the layout size and were not tried. ``make gates`` passed
+       its reset check on the whole-design netlist at the layout size on older RTL. Its top-level test has never run
+       on that netlist, because the Verilator build of a netlist of that size takes hours and was stopped, first in
+       the conversion after 910 s and then, with the Liberty cell models, before it began, when the stitched timing
+       of the netlist was killed for memory.
    * - CI within about half an hour
      - Missed. One run of ``.ci/run`` on a clean clone on 8 cores, with a layout run beside it, took 4,427 s, of
        which ``make test`` took 3,932 s, with lint, elab and formal in its background (doc/build.rst). The top-level
