@@ -166,9 +166,10 @@ Missed targets
        and the extracted timing are not known for any of these four. kh_buf, kh_ptrwalk, kh_dmard, kh_cmdctx,
        kh_cpl and kh_media are each above 50,000 cells at the layout size and were not tried. ``make gates`` passed
        its reset check on the whole-design netlist at the layout size on older RTL. Its top-level test has never run
-       on that netlist, because the Verilator build of a netlist of that size takes hours and was stopped, first in
-       the conversion after 910 s and then, with the Liberty cell models, before it began, when the stitched timing
-       of the netlist was killed for memory.
+       on that netlist, because the Verilator build of a netlist of that size takes hours and was stopped twice in
+       the conversion: after 910 s, and then, with the functional cell models written from Liberty (all 69 cell
+       types of the 644,022-cell netlist matched the PDK's models in Icarus), when the machine's available memory
+       fell to zero beside the layout runs.
    * - CI within about half an hour
      - Missed. One run of ``.ci/run`` on a clean clone on 8 cores, with a layout run beside it, took 4,427 s, of
        which ``make test`` took 3,932 s, with lint, elab and formal in its background (doc/build.rst). The top-level
