@@ -1165,6 +1165,16 @@ several hours of conversion and compilation before its first cycle, and
 ``io_basic`` then runs 326,784 cycles (its length at RTL). How fast the
 netlist simulates in Verilator has not been measured.
 
+The test was started a second time with the functional cell models, on a
+stitched netlist of the layout size (644,022 standard cells, units from RTL
+digest ``c0389e88d17d``, which precedes this release's changes to kh_irq and
+the BAR0 intake of kh_regs), with ``make gates KH_BUILD=small
+GATES_CHECKS=test``. ``lib_models.py`` wrote models of the 69 cell types of
+the netlist, and the Icarus comparison found 0 of 3,337 known outputs
+different from the PDK's models. The Verilator conversion was then stopped
+by the memory guard, when the available memory of the machine fell to zero
+beside four layout runs, so the test again has no result.
+
 To show that the reset check fails on an unknown control output, it was run
 on a copy of the same netlist with one deliberate fault: the flop of
 ``fw_quiesce_q`` in kh_pm with its reset pin tied high. That flop keeps its
