@@ -1173,7 +1173,7 @@ GATES_CHECKS=test``. ``lib_models.py`` wrote models of the 69 cell types of
 the netlist, and the Icarus comparison found 0 of 3,337 known outputs
 different from the PDK's models. The Verilator conversion was then stopped
 by the memory guard, when the available memory of the machine fell to zero
-beside four layout runs, so the test again has no result.
+beside the layout runs, so the test again has no result.
 
 To show that the reset check fails on an unknown control output, it was run
 on a copy of the same netlist with one deliberate fault: the flop of
