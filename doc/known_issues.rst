@@ -317,7 +317,9 @@ Weaknesses found by reasoning or by probes
      - The FLR discard covers the W beats that the BAR0 slave has accepted up to the end of the clear. A write that
        the host sent before the FLR but that the PCIe controller presents only after the clear would still take
        effect, so the design relies on the PCIe controller delivering every posted write ahead of ``flr_req_i``.
-       A burst that spans the clear is split: its beats up to the clear are discarded and the later ones act.
+       A burst that spans the clear is split: its beats up to the clear are discarded and the later ones act. The
+       same holds for a write whose AW the slave accepted before the clear but whose W beats it accepts only after
+       it, because W ready rises only in the cycle after the engine takes the AW. No test places an AW there.
    * - kh_regs
      - The registered reads of the pointer file (``cq_free_q``, ``sq_rd_tail_q``, ``sq_rd_head_q``) load in every
        cycle, because kh_sqarb gives kh_regs no valid with the queue it names. The read ports toward kh_cpl
