@@ -458,6 +458,38 @@ Its two failing ends are the same BAR0 port-to-port paths, from
 ``s_bar_wvalid_i`` to ``s_bar_awready_o`` (-95.4 ps) and ``s_bar_arready_o``
 (-56.6 ps). Every other path meets the clock.
 
+The stitched run at the layout size was repeated on the RTL of this release
+(``make synth KH_BUILD=small``, ABC speed script). Ten units were
+synthesized with ``SYNTH_JOBS=2 NUM_CORES=1`` from the digest
+``c0389e88d17d``, and kh_irq and kh_regs, the only units whose RTL changed
+after it, again from the digest ``3220091d6efd``, which was then stitched
+with its own glue (``SYNTH_REUSE=1``, which warns for the ten older units).
+The units took 16,514 s in all on a machine shared with layout runs and
+test builds, and the stitched timing ran in about 10 minutes.
+
+==============================  ==============================================
+Figure (layout size, this RTL)  Value
+==============================  ==============================================
+cells                           645,831, of which 45 RAM macros
+flops                           97,913
+clock gates                     10 ICG cells
+area                            190,116.7 um2, of which macros 104,413.3 um2
+registers not clocked by clk    0
+setup WNS at WC                 81.8 ps
+setup TNS at WC                 0.0 ps
+failing endpoints               0
+worst path between flops        275.1 ps of slack
+==============================  ==============================================
+
+The whole design at the layout size meets 480 MHz before placement. The
+worst path is the port-to-port path of the buffer slave from
+``s_buf_wvalid_i`` to ``s_buf_wready_o`` (81.8 ps), then
+``msix_func_mask_i`` to ``msix_valid_o`` (218.1 ps) and
+``m_mreq_tready_i`` into the outstanding counters of kh_media (225.8 ps).
+The closest path between flops runs from the state of kh_pm into a walker
+of kh_ptrwalk (275.1 ps). The full size has not been synthesized on this
+RTL.
+
 These figures take the synchronized reset ``rst_n`` as ideal, with no delay
 and a 20 ps slew at its driver (``syn/stitch_report.tcl``), because it
 reaches about 45,000 pins and is buffered as a tree at placement. Without
