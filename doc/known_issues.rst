@@ -140,7 +140,10 @@ Missed targets
        a single large Read at QD 1 wait one more back-end latency, because a Read that gets a walker would have
        only its chunk 0 in the buffer. Not every top-level test has been run with it.
    * - 480 MHz at the ASAP7 slow corner
-     - Missed by 114.8 ps before placement, the best figure after two rounds of changes. The first whole-design timing
+     - Not shown at the full size. At the layout size the whole design on the RTL of this release meets the clock
+       before placement, with 81.8 ps of setup slack and no failing end (``make synth KH_BUILD=small``, see
+       doc/synthesis.rst). The full size was last timed on older RTL and missed by 114.8 ps before placement, the
+       best full-size figure after two rounds of changes, and it has not been synthesized since. That first whole-design timing
        (``make synth SYNTH_JOBS=4 NUM_CORES=1 ABC_AREA=1``, the units synthesized apart and the stitched netlist timed
        in one OpenSTA run, on the RTL of the previous release) gave WNS -114.8 ps and TNS -150.0 ps on 2 endpoints,
        both port-to-port paths from ``s_bar_wvalid_i`` through kh_regs to ``s_bar_awready_o`` and ``s_bar_arready_o``.
