@@ -83,30 +83,28 @@ reads, so no kind can be left out. The following keep the total down:
 * the baseline of ``make mutants`` runs all its tests in one call of the
   runner, in the build folder of ``make test``, so it reuses those builds.
 
-The figures below come from one run of ``.ci/run`` on a clean clone, on an 8-core machine with 24 GiB of memory
-(``KH_TEST_JOBS=8``, ``KH_BUILD_JOBS=4``), while a layout run used two more cores for most of it. Lint, elab and
-formal ran in the background of ``make test`` at a lower priority, so their times overlap it.
+The figures below come from one run of ``.ci/run`` on a clean clone of this release's RTL and tests, on an 8-core
+machine with 24 GiB of memory (``KH_TEST_JOBS=8``, ``KH_BUILD_JOBS=4``), with a stitched timing run of the
+layout size beside it for its first 30 minutes. Lint, elab and formal ran in the background of ``make test`` at a
+lower priority, so their times overlap it.
 
 =================  ===========  =============================================
 Target             Time         Note
 =================  ===========  =============================================
-``make lint``      558 s        in the background
-``make test``      3,932 s      224 tests: 204 passed, 6 listed failures, and
-                                14 listed tests that now passed
+``make lint``      551 s        in the background
+``make test``      3,543 s      257 tests: 253 passed and 4 listed failures
 ``make coverage``  15 s         reused the runs of ``make test``
-``make elab``      676 s        in the background
-``make formal``    495 s        in the background, of which the eqy check
-                                took 494 s
-``make mutants``   474 s        30 rows, all killed
-whole run          4,427 s      including the package install
+``make elab``      655 s        in the background
+``make formal``    520 s        in the background, 8 proofs
+``make mutants``   407 s        30 rows, all killed
+whole run          3,970 s      including the package install
 =================  ===========  =============================================
 
-The whole run took about 74 minutes, so CI misses its aim of half an hour (listed in doc/known_issues.rst),
-mainly in ``make test``, and stays inside the two-hour limit. A run of the previous release with 192 tests and no
-other load took 2,382 s. A clean clone has no times of earlier runs, so the runner starts its tests in the order of
-their time-outs. The random top-level tests run for about a million cycles each at about 6,000 cycles per CPU
-second with coverage at ``-O1``, and with the two top-level builds and the reset storms they set the time of
-``make test``. ``-O2`` has not been measured.
+The whole run took about 66 minutes, so CI misses its aim of half an hour (listed in doc/known_issues.rst),
+mainly in ``make test``, and stays inside the two-hour limit. A clean clone has no times of earlier runs, so the
+runner starts its tests in the order of their time-outs. The random top-level tests run for about a million cycles
+each at about 6,000 cycles per CPU second with coverage at ``-O1``, and with the two top-level builds and the reset
+storms they set the time of ``make test``. ``-O2`` has not been measured.
 
 The two builds
 --------------

@@ -174,9 +174,9 @@ Missed targets
        types of the 644,022-cell netlist matched the PDK's models in Icarus), when the machine's available memory
        fell to zero beside the layout runs.
    * - CI within about half an hour
-     - Missed. One run of ``.ci/run`` on a clean clone on 8 cores, with a layout run beside it, took 4,427 s, of
-       which ``make test`` took 3,932 s, with lint, elab and formal in its background (doc/build.rst). The top-level
-       tests with the longest random traffic, the reset storms and their extra seeds set the time.
+     - Missed. One run of ``.ci/run`` on a clean clone on 8 cores took 3,970 s, of which ``make test`` took 3,543 s,
+       with lint, elab and formal in its background (doc/build.rst). The top-level tests with the longest random
+       traffic, the reset storms and their extra seeds set the time.
 
 Features not built
 ------------------
