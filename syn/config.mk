@@ -35,9 +35,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
-# List the RAM macros that kh_sram_sp can pick
+# List the RAM macros that kh_sram_sp and kh_rf_1r1w can pick
 KH_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 \
-            fakeram7_256x32 fakeram7_256x34 fakeram7_128x64
+            fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 \
+            fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(KH_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(KH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*

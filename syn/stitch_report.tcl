@@ -45,7 +45,7 @@ foreach cell [get_cells -hierarchical *] {
     continue
   }
   incr cell_count
-  if {[string match fakeram* $master]} {
+  if {[string match fakeram* $master] || [string match fakeregfile* $master]} {
     incr macro_count
   } elseif {[string match ICG* $master]} {
     incr gate_count

@@ -23,7 +23,7 @@ set flop_count 0
 set macro_types {}
 foreach cell $cells {
   set master [get_property $cell ref_name]
-  if {[string match fakeram* $master]} {
+  if {[string match fakeram* $master] || [string match fakeregfile* $master]} {
     incr macro_count
     dict incr macro_types $master
   } elseif {[string match ICG* $master]} {
