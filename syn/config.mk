@@ -53,3 +53,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# Repair hold to a margin before routing
+# Hold is repaired at clock tree synthesis on estimated parasitics, and the
+# routed wires then took up to 3 ps of it back at both corners, so the repair
+# aims 20 ps above zero.
+export HOLD_SLACK_MARGIN ?= 20
