@@ -201,11 +201,11 @@ class VerilatedDut : public DutPort {
 #else
   bool probes(Probes& out) override {
     const auto& r = *top->rootp;
-    out.ar_cause = uint8_t(r.kh_nvme__DOT__probe_ar_cause);
-    out.w_cause = uint8_t(r.kh_nvme__DOT__probe_w_cause);
-    out.db_done = r.kh_nvme__DOT__probe_db_done;
-    out.db_drop = r.kh_nvme__DOT__probe_db_drop;
-    out.db_cycles = uint8_t(r.kh_nvme__DOT__probe_db_cycles);
+    out.ar_cause = uint8_t(r.kh_nvme__DOT__u_probes__DOT__probe_ar_cause);
+    out.w_cause = uint8_t(r.kh_nvme__DOT__u_probes__DOT__probe_w_cause);
+    out.db_done = r.kh_nvme__DOT__u_probes__DOT__probe_db_done;
+    out.db_drop = r.kh_nvme__DOT__u_probes__DOT__probe_db_drop;
+    out.db_cycles = uint8_t(r.kh_nvme__DOT__u_probes__DOT__probe_db_cycles);
     return true;
   }
 #endif
