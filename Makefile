@@ -11,7 +11,7 @@ UNIT ?=
 UNIT_TOP = $(if $(filter kh_nvme,$(TOP)),kh_$(UNIT),$(TOP))
 UNIT_SOURCES = rtl/kh_pkg.sv -F rtl/common/kh_common.f $(sort $(wildcard rtl/$(UNIT)/*.sv))
 
-.PHONY: lint test coverage elab model mutants synth pnr gates lint-unit elab-unit design-files unit-files
+.PHONY: lint test regress coverage elab model mutants synth pnr gates lint-unit elab-unit design-files unit-files
 
 # Check the top-level files
 design-files:
@@ -33,6 +33,10 @@ lint-unit: unit-files
 # Tests run on the coverage build, which make coverage then reuses
 test:
 	$(PYTHON) dv/run_tests.py --coverage --build-dir $(BUILD_DIR) $(TESTS)
+
+# Further seeds of the random top-level tests, outside CI
+regress:
+	$(PYTHON) dv/run_tests.py --table dv/regress.txt --build-dir $(BUILD_DIR)/regress $(TESTS)
 
 coverage:
 	$(PYTHON) dv/coverage.py --build-dir $(BUILD_DIR)

@@ -16,6 +16,8 @@ Target             What it does
 ``make lint``      Verilator ``--lint-only -Wall`` and slang on
                    ``rtl/kh_nvme.f`` with top ``kh_nvme``, in both builds
 ``make test``      builds and runs every test in ``dv/tests.txt``
+``make regress``   builds and runs the further seeds of the random
+                   top-level tests in ``dv/regress.txt`` (not in CI)
 ``make coverage``  merges the line, branch and cover-point coverage of the
                    test suite and checks it per unit in both builds
 ``make elab``      reads the whole design into Yosys in both builds and

@@ -17,6 +17,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "tests.txt")
+REGRESS = os.path.join(ROOT, "dv", "regress.txt")
 KNOWN = os.path.join(ROOT, "doc", "known_issues.rst")
 BUILDS = ("default", "lean")
 KINDS = ("sv", "cpp")
@@ -436,6 +437,18 @@ def main():
     try:
         all_tests = parse_table(args.table)
         known = parse_known(args.known)
+    except (TableError, OSError, ValueError) as error:
+        print(f"run_tests: {error}")
+        print("0 passed, 1 failed")
+        return 1
+    # Keep each test in exactly one of the CI and regression tables
+    try:
+        tables = [os.path.abspath(path) for path in (TABLE, REGRESS)]
+        if os.path.abspath(args.table) in tables:
+            names = [{t.name for t in parse_table(path)} for path in tables]
+            shared = sorted(names[0] & names[1])
+            if shared:
+                raise TableError(f"tests in both dv/tests.txt and dv/regress.txt: {' '.join(shared)}")
     except (TableError, OSError, ValueError) as error:
         print(f"run_tests: {error}")
         print("0 passed, 1 failed")
