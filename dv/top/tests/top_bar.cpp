@@ -540,6 +540,37 @@ bool churn_across_ack(Bench& b, BarChurn& churn, unsigned lead, unsigned tail, c
   return b.run_until([&] { return !churn.busy(); }, 40000, "BAR0 lanes idle after the clear");
 }
 
+// Start BAR0 churn over the table entries of vectors 1 and 2, the scratch vectors and the admin registers
+bool start_table_churn(Bench& b, const Setup& s, BarChurn& churn) {
+  for (unsigned v : {1u, 2u}) churn.add_vector(v, false, MsixAddressBase + 0x10 * v, MsixDataBase + v, 0);
+  for (unsigned v = ScratchFirst; v < ScratchFirst + ScratchCount; ++v) churn.add_vector(v, true, 0, 0, 1);
+  churn.add_range(table_dword(1, 0), 4);
+  churn.add_range(table_dword(ScratchFirst, 0), 2 * ScratchCount);
+  churn.add_admin_registers(s, b.driver.queue(0));
+  churn.add_range(RegAqa & ~7u, 3);
+  churn.add(0x0020, Policy::ReadOnly, 0);
+  churn.read_share = 0.4;
+  return churn.start();
+}
+
+// Wait for CSTS.RDY after an enable, then create the queues and check messages from the table
+bool enable_with_queues(Bench& b, const Setup& s, BarChurn& churn) {
+  bool ready = false;
+  for (int i = 0; i < 400 && !ready && b.ok(); ++i) {
+    ready = bar_read(b, RegCsts) & CstsReady;
+    if (!ready) b.run(64);
+  }
+  if (!ready) {
+    Checker::get().fail(b.cycle, "CSTS.RDY did not rise after the enable");
+    return false;
+  }
+  for (const QueueSpec& q : s.queues) {
+    if (!create_queue(b, q)) return false;
+  }
+  expect_vectors(b, churn);
+  return traffic_with_messages(b, 24);
+}
+
 }  // namespace
 
 // Reads and writes of BAR0 from four lanes at once, beside I/O traffic whose doorbells use lane 0. Every read is
@@ -658,15 +689,7 @@ void test_msix_table_disable(Bench& b) {
   s.queues = {{1, 64, 64, 1, 2}, {2, 64, 64, 2, 2}};
   if (!bring_up(b, s)) return;
   BarChurn churn(b, 5);
-  for (unsigned v : {1u, 2u}) churn.add_vector(v, false, MsixAddressBase + 0x10 * v, MsixDataBase + v, 0);
-  for (unsigned v = ScratchFirst; v < ScratchFirst + ScratchCount; ++v) churn.add_vector(v, true, 0, 0, 1);
-  churn.add_range(table_dword(1, 0), 4);
-  churn.add_range(table_dword(ScratchFirst, 0), 2 * ScratchCount);
-  churn.add_admin_registers(s, b.driver.queue(0));
-  churn.add_range(RegAqa & ~7u, 3);
-  churn.add(0x0020, Policy::ReadOnly, 0);
-  churn.read_share = 0.4;
-  if (!churn.start()) return;
+  if (!start_table_churn(b, s, churn)) return;
 
   uint64_t reads = 0;
   unsigned failed = 0;
@@ -699,20 +722,7 @@ void test_msix_table_disable(Bench& b) {
 
     b.phase(format("round %d: enable, queues and messages from the table", round));
     bar_write(b, RegCc, CcEnable | CcQueueSizes);
-    bool ready = false;
-    for (int i = 0; i < 400 && !ready && b.ok(); ++i) {
-      ready = bar_read(b, RegCsts) & CstsReady;
-      if (!ready) b.run(64);
-    }
-    if (!ready) {
-      Checker::get().fail(b.cycle, "CSTS.RDY did not rise after the enable");
-      return;
-    }
-    for (const QueueSpec& q : s.queues) {
-      if (!create_queue(b, q)) return;
-    }
-    expect_vectors(b, churn);
-    if (!traffic_with_messages(b, 24)) return;
+    if (!enable_with_queues(b, s, churn)) return;
   }
   std::printf("[%10llu] MEASURE MSI-X table across CC.EN clears: %llu R beats checked in 10 rounds, %u rounds "
               "unexplained; %u table reads and %u table writes open at a reset acknowledge\n",
@@ -729,15 +739,7 @@ void test_msix_table_flr(Bench& b) {
   s.queues = {{1, 64, 64, 1, 2}, {2, 64, 64, 2, 2}};
   if (!bring_up(b, s)) return;
   BarChurn churn(b, 5);
-  for (unsigned v : {1u, 2u}) churn.add_vector(v, false, MsixAddressBase + 0x10 * v, MsixDataBase + v, 0);
-  for (unsigned v = ScratchFirst; v < ScratchFirst + ScratchCount; ++v) churn.add_vector(v, true, 0, 0, 1);
-  churn.add_range(table_dword(1, 0), 4);
-  churn.add_range(table_dword(ScratchFirst, 0), 2 * ScratchCount);
-  churn.add_admin_registers(s, b.driver.queue(0));
-  churn.add_range(RegAqa & ~7u, 3);
-  churn.add(0x0020, Policy::ReadOnly, 0);
-  churn.read_share = 0.4;
-  if (!churn.start()) return;
+  if (!start_table_churn(b, s, churn)) return;
 
   uint64_t reads = 0;
   unsigned failed = 0;
@@ -782,20 +784,7 @@ void test_msix_table_flr(Bench& b) {
     bar_write64(b, RegAsq, admin_queue.sq_base);
     bar_write64(b, RegAcq, admin_queue.cq_base);
     bar_write(b, RegCc, CcEnable | CcQueueSizes);
-    bool ready = false;
-    for (int i = 0; i < 400 && !ready && b.ok(); ++i) {
-      ready = bar_read(b, RegCsts) & CstsReady;
-      if (!ready) b.run(64);
-    }
-    if (!ready) {
-      Checker::get().fail(b.cycle, "CSTS.RDY did not rise after the enable");
-      return;
-    }
-    for (const QueueSpec& q : s.queues) {
-      if (!create_queue(b, q)) return;
-    }
-    expect_vectors(b, churn);
-    if (!traffic_with_messages(b, 24)) return;
+    if (!enable_with_queues(b, s, churn)) return;
   }
   std::printf("[%10llu] MEASURE MSI-X table across FLR clears: %llu R beats checked in 8 rounds, %u rounds "
               "unexplained; %u table reads and %u table writes open at a reset acknowledge\n",

@@ -11,47 +11,6 @@ namespace {
 
 constexpr uint16_t AdminSize = 32;
 
-bool admin(Bench& b, uint8_t opcode, uint32_t cdw10, uint32_t cdw11, uint64_t prp1) {
-  Pending p;
-  p.admin = true;
-  p.command.opcode = opcode;
-  p.command.cid = b.driver.next_cid();
-  std::memset(p.sqe.data(), 0, 64);
-  p.sqe[0] = opcode;
-  for (int i = 0; i < 4; ++i) {
-    p.sqe[40 + i] = uint8_t(cdw10 >> (8 * i));
-    p.sqe[44 + i] = uint8_t(cdw11 >> (8 * i));
-  }
-  for (int i = 0; i < 8; ++i) p.sqe[24 + i] = uint8_t(prp1 >> (8 * i));
-  bool done = false;
-  Completion got;
-  p.done = [&](const Completion& c) {
-    got = c;
-    done = true;
-  };
-  if (!b.driver.submit(0, std::move(p))) {
-    Checker::get().fail(b.cycle, "admin SQ full");
-    return false;
-  }
-  if (!b.run_until([&] { return done; }, 400000, "admin completion")) return false;
-  if (!got.status.ok()) {
-    Checker::get().fail(b.cycle, format("admin opcode %02x: status %s", opcode, got.status.text().c_str()));
-    return false;
-  }
-  return true;
-}
-
-void program_vector(Bench& b, uint16_t vector) {
-  const uint16_t entry = uint16_t(RegMsixTable + 16 * vector);
-  bar_write(b, entry, MsixAddressBase + 0x10 * vector);
-  bar_write(b, uint16_t(entry + 4), 0);
-  bar_write(b, uint16_t(entry + 8), MsixDataBase + vector);
-  bar_write(b, uint16_t(entry + 12), 0);
-  IrqCheck::Vector& v = b.irq.vectors[vector];
-  v.address = MsixAddressBase + 0x10 * vector;
-  v.data = MsixDataBase + vector;
-}
-
 // Reset, namespaces, admin queue, enable and I/O queue pair 1 (256 entries, vector 1)
 bool bring_up(Bench& b, const std::array<NsFormat, 8>& ns) {
   b.phase("reset and bring-up");
@@ -68,8 +27,8 @@ bool bring_up(Bench& b, const std::array<NsFormat, 8>& ns) {
     Checker::get().fail(b.cycle, "firmware could not set the namespaces");
     return false;
   }
-  program_vector(b, 0);
-  program_vector(b, 1);
+  program_vector(b, 0, false);
+  program_vector(b, 1, false);
   b.driver.define_queue(0, AdminSize, AdminSize, 0, 0);
   b.irq.cq_vector[0] = 0;
   const QueueState& admin_queue = b.driver.queue(0);
@@ -89,8 +48,8 @@ bool bring_up(Bench& b, const std::array<NsFormat, 8>& ns) {
   constexpr uint16_t Size = 256;
   b.driver.define_queue(1, Size, Size, 1, 1);
   const QueueState& q = b.driver.queue(1);
-  if (!admin(b, AdmCreateCq, (uint32_t(Size - 1) << 16) | 1, (1u << 16) | 3, q.cq_base)) return false;
-  if (!admin(b, AdmCreateSq, (uint32_t(Size - 1) << 16) | 1, (1u << 16) | 1, q.sq_base)) return false;
+  if (!admin(b, AdmCreateCq, 0, (uint32_t(Size - 1) << 16) | 1, (1u << 16) | 3, q.cq_base, st::Success)) return false;
+  if (!admin(b, AdmCreateSq, 0, (uint32_t(Size - 1) << 16) | 1, (1u << 16) | 1, q.sq_base, st::Success)) return false;
   b.irq.cq_vector[1] = 1;
   return true;
 }
