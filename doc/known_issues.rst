@@ -377,8 +377,8 @@ Weaknesses found by reasoning or by probes
        bursts in kh_dmawr_trk, is not excluded by proof. The drain bound is proved only for kh_cpl_post, to depth
        26, with a host and consumers that never stall.
    * - Idle cause probes
-     - The probes at the end of kh_nvme read internal signals of kh_ptrwalk, kh_dmard, kh_dmawr, kh_regs and
-       kh_sqarb by name, and compare the walker state with its encoding (4 for the list load, 5 for the chunk
+     - The probes of ``dv/top/bench/kh_nvme_probes.sv``, bound into kh_nvme, read internal signals of kh_ptrwalk,
+       kh_dmard, kh_dmawr, kh_regs and kh_sqarb by name, and compare the walker state with its encoding (4 for the list load, 5 for the chunk
        wait). A renamed signal stops the top-level build, but a new encoding would move cycles between causes
        without an error. The R mapping needs a fixed host read latency, and puts every idle R cycle in
        ``other`` without one. The doorbell assertion has not been run against a planted fault.
