@@ -278,6 +278,71 @@ and the runner reports it apart.
        order, every entry read back (control dwords not written again read masked), then vector 0, the unmask of
        vectors 1 and 2, the admin queue, and the messages of traffic after the enable matched to the table values
      - FLR
+   * - ``top_cq_trickle``
+     - SQs 1 to 3 on one CQ of 16 entries, one- and two-block commands 16 deep on each, while the host rings its
+       head doorbells one entry at a time 400 or 250 cycles late, then five entries at a time across the wrap. The
+       driver's CQ checks apply (slot order, phase of the pass, no write to an unreleased slot), and the CQ never
+       holds more than 15 unreleased entries. The test fails unless 20 fetches per round are cut short by the CQ
+       room and some head doorbell moves across the wrap
+     - SA-1, CQ full
+   * - ``top_sq_refill``
+     - 192 fills of exactly 8 entries of one 64-entry SQ, each rung 0 to 95 cycles after the AR of the previous
+       fill's fetch, so that the doorbell meets that fetch's last R beat and head update. Every fetch must take 8
+       entries, every SQ entry is read exactly once per fill (a second read before the tail passes it again fails
+       at once), and there are exactly 192 fetches
+     - SA-2, DR-6
+   * - ``top_ram_first_use``
+     - from the random initial state of the runner: one admin entry rung by a FIXED 256-beat doorbell burst of
+       SQ 0 from the B of the CC.EN write, one W beat per cycle, so that beats are refused before the admin queues
+       exist and the first beat after their creation is accepted; the entry completes once and PTR_SQ of the admin
+       queue reads head 1, tail 1. Then a CC.EN clear and an FLR, each with a 256-beat doorbell burst of SQ 1 over
+       four stale entries that runs from before RESET_ACK until past the clear, and rst_ni in the cycle after a
+       doorbell of SQ 1 over stale entries. After each, SQ 1 is created again on its old rings, PTR_SQ and PTR_CQ
+       read zero, no fetch of SQ 1 comes in 3,000 cycles, CLASS_COUNT reads zero, and traffic runs
+     - SA-3, reset rules
+   * - ``top_pi_chunk_end``
+     - Writes of four chunks on 512+8 and 4096+8 type 1 namespaces with a bad guard on the last sector of chunk 0,
+       1, 2 or 3 (PRACT 0, PRCHK guard), with PRP, PRP offset and chained lists. Each completes with End-to-end
+       Guard Check Error, no media request names the failing chunk or a later one, and CLASS_COUNT reads zero
+       afterwards; then clean PI traffic (default build)
+     - SA-4, PI errors
+   * - ``top_doorbell_collide``
+     - one-block Reads on SQ 1, and a second doorbell of SQ 1 or of the empty SQ 2 swept from 8 cycles before to 40
+       cycles after the last R beat of SQ 1's fetch, so that it meets the head write of the same and of another SQ.
+       The doorbell probe must count the doorbells of SQ 2 and some of SQ 1, each at most 4 cycles from its W
+       handshake
+     - SA-5, doorbell target
+   * - ``top_abort_reuse``
+     - one-block Reads and Writes 130 deep on four SQs, so that more than 504 entries are fetched and a freed tag
+       is taken again at once. Aborts through ABORT_ID and ABORT_GO are aimed 60 to 139 cycles after the write of
+       the target's completion entry, or 0 to 392 cycles after its media status. The target completes once with its
+       own status or Command Abort Requested, no other command is aborted, a tag named in ABORT_RESULT is the
+       target's, and the result and the target's status agree unless the entry was written before ABORT_GO
+     - SA-6, DR-7, abort
+   * - ``top_small_mixed``
+     - layout size: 512-byte Reads and Writes of 1 to 16 blocks, then 4096-byte ones of 1 to 4 blocks, 126 deep on
+       four SQs with random host latency and interleaved read data; data against the model, CLASS_COUNT and
+       INFLIGHT zero at the end
+     - SA-7
+   * - ``top_pointer_view``
+     - PTR_SQ and PTR_CQ of SQ 1 read back to back from the firmware window while one-block commands arrive at
+       random and the host rings head doorbells 0 to 39 cycles after consuming. A tail or head must be the value in
+       effect when the APB transfer starts or one that takes effect before it ends (a doorbell takes effect in the
+       cycle after its W handshake), the SQ head moves forward and never passes the tail, and the reserved CQ tail
+       is at or ahead of the entries written by no more than the commands in flight
+     - pointer view ordering
+   * - ``top_tag_reuse``
+     - one-block Reads, Writes and Flushes 32 deep on 16 SQs (512 entries against 504 tags), with fixed host and
+       back-end latency so that completions come in bursts; the test fails unless a 64-cycle bin holds 8
+       completions, and CLASS_COUNT and INFLIGHT read zero at the end
+     - tag reuse
+   * - ``top_clear_traffic``
+     - a CC.EN clear, then an FLR, each with 192 commands outstanding on four SQs while doorbells and head
+       doorbells go on until the drain shows in PM_STATUS or CTRL_STATUS. CTRL_STATUS and PM_STATUS are read back
+       to back through the drain (no PSLVERR, the state never goes back), and a BAR0 read of VS and an APB read
+       of CTRL_STATUS are issued in the cycle in which the clear is seen to end (CTRL_STATUS off, or
+       ``flr_done_o``). Then CLASS_COUNT and INFLIGHT zero, enable, queues and traffic again
+     - reset rules
    * - ``top_msix_agg``
      - aggregation threshold 8 and the aggregation time, then the function mask set for a third of the time with
        every entry still signalled after it clears
@@ -526,7 +591,8 @@ on seeds 1 to 3 in both builds and stop at 1,500,000 cycles in all. The harness 
 
 Six rows run at the layout size of ``make pnr`` (``KH_SMALL_BUILD``, doc/synthesis.rst) as ``top_NAME_small``:
 ``io_basic`` with seeds 1 and 2 (the second as ``top_io_basic_small_seed2``), ``cover_resets``, ``abort``, ``pi``
-and ``sgl``.
+and ``sgl``. ``top_small_mixed`` runs at the layout size only. ``top_pi_chunk_end`` runs in the default build only,
+and the other tests of the storage rows above also run in the lean build.
 
 Feature matrix
 --------------

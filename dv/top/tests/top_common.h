@@ -156,5 +156,15 @@ void test_bar_interleave(Bench& b);
 void test_bar_doorbell_busy(Bench& b);
 void test_msix_table_disable(Bench& b);
 void test_msix_table_flr(Bench& b);
+void test_cq_trickle(Bench& b);
+void test_sq_refill(Bench& b);
+void test_ram_first_use(Bench& b);
+void test_pi_chunk_end(Bench& b);
+void test_doorbell_collide(Bench& b);
+void test_abort_reuse(Bench& b);
+void test_small_mixed(Bench& b);
+void test_pointer_view(Bench& b);
+void test_tag_reuse(Bench& b);
+void test_clear_traffic(Bench& b);
 
 }  // namespace kh

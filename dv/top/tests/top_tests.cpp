@@ -2430,6 +2430,16 @@ const TopTest tests[] = {
     {"bar_doorbell_busy", test_bar_doorbell_busy},
     {"msix_table_disable", test_msix_table_disable},
     {"msix_table_flr", test_msix_table_flr},
+    {"cq_trickle", test_cq_trickle},
+    {"sq_refill", test_sq_refill},
+    {"ram_first_use", test_ram_first_use},
+    {"pi_chunk_end", test_pi_chunk_end},
+    {"doorbell_collide", test_doorbell_collide},
+    {"abort_reuse", test_abort_reuse},
+    {"small_mixed", test_small_mixed},
+    {"pointer_view", test_pointer_view},
+    {"tag_reuse", test_tag_reuse},
+    {"clear_traffic", test_clear_traffic},
 };
 
 }  // namespace
