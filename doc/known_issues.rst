@@ -215,6 +215,21 @@ Weaknesses found by reasoning or by probes
 
    * - Unit
      - Weakness
+   * - top-level storage tests
+     - The fetch size is bounded by the free entries of the CQ less the commands fetched for it, so no CQ ever has
+       more completions staged than room. ``top_cq_trickle`` reaches the reserved-tail hazard only through fetches
+       that the CQ room cuts short (48 to 156 per round of 240 commands in both builds) and through head doorbells
+       that open the room one entry at a time.
+   * - top-level storage tests
+     - The hand-off of a tag is not seen at the ports. ``top_abort_reuse`` shows that the tag pool is full (518
+       entries fetched against 504 tags), so a freed tag is taken again at once, but the shortest gap it sees
+       between a completion and the first media request of the tag's next command is 249 cycles.
+   * - top-level storage tests
+     - ``top_doorbell_collide`` measures a doorbell of the same SQ against the 4-cycle target only from 6 cycles
+       after the last R beat of the SQ's fetch, because the probe does not count a doorbell that finds the fetch
+       in flight (13 of 49 offsets). The head write of that fetch is not seen at the ports and can fall in those
+       cycles, so a doorbell that meets it is shown only by the next fetch AR, which the test prints and does not
+       judge.
    * - kh_irq
      - A message whose offer started before its vector was masked is still sent, as the port rules require. The
        ``irq`` unit test takes such messages in both builds, but the storms at the top level have not been seen to

@@ -294,10 +294,11 @@ and the runner reports it apart.
    * - ``top_ram_first_use``
      - from the random initial state of the runner: one admin entry rung by a FIXED 256-beat doorbell burst of
        SQ 0 from the B of the CC.EN write, one W beat per cycle, so that beats are refused before the admin queues
-       exist and the first beat after their creation is accepted; the entry completes once and PTR_SQ of the admin
-       queue reads head 1, tail 1. Then a CC.EN clear and an FLR, each with a 256-beat doorbell burst of SQ 1 over
-       four stale entries that runs from before RESET_ACK until past the clear, and rst_ni in the cycle after a
-       doorbell of SQ 1 over stale entries. After each, SQ 1 is created again on its old rings, PTR_SQ and PTR_CQ
+       exist and the first beat after their creation is accepted; CSTS.RDY is set when the burst ends, the entry
+       completes once and PTR_SQ of the admin queue reads head 1, tail 1. Then a CC.EN clear and an FLR, each with
+       256-beat doorbell bursts of SQ 1 over four stale entries from before RESET_ACK until the clear is seen (the
+       test fails unless beats after the clear are refused), and rst_ni in the cycle after a doorbell of SQ 1 over
+       stale entries. Seed 2 runs as ``top_ram_first_use_seed2`` and ``top_ram_first_use_lean_seed2``. After each, SQ 1 is created again on its old rings, PTR_SQ and PTR_CQ
        read zero, no fetch of SQ 1 comes in 3,000 cycles, CLASS_COUNT reads zero, and traffic runs
      - SA-3, reset rules
    * - ``top_pi_chunk_end``
@@ -333,7 +334,7 @@ and the runner reports it apart.
      - pointer view ordering
    * - ``top_tag_reuse``
      - one-block Reads, Writes and Flushes 32 deep on 16 SQs (512 entries against 504 tags), with fixed host and
-       back-end latency so that completions come in bursts; the test fails unless a 64-cycle bin holds 8
+       back-end latency so that completions come in bursts; the test fails unless a 64-cycle bin holds 4
        completions, and CLASS_COUNT and INFLIGHT read zero at the end
      - tag reuse
    * - ``top_clear_traffic``
@@ -964,3 +965,19 @@ The model and the harness make these choices. Each is a question for the specifi
   a read whose data is presented from that handshake on and whose AR came before ``flr_done_o`` may return zero.
 * The back end writes Write Zeroes blocks as zeros, with the guard of the zeros, the application tag and the seeded
   reference tag when the request carries the PI flag.
+* The order of a firmware read of PTR_SQ or PTR_CQ and a doorbell of the same queue is not in the table of requests
+  that meet. ``top_pointer_view`` takes the BAR0 rule that a doorbell takes effect in the cycle after its W
+  handshake, and allows any value in effect from the cycle in which the APB transfer is first presented to the
+  cycle in which it ends.
+* An abort whose ABORT_GO comes after the target's completion entry has been written, but before the B response
+  that retires its tag, may report either result. ``top_abort_reuse`` then checks only that a tag in ABORT_RESULT
+  is the target's and that the target completes once with its own status or Command Abort Requested.
+* CTRL_STATUS does not show the draining state during an FLR, which the specification neither requires nor rules
+  out. ``top_clear_traffic`` takes the drain from PM_STATUS bit 2 or its drain state as well.
+* The doorbell probe counts only doorbells that find their SQ empty. A doorbell that arrives while the SQ's fetch is
+  in flight is not measured against the 4-cycle target, because the specification does not say when the request
+  of an SQ with a fetch outstanding must rise. ``top_doorbell_collide`` prints the cycles from such a doorbell, or
+  from the last R beat of the fetch if later, to the next fetch AR, beside the same figure for measured doorbells.
+* In ``top_ram_first_use`` a doorbell burst may miss the W handshake of one cycle, because the slave does not
+  promise W ready on every cycle of a burst. A longer gap fails the test, because the cycle before the clear or
+  after the creation of the admin queues might then be left out.

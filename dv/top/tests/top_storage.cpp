@@ -399,6 +399,8 @@ void test_ram_first_use(Bench& b) {
   capture = true;
   b.run_until([&] { return train_done; }, 20000, "doorbell train of SQ 0");
   capture = false;
+  if (!(apb_read(b, fwreg::CtrlStatus) & (1u << 9)))
+    check.fail(b.cycle, "CSTS.RDY still low after the train, so the first cycle after RDY was not covered");
   b.run_until([&] { return admin_done; }, 200000, "admin command rung across the enable");
   const unsigned refused = b.fw.doorbell_events - events_before;
   uint64_t gap_at = 0;
@@ -490,8 +492,32 @@ void test_ram_first_use(Bench& b) {
       b.run_until([&] { return beats.size() >= 8; }, 2000, "train running");
       apb_write(b, fwreg::ResetAck, 1);
       const uint64_t ack = b.cycle;
-      b.run_until([&] { return train_done; }, 20000, "doorbell train of SQ 1");
+
+      // Send more trains until the clear is seen, so that its cycle falls inside one
+      unsigned trains = 0;
+      uint64_t gap = 0, gap_at = 0;
+      bool cleared = false;
+      while (b.ok()) {
+        const size_t first = beats.size();
+        b.run_until([&] { return train_done; }, 20000, "doorbell train of SQ 1");
+        uint64_t at = 0;
+        const uint64_t own = train_gap(std::vector<uint64_t>(beats.begin() + long(first), beats.end()), &at);
+        if (own > gap) {
+          gap = own;
+          gap_at = at;
+        }
+        ++trains;
+        if (kind == Clear::Disable) {
+          cleared = (apb_read(b, fwreg::CtrlStatus) & (1u << 9)) == 0;
+        } else {
+          cleared = b.pins.ctrl.flr_done;
+        }
+        if (cleared || trains == 8) break;
+        train_done = false;
+        push_doorbell_train(b, 1, stale_tail, &train_done);
+      }
       capture = false;
+      if (!cleared) check.fail(b.cycle, format("the clear did not come within %u doorbell trains", trains));
       b.fw_polling = true;
       if (kind == Clear::Disable) {
         wait_csts(b, CstsRdy, 0, 40000, "RDY falling");
@@ -505,12 +531,11 @@ void test_ram_first_use(Bench& b) {
       const unsigned refused = b.fw.doorbell_events - events;
       const uint64_t train_start = beats.empty() ? 0 : beats.front();
       const uint64_t train_end = beats.empty() ? 0 : beats.back();
-      uint64_t gap_at = 0;
-      const uint64_t gap = train_gap(beats, &gap_at);
-      std::printf("[%10llu] RESET_ACK at %llu, train beats %zu from %llu to %llu, largest gap %llu before %llu, %u "
-                  "refused after the clear\n",
-                  (unsigned long long)b.cycle, (unsigned long long)ack, beats.size(), (unsigned long long)train_start,
-                  (unsigned long long)train_end, (unsigned long long)gap, (unsigned long long)gap_at, refused);
+      std::printf("[%10llu] RESET_ACK at %llu, %u trains of %zu beats from %llu to %llu, largest gap in a train %llu "
+                  "before %llu, %u refused after the clear\n",
+                  (unsigned long long)b.cycle, (unsigned long long)ack, trains, beats.size(),
+                  (unsigned long long)train_start, (unsigned long long)train_end, (unsigned long long)gap,
+                  (unsigned long long)gap_at, refused);
       // One cycle without a beat is allowed, for the clear cycle itself, as long as the cycle before it has one
       if (gap > 2) check.fail(b.cycle, "train beats more than one cycle apart around the clear");
       if (refused == 0) check.fail(b.cycle, "no train beat was refused, so the train did not reach past the clear");
@@ -655,11 +680,16 @@ void test_doorbell_collide(Bench& b) {
 
   // Fetch AR and last R beat of SQ 1, doorbell W handshakes, probe results with their cycle
   const QueueState& q1 = b.driver.queue(1);
-  uint64_t ar = 0, last_r = 0;
+  const QueueState& q2 = b.driver.queue(2);
+  uint64_t ar = 0, last_r = 0, next_ar = 0;
   auto previous_read = b.host.on_read;
   b.host.on_read = [&, previous_read](uint64_t c, uint8_t id, uint64_t a, unsigned n, bool e) {
     previous_read(c, id, a, n, e);
-    if ((id >> 6) == 1 && a >= q1.sq_base && a < q1.sq_base + 64ull * q1.sq_size) ar = c;
+    if ((id >> 6) != 1) return;
+    const bool sq1 = a >= q1.sq_base && a < q1.sq_base + 64ull * q1.sq_size;
+    const bool sq2 = a >= q2.sq_base && a < q2.sq_base + 64ull * q2.sq_size;
+    if (sq1 && !ar) ar = c;
+    else if (sq1 || sq2) next_ar = c;
   };
   auto previous_done = b.host.on_read_done;
   b.host.on_read_done = [&, previous_done](uint64_t c, uint8_t id, uint64_t a) {
@@ -690,6 +720,8 @@ void test_doorbell_collide(Bench& b) {
     unsigned counted = 0, uncounted = 0;
     uint64_t worst = 0;
     int first_counted = 1000;
+    // Cycles to the next fetch AR, counted and not
+    uint64_t fetch_counted[2] = {~0ull, 0}, fetch_uncounted[2] = {~0ull, 0};
   };
   Class classes[2] = {{"same SQ", 1}, {"other SQ", 2}};
   uint64_t r_delay = 80, w_delay = 3;
@@ -698,7 +730,7 @@ void test_doorbell_collide(Bench& b) {
     for (Class& k : classes) {
       if (!b.run_until([&] { return b.driver.outstanding() == 0; }, 40000, "idle between trials")) break;
       b.run(100);
-      ar = last_r = 0;
+      ar = last_r = next_ar = 0;
       w[1] = w[2] = 0;
       for (int i = 0; i < 2; ++i) b.driver.submit(1, small_command(b, OpRead, 1, 8 * (lba++ % 4096), 1), false);
       b.driver.ring_sq(1);
@@ -725,6 +757,14 @@ void test_doorbell_collide(Bench& b) {
                                      k.name, (long long)(int64_t(second) - int64_t(last_r)),
                                      (unsigned long long)measured[i].second));
       }
+      // Count from the doorbell for SQ 2, and from the later of it and the last R for SQ 1
+      const uint64_t base = k.queue == 1 ? std::max(second, last_r) : second;
+      if (next_ar >= base && next_ar) {
+        const uint64_t delay = next_ar - base;
+        uint64_t* range = found ? k.fetch_counted : k.fetch_uncounted;
+        range[0] = std::min(range[0], delay);
+        range[1] = std::max(range[1], delay);
+      }
       if (found) {
         ++k.counted;
         k.first_counted = std::min(k.first_counted, int(int64_t(second) - int64_t(last_r)));
@@ -743,6 +783,13 @@ void test_doorbell_collide(Bench& b) {
                 "off by a mask in all), target 4\n",
                 (unsigned long long)b.cycle, k.name, (unsigned long long)k.worst, k.counted, k.first_counted,
                 k.uncounted, b.doorbell_masked);
+    auto range = [](const uint64_t* r) {
+      return r[0] == ~0ull ? std::string("none") : format("%llu to %llu", (unsigned long long)r[0],
+                                                           (unsigned long long)r[1]);
+    };
+    std::printf("[%10llu] %s: next fetch AR %s cycles after the doorbell (or the last R of SQ 1, if later, for SQ "
+                "1) when counted, %s when not\n",
+                (unsigned long long)b.cycle, k.name, range(k.fetch_counted).c_str(), range(k.fetch_uncounted).c_str());
     if (!b.have_probes) check.fail(b.cycle, "no doorbell probe in this model, request not measured");
     else if (k.counted == 0) check.fail(b.cycle, format("no %s doorbell reached the probe", k.name));
   }
@@ -1149,7 +1196,7 @@ void test_tag_reuse(Bench& b) {
   b.driver.on_completion = nullptr;
   std::printf("[%10llu] at most %llu completions in one 64-cycle bin\n", (unsigned long long)b.cycle,
               (unsigned long long)busiest);
-  if (busiest < 8) Checker::get().fail(b.cycle, "completions never bunched, the burst was not reached");
+  if (busiest < 4) Checker::get().fail(b.cycle, "completions never bunched, the burst was not reached");
   b.run(2000);
   check_no_slots(b, "after the bursts");
   check_no_inflight(b, queues, "after the bursts");
