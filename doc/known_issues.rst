@@ -218,7 +218,7 @@ Weaknesses found by reasoning or by probes
    * - top-level storage tests
      - The fetch size is bounded by the free entries of the CQ less the commands fetched for it, so no CQ ever has
        more completions staged than room. ``top_cq_trickle`` reaches the reserved-tail hazard only through fetches
-       that the CQ room cuts short (48 to 156 per round of 240 commands in both builds) and through head doorbells
+       that the CQ room cuts short (47 to 155 per round of 240 commands in both builds) and through head doorbells
        that open the room one entry at a time.
    * - top-level storage tests
      - The hand-off of a tag is not seen at the ports. ``top_abort_reuse`` shows that the tag pool is full (518

@@ -282,8 +282,9 @@ and the runner reports it apart.
      - SQs 1 to 3 on one CQ of 16 entries, one- and two-block commands 16 deep on each, while the host rings its
        head doorbells one entry at a time 400 or 250 cycles late, then five entries at a time across the wrap. The
        driver's CQ checks apply (slot order, phase of the pass, no write to an unreleased slot), and the CQ never
-       holds more than 15 unreleased entries. The test fails unless 20 fetches per round are cut short by the CQ
-       room and some head doorbell moves across the wrap
+       holds more than 15 unreleased entries. The test fails unless 20 fetches per round take fewer entries than
+       were rung 24 cycles before their AR (so the CQ room cut them short) and some head doorbell moves across the
+       wrap
      - SA-1, CQ full
    * - ``top_sq_refill``
      - 192 fills of exactly 8 entries of one 64-entry SQ, each rung 0 to 95 cycles after the AR of the previous

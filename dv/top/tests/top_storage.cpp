@@ -193,7 +193,11 @@ void test_cq_trickle(Bench& b) {
                                           cq.cq_size - 1));
   };
 
-  // Fetches that CQ 1's room cut short: fewer entries than were rung and fit before the end of the SQ
+  // Fetches that CQ 1's room cut short: fewer entries than were rung 24 cycles earlier and fit before the end of
+  // the SQ. Entries rung later are left out, because a fetch granted before their doorbell does not take them.
+  constexpr uint64_t GrantToAr = 24;
+  std::map<uint16_t, std::vector<std::pair<uint64_t, uint16_t>>> rings;
+  for (uint16_t sqid = 1; sqid <= 3; ++sqid) rings[sqid].push_back({0, b.driver.queue(sqid).sq_db_tail});
   uint64_t limited = 0, wraps = 0;
   uint16_t last_head = 0;
   auto previous_read = b.host.on_read;
@@ -203,8 +207,15 @@ void test_cq_trickle(Bench& b) {
         const QueueState& q = b.driver.queue(sqid);
         if (a < q.sq_base || a >= q.sq_base + 64ull * q.sq_size) continue;
         const uint16_t first = uint16_t((a - q.sq_base) / 64);
+        uint16_t tail = 0;
+        for (const auto& ring : rings[sqid]) {
+          if (ring.first + GrantToAr <= c) tail = ring.second;
+        }
+        // A tail behind the fetch start means that the fetched entries were all rung later
         unsigned waiting = 0;
-        for (uint16_t slot = q.sq_head; slot != q.sq_db_tail; slot = uint16_t((slot + 1) % q.sq_size))
+        const unsigned to_tail = (tail + q.sq_size - q.sq_head) % q.sq_size;
+        const unsigned to_first = (first + q.sq_size - q.sq_head) % q.sq_size;
+        for (uint16_t slot = first; to_tail > to_first && slot != tail; slot = uint16_t((slot + 1) % q.sq_size))
           waiting += q.fetched[slot] ? 0 : 1;
         const unsigned fit = std::min({8u, waiting, unsigned(q.sq_size - first)});
         limited += n / 2 < fit;
@@ -215,6 +226,9 @@ void test_cq_trickle(Bench& b) {
   auto previous_w = b.bar.on_w;
   b.bar.on_w = [&](uint64_t c, uint16_t address, uint32_t value) {
     previous_w(c, address, value);
+    for (uint16_t sqid = 1; sqid <= 3; ++sqid) {
+      if (address == sq_doorbell(sqid)) rings[sqid].push_back({c, uint16_t(value)});
+    }
     if (address != cq_doorbell(1)) return;
     wraps += value < last_head;
     last_head = uint16_t(value);
