@@ -342,8 +342,9 @@ and the runner reports it apart.
      - a CC.EN clear, then an FLR, each with 192 commands outstanding on four SQs while doorbells and head
        doorbells go on until the drain shows in PM_STATUS or CTRL_STATUS. CTRL_STATUS and PM_STATUS are read back
        to back through the drain (no PSLVERR, the state never goes back), and a BAR0 read of VS and an APB read
-       of CTRL_STATUS are issued in the cycle in which the clear is seen to end (CTRL_STATUS off, or
-       ``flr_done_o``). Then CLASS_COUNT and INFLIGHT zero, enable, queues and traffic again
+       of CTRL_STATUS are issued in the cycle in which the end of the clear is seen: in the cycle in which
+       ``flr_done_o`` rises, or for CC.EN when a CTRL_STATUS read shows the state off, which is at most one APB
+       read after the state changes. Then CLASS_COUNT and INFLIGHT zero, enable, queues and traffic again
      - reset rules
    * - ``top_msix_agg``
      - aggregation threshold 8 and the aggregation time, then the function mask set for a third of the time with
