@@ -285,13 +285,13 @@ and the runner reports it apart.
        holds more than 15 unreleased entries. The test fails unless 20 fetches per round take fewer entries than
        were rung 24 cycles before their AR (so the CQ room cut them short) and some head doorbell moves across the
        wrap
-     - SA-1, CQ full
+     - CQ full, reserved tail
    * - ``top_sq_refill``
      - 192 fills of exactly 8 entries of one 64-entry SQ, each rung 0 to 95 cycles after the AR of the previous
        fill's fetch, so that the doorbell meets that fetch's last R beat and head update. Every fetch must take 8
        entries, every SQ entry is read exactly once per fill (a second read before the tail passes it again fails
        at once), and there are exactly 192 fetches
-     - SA-2, DR-6
+     - DR-6, fetch ranges
    * - ``top_ram_first_use``
      - from the random initial state of the runner: one admin entry rung by a FIXED 256-beat doorbell burst of
        SQ 0 from the B of the CC.EN write, one W beat per cycle, so that beats are refused before the admin queues
@@ -301,31 +301,31 @@ and the runner reports it apart.
        test fails unless beats after the clear are refused), and rst_ni in the cycle after a doorbell of SQ 1 over
        stale entries. Seed 2 runs as ``top_ram_first_use_seed2`` and ``top_ram_first_use_lean_seed2``. After each, SQ 1 is created again on its old rings, PTR_SQ and PTR_CQ
        read zero, no fetch of SQ 1 comes in 3,000 cycles, CLASS_COUNT reads zero, and traffic runs
-     - SA-3, reset rules
+     - reset rules, first use of tables
    * - ``top_pi_chunk_end``
      - Writes of four chunks on 512+8 and 4096+8 type 1 namespaces with a bad guard on the last sector of chunk 0,
        1, 2 or 3 (PRACT 0, PRCHK guard), with PRP, PRP offset and chained lists. Each completes with End-to-end
        Guard Check Error, no media request names the failing chunk or a later one, and CLASS_COUNT reads zero
        afterwards; then clean PI traffic (default build)
-     - SA-4, PI errors
+     - PI errors
    * - ``top_doorbell_collide``
      - one-block Reads on SQ 1, and a second doorbell of SQ 1 or of the empty SQ 2 swept from 8 cycles before to 40
        cycles after the last R beat of SQ 1's fetch, so that it meets the head write of the same and of another SQ.
        The doorbell probe must count the doorbells of SQ 2 and some of SQ 1, each at most 4 cycles from its W
        handshake
-     - SA-5, doorbell target
+     - doorbell target
    * - ``top_abort_reuse``
      - one-block Reads and Writes 130 deep on four SQs, so that more than 504 entries are fetched and a freed tag
        is taken again at once. Aborts through ABORT_ID and ABORT_GO are aimed 60 to 139 cycles after the write of
        the target's completion entry, or 0 to 392 cycles after its media status. The target completes once with its
        own status or Command Abort Requested, no other command is aborted, a tag named in ABORT_RESULT is the
        target's, and the result and the target's status agree unless the entry was written before ABORT_GO
-     - SA-6, DR-7, abort
+     - DR-7, abort
    * - ``top_small_mixed``
      - layout size: 512-byte Reads and Writes of 1 to 16 blocks, then 4096-byte ones of 1 to 4 blocks, 126 deep on
        four SQs with random host latency and interleaved read data; data against the model, CLASS_COUNT and
        INFLIGHT zero at the end
-     - SA-7
+     - layout size
    * - ``top_pointer_view``
      - PTR_SQ and PTR_CQ of SQ 1 read back to back from the firmware window while one-block commands arrive at
        random and the host rings head doorbells 0 to 39 cycles after consuming. A tail or head must be the value in

@@ -165,7 +165,7 @@ uint64_t train_gap(const std::vector<uint64_t>& cycles, uint64_t* at = nullptr) 
 
 }  // namespace
 
-// SA-1: completions staged for one CQ while its room opens one entry at a time
+// Completions staged for one CQ while its room opens one entry at a time
 void test_cq_trickle(Bench& b) {
   b.watchdog = 2500000;
   Setup s;
@@ -278,7 +278,7 @@ void test_cq_trickle(Bench& b) {
   finish(b);
 }
 
-// SA-2: one SQ refilled by exactly one fetch's worth, with the doorbell swept across the previous fetch
+// One SQ refilled by exactly one fetch's worth, with the doorbell swept across the previous fetch
 void test_sq_refill(Bench& b) {
   b.watchdog = 1500000;
   Setup s;
@@ -347,7 +347,7 @@ void test_sq_refill(Bench& b) {
   finish(b);
 }
 
-// SA-3: the first doorbell after enable from random state, and a doorbell beside each clear
+// The first doorbell after enable from random state, and a doorbell beside each clear
 void test_ram_first_use(Bench& b) {
   b.watchdog = 3000000;
   Setup s;
@@ -581,7 +581,7 @@ void test_ram_first_use(Bench& b) {
   finish(b);
 }
 
-// SA-4: a bad guard on the last sector of a chunk keeps that chunk from the back end
+// A bad guard on the last sector of a chunk keeps that chunk from the back end
 void test_pi_chunk_end(Bench& b) {
   b.watchdog = 2500000;
   Setup s;
@@ -679,7 +679,7 @@ void test_pi_chunk_end(Bench& b) {
   finish(b);
 }
 
-// SA-5: doorbell to kh_sqarb request beside the head write of the same or another SQ
+// Doorbell to kh_sqarb request beside the head write of the same or another SQ
 void test_doorbell_collide(Bench& b) {
   b.watchdog = 1500000;
   Setup s;
@@ -813,7 +813,7 @@ void test_doorbell_collide(Bench& b) {
   finish(b);
 }
 
-// SA-6: aborts timed against the retirement of their command and the reuse of its tag
+// Aborts timed against the retirement of their command and the reuse of its tag
 void test_abort_reuse(Bench& b) {
   b.watchdog = 3000000;
   Setup s;
@@ -1018,7 +1018,7 @@ void test_abort_reuse(Bench& b) {
   finish(b);
 }
 
-// SA-7: mixed Reads and Writes at full depth at the layout size
+// Mixed Reads and Writes at full depth at the layout size
 void test_small_mixed(Bench& b) {
   b.watchdog = 4000000;
   Setup s;
