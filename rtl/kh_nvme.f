@@ -29,6 +29,7 @@ dmard/kh_dmard.sv
 dmard/kh_dmard_align.sv
 dmard/kh_dmard_issue.sv
 dmard/kh_dmard_reorder.sv
+dmard/kh_dmard_segq.sv
 dmawr/kh_dmawr.sv
 dmawr/kh_dmawr_align.sv
 dmawr/kh_dmawr_plan.sv

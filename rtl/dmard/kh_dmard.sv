@@ -95,9 +95,11 @@ module kh_dmard
   logic          [NumStreams-1:0]                 seg_pop;
   logic          [NumStreams-1:0]                 hdr_push;
   logic          [NumStreams-1:0]                 hdr_room;
+  logic          [NumStreams-1:0]                 seg_refill;
   logic          [NumStreams-1:0]                 hdr_valid;
-  kh_chunk_hdr_t [NumStreams-1:0]                 hdr_head;
   logic          [NumStreams-1:0]                 hdr_pop;
+  kh_chunk_hdr_t                                  hdr_rdata;
+  logic          [   StreamW-1:0]                 start_idx;
   logic          [NumStreams-1:0]                 stream_free;
 
   // Bursts
@@ -111,13 +113,13 @@ module kh_dmard
   logic          [NumStreams-1:0]                 end_take;
   logic          [NumStreams-1:0][    CountW-1:0] list_count;
   logic          [NumStreams-1:0][    TagIdW-1:0] list_head;
+  logic          [NumStreams-1:0]                 pop_ok;
+  logic          [NumStreams-1:0][  BeatIdxW-1:0] head_last_beat;
+  logic          [NumStreams-1:0][     LaneW-1:0] head_lane;
+  logic          [NumStreams-1:0][BeatBytesW-1:0] head_first_bytes;
+  logic          [NumStreams-1:0][BeatBytesW-1:0] head_last_bytes;
+  logic          [NumStreams-1:0]                 head_chunk_end;
   logic          [   NumTags-1:0]                 tag_used;
-  logic          [   NumTags-1:0][   StreamW-1:0] tag_stream;
-  logic          [   NumTags-1:0][  BeatIdxW-1:0] tag_last_beat;
-  logic          [   NumTags-1:0][     LaneW-1:0] tag_lane;
-  logic          [   NumTags-1:0][BeatBytesW-1:0] tag_first_bytes;
-  logic          [   NumTags-1:0][BeatBytesW-1:0] tag_last_bytes;
-  logic          [   NumTags-1:0]                 tag_chunk_end;
   logic          [   NumTags-1:0]                 tag_done;
   axi_ax_t                                        ar;
   logic                                           ar_valid;
@@ -227,40 +229,79 @@ module kh_dmard
       .count_o    ()
   );
 
-  // Per-stream segment and header queues
-  for (genvar s = 0; s < NumStreams; s++) begin : g_queues
-    kh_fifo #(
-        .T    (seg_entry_t),
-        .Depth(SegDepth)
-    ) u_seg (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .clr_i      (clr_i | stream_free[s]),
-        .in_valid_i (seg_push[s]),
-        .in_ready_o (seg_room[s]),
-        .in_data_i  (seg_entry),
-        .out_valid_o(seg_head_valid[s]),
-        .out_ready_i(seg_pop[s]),
-        .out_data_o (seg_head[s]),
-        .count_o    ()
-    );
+  // Segment queues of all streams in one file
+  kh_dmard_segq #(
+      .T         (seg_entry_t),
+      .NumStreams(NumStreams),
+      .Depth     (SegDepth)
+  ) u_segq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clr_i        (clr_i),
+      .stream_clr_i (stream_free),
+      .push_i       (in_take),
+      .push_stream_i(in_stream),
+      .push_data_i  (seg_entry),
+      .room_o       (seg_room),
+      .head_valid_o (seg_head_valid),
+      .head_o       (seg_head),
+      .pop_i        (seg_pop),
+      .refill_o     (seg_refill)
+  );
 
-    kh_fifo #(
-        .T    (kh_chunk_hdr_t),
-        .Depth(HdrDepth)
-    ) u_hdr (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .clr_i      (clr_i | stream_free[s]),
-        .in_valid_i (hdr_push[s]),
-        .in_ready_o (hdr_room[s]),
-        .in_data_i  (in_seg.hdr),
-        .out_valid_o(hdr_valid[s]),
-        .out_ready_i(hdr_pop[s]),
-        .out_data_o (hdr_head[s]),
-        .count_o    ()
-    );
+  // Header queues of all streams in one file, read as the drain starts a chunk
+  localparam int unsigned HdrPtrW = $clog2(HdrDepth);
+  localparam int unsigned HdrCountW = $clog2(HdrDepth + 1);
+
+  logic [NumStreams-1:0][  HdrPtrW-1:0] hdr_wr_ptr_q;
+  logic [NumStreams-1:0][  HdrPtrW-1:0] hdr_rd_ptr_q;
+  logic [NumStreams-1:0][HdrCountW-1:0] hdr_count_q;
+
+  for (genvar s = 0; s < NumStreams; s++) begin : g_hdr_state
+    assign hdr_room[s]  = (hdr_count_q[s] < HdrCountW'(HdrDepth)) & ~clr_i;
+    assign hdr_valid[s] = (hdr_count_q[s] != '0);
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_wr_ptr_q <= '0;
+      hdr_rd_ptr_q <= '0;
+      hdr_count_q  <= '0;
+    end else if (clr_i) begin
+      hdr_wr_ptr_q <= '0;
+      hdr_rd_ptr_q <= '0;
+      hdr_count_q  <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NumStreams; s++) begin
+        if (stream_free[s]) begin
+          hdr_wr_ptr_q[s] <= '0;
+          hdr_rd_ptr_q[s] <= '0;
+          hdr_count_q[s]  <= '0;
+        end else begin
+          if (hdr_push[s]) begin
+            hdr_wr_ptr_q[s] <= hdr_wr_ptr_q[s] + 1'b1;
+          end
+          if (hdr_pop[s]) begin
+            hdr_rd_ptr_q[s] <= hdr_rd_ptr_q[s] + 1'b1;
+          end
+          hdr_count_q[s] <= hdr_count_q[s] + HdrCountW'(hdr_push[s]) - HdrCountW'(hdr_pop[s]);
+        end
+      end
+    end
+  end
+
+  kh_rf_1r1w #(
+      .Width($bits(kh_chunk_hdr_t)),
+      .Depth(NumStreams * HdrDepth)
+  ) u_hdr_rf (
+      .clk_i  (clk_i),
+      .re_i   (|hdr_pop),
+      .raddr_i({start_idx, hdr_rd_ptr_q[start_idx]}),
+      .rdata_o(hdr_rdata),
+      .we_i   (|hdr_push),
+      .waddr_i({in_stream, hdr_wr_ptr_q[in_stream]}),
+      .wdata_i(in_seg.hdr)
+  );
 
   // --------------------------------------------------------------------------
   // Burst issue
@@ -271,35 +312,36 @@ module kh_dmard
       .seg_entry_t(seg_entry_t),
       .NumStreams (NumStreams)
   ) u_issue (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .clr_i            (clr_i),
-      .active_i         (active_q),
-      .open_i           (stream_open),
-      .dropping_i       (dropping),
-      .seg_head_valid_i (seg_head_valid),
-      .seg_head_i       (seg_head),
-      .seg_pop_o        (seg_pop),
-      .end_take_o       (end_take),
-      .pop_valid_i      (pop_valid),
-      .pop_stream_i     (pop_stream),
-      .issue_o          (issue_burst),
-      .issue_tag_o      (new_tag),
-      .issue_stream_o   (issue_idx),
-      .issue_last_beat_o(issue_last_beat),
-      .issue_chunk_end_o(issue_chunk_end),
-      .ar_o             (ar),
-      .ar_valid_o       (ar_valid),
-      .ar_ready_i       (axi_rd_rsp_i.ar_ready),
-      .list_count_o     (list_count),
-      .list_head_o      (list_head),
-      .tag_used_o       (tag_used),
-      .tag_stream_o     (tag_stream),
-      .tag_last_beat_o  (tag_last_beat),
-      .tag_lane_o       (tag_lane),
-      .tag_first_bytes_o(tag_first_bytes),
-      .tag_last_bytes_o (tag_last_bytes),
-      .tag_chunk_end_o  (tag_chunk_end)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clr_i             (clr_i),
+      .active_i          (active_q),
+      .open_i            (stream_open),
+      .dropping_i        (dropping),
+      .seg_head_valid_i  (seg_head_valid),
+      .seg_refill_i      (seg_refill),
+      .seg_head_i        (seg_head),
+      .seg_pop_o         (seg_pop),
+      .end_take_o        (end_take),
+      .pop_valid_i       (pop_valid),
+      .pop_stream_i      (pop_stream),
+      .issue_o           (issue_burst),
+      .issue_tag_o       (new_tag),
+      .issue_stream_o    (issue_idx),
+      .issue_last_beat_o (issue_last_beat),
+      .issue_chunk_end_o (issue_chunk_end),
+      .ar_o              (ar),
+      .ar_valid_o        (ar_valid),
+      .ar_ready_i        (axi_rd_rsp_i.ar_ready),
+      .list_count_o      (list_count),
+      .list_head_o       (list_head),
+      .pop_ok_o          (pop_ok),
+      .head_last_beat_o  (head_last_beat),
+      .head_lane_o       (head_lane),
+      .head_first_bytes_o(head_first_bytes),
+      .head_last_bytes_o (head_last_bytes),
+      .head_chunk_end_o  (head_chunk_end),
+      .tag_used_o        (tag_used)
   );
 
   // --------------------------------------------------------------------------
@@ -308,6 +350,7 @@ module kh_dmard
 
   logic                err_valid;
   logic [  TagIdW-1:0] err_tag;
+  logic [ StreamW-1:0] err_stream;
   logic [         3:0] rd_ok;
   logic                rd_en;
   logic [  TagIdW-1:0] rd_tag;
@@ -317,13 +360,15 @@ module kh_dmard
   logic                reorder_busy;
 
   kh_dmard_reorder #(
-      .NumTags(NumTags)
+      .NumTags(NumTags),
+      .StreamW(StreamW)
   ) u_reorder (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .clr_i            (clr_i),
       .alloc_i          (issue_burst),
       .alloc_tag_i      (new_tag),
+      .alloc_stream_i   (issue_idx),
       .alloc_last_beat_i(issue_last_beat),
       .r_valid_i        (axi_rd_rsp_i.r_valid),
       .r_ready_o        (r_ready),
@@ -334,6 +379,7 @@ module kh_dmard
       .done_o           (tag_done),
       .err_valid_o      (err_valid),
       .err_tag_o        (err_tag),
+      .err_stream_o     (err_stream),
       .rd_ok_o          (rd_ok),
       .rd_i             (rd_en),
       .rd_tag_i         (rd_tag),
@@ -353,41 +399,40 @@ module kh_dmard
   // Drain scheduler
   // --------------------------------------------------------------------------
 
-  logic                                lock_q;
-  logic          [   StreamW-1:0]      lock_stream_q;
-  logic          [  BeatIdxW-1:0]      beat_q;
-  logic          [     LaneW-1:0]      res_q;
-  logic                                flush_q;
-  logic                                credit;
-  logic          [NumStreams-1:0]      head_ready;
-  logic          [NumStreams-1:0]      start_req;
-  logic          [NumStreams-1:0]      start_gnt;
-  logic          [   StreamW-1:0]      start_idx;
-  logic                                start_any;
-  logic                                op_valid;
-  logic          [           1:0]      op_kind;
-  kh_chunk_hdr_t                       op_hdr;
-  logic          [     LaneW-1:0]      op_lane;
-  logic          [BeatBytesW-1:0]      op_bytes;
-  logic                                op_last;
-  logic          [    TagIdW-1:0]      lock_tag;
-  logic                                lock_final_beat;
-  logic                                lock_chunk_end;
-  logic          [BeatBytesW-1:0]      lock_bytes;
-  logic          [BeatBytesW-1:0]      lock_total;
-  logic                                lock_step;
-  logic                                align_busy;
-  logic          [   StreamW-1:0]      beat_stream;
-  logic          [NumStreams-1:0][2:0] finals_q;
-  logic                                final_issue;
-  logic                                final_out;
+  logic                       lock_q;
+  logic [   StreamW-1:0]      lock_stream_q;
+  logic [  BeatIdxW-1:0]      beat_q;
+  logic [     LaneW-1:0]      res_q;
+  logic                       flush_q;
+  logic                       credit;
+  logic [NumStreams-1:0]      head_ready;
+  logic [NumStreams-1:0]      start_req;
+  logic [NumStreams-1:0]      start_gnt;
+  logic                       start_any;
+  logic                       op_valid;
+  logic [           1:0]      op_kind;
+  logic [     LaneW-1:0]      op_lane;
+  logic [BeatBytesW-1:0]      op_bytes;
+  logic                       op_last;
+  logic [    TagIdW-1:0]      lock_tag;
+  logic                       lock_final_beat;
+  logic                       lock_chunk_end;
+  logic [BeatBytesW-1:0]      lock_bytes;
+  logic [BeatBytesW-1:0]      lock_total;
+  logic                       lock_step;
+  logic                       align_busy;
+  logic [   StreamW-1:0]      beat_stream;
+  logic [NumStreams-1:0][2:0] finals_q;
+  logic                       final_issue;
+  logic                       final_out;
 
   for (genvar s = 0; s < NumStreams; s++) begin : g_head
     assign head_ready[s] = (list_count[s] != '0) & tag_done[list_head[s]];
     // Start a chunk on its first complete burst. The segment channel carries
     // one chunk at a time, so only the chunk it is locked to can be incomplete.
     // A finished burst of a dropped stream is thrown away instead.
-    assign start_req[s]  = active_q[s] & head_ready[s] & (dropping[s] | (hdr_valid[s] & credit));
+    assign start_req[s] = active_q[s] & head_ready[s] &
+                          ((dropping[s] & pop_ok[s]) | (~dropping[s] & hdr_valid[s] & credit));
   end
 
   kh_rr_arb #(
@@ -405,18 +450,19 @@ module kh_dmard
 
   // Locked stream
   assign lock_tag = list_head[lock_stream_q];
-  assign lock_final_beat = (beat_q == tag_last_beat[lock_tag]);
-  assign lock_chunk_end = lock_final_beat & tag_chunk_end[lock_tag];
-  assign lock_bytes = (beat_q == '0) ? tag_first_bytes[lock_tag] :
-                      lock_final_beat ? tag_last_bytes[lock_tag] : BeatBytesW'(BeatBytes);
+  assign lock_final_beat = (beat_q == head_last_beat[lock_stream_q]);
+  assign lock_chunk_end = lock_final_beat & head_chunk_end[lock_stream_q];
+  assign lock_bytes = (beat_q == '0) ? head_first_bytes[lock_stream_q] :
+                      lock_final_beat ? head_last_bytes[lock_stream_q] : BeatBytesW'(BeatBytes);
   assign lock_total = BeatBytesW'(res_q) + lock_bytes;
+  // A final beat waits for the list's second burst to be refilled
   assign lock_step = lock_q & ~dropping[lock_stream_q] & ~flush_q & credit &
-                     head_ready[lock_stream_q] & rd_ok[beat_q[1:0]];
+                     head_ready[lock_stream_q] & rd_ok[beat_q[1:0]] &
+                     (~lock_final_beat | pop_ok[lock_stream_q]);
 
   always_comb begin
     op_valid = 1'b0;
     op_kind = OpData;
-    op_hdr = hdr_head[start_idx];
     op_lane = '0;
     op_bytes = lock_bytes;
     op_last = 1'b0;
@@ -447,7 +493,7 @@ module kh_dmard
     end else if (lock_step) begin
       op_valid = 1'b1;
       op_kind = OpData;
-      op_lane = (beat_q == '0) ? tag_lane[lock_tag] : '0;
+      op_lane = (beat_q == '0) ? head_lane[lock_stream_q] : '0;
       op_last = lock_chunk_end & (lock_total <= BeatBytesW'(BeatBytes));
       rd_en = 1'b1;
       pop_valid = lock_final_beat;
@@ -502,13 +548,13 @@ module kh_dmard
       .clr_i        (clr_i),
       .op_valid_i   (op_valid),
       .op_kind_i    (op_kind),
-      .op_hdr_i     (op_hdr),
       .op_lane_i    (op_lane),
       .op_bytes_i   (op_bytes),
       .op_res_i     (res_q),
       .op_last_i    (op_last),
       .op_stream_i  (lock_stream_q),
       .ram_data_i   (rd_data),
+      .hdr_i        (hdr_rdata),
       .credit_o     (credit),
       .beat_o       (beat_o),
       .beat_stream_o(beat_stream),
@@ -560,7 +606,7 @@ module kh_dmard
     assign finished[s] = active_q[s] & end_seen_q[s] & (list_count[s] == '0) &
                          ~(lock_q & (lock_stream_q == StreamW'(s))) & ~seg_head_valid[s] &
                          (finals_q[s] == '0);
-    assign err_set[s] = err_valid & (tag_stream[err_tag] == StreamW'(s)) & ~err_q[s];
+    assign err_set[s] = err_valid & (err_stream == StreamW'(s)) & ~err_q[s];
     assign evt_req[s] = err_evt_q[s] | (done_evt_q[s] & ~err_evt_q[s]);
     assign stream_free[s] = evt_load & evt_gnt[s] & ~err_evt_q[s];
   end
@@ -678,7 +724,7 @@ module kh_dmard
 
   // Fields that the burst path reads from elsewhere
   logic unused_fields;
-  assign unused_fields = ^{pm_ctl_i.stop_fetch, pm_ctl_i.flr, pm_ctl_i.quiesced, start_gnt,
+  assign unused_fields = ^{pm_ctl_i.stop_fetch, pm_ctl_i.flr, pm_ctl_i.quiesced, start_gnt, err_tag,
                            in_seg.bit_bucket, in_seg.last};
 
   assign busy_o = (|active_q) | (|tag_used) | ar_valid | align_busy | reorder_busy |
@@ -767,7 +813,7 @@ module kh_dmard
   // A slave error only names a stream that is open and has not sent its done
   // event, so the error always leaves ahead of the done event on evt_o
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
-    err_valid |-> active_q[tag_stream[err_tag]] && !done_evt_q[tag_stream[err_tag]]);
+    err_valid |-> active_q[err_stream] && !done_evt_q[err_stream]);
 `endif
 
 endmodule

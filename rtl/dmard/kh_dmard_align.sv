@@ -11,16 +11,17 @@ module kh_dmard_align
     input logic rst_ni,
     input logic clr_i,
 
-    // Drain operations, RAM data one cycle after a data operation
+    // Drain operations, RAM data one cycle after a data operation and header
+    // data one cycle after a header operation
     input  logic                           op_valid_i,
     input  logic          [           1:0] op_kind_i,
-    input  kh_chunk_hdr_t                  op_hdr_i,
     input  logic          [ LaneWidth-1:0] op_lane_i,
     input  logic          [BeatBytesW-1:0] op_bytes_i,
     input  logic          [ LaneWidth-1:0] op_res_i,
     input  logic                           op_last_i,
     input  logic          [   StreamW-1:0] op_stream_i,
     input  logic          [     BeatW-1:0] ram_data_i,
+    input  kh_chunk_hdr_t                  hdr_i,
     output logic                           credit_o,
 
     // Host stream
@@ -40,7 +41,6 @@ module kh_dmard_align
 
   typedef struct packed {
     logic [1:0]            kind;
-    kh_chunk_hdr_t         hdr;
     logic [LaneWidth-1:0]  lane;
     logic [BeatBytesW-1:0] bytes;
     logic [LaneWidth-1:0]  res;
@@ -74,7 +74,6 @@ module kh_dmard_align
   logic     [     BeatW-1:0] residue_d;
 
   assign op_in.kind = op_kind_i;
-  assign op_in.hdr = op_hdr_i;
   assign op_in.lane = op_lane_i;
   assign op_in.bytes = op_bytes_i;
   assign op_in.res = op_res_i;
@@ -108,9 +107,12 @@ module kh_dmard_align
     end
   end
 
+  // Hold the header in the data register, since a header beat has no data
   always_ff @(posedge clk_i) begin
     if (read_valid_q && read_op_q.kind == OpData) begin
       data_q <= ram_data_i;
+    end else if (read_valid_q && read_op_q.kind == OpHdr) begin
+      data_q <= BeatW'(hdr_i);
     end
   end
 
@@ -137,7 +139,7 @@ module kh_dmard_align
         OpHdr: begin
           push = 1'b1;
           push_beat.kind = BeatHdr;
-          push_beat.data = BeatW'(align_op_q.hdr);
+          push_beat.data = data_q;
           push_beat.bytes = BeatBytesW'(BeatBytes);
         end
         OpData: begin

@@ -24,6 +24,7 @@ module kh_dmard_issue
 
     // Segment queue heads
     input  logic       [NumStreams-1:0] seg_head_valid_i,
+    input  logic       [NumStreams-1:0] seg_refill_i,
     input  seg_entry_t [NumStreams-1:0] seg_head_i,
     output logic       [NumStreams-1:0] seg_pop_o,
     output logic       [NumStreams-1:0] end_take_o,
@@ -44,19 +45,21 @@ module kh_dmard_issue
     output logic    ar_valid_o,
     input  logic    ar_ready_i,
 
-    // Burst lists and records
+    // Burst lists and the head burst of each stream
     output logic [NumStreams-1:0][    CountW-1:0] list_count_o,
     output logic [NumStreams-1:0][    TagIdW-1:0] list_head_o,
-    output logic [   NumTags-1:0]                 tag_used_o,
-    output logic [   NumTags-1:0][   StreamW-1:0] tag_stream_o,
-    output logic [   NumTags-1:0][  BeatIdxW-1:0] tag_last_beat_o,
-    output logic [   NumTags-1:0][     LaneW-1:0] tag_lane_o,
-    output logic [   NumTags-1:0][BeatBytesW-1:0] tag_first_bytes_o,
-    output logic [   NumTags-1:0][BeatBytesW-1:0] tag_last_bytes_o,
-    output logic [   NumTags-1:0]                 tag_chunk_end_o
+    output logic [NumStreams-1:0]                 pop_ok_o,
+    output logic [NumStreams-1:0][  BeatIdxW-1:0] head_last_beat_o,
+    output logic [NumStreams-1:0][     LaneW-1:0] head_lane_o,
+    output logic [NumStreams-1:0][BeatBytesW-1:0] head_first_bytes_o,
+    output logic [NumStreams-1:0][BeatBytesW-1:0] head_last_bytes_o,
+    output logic [NumStreams-1:0]                 head_chunk_end_o,
+    output logic [   NumTags-1:0]                 tag_used_o
 );
 
-  localparam int unsigned Reserve = Cfg.rd_tags_per_walker;
+  // Keep at most the tags that every stream can have at once
+  localparam int unsigned Reserve = (Cfg.rd_tags_per_walker * NumStreams <= NumTags) ?
+      Cfg.rd_tags_per_walker : NumTags / NumStreams;
   localparam int unsigned SharedTags = NumTags - NumStreams * Reserve;
   localparam int unsigned BurstBytes = 512;
   localparam int unsigned BurstOffW = 9;
@@ -72,21 +75,36 @@ module kh_dmard_issue
     logic                  chunk_end;
   } burst_t;
 
+  // What the drain needs of a burst
+  typedef struct packed {
+    logic [BeatIdxW-1:0]   last_beat;
+    logic [LaneW-1:0]      lane;
+    logic [BeatBytesW-1:0] first_bytes;
+    logic [BeatBytesW-1:0] last_bytes;
+    logic                  chunk_end;
+  } rec_t;
+
+  typedef struct packed {
+    logic [TagIdW-1:0] tag;
+    rec_t              rec;
+  } link_t;
+
   logic       [NumStreams-1:0]                  seg_pop;
   logic       [NumStreams-1:0]                  cut_started_q;
   logic       [NumStreams-1:0][   PageOffW-1:0] cut_offset_q;
   logic       [NumStreams-1:0][ChunkBytesW-1:0] cut_rem_q;
-  logic       [NumStreams-1:0][     TagIdW-1:0] list_head_q;
   logic       [NumStreams-1:0][     TagIdW-1:0] list_tail_q;
   logic       [NumStreams-1:0][     CountW-1:0] list_count_q;
+  link_t      [NumStreams-1:0]                  head_q;
+  link_t      [NumStreams-1:0]                  second_q;
+  logic       [NumStreams-1:0]                  second_valid_q;
+  logic                                         refill_q;
+  logic       [   StreamW-1:0]                  refill_stream_q;
+  link_t                                        link_rdata;
+  link_t                                        issue_link;
+  logic                                         link_we;
+  logic                                         link_re;
   logic       [   NumTags-1:0]                  tag_used_q;
-  logic       [   NumTags-1:0][    StreamW-1:0] tag_stream_q;
-  logic       [   NumTags-1:0][     TagIdW-1:0] tag_next_q;
-  logic       [   NumTags-1:0][   BeatIdxW-1:0] tag_last_beat_q;
-  logic       [   NumTags-1:0][      LaneW-1:0] tag_lane_q;
-  logic       [   NumTags-1:0][ BeatBytesW-1:0] tag_first_bytes_q;
-  logic       [   NumTags-1:0][ BeatBytesW-1:0] tag_last_bytes_q;
-  logic       [   NumTags-1:0]                  tag_chunk_end_q;
   logic       [    CountW-1:0]                  shared_used_q;
 
   burst_t     [NumStreams-1:0]                  burst;
@@ -146,7 +164,16 @@ module kh_dmard_issue
   // drain takes a chunk's bursts in order, so spreading them between other
   // streams' bursts leaves it waiting on late ones while finished bursts hold
   // their tags.
-  assign arb_req = (hold_q && issue_req[hold_stream_q]) ? NumStreams'(1) << hold_stream_q : issue_req;
+  // Wait out the refill of the held stream's segment head rather than give its slot away
+  always_comb begin
+    if (hold_q && issue_req[hold_stream_q]) begin
+      arb_req = NumStreams'(1) << hold_stream_q;
+    end else if (hold_q && seg_refill_i[hold_stream_q]) begin
+      arb_req = '0;
+    end else begin
+      arb_req = issue_req;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -174,7 +201,7 @@ module kh_dmard_issue
       .advance_i(issue_any)
   );
 
-  assign issue_any   = |issue_req;
+  assign issue_any   = |arb_req;
   assign issue_seg   = seg_head_i[issue_idx];
   assign issue_info  = burst[issue_idx];
   assign issue_burst = issue_any & ~issue_seg.end_mark & ~dropping_i[issue_idx];
@@ -224,24 +251,27 @@ module kh_dmard_issue
       .count_o    ()
   );
 
-  // Record the burst
-  always_ff @(posedge clk_i) begin
-    if (issue_burst) begin
-      tag_stream_q[new_tag] <= issue_idx;
-      tag_last_beat_q[new_tag] <= issue_info.last_beat;
-      tag_lane_q[new_tag] <= issue_info.lane;
-      tag_first_bytes_q[new_tag] <= issue_info.first_bytes;
-      tag_last_bytes_q[new_tag] <= issue_info.last_bytes;
-      tag_chunk_end_q[new_tag] <= issue_info.chunk_end;
-    end
-  end
+  // Link the burst behind its stream's tail, with what the drain needs of it
+  assign issue_link.tag = new_tag;
+  assign issue_link.rec.last_beat = issue_info.last_beat;
+  assign issue_link.rec.lane = issue_info.lane;
+  assign issue_link.rec.first_bytes = issue_info.first_bytes;
+  assign issue_link.rec.last_bytes = issue_info.last_bytes;
+  assign issue_link.rec.chunk_end = issue_info.chunk_end;
+  assign link_we = issue_burst & (list_count_q[issue_idx] != '0);
 
-  // Link behind the stream's last burst; an empty list has no valid tail
-  always_ff @(posedge clk_i) begin
-    if (issue_burst && list_count_q[issue_idx] != '0) begin
-      tag_next_q[list_tail_q[issue_idx]] <= new_tag;
-    end
-  end
+  kh_rf_1r1w #(
+      .Width($bits(link_t)),
+      .Depth(NumTags)
+  ) u_link_rf (
+      .clk_i  (clk_i),
+      .re_i   (link_re),
+      .raddr_i(second_q[pop_stream_i].tag),
+      .rdata_o(link_rdata),
+      .we_i   (link_we),
+      .waddr_i(list_tail_q[issue_idx]),
+      .wdata_i(issue_link)
+  );
 
   // Follow the cut through a segment that takes more than one burst
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -273,25 +303,32 @@ module kh_dmard_issue
   logic              shared_inc;
   logic              shared_dec;
 
-  assign pop_tag = list_head_q[pop_stream_i];
+  assign pop_tag = head_q[pop_stream_i].tag;
   assign shared_inc = issue_burst & (list_count_q[issue_idx] >= CountW'(Reserve)) &
                       ~(pop_valid_i & (pop_stream_i == issue_idx));
   assign shared_dec = pop_valid_i & (list_count_q[pop_stream_i] > CountW'(Reserve)) &
                       ~(issue_burst & (pop_stream_i == issue_idx));
 
+  // Refill the second burst of a list of three or more from the link file
+  assign link_re = pop_valid_i & (list_count_q[pop_stream_i] > CountW'(2));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_used_q <= '0;
       shared_used_q <= '0;
-      list_head_q <= '0;
       list_tail_q <= '0;
       list_count_q <= '0;
+      second_valid_q <= '0;
+      refill_q <= 1'b0;
+      refill_stream_q <= '0;
     end else if (clr_i) begin
       tag_used_q <= '0;
       shared_used_q <= '0;
-      list_head_q <= '0;
       list_tail_q <= '0;
       list_count_q <= '0;
+      second_valid_q <= '0;
+      refill_q <= 1'b0;
+      refill_stream_q <= '0;
     end else begin
       if (issue_burst) begin
         tag_used_q[new_tag] <= 1'b1;
@@ -304,6 +341,10 @@ module kh_dmard_issue
       end else if (shared_dec && !shared_inc) begin
         shared_used_q <= shared_used_q - 1'b1;
       end
+      refill_q <= link_re;
+      if (link_re) begin
+        refill_stream_q <= pop_stream_i;
+      end
       for (int unsigned s = 0; s < NumStreams; s++) begin
         logic app;
         logic pop;
@@ -312,16 +353,45 @@ module kh_dmard_issue
         if (app) begin
           list_tail_q[s] <= new_tag;
         end
-        if (pop) begin
-          list_head_q[s] <= (list_count_q[s] == CountW'(1)) ? new_tag : tag_next_q[list_head_q[s]];
-        end else if (app && list_count_q[s] == '0) begin
-          list_head_q[s] <= new_tag;
-        end
         if (app && !pop) begin
           list_count_q[s] <= list_count_q[s] + 1'b1;
         end else if (pop && !app) begin
           list_count_q[s] <= list_count_q[s] - 1'b1;
         end
+        if (refill_q && refill_stream_q == StreamW'(s)) begin
+          second_valid_q[s] <= 1'b1;
+        end else if (pop) begin
+          second_valid_q[s] <= app && (list_count_q[s] == CountW'(2));
+        end else if (app && list_count_q[s] == CountW'(1)) begin
+          second_valid_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Head and second burst of each list
+  always_ff @(posedge clk_i) begin
+    for (int unsigned s = 0; s < NumStreams; s++) begin
+      logic app;
+      logic pop;
+      app = issue_burst && (issue_idx == StreamW'(s));
+      pop = pop_valid_i && (pop_stream_i == StreamW'(s));
+      if (pop) begin
+        if (list_count_q[s] == CountW'(1)) begin
+          head_q[s] <= issue_link;
+        end else begin
+          head_q[s] <= second_q[s];
+        end
+        if (app && list_count_q[s] == CountW'(2)) begin
+          second_q[s] <= issue_link;
+        end
+      end else if (app && list_count_q[s] == '0) begin
+        head_q[s] <= issue_link;
+      end else if (app && list_count_q[s] == CountW'(1)) begin
+        second_q[s] <= issue_link;
+      end
+      if (refill_q && refill_stream_q == StreamW'(s)) begin
+        second_q[s] <= link_rdata;
       end
     end
   end
@@ -340,14 +410,17 @@ module kh_dmard_issue
   assign ar_o = ar_head;
   assign ar_valid_o = ar_head_valid;
   assign list_count_o = list_count_q;
-  assign list_head_o = list_head_q;
   assign tag_used_o = tag_used_q;
-  assign tag_stream_o = tag_stream_q;
-  assign tag_last_beat_o = tag_last_beat_q;
-  assign tag_lane_o = tag_lane_q;
-  assign tag_first_bytes_o = tag_first_bytes_q;
-  assign tag_last_bytes_o = tag_last_bytes_q;
-  assign tag_chunk_end_o = tag_chunk_end_q;
+
+  for (genvar s = 0; s < NumStreams; s++) begin : g_head_out
+    assign list_head_o[s] = head_q[s].tag;
+    assign pop_ok_o[s] = (list_count_q[s] < CountW'(2)) | second_valid_q[s];
+    assign head_last_beat_o[s] = head_q[s].rec.last_beat;
+    assign head_lane_o[s] = head_q[s].rec.lane;
+    assign head_first_bytes_o[s] = head_q[s].rec.first_bytes;
+    assign head_last_bytes_o[s] = head_q[s].rec.last_bytes;
+    assign head_chunk_end_o[s] = head_q[s].rec.chunk_end;
+  end
 
   // Fields that the burst path reads from elsewhere
   logic unused_fields;
@@ -366,9 +439,26 @@ module kh_dmard_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue_burst |-> issue_info.len != '0 && tag_avail);
 
-  // A drained burst is the head of a list
+  // A drained burst is the head of a list, and its second is in place
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pop_valid_i |-> list_count_q[pop_stream_i] != '0);
+    pop_valid_i |-> list_count_q[pop_stream_i] != '0 && pop_ok_o[pop_stream_i]);
+
+  // The link file is never read and written at one entry in one cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    link_re && link_we |-> second_q[pop_stream_i].tag != list_tail_q[issue_idx]);
+
+  // A refill lands on a list that still needs it
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    refill_q |-> list_count_q[refill_stream_q] >= CountW'(2) && !second_valid_q[refill_stream_q]);
+
+  // Only one refill at a time for one stream
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    refill_q && link_re |-> refill_stream_q != pop_stream_i);
+
+  // Every stream keeps at least one tag of its own
+  if (Reserve == 0) begin : g_reserve_check
+    $error("kh_dmard_issue: fewer read tags than streams");
+  end
 
   // Shared pool count matches the lists, and no tag leaks
   logic        [CountW-1:0] shared_check;

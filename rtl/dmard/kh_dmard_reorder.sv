@@ -3,6 +3,8 @@
 module kh_dmard_reorder #(
     parameter int unsigned NumTags = 64,
     parameter int unsigned QueueDepth = 4,
+    parameter int unsigned DoneDepth = 8,
+    parameter int unsigned StreamW = 3,
     localparam int unsigned TagWidth = $clog2(NumTags),
     localparam int unsigned BurstBeats = 16,
     localparam int unsigned BeatIdxWidth = $clog2(BurstBeats),
@@ -18,6 +20,7 @@ module kh_dmard_reorder #(
     // Burst allocation
     input logic                    alloc_i,
     input logic [    TagWidth-1:0] alloc_tag_i,
+    input logic [     StreamW-1:0] alloc_stream_i,
     input logic [BeatIdxWidth-1:0] alloc_last_beat_i,
 
     // R beats
@@ -32,6 +35,7 @@ module kh_dmard_reorder #(
     output logic [ NumTags-1:0] done_o,
     output logic                err_valid_o,
     output logic [TagWidth-1:0] err_tag_o,
+    output logic [ StreamW-1:0] err_stream_o,
 
     // Drain reads
     output logic [    NumBanks-1:0] rd_ok_o,
@@ -44,88 +48,201 @@ module kh_dmard_reorder #(
 );
 
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
-  localparam int unsigned RowsPerTag = BurstBeats / NumBanks;
+  localparam int unsigned DoneCountWidth = $clog2(DoneDepth + 1);
+  localparam int unsigned DonePtrWidth = $clog2(DoneDepth);
 
   typedef struct packed {
     logic [RowWidth-1:0]  row;
     logic [DataWidth-1:0] data;
   } wr_entry_t;
 
-  logic      [     NumTags-1:0][   BeatIdxWidth-1:0] rx_beat_q;
-  logic      [     NumTags-1:0][   BeatIdxWidth-1:0] last_beat_q;
-  logic      [    NumBanks-1:0][       BankRows-1:0] written_q;
-  logic      [     NumTags-1:0]                      done_q;
-  logic      [BeatIdxWidth-1:0]                      r_beat;
-  logic      [    NumBanks-1:0]                      wq_in_valid;
-  logic      [    NumBanks-1:0]                      wq_in_ready;
-  wr_entry_t                                         r_entry;
-  logic      [    NumBanks-1:0]                      wq_out_valid;
-  logic      [    NumBanks-1:0]                      wq_out_ready;
-  wr_entry_t [    NumBanks-1:0]                      wq_out;
-  logic      [    NumBanks-1:0][QueueCountWidth-1:0] wq_count;
-  logic      [    NumBanks-1:0]                      bank_rd;
-  logic      [    NumBanks-1:0]                      bank_wr;
-  logic      [    NumBanks-1:0]                      bank_en;
-  logic      [    NumBanks-1:0][       RowWidth-1:0] bank_addr;
-  logic      [    NumBanks-1:0][      DataWidth-1:0] bank_rdata;
-  logic      [             1:0]                      rd_bank_q;
-  logic                                              err_valid_q;
-  logic      [    TagWidth-1:0]                      err_tag_q;
-  logic                                              r_take;
+  typedef struct packed {
+    logic [TagWidth-1:0]  tag;
+    logic [DataWidth-1:0] data;
+    logic                 err;
+    logic                 last;
+  } r_stage_t;
 
-  // Accept R only while every bank queue has room, so no beat is ever refused
-  assign r_ready_o = &wq_in_ready;
+  // A finished burst waits here until the bank queues hold none of its beats
+  typedef struct packed {
+    logic [TagWidth-1:0]                      tag;
+    logic [NumBanks-1:0][QueueCountWidth-1:0] left;
+  } done_entry_t;
+
+  logic                                                  r_take;
+  logic                                                  r1_valid_q;
+  r_stage_t                                              r1_q;
+  logic        [  BeatIdxWidth-1:0]                      beat_rdata;
+  logic        [  BeatIdxWidth-1:0]                      r1_beat;
+  logic                                                  fwd_valid_q;
+  logic        [      TagWidth-1:0]                      fwd_tag_q;
+  logic        [  BeatIdxWidth-1:0]                      fwd_beat_q;
+  logic        [       NumTags-1:0]                      started_q;
+  logic        [       NumTags-1:0]                      done_q;
+  wr_entry_t                                             r1_entry;
+  logic        [      NumBanks-1:0]                      wq_in_valid;
+  logic        [      NumBanks-1:0]                      wq_in_ready;
+  logic        [      NumBanks-1:0]                      wq_out_valid;
+  wr_entry_t   [      NumBanks-1:0]                      wq_out;
+  logic        [      NumBanks-1:0][QueueCountWidth-1:0] wq_count;
+  logic        [      NumBanks-1:0][QueueCountWidth-1:0] wq_count_next;
+  logic        [      NumBanks-1:0]                      room;
+  logic        [      NumBanks-1:0]                      bank_rd;
+  logic        [      NumBanks-1:0]                      bank_wr;
+  logic        [      NumBanks-1:0]                      bank_en;
+  logic        [      NumBanks-1:0][       RowWidth-1:0] bank_addr;
+  logic        [      NumBanks-1:0][      DataWidth-1:0] bank_rdata;
+  logic        [               1:0]                      rd_bank_q;
+  logic                                                  err_rd_q;
+  logic        [      TagWidth-1:0]                      err_tag_q;
+  logic        [       StreamW-1:0]                      err_stream;
+  done_entry_t [     DoneDepth-1:0]                      done_ring_q;
+  logic        [  DonePtrWidth-1:0]                      done_wr_q;
+  logic        [  DonePtrWidth-1:0]                      done_rd_q;
+  logic        [DoneCountWidth-1:0]                      done_count_q;
+  logic                                                  done_push;
+  logic                                                  done_pop;
+  done_entry_t                                           done_head;
+  logic                                                  done_head_clear;
+
+  // Take R only while every bank queue and the done queue can take the beat
+  // now in R1 and this one, so r_ready_o comes from flops
+  for (genvar b = 0; b < NumBanks; b++) begin : g_room
+    assign room[b] = (wq_count[b] <= QueueCountWidth'(QueueDepth - 2));
+  end
+
+  assign r_ready_o = ~clr_i & (&room) & (done_count_q <= DoneCountWidth'(DoneDepth - 2));
   assign r_take = r_valid_i & r_ready_o;
-  assign r_beat = rx_beat_q[r_tag_i];
-  assign r_entry.row = {r_tag_i, r_beat[BeatIdxWidth-1:2]};
-  assign r_entry.data = r_data_i;
 
-  // Count beats per tag
+  // Stage R1: register the beat while its beat count is read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rx_beat_q <= '0;
+      r1_valid_q <= 1'b0;
     end else if (clr_i) begin
-      rx_beat_q <= '0;
+      r1_valid_q <= 1'b0;
+    end else begin
+      r1_valid_q <= r_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_take) begin
+      r1_q.tag  <= r_tag_i;
+      r1_q.data <= r_data_i;
+      r1_q.err  <= r_err_i;
+      r1_q.last <= r_last_i;
+    end
+  end
+
+  kh_rf_1r1w #(
+      .Width(BeatIdxWidth),
+      .Depth(NumTags)
+  ) u_beat_rf (
+      .clk_i  (clk_i),
+      .re_i   (r_take),
+      .raddr_i(r_tag_i),
+      .rdata_o(beat_rdata),
+      .we_i   (r1_valid_q),
+      .waddr_i(r1_q.tag),
+      .wdata_i(r1_beat + 1'b1)
+  );
+
+  // Take the count of the write just made, else the entry once it is started
+  always_comb begin
+    if (fwd_valid_q && fwd_tag_q == r1_q.tag) begin
+      r1_beat = fwd_beat_q;
+    end else if (started_q[r1_q.tag]) begin
+      r1_beat = beat_rdata;
+    end else begin
+      r1_beat = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_valid_q <= 1'b0;
+      fwd_tag_q   <= '0;
+      fwd_beat_q  <= '0;
+    end else if (clr_i) begin
+      fwd_valid_q <= 1'b0;
+      fwd_tag_q   <= '0;
+      fwd_beat_q  <= '0;
+    end else begin
+      fwd_valid_q <= r1_valid_q;
+      if (r1_valid_q) begin
+        fwd_tag_q  <= r1_q.tag;
+        fwd_beat_q <= r1_beat + 1'b1;
+      end
+    end
+  end
+
+  // Mark tags that have taken a beat, and tags whose beats are all in the banks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= '0;
+      done_q    <= '0;
+    end else if (clr_i) begin
+      started_q <= '0;
+      done_q    <= '0;
     end else begin
       for (int unsigned t = 0; t < NumTags; t++) begin
         if (alloc_i && alloc_tag_i == TagWidth'(t)) begin
-          rx_beat_q[t] <= '0;
-        end else if (r_take && r_tag_i == TagWidth'(t)) begin
-          rx_beat_q[t] <= rx_beat_q[t] + 1'b1;
+          started_q[t] <= 1'b0;
+          done_q[t]    <= 1'b0;
+        end else begin
+          if (r1_valid_q && r1_q.tag == TagWidth'(t)) begin
+            started_q[t] <= 1'b1;
+          end
+          if (done_pop && done_head.tag == TagWidth'(t)) begin
+            done_q[t] <= 1'b1;
+          end
         end
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (alloc_i) begin
-      last_beat_q[alloc_tag_i] <= alloc_last_beat_i;
-    end
-  end
+  assign done_o = done_q;
 
-  // Report a slave error
+  // Look up the stream of a failed beat
+  kh_rf_1r1w #(
+      .Width(StreamW),
+      .Depth(NumTags)
+  ) u_stream_rf (
+      .clk_i  (clk_i),
+      .re_i   (r1_valid_q & r1_q.err),
+      .raddr_i(r1_q.tag),
+      .rdata_o(err_stream),
+      .we_i   (alloc_i),
+      .waddr_i(alloc_tag_i),
+      .wdata_i(alloc_stream_i)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_valid_q <= 1'b0;
+      err_rd_q <= 1'b0;
     end else if (clr_i) begin
-      err_valid_q <= 1'b0;
+      err_rd_q <= 1'b0;
     end else begin
-      err_valid_q <= r_take & r_err_i;
+      err_rd_q <= r1_valid_q & r1_q.err;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (r_take && r_err_i) begin
-      err_tag_q <= r_tag_i;
+    if (r1_valid_q && r1_q.err) begin
+      err_tag_q <= r1_q.tag;
     end
   end
 
-  assign err_valid_o = err_valid_q;
-  assign err_tag_o   = err_tag_q;
+  assign err_valid_o  = err_rd_q;
+  assign err_tag_o    = err_tag_q;
+  assign err_stream_o = err_stream;
 
   // Queue writes per bank
+  assign r1_entry.row  = {r1_q.tag, r1_beat[BeatIdxWidth-1:2]};
+  assign r1_entry.data = r1_q.data;
+
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-    assign wq_in_valid[b] = r_take & (r_beat[1:0] == 2'(b));
+    assign wq_in_valid[b] = r1_valid_q & ~clr_i & (r1_beat[1:0] == 2'(b));
 
     kh_fifo #(
         .T    (wr_entry_t),
@@ -136,9 +253,9 @@ module kh_dmard_reorder #(
         .clr_i      (clr_i),
         .in_valid_i (wq_in_valid[b]),
         .in_ready_o (wq_in_ready[b]),
-        .in_data_i  (r_entry),
+        .in_data_i  (r1_entry),
         .out_valid_o(wq_out_valid[b]),
-        .out_ready_i(wq_out_ready[b]),
+        .out_ready_i(bank_wr[b]),
         .out_data_o (wq_out[b]),
         .count_o    (wq_count[b])
     );
@@ -147,9 +264,10 @@ module kh_dmard_reorder #(
     assign rd_ok_o[b] = (wq_count[b] < QueueCountWidth'(QueueDepth - 1));
     assign bank_rd[b] = rd_i & (rd_beat_i[1:0] == 2'(b));
     assign bank_wr[b] = wq_out_valid[b] & ~bank_rd[b];
-    assign wq_out_ready[b] = bank_wr[b];
     assign bank_en[b] = bank_rd[b] | bank_wr[b];
     assign bank_addr[b] = bank_rd[b] ? {rd_tag_i, rd_beat_i[BeatIdxWidth-1:2]} : wq_out[b].row;
+    assign wq_count_next[b] = wq_count[b] + QueueCountWidth'(wq_in_valid[b]) -
+                              QueueCountWidth'(bank_wr[b]);
 
     kh_sram_sp #(
         .Width(DataWidth),
@@ -162,47 +280,50 @@ module kh_dmard_reorder #(
         .wdata_i(wq_out[b].data),
         .rdata_o(bank_rdata[b])
     );
-
-    // Mark written rows
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        written_q[b] <= '0;
-      end else if (clr_i) begin
-        written_q[b] <= '0;
-      end else begin
-        for (int unsigned r = 0; r < BankRows; r++) begin
-          if (alloc_i && alloc_tag_i == TagWidth'(r / RowsPerTag)) begin
-            written_q[b][r] <= 1'b0;
-          end else if (bank_wr[b] && wq_out[b].row == RowWidth'(r)) begin
-            written_q[b][r] <= 1'b1;
-          end
-        end
-      end
-    end
   end
 
-  // Burst complete once every expected row is written
+  // Done queue: the last beat of a burst notes how many queued writes each
+  // bank still owes, and the burst is done once all of them are made
+  assign done_push = r1_valid_q & r1_q.last;
+  assign done_head = done_ring_q[done_rd_q];
+  assign done_head_clear = (done_head.left == '0);
+  assign done_pop = (done_count_q != '0) & done_head_clear;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_q <= '0;
+      done_wr_q    <= '0;
+      done_rd_q    <= '0;
+      done_count_q <= '0;
     end else if (clr_i) begin
-      done_q <= '0;
+      done_wr_q    <= '0;
+      done_rd_q    <= '0;
+      done_count_q <= '0;
     end else begin
-      for (int unsigned t = 0; t < NumTags; t++) begin
-        logic all_written;
-        all_written = 1'b1;
-        for (int unsigned j = 0; j < BurstBeats; j++) begin
-          if (BeatIdxWidth'(j) <= last_beat_q[t] &&
-              !written_q[j%NumBanks][t*RowsPerTag+j/NumBanks]) begin
-            all_written = 1'b0;
-          end
-        end
-        done_q[t] <= all_written & ~(alloc_i && alloc_tag_i == TagWidth'(t));
+      if (done_push) begin
+        done_wr_q <= done_wr_q + 1'b1;
       end
+      if (done_pop) begin
+        done_rd_q <= done_rd_q + 1'b1;
+      end
+      done_count_q <= done_count_q + DoneCountWidth'(done_push) - DoneCountWidth'(done_pop);
     end
   end
 
-  assign done_o = done_q;
+  // Count down the owed writes of every waiting burst
+  always_ff @(posedge clk_i) begin
+    for (int unsigned e = 0; e < DoneDepth; e++) begin
+      if (done_push && done_wr_q == DonePtrWidth'(e)) begin
+        done_ring_q[e].tag  <= r1_q.tag;
+        done_ring_q[e].left <= wq_count_next;
+      end else begin
+        for (int unsigned b = 0; b < NumBanks; b++) begin
+          if (bank_wr[b] && done_ring_q[e].left[b] != '0) begin
+            done_ring_q[e].left[b] <= done_ring_q[e].left[b] - 1'b1;
+          end
+        end
+      end
+    end
+  end
 
   // Return read data from the bank that was read
   always_ff @(posedge clk_i) begin
@@ -213,23 +334,41 @@ module kh_dmard_reorder #(
 
   assign rd_data_o = bank_rdata[rd_bank_q];
 
-  assign busy_o = |wq_out_valid;
+  assign busy_o = r1_valid_q | (|wq_out_valid) | (done_count_q != '0) | err_rd_q;
 
 `ifndef SYNTHESIS
+  // Shadow of the last beat of each burst, for the checks only
+  logic [NumTags-1:0][BeatIdxWidth-1:0] sva_last_beat_q;
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      sva_last_beat_q[alloc_tag_i] <= alloc_last_beat_i;
+    end
+  end
+
   // Drain reads only a free bank and a finished burst
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_i |-> rd_ok_o[rd_beat_i[1:0]] && done_q[rd_tag_i]);
 
   // Beats stay inside the burst and the last one carries RLAST
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    r_take |-> r_beat <= last_beat_q[r_tag_i]);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    r_take |-> r_last_i == (r_beat == last_beat_q[r_tag_i]));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    r1_valid_q |-> r1_beat <= sva_last_beat_q[r1_q.tag]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    r1_valid_q |-> r1_q.last == (r1_beat == sva_last_beat_q[r1_q.tag]));
 
-  // No write to a bank queue that is full
+  // No beat of a burst in flight when its tag is given again
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_i |-> !(r1_valid_q && r1_q.tag == alloc_tag_i));
+
+  // No write to a full bank queue or done queue
   for (genvar b = 0; b < NumBanks; b++) begin : g_queue_sva
     assert property (@(posedge clk_i) disable iff (!rst_ni) wq_in_valid[b] |-> wq_in_ready[b]);
   end
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_push |-> done_count_q < DoneCountWidth'(DoneDepth));
+
+  // A released burst was never released before
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    done_pop |-> !done_q[done_head.tag]);
 `endif
 
 endmodule
