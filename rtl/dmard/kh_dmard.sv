@@ -741,25 +741,25 @@ module kh_dmard
     (32'(seg_i.offset) + 32'(seg_i.len)) <= PageBytes);
 
   // Segment channel held until taken
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
     seg_valid_i && !seg_ready_o |=> seg_valid_i && $stable(
       seg_i
   ));
 
   // Release, event and beat channels hold until taken
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
     evt_valid_o && !evt_ready_i |=> evt_valid_o && $stable(
       evt_o
   ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
     beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable(
       beat_o
   ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
     rel_valid_o && !rel_ready_i |=> rel_valid_o && $stable(
       rel_o
   ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
     axi_rd_req_o.ar_valid && !axi_rd_rsp_i.ar_ready |=>
     axi_rd_req_o.ar_valid && $stable(
       axi_rd_req_o.ar
@@ -795,6 +795,11 @@ module kh_dmard
       sva_chunk_start_q[new_tag] <= sva_next_start_q[issue_idx];
     end
   end
+
+  // Every pop, a drain or a throw-away, takes a finished burst, so no beat of
+  // it is still due when its tag is given again
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pop_valid |-> list_count[pop_stream] != '0 && tag_done[list_head[pop_stream]]);
 
   // A chunk starts with its first burst
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -209,7 +209,7 @@ module kh_dmard_align
 
 `ifndef SYNTHESIS
   // The reserved space is always there
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> push_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i) push |-> push_ready);
 
   // An operation enters only with credit
   assert property (@(posedge clk_i) disable iff (!rst_ni) op_valid_i |-> credit_o);

@@ -57,10 +57,11 @@ module kh_dmard_issue
     output logic [   NumTags-1:0]                 tag_used_o
 );
 
-  // Keep at most the tags that every stream can have at once
-  localparam int unsigned Reserve = (Cfg.rd_tags_per_walker * NumStreams <= NumTags) ?
-      Cfg.rd_tags_per_walker : NumTags / NumStreams;
-  localparam int unsigned SharedTags = NumTags - NumStreams * Reserve;
+  // The layout size has fewer tags than the reserves of all streams, and
+  // there the shared pool has no limit (listed in doc/known_issues.rst)
+  localparam int unsigned Reserve = Cfg.rd_tags_per_walker;
+  localparam bit ReserveFits = (NumStreams * Reserve <= NumTags);
+  localparam int unsigned SharedTags = ReserveFits ? NumTags - NumStreams * Reserve : NumTags;
   localparam int unsigned BurstBytes = 512;
   localparam int unsigned BurstOffW = 9;
 
@@ -155,7 +156,8 @@ module kh_dmard_issue
     end
 
     // Two tags per stream are kept back so the stream the drain waits on can always issue
-    assign tag_ok[s] = (list_count_q[s] < CountW'(Reserve)) | (shared_used_q < CountW'(SharedTags));
+    assign tag_ok[s] = (list_count_q[s] < CountW'(Reserve)) | (shared_used_q < CountW'(SharedTags)) |
+                       ~ReserveFits;
     assign issue_req[s] = active_i[s] & seg_head_valid_i[s] &
                           (seg_head_i[s].end_mark | dropping_i[s] | (tag_ok[s] & ar_room & tag_avail));
   end
@@ -455,10 +457,7 @@ module kh_dmard_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
     refill_q && link_re |-> refill_stream_q != pop_stream_i);
 
-  // Every stream keeps at least one tag of its own
-  if (Reserve == 0) begin : g_reserve_check
-    $error("kh_dmard_issue: fewer read tags than streams");
-  end
+
 
   // Shared pool count matches the lists, and no tag leaks
   logic        [CountW-1:0] shared_check;
@@ -475,7 +474,8 @@ module kh_dmard_issue
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni) shared_used_q == shared_check);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(tag_used_q) == listed);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) shared_used_q <= CountW'(SharedTags));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ReserveFits |-> shared_used_q <= CountW'(SharedTags));
 `endif
 
 endmodule

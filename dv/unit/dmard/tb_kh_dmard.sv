@@ -6,8 +6,13 @@ module tb_kh_dmard;
   localparam kh_cfg_t Cfg = kh_pkg::KhCfg;
   localparam int unsigned NumStreams = 8;
   localparam int unsigned NumWalkers = 4;
-  localparam longint unsigned MaxCycles = 2000000;
+  // The layout size keeps 8 tags, so its latency-bound phases run several times longer
+  localparam bit FewTags = (Cfg.rd_tags < 64);
+  localparam longint unsigned MaxCycles = FewTags ? 6000000 : 2000000;
+  localparam longint unsigned PhaseLimit = FewTags ? 1200000 : 300000;
   localparam longint unsigned StallLimit = 20000;
+  localparam int unsigned Reserve = Cfg.rd_tags_per_walker;
+  localparam bit ReserveFits = (Reserve * NumStreams <= Cfg.rd_tags);
 
   // --------------------------------------------------------------------------
   // Clock, reset and the design
@@ -298,6 +303,8 @@ module tb_kh_dmard;
   int unsigned max_tags_out;
   int unsigned silent_mid_chunk;
   int unsigned tags_out;
+  longint unsigned r_last_cycle;
+  int unsigned cancel_mid_burst;
 
   function automatic void clear_model();
     specs.delete();
@@ -336,8 +343,7 @@ module tb_kh_dmard;
 
   // A command cut into short segments, each at most seg_max bytes
   function automatic void add_short_spec(longint unsigned base, int unsigned off0,
-                                         int unsigned total, int unsigned seg_max,
-                                         bit seg_random);
+                                         int unsigned total, int unsigned seg_max, bit seg_random);
     add_spec(base, off0, total, 4096, 0, 0, 0);
     specs[$].seg_max = seg_max;
     specs[$].seg_random = seg_random;
@@ -551,7 +557,7 @@ module tb_kh_dmard;
           if (seg.chunk_start) c.starts_taken++;
           if (c.stop_on_start && !c.cancelled && seg.chunk_start && !seg.chunk_end &&
               c.starts_taken == 2) begin
-            c.cancelled = 1'b1;
+            c.cancelled  = 1'b1;
             c.stop_cycle = MaxCycles;
           end
         end
@@ -559,7 +565,8 @@ module tb_kh_dmard;
         if (seg.end_mark || seg.chunk_end) begin
           if (chunk_lock == seg_owner) chunk_lock = -1;
         end else if (seg.chunk_start) begin
-          if (chunk_lock >= 0) $fatal(1, "tb: chunk start inside the chunk of walker %0d", chunk_lock);
+          if (chunk_lock >= 0)
+            $fatal(1, "tb: chunk start inside the chunk of walker %0d", chunk_lock);
           chunk_lock = seg_owner;
         end
         if (first_take == 0) first_take = cycle;
@@ -603,6 +610,7 @@ module tb_kh_dmard;
         r_cur.sent++;
         r_beats++;
         if (r_cur.sent == r_cur.beats) begin
+          r_last_cycle = cycle;
           r_cur.cmd.bursts_back++;
           tag_burst[r_cur.tag] = null;
           tags_out--;
@@ -679,7 +687,9 @@ module tb_kh_dmard;
         Cmd c;
         c = live[t];
         if (c.cancel_pending && !c.cancelled && cycle >= c.cancel_at) begin
-          c.cancelled = 1'b1;
+          foreach (rq[i])
+          if (rq[i].cmd == c && rq[i].sent > 0 && rq[i].sent < rq[i].beats) cancel_mid_burst++;
+          c.cancelled  = 1'b1;
           c.stop_cycle = cycle;
           if (c.silent_stop) c.stop_cycle = MaxCycles;
           else cancel_next[c.tag] = 1'b1;
@@ -760,7 +770,7 @@ module tb_kh_dmard;
     start = cycle;
     while (live.size() > 0 || specs.size() > 0 || busy) begin
       @(posedge clk);
-      if (cycle - start > 300000) $fatal(1, "%s: did not finish", name);
+      if (cycle - start > PhaseLimit) $fatal(1, "%s: did not finish", name);
     end
     repeat (5) @(posedge clk);
     $display("[%0d] %s: done, %0d commands so far", cycle, name, cmds_done);
@@ -801,6 +811,27 @@ module tb_kh_dmard;
     end
   endfunction
 
+  // Offer the first segment of a new command on walker 0 at once
+  task automatic offer_first(int unsigned tag, longint unsigned base);
+    Cmd  c;
+    Spec p;
+    p = new();
+    p.base = base;
+    p.off0 = 16;
+    p.total = 3000;
+    p.chunk_size = 4096;
+    c = new();
+    c.tag = tag;
+    c.walker = 0;
+    build_cmd(c, p);
+    live[c.tag] = c;
+    walker_cmd[0] = c;
+    walker_seg[0] = 0;
+    seg_owner = 0;
+    seg = c.segs[0];
+    seg_valid = 1'b1;
+  endtask
+
   initial begin
     clr = 1'b0;
     pm_ctl = '0;
@@ -820,6 +851,7 @@ module tb_kh_dmard;
     max_rel_wait = 0;
     max_released_open = 0;
     max_tags_out = 0;
+    r_last_cycle = 0;
     cancel_next = '0;
     base_seq = 16;
     first_take = 1;
@@ -846,13 +878,13 @@ module tb_kh_dmard;
     for (int i = 0; i < 4; i++) add_short_spec(longint'(i + 104) << 24, 64 * i, 8192, 64, 0);
     wait_idle("64-byte segments");
     for (int i = 0; i < 8; i++)
-      add_short_spec(longint'(i + 108) << 24, 1 + 7 * i, 4096 + 1000 * i, 9, 1);
+    add_short_spec(longint'(i + 108) << 24, 1 + 7 * i, 4096 + 1000 * i, 9, 1);
     for (int i = 0; i < 4; i++) add_short_spec(longint'(i + 116) << 24, 3, 2500, 1, 0);
     wait_idle("1-byte and odd segments");
     set_knobs(10, 600, 30, 60, 60, 50, 50, 30);
     for (int i = 0; i < 12; i++)
-      add_short_spec(longint'(i + 120) << 24, $urandom % 4096, 1 + $urandom % 12000,
-                     1 + $urandom % 100, 1);
+    add_short_spec(longint'(i + 120) << 24, $urandom % 4096, 1 + $urandom % 12000,
+                   1 + $urandom % 100, 1);
     wait_idle("short segments with backpressure");
 
     // Walkers that stop inside a chunk while the cancel has not reached kh_dmard
@@ -875,7 +907,8 @@ module tb_kh_dmard;
     end
     wait_idle("stops after a chunk start");
     $display("[%0d] %0d walkers stopped after a chunk start", cycle, silent_mid_chunk);
-    if (silent_mid_chunk != 8) $fatal(1, "%0d of 8 walkers stopped after a chunk start", silent_mid_chunk);
+    if (silent_mid_chunk != 8)
+      $fatal(1, "%0d of 8 walkers stopped after a chunk start", silent_mid_chunk);
     set_knobs(20, 60, 20, 70, 70, 70, 70, 20);
 
     // Random traffic with interleaved R, latency and backpressure everywhere
@@ -936,6 +969,44 @@ module tb_kh_dmard;
     random_specs(40, 10, 10);
     wait_idle("traffic after reset");
 
+    // Clear in the cycles after a burst's last beat, while beats sit in the
+    // intake stage, the bank queues and the done queue, then a command offered
+    // in the first cycle after the clear reuses the same tags
+    $display("[%0d] clear in mid-update", cycle);
+    for (int k = 0; k < 8; k++) begin
+      longint unsigned seen;
+      set_knobs(10, 80, 0, 100, 100, 100, 100, 0);
+      random_specs(6, 0, 0);
+      repeat (200 + 37 * k) @(posedge clk);
+      seen = r_last_cycle;
+      while (r_last_cycle == seen) @(posedge clk);
+      repeat (k % 4) @(posedge clk);
+      @(negedge clk);
+      tb_reset = 1'b1;
+      clr = 1'b1;
+      cancel_next = '0;
+      cancel = '0;
+      @(negedge clk);
+      clr = 1'b0;
+      clear_model();
+      offer_first(k + 3, 64'h7800_0000 + (longint'(k) << 16));
+      tb_reset = 1'b0;
+      wait_idle("after clear");
+    end
+    set_knobs(10, 400, 20, 70, 70, 60, 60, 20);
+    random_specs(40, 10, 10);
+    wait_idle("traffic after clears");
+
+    // Cancels that land while a burst of the command is half arrived. The tag
+    // of that burst must not be given again before its last beat is in.
+    $display("[%0d] cancels inside a burst", cycle);
+    cancel_mid_burst = 0;
+    set_knobs(10, 100, 85, 100, 100, 100, 100, 0);
+    for (int i = 0; i < 24; i++) add_spec(longint'(i + 700) << 24, 0, 8192, 4096, 0, 0, 1);
+    wait_idle("cancels inside a burst");
+    $display("[%0d] %0d cancels inside a burst", cycle, cancel_mid_burst);
+    if (cancel_mid_burst == 0) $fatal(1, "no cancel landed inside a burst");
+
     // Stream contexts: stall the drain so walkers are released on their end marks
     $display("[%0d] stream contexts with the drain stalled", cycle);
     set_knobs(50, 50, 0, 100, 100, 100, 100, 0);
@@ -964,18 +1035,33 @@ module tb_kh_dmard;
       held = $countones(dut.u_issue.tag_used_q);
       open_streams = $countones(dut.active_q);
       $display("[%0d] %0d streams open, %0d tags held while stalled", cycle, open_streams, held);
-      if (held != Cfg.rd_tags - (NumStreams - open_streams) * Cfg.rd_tags_per_walker)
+      // The layout size has too few tags to keep a reserve for every stream
+      if (!ReserveFits)
+        $display(
+            "[%0d] tag reserve check not run: %0d tags for %0d streams",
+            cycle,
+            Cfg.rd_tags,
+            NumStreams
+        );
+      else if (held != Cfg.rd_tags - (NumStreams - open_streams) * Reserve)
         $fatal(
             1,
             "%0d tags held, expected %0d",
             held,
-            Cfg.rd_tags - (NumStreams - open_streams) * Cfg.rd_tags_per_walker
+            Cfg.rd_tags - (NumStreams - open_streams) * Reserve
         );
     end
     beat_hold = 1'b0;
     wait_idle("tag reserve");
 
-    // Rate: 4 KiB commands on four walkers, 480 cycles of latency, no backpressure
+    // Rate: 4 KiB commands on four walkers, 480 cycles of latency, no backpressure.
+    // The layout size keeps 8 tags, 4 KiB in flight, which cannot cover the latency.
+    if (FewTags) begin
+      $display("[%0d] rate check not run: %0d read tags", cycle, Cfg.rd_tags);
+      $display("[%0d] %0d commands checked", cycle, cmds_done);
+      $display("TEST PASSED");
+      $finish;
+    end
     $display("[%0d] rate check", cycle);
     set_knobs(480, 480, 0, 100, 100, 100, 100, 0);
     max_rel_wait = 0;
