@@ -521,3 +521,68 @@ doc/known_issues.rst, and the row then stands on its unit test alone.
        kh_nvme wakes the unit while that level meets an open function. Pending bits under a mask still keep no clock
        on.
      - ``top_msix_unmask_gated``, ``top_msix_unmask_gated_lean``, ``irq``
+
+Storage of kh_dmard
+-------------------
+
+The move of the kh_dmard per-burst state, segment queues and header queues into register files was reviewed from
+its design note by a reviewer who had only the requirements, the plan and the note, and who found RO-1 to RO-3. The
+RTL had been written against the note before the review came back, and each finding was checked against it. RO-4
+and RO-5 were found by the unit test on that RTL, and RO-6 by reading the issue logic at the layout size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 8 26 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RO-1
+     - Stream 3 is dropped while its head burst T has 3 of 8 beats in. If the throw-away of a dropped stream's head
+       needs only the list refill to be in place, T is freed and issued again to stream 5, whose cleared beat
+       count then takes the old beats as its own, and the old RLAST marks the new burst complete before its data
+       has come.
+     - high
+     - None needed: the throw-away of a dropped stream's head waits for ``done`` of the head, like the drain step.
+       An assertion checks that every pop takes a finished burst.
+     - ``dmard`` (cancels inside a burst, 81 of them with seed 1, and the assertion)
+   * - RO-2
+     - The chunk header is valid at the header file's output only in the cycle after its read. A realigner stage
+       that held would lose it and send scrambled slot and chunk fields.
+     - medium if a stage could hold
+     - None needed: no realigner stage holds, because an operation enters only with space reserved in the output
+       queue. The header is held from stage 1 in the stage-2 data register.
+     - ``dmard`` (every header checked), ``top_sgl``, ``top_pi``
+   * - RO-3
+     - A reserve cut to 8 tags / 8 streams = 1 at the layout size leaves one burst in flight per stream.
+     - low
+     - Not taken (see RO-6): with one tag per stream the unit test's latency-bound phases at the layout size ran
+       past their limit.
+     - ``dmard_small``
+   * - RO-4
+     - The issue arbiter is held off for one cycle while the held stream's head segment is refilled from the file,
+       but the issue strobe came from the unmasked request vector, so another stream's request issued the held
+       stream's stale head a second time (AR 0x10000004 twice).
+     - high
+     - The issue strobe is the OR of the masked request vector.
+     - ``dmard`` (directed burst cuts)
+   * - RO-5
+     - The unit testbench never pulsed ``clr_i``. A clear in the cycle after an R beat, with the beat in the intake
+       stage, the bank queues and the done queue, was not tested, and the handshake-hold assertions fired on the
+       drop of every valid that a clear causes by design.
+     - medium
+     - The testbench pulses a clear 8 times, 0 to 3 cycles after a burst's last beat, and offers a new command in
+       the first cycle after it. The hold assertions are disabled during a clear.
+     - ``dmard`` (clear in mid-update), ``dmard_small``
+   * - RO-6
+     - At the layout size 8 tags are fewer than the 16 that a reserve of 2 for each of the 8 streams needs. The
+       shared-pool limit wrapped as an unsigned number, so no reserve was kept, and the DR-3 deadlock is possible
+       there: with the drain stalled the walkers can take all 8 tags, and the stream the drain then waits on has
+       none to issue its next burst.
+     - medium (layout size only)
+     - None yet. The limit is now stated instead of wrapping (no shared limit where the reserves do not fit), and
+       the case is listed in doc/known_issues.rst. A reserve for every stream leaves one tag per stream, which is
+       too slow for the layout-size tests.
+     - none (``dmard_small`` reports its reserve check as not run)

@@ -191,8 +191,10 @@ Features not built
      - kh_media (about 690 lines of logic) is not split at about 600 lines.
    * - Tables in RAM
      - The pointer file of kh_regs (129 queues of six 16-bit pointers, 12,384 flops) and the per-tag and per-queue
-       tables of kh_cmdctx, kh_dmard and kh_buf that are read one entry per cycle are still held in flops behind
-       wide selects. doc/synthesis.rst lists them by submodule.
+       tables of kh_cmdctx and kh_buf that are read one entry per cycle are still held in flops behind wide
+       selects. doc/synthesis.rst lists them by submodule. kh_dmard keeps its tables in register files, but at the
+       layout size it is still 60,532 cells (``make synth SYNTH_TOPS=kh_dmard KH_BUILD=small``), above the 30,000
+       that one layout takes, mostly for its queues of 256-bit beats and the burst cutting of 8 contexts.
 
 Thin margins
 ------------
@@ -268,6 +270,12 @@ Weaknesses found by reasoning or by probes
    * - kh_ptrwalk
      - In the lean build the SGL logic of the walker is elaborated and tied off by ``Cfg.sgl_en``, not left out by
        a generate block, so synthesis removes it only by constant propagation.
+   * - kh_dmard
+     - At the layout size the 8 read tags are fewer than the 16 that a reserve of 2 for each of the 8 streams needs,
+       so no reserve is kept there and the shared pool has no limit (RO-6 in doc/design_review.rst). With the drain
+       stalled the walkers can take all 8 tags, and the stream that the drain then waits on cannot issue its next
+       burst, which is the deadlock of DR-3. No test has hit it. ``dmard_small`` reports its reserve check as not
+       run. A reserve of one tag per stream would keep the rule but leaves one burst in flight per stream.
    * - kh_dmard
      - The drain design for chunks of any number of segments relies on kh_ptrwalk keeping each chunk together on the
        segment channel. It was reviewed from its design note (DR2-1 to DR2-7 in doc/design_review.rst) and is covered

@@ -12,6 +12,7 @@ Module             Job
 kh_dmard           intake, stream contexts, drain scheduler, events and
                    walker release
 kh_dmard_issue     burst cutting and issue, tag accounting, burst lists
+kh_dmard_segq      segment queues of all contexts in one register file
 kh_dmard_reorder   R intake, four bank write queues and four reorder banks
 kh_dmard_align     drain pipeline, realigner and output queue
 ================== ==========================================================
@@ -22,7 +23,9 @@ Streams and walker release
 The first segment of a command opens a stream context, and the walker's later
 segments go to the same context until its end mark. A context holds a queue
 of 8 segments, a queue of 4 chunk headers, the command's burst list and its
-state. The end mark is queued like a segment, and the walker is released on
+state. The segment queues of all contexts share one register file behind a
+head register per context, so a context whose head segment is taken cannot
+issue in the next cycle, and the header queues share another. The end mark is queued like a segment, and the walker is released on
 ``rel_o`` as soon as its end mark is queued. kh_dmard then finishes the
 command's drain by itself. With 8 contexts a released walker can take a new
 4 KiB Write while earlier commands still wait for their data, so four walkers
@@ -53,11 +56,20 @@ Reorder RAM
 -----------
 
 The reorder RAM is four single-port banks of 256 x 256 bits (``kh_sram_sp``).
-Beat b of tag t is in bank b[1:0] at row {t, b[3:2]}. An R beat goes by its
-ID and its beat count into a write queue of 4 in front of its bank, so beats
-of different IDs may interleave in any order. A drain read has the bank
-unless the bank's queue holds 3 or more beats. ``r_ready`` is high while every
-queue has room. A burst is complete when all its rows are written.
+Beat b of tag t is in bank b[1:0] at row {t, b[3:2]}. An R beat is registered
+in an intake stage while the beat count of its ID is read from a register
+file, and then goes into a write queue of 4 in front of its bank, so beats of
+different IDs may interleave in any order. The beat count is written back in
+the same stage, and a beat of the same ID in the next cycle takes the written
+value from a forwarding register. A drain read has the bank unless the bank's
+queue holds 3 or more beats. ``r_ready`` comes from flops and is high while
+every bank queue holds at most 2 beats and the done queue at most 6 bursts.
+
+The last beat of a burst enters a done queue of 8 with the number of beats
+that each bank queue still holds at that time. The counts step down with the
+bank writes, and a burst is complete when its counts are all zero, so every
+one of its beats is then in its bank. Bursts complete in the order of their
+last beats.
 
 Drain
 -----
@@ -71,6 +83,15 @@ stays with the chunk and reads the context's bursts in issue order, one beat
 per cycle, each once its burst is complete, and sends a header beat followed
 by the chunk's data beats. Between chunks it picks the next context
 round-robin, so the drain can switch streams at every chunk boundary.
+
+Each context keeps its first two bursts in flops with what the drain needs of
+them (last beat, first lane, byte counts of the first and last beats, chunk
+end). The drain reads the first. When it takes the final beat of a burst the
+second moves up, and the burst after it is read from the link register file,
+which holds for every tag the burst issued behind it. A burst of one beat
+that follows another burst of one beat waits one cycle for that read, so
+bursts of one beat drain at one beat per two cycles and longer bursts at one
+beat per cycle.
 
 A started chunk may wait for a burst that is not yet issued or a segment that
 has not yet arrived. Two rules make sure these always come:
@@ -121,7 +142,10 @@ inside a chunk                   walkers wait. It is slower, not a deadlock.
 ================================ ==============================================
 
 The pipeline has a scheduling stage (bank read), the RAM stage, a register on
-the RAM output, and a one-stage realigner. The realigner rotates each beat so
+the RAM output, and a one-stage realigner. A chunk's header is read from the
+header file in the scheduling stage and takes the place of RAM data in the
+next two. No stage holds, because space in the output queue is reserved
+before an operation enters. The realigner rotates each beat so
 that its first valid byte follows the bytes held back from the previous beat,
 and emits a full 32-byte beat whenever it has one. A chunk's final beat has
 ``last`` and carries the remaining bytes. When the final input beat leaves
@@ -157,12 +181,43 @@ follows once every issued burst is back.
 ``busy_o`` is high while a context is open, a tag is in use, or an AR, beat,
 event or release is waiting.
 
+Storage
+-------
+
+Tables that are read and written at most one entry per cycle are register
+files (``kh_rf_1r1w``). Every entry is guarded by a flop that reset and
+``clr_i`` zero, and a clear also zeroes the valid of every pipeline stage.
+
+================  ================  ========================================
+Table             Entries x bits    Guard and access
+================  ================  ========================================
+beat count        tags x 4          ``started`` flop per tag; read on R,
+                                    written one cycle later
+tag to context    tags x 3          written at issue, read on an SLVERR beat
+burst link        tags x 28         tag and drain record of the next burst;
+                                    written at issue, read as a second burst
+                                    moves up (tags x 25 at the layout size)
+segment queues    64 x 79           head in flops per context; read as a
+                                    head is taken
+chunk headers     32 x 137          count per context; read as the drain
+                                    starts a chunk
+================  ================  ========================================
+
+The tag free map, one done flag per tag, the first two bursts of each
+context, the four bank write queues and the 8-entry output queue stay in
+flops. The free map and the done flags are needed for every tag, or for the
+head of every context, in the same cycle, and the queues have 8 entries or
+fewer.
+
 Limits
 ------
 
 * kh_dmard relies on kh_ptrwalk to keep each chunk together on ``seg_i``. A
   walker that waits for a list read inside a chunk holds ``seg_i`` until the
   read returns.
+* At the layout size there are 8 tags, fewer than the 16 that the reserve of
+  2 per context needs. There the shared pool has no limit and the reserve is
+  not kept (see doc/known_issues.rst).
 
 Tests
 -----
@@ -185,7 +240,12 @@ channel busy on at least 90% of 20,000 cycles (99.2% in ``make test``, test
 ``dmard``). The walker models keep each chunk together on ``seg_i``. Chunks of
 64-byte segments on every walker, 1-byte and odd-length segments, and walkers
 that stop inside a chunk before their cancel reaches kh_dmard are also
-covered.
+covered. A clear is pulsed 8 times, 0 to 3 cycles after the last beat of a
+burst, with a new command offered in the first cycle after it. Cancels land
+while a burst of the command is half arrived, and that phase fails if none
+does. ``dmard_small`` runs the same test at the layout size (8 tags), where
+the tag reserve check and the rate check are reported as not run, because 8
+tags can neither hold the reserves nor cover the latency.
 
 ``top_sgl_short`` (default build) runs Reads and Writes whose SGLs hold 4 KiB
 chunks of 64-byte data blocks, 1-byte and odd-length blocks mixed with bit
