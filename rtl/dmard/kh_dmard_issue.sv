@@ -474,8 +474,9 @@ module kh_dmard_issue
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni) shared_used_q == shared_check);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(tag_used_q) == listed);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ReserveFits |-> shared_used_q <= CountW'(SharedTags));
+  if (ReserveFits) begin : g_shared_sva
+    assert property (@(posedge clk_i) disable iff (!rst_ni) shared_used_q <= CountW'(SharedTags));
+  end
 `endif
 
 endmodule
