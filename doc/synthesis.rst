@@ -814,9 +814,9 @@ wide selects, and where they should go:
   ``cancel_o``, ``inflight`` and the retire request vector need every tag.
 * ``kh_rr_arb`` (common): the mask after a grant can be built by a prefix OR
   of the one-hot grant instead of a compare per requester.
-* ``kh_dmard_reorder`` (not owned here): the per-burst state compared every
-  cycle should be reduced to what the drain needs at once (the next tag of
-  each stream), and the rest moved to a 64-entry register file.
+* ``kh_dmard_reorder``: the per-burst state is now in register files, with
+  the first two bursts of each stream in flops (see "Cells of kh_dmard by
+  block").
 
 Run time of the speed script
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -950,6 +950,134 @@ then reads its queue a cycle ahead, from the address of the beat at the W skid
 output, with a bypass for a pointer written in between, and the free count
 gets one more stage, which changes its contract with kh_sqarb. This has not
 been built.
+
+Cells of kh_dmard by block
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+kh_dmard keeps its per-burst state, its segment queues and its chunk header
+queues in register files (``kh_rf_1r1w``), and only the tag free map, one
+done flag per tag and the first two bursts of each context in flops (see
+doc/units/kh_dmard.rst). ``make synth SYNTH_TOPS=kh_dmard NUM_CORES=1``, with
+``KH_BUILD=small`` for the layout size, gives the unit alone with the port
+budget at the slow corner. The runs after the change used the speed script.
+The full-size figures before it are those of the stitched run above, which
+was mapped with ``ABC_AREA=1``, and the layout-size ones those of the
+layout-size table under "Place and route".
+
+=====================  ===========  ==========  ===========  ==========
+Figure                 Full size,   Full size,  Layout size, Layout size,
+                       before       after       before       after
+=====================  ===========  ==========  ===========  ==========
+cells                  130,471      70,490      103,691      60,532
+flops                  21,517       10,054      not recorded 9,961
+macros                 4            17          4            11
+setup WNS at WC        37.1 ps      47.4 ps     210.7 ps     20.6 ps
+=====================  ===========  ==========  ===========  ==========
+
+The macros after the change are the four reorder banks (fakeram7_256x256,
+and fakeram7_64x256 at the layout size), and fakeregfile_32x46 tiles for the
+segment file (4) and the header file (3). At full size 6 more tiles hold the
+beat-count, stream and link files of the 64 tags. At the layout size these
+three have 8 entries and are flops. The worst path of the unit runs from ``pm_ctl_i``
+(``clr_i`` at the layout size) to the read address of the segment file,
+through the drop of a stream and the pop of its head segment, and the worst
+path between flops from the tag free
+map through the issue of a burst to the same address (681.9 ps at full size,
+725.1 ps at the layout size). The layout size is still above the 30,000
+cells that one layout run takes.
+
+The breakdown below comes from a hierarchical Yosys run of ``kh_dmard``
+(``read_slang -DSYNTHESIS --keep-hierarchy`` of the unit's files and the
+macro stubs, ``synth -top kh_dmard``, then ``stat``), once on the RTL before
+the change and once after it, in both sizes. The cells are Yosys generic
+gates, not ASAP7 cells, and the flops are single-bit flops, kh_fifo storage
+included. A register-file macro counts as one cell.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 36 12 12 12 12
+
+   * - Block
+     - What it holds
+     - Full, before
+     - Full, after
+     - Layout, before
+     - Layout, after
+   * - intake and drain (``kh_dmard``)
+     - 8 stream contexts, walker binding, drain scheduler, events, header
+       counts; at full size mostly the 512-way selects of ``cancel_i`` by the
+       tag of each context
+     - 17,352 cells, 270 flops
+     - 13,177 cells, 326 flops
+     - 4,565 cells, 270 flops
+     - 3,069 cells, 326 flops
+   * - segment queues
+     - 8 queues of 8 segments of 79 bits: 8 ``kh_fifo`` before, one register
+       file (64 x 79) with a head register per context after
+     - 13,584 cells, 5,152 flops
+     - 2,043 cells, 725 flops, 4 macros
+     - 13,584 cells, 5,152 flops
+     - 2,034 cells, 725 flops, 4 macros
+   * - header queues
+     - 8 queues of 4 chunk headers of 137 bits: 8 ``kh_fifo`` before, one
+       register file (32 x 137) after
+     - 8,088 cells, 4,456 flops
+     - 3 macros
+     - 8,088 cells, 4,456 flops
+     - 3 macros
+   * - ``kh_dmard_issue``
+     - burst cutting for 8 contexts, AR queue, tag free map, burst lists;
+       before also the per-tag records (6 arrays of 64), after the link
+       file and the first two bursts of each context
+     - 14,644 cells, 2,615 flops
+     - 7,340 cells, 1,044 flops, 2 macros
+     - 5,794 cells, 724 flops
+     - 6,561 cells, 1,109 flops
+   * - ``kh_dmard_reorder``
+     - before the beat counters, last beats, written bits and done network
+       of every tag; after the intake stage, beat-count and stream files,
+       done queue and done flags; the four banks in both
+     - 9,230 cells, 1,609 flops, 4 macros
+     - 2,708 cells, 569 flops, 8 macros
+     - 1,992 cells, 206 flops, 4 macros
+     - 2,039 cells, 485 flops, 4 macros
+   * - bank write queues
+     - four ``kh_fifo`` of 4 x 264 bits
+     - 7,612 cells, 4,260 flops
+     - 7,612 cells, 4,260 flops
+     - 7,544 cells, 4,212 flops
+     - 7,544 cells, 4,212 flops
+   * - ``kh_dmard_align``
+     - realigner stages, data and residue registers, 256-bit rotator
+     - 3,865 cells, 832 flops
+     - 4,045 cells, 558 flops
+     - 3,865 cells, 832 flops
+     - 4,045 cells, 558 flops
+   * - output queue
+     - ``kh_fifo`` of 8 x 270 bits
+     - 5,666 cells, 2,164 flops
+     - 5,666 cells, 2,164 flops
+     - 5,666 cells, 2,164 flops
+     - 5,666 cells, 2,164 flops
+   * - intake skid
+     - two ``seg_i`` entries
+     - 704 cells, 463 flops
+     - 704 cells, 463 flops
+     - 704 cells, 463 flops
+     - 704 cells, 463 flops
+   * - total
+     -
+     - 80,745 cells, 21,821 flops, 4 macros
+     - 43,298 cells, 10,109 flops, 17 macros
+     - 51,802 cells, 18,479 flops, 4 macros
+     - 31,665 cells, 10,042 flops, 11 macros
+
+What remains at the layout size is mostly queues of 256-bit beats (the four
+bank write queues and the output queue, 6,376 flops), which have 8 entries or
+fewer and so stay in flops, and the burst cutting of ``kh_dmard_issue``,
+which computes the next burst of all 8 contexts in every cycle. Bringing the
+unit under 30,000 cells at the layout size needs those two changed, which
+has not been done.
 
 Port registers in kh_ptrwalk and kh_cmdctx
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
