@@ -796,6 +796,11 @@ module kh_dmard
     end
   end
 
+  // A header is read only after the cycle of its write
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (|hdr_pop) && (|hdr_push) |->
+    {start_idx, hdr_rd_ptr_q[start_idx]} != {in_stream, hdr_wr_ptr_q[in_stream]});
+
   // Every pop, a drain or a throw-away, takes a finished burst, so no beat of
   // it is still due when its tag is given again
   assert property (@(posedge clk_i) disable iff (!rst_ni)
