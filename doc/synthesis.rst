@@ -964,15 +964,17 @@ The full-size figures before it are those of the stitched run above, which
 was mapped with ``ABC_AREA=1``, and the layout-size ones those of the
 layout-size table under "Place and route".
 
-=====================  ===========  ==========  ===========  ==========
-Figure                 Full size,   Full size,  Layout size, Layout size,
-                       before       after       before       after
-=====================  ===========  ==========  ===========  ==========
-cells                  130,471      70,490      103,691      60,532
-flops                  21,517       10,054      not recorded 9,961
-macros                 4            17          4            11
-setup WNS at WC        37.1 ps      47.4 ps     210.7 ps     20.6 ps
-=====================  ===========  ==========  ===========  ==========
+=====================  =============  =============  =============  =============
+Figure                 Full size,     Full size,     Layout size,   Layout size,
+                       before         after          before         after
+=====================  =============  =============  =============  =============
+cells                  130,471        70,490         103,691        60,532
+flops                  21,517         10,054         not recorded   9,961
+macros                 4              17             not recorded   11
+area (um2)             28,679         21,106         not recorded   14,746
+of which macros (um2)  11,008         12,079         not recorded   6,647
+setup WNS at WC        37.1 ps        47.4 ps        210.7 ps       20.6 ps
+=====================  =============  =============  =============  =============
 
 The macros after the change are the four reorder banks (fakeram7_256x256,
 and fakeram7_64x256 at the layout size), and fakeregfile_32x46 tiles for the
