@@ -128,6 +128,11 @@ module tb_cpl;
   // CQ configuration and pointer file
   int cq_size[NumQ];
   int cq_tail[NumQ];
+  int resv_tail[NumQ];
+  int resv_base[NumQ][$];
+  int tail_log[NumQ][$];
+  bit reserved[NumQ][MaxEntries];
+  int ptr_lag;
   int cq_head[NumQ];
   bit cq_on[NumQ];
   int cq_vector[NumQ];
@@ -223,29 +228,60 @@ module tb_cpl;
   assign cq_rd_tail = QptrW'(cq_tail[cq_rd_qid]);
   assign sqhd = QptrW'(sqhd_val[sqhd_qid]);
 
+  // Reservations are checked against the last reserved tail at once, and the
+  // pointer file shows the new tail ptr_lag cycles later
+  typedef struct {
+    int cq;
+    int ptr;
+    longint due;
+  } tail_upd_t;
+  tail_upd_t tail_upd[$];
+
   always @(posedge clk) begin
     if (rst_n && cq_tail_wr.valid) begin
       int c;
       int n;
       int free;
+      tail_upd_t u;
       c = int'(cq_tail_wr.qid);
-      n = (int'(cq_tail_wr.ptr) - cq_tail[c] + cq_size[c]) % cq_size[c];
+      n = (int'(cq_tail_wr.ptr) - resv_tail[c] + cq_size[c]) % cq_size[c];
       if (n == 0) n = cq_size[c];
-      free = (cq_head[c] - cq_tail[c] - 1 + cq_size[c]) % cq_size[c];
+      free = (cq_head[c] - resv_tail[c] - 1 + cq_size[c]) % cq_size[c];
       if (!cq_on[c]) $fatal(1, "tb_cpl: tail write for CQ %0d that is not created", c);
       if (n > free) $fatal(1, "tb_cpl: CQ %0d reserves %0d with %0d free", c, n, free);
       if (n > Cfg.cpl_merge || n > pending[c].size() - granted[c]) begin
         $fatal(1, "tb_cpl: CQ %0d reserves %0d entries, %0d waiting", c, n,
                pending[c].size() - granted[c]);
       end
-      if (cq_tail[c] + n > cq_size[c]) $fatal(1, "tb_cpl: CQ %0d burst wraps", c);
-      if ((cq_tail[c] % 256) + n > 256) $fatal(1, "tb_cpl: CQ %0d burst crosses 4 KiB", c);
+      if (resv_tail[c] + n > cq_size[c]) $fatal(1, "tb_cpl: CQ %0d burst wraps", c);
+      if ((resv_tail[c] % 256) + n > 256) $fatal(1, "tb_cpl: CQ %0d burst crosses 4 KiB", c);
       if (halted[c] && cycle > halt_at[c] + 2) $fatal(1, "tb_cpl: halted CQ %0d granted", c);
       if (pm_ctl.drain && drain_seen) $fatal(1, "tb_cpl: grant during drain");
+
+      // Mark the reserved slots until the host releases them
+      for (int k = 0; k < n; k++) begin
+        int slot;
+        slot = (resv_tail[c] + k) % cq_size[c];
+        if (reserved[c][slot])
+          $fatal(1, "tb_cpl: CQ %0d slot %0d reserved twice before the host released it", c, slot);
+        reserved[c][slot] = 1'b1;
+      end
+      resv_base[c].push_back(resv_tail[c]);
+      tail_log[c].push_back(int'(cq_tail_wr.ptr));
       granted[c] += n;
-      cq_tail[c] = int'(cq_tail_wr.ptr);
+      resv_tail[c] = int'(cq_tail_wr.ptr);
       posts_expected.push_back(c);
       posts_count_expected.push_back(n);
+      u.cq  = c;
+      u.ptr = int'(cq_tail_wr.ptr);
+      u.due = cycle + ptr_lag;
+      tail_upd.push_back(u);
+    end
+
+    // Show the tail in the pointer file when it is due
+    while (tail_upd.size() != 0 && tail_upd[0].due <= cycle) begin
+      cq_tail[tail_upd[0].cq] = tail_upd[0].ptr;
+      void'(tail_upd.pop_front());
     end
     for (int c = 0; c < NumQ; c++) begin
       cq_room[c] <= cq_on[c] && ((cq_tail[c] + 1) % cq_size[c] != cq_head[c]);
@@ -360,6 +396,10 @@ module tb_cpl;
         $fatal(1, "tb_cpl: malformed AW %p", axi_req.aw);
       end
       if ((off % 256) + 2 * b.beats > 256) $fatal(1, "tb_cpl: AW crosses 4 KiB");
+      if (resv_base[b.cq].size() == 0) $fatal(1, "tb_cpl: CQ %0d AW without a reservation", b.cq);
+      if (off - (off % 2) != resv_base[b.cq][0] - (resv_base[b.cq][0] % 2))
+        $fatal(1, "tb_cpl: CQ %0d AW at slot %0d, reserved at %0d", b.cq, off, resv_base[b.cq][0]);
+      void'(resv_base[b.cq].pop_front());
       aw_list.push_back(b);
     end
   end
@@ -495,6 +535,7 @@ module tb_cpl;
         if (cq_head[c] != host_head[c] && $urandom_range(late_doorbell[c]) == 0) begin
           while (cq_head[c] != host_head[c]) begin
             released[c][cq_head[c]] = 1'b1;
+            reserved[c][cq_head[c]] = 1'b0;
             cq_head[c] = (cq_head[c] + 1) % cq_size[c];
           end
         end
@@ -639,8 +680,11 @@ module tb_cpl;
   endtask
 
   task automatic create_cq(int c, int entries, int vector, bit ien, int late);
-    cq_size[c] = entries;
-    cq_tail[c] = 0;
+    cq_size[c]   = entries;
+    cq_tail[c]   = 0;
+    resv_tail[c] = 0;
+    resv_base[c].delete();
+    tail_log[c].delete();
     cq_head[c] = 0;
     cq_vector[c] = vector;
     cq_ien[c] = ien;
@@ -653,6 +697,7 @@ module tb_cpl;
     for (int s = 0; s < MaxEntries; s++) begin
       written[c][s]  = 1'b0;
       released[c][s] = 1'b1;
+      reserved[c][s] = 1'b0;
     end
     if (!drive_now) @(negedge clk);
     drive_now = 1'b0;
@@ -692,12 +737,17 @@ module tb_cpl;
       pending[c].delete();
       b_wait[c].delete();
       granted[c] = 0;
-      halted[c]  = 1'b0;
-      cq_on[c]   = 1'b0;
+      halted[c] = 1'b0;
+      cq_on[c] = 1'b0;
       cq_size[c] = 2;
       cq_tail[c] = 0;
+      resv_tail[c] = 0;
+      resv_base[c].delete();
+      tail_log[c].delete();
       cq_head[c] = 0;
+      for (int s = 0; s < MaxEntries; s++) reserved[c][s] = 1'b0;
     end
+    tail_upd.delete();
     for (int t = 0; t < Cfg.num_tags; t++) tag_busy[t] = 1'b0;
     tags_in_use = 0;
     cpl_req_valid = 1'b0;
@@ -830,7 +880,7 @@ module tb_cpl;
     traffic_on = 1'b1;
     to_send = 1;
     sending = 1'b1;
-    while (cq_tail[0] != 1) @(negedge clk);
+    while (resv_tail[0] != 1) @(negedge clk);
     to_send = 2;
     while (to_send != 0 || cpl_req_valid) @(negedge clk);
     repeat (30) @(negedge clk);
@@ -839,12 +889,114 @@ module tb_cpl;
     to_send = 1;
     while (to_send != 0 || cpl_req_valid) @(negedge clk);
     repeat (50) @(negedge clk);
-    if (cq_tail[0] != 2) $fatal(1, "tb_cpl: reserved tail %0d, expected 2", cq_tail[0]);
+    if (resv_tail[0] != 2) $fatal(1, "tb_cpl: reserved tail %0d, expected 2", resv_tail[0]);
     rb_read(RegPendingBase, d);
     if (d != 32'd2) $fatal(1, "tb_cpl: %0d entries pending, expected 2 (C and D)", d);
     host_consume_all(0);
     hold_host = 1'b0;
     run_until_posted("reserved tail case");
+  endtask
+
+  // Read k written entries and ring the head doorbell behind them
+  task automatic host_release(int c, int k);
+    @(negedge clk);
+    for (int i = 0; i < k; i++) begin
+      int h;
+      h = host_head[c];
+      if (!written[c][h]) $fatal(1, "tb_cpl: CQ %0d slot %0d not written", c, h);
+      if (mem[c][h].phase != host_phase[c]) $fatal(1, "tb_cpl: CQ %0d slot %0d phase wrong", c, h);
+      written[c][h] = 1'b0;
+      host_head[c]  = (h + 1) % cq_size[c];
+      if (host_head[c] == 0) host_phase[c] = !host_phase[c];
+      consumed[c]++;
+    end
+    while (cq_head[c] != host_head[c]) begin
+      released[c][cq_head[c]] = 1'b1;
+      reserved[c][cq_head[c]] = 1'b0;
+      cq_head[c] = (cq_head[c] + 1) % cq_size[c];
+    end
+  endtask
+
+  // Wait until every staged entry of CQ c that has room is written
+  task automatic settle(int c, int cycles);
+    repeat (cycles) @(negedge clk);
+    while (to_send != 0 || cpl_req_valid || aw_list.size() != 0 || b_wait[c].size() != 0)
+      @(negedge clk);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // Check the tail writes of CQ c since the last check
+  task automatic expect_tails(int c, int want[$], string what);
+    if (tail_log[c].size() != want.size())
+      $fatal(1, "tb_cpl: %s: %0d tail writes, expected %0d", what, tail_log[c].size(), want.size());
+    foreach (want[i]) begin
+      if (tail_log[c][i] != want[i])
+        $fatal(
+            1, "tb_cpl: %s: tail write %0d to %0d, expected %0d", what, i, tail_log[c][i], want[i]
+        );
+    end
+    tail_log[c].delete();
+  endtask
+
+  // Staged completions of one CQ whose room opens one entry at a time
+  // CQ 1 of 16 entries with head 8 and reserved tail 15 holds five staged
+  // completions. The first grant takes slot 15 up to the wrap, and the next
+  // must start at slot 0. Then the host releases one entry at a time with
+  // four entries staged, and last opens room across the wrap.
+  task automatic room_by_one();
+    logic [31:0] d;
+    int none[$];
+    $display("tb_cpl: case cpl_room_by_one, pointer lag %0d", ptr_lag);
+    create_cq(1, 16, 3, 1'b1, 0);
+    for (int s = 0; s < NumSq; s++) sq_cq[s] = 1;
+    hold_host = 1'b1;
+    traffic_on = 1'b1;
+    sending = 1'b1;
+
+    // Fill slots 0 to 14, then free 0 to 7
+    to_send = 15;
+    settle(1, 20);
+    if (resv_tail[1] != 15) $fatal(1, "tb_cpl: reserved tail %0d, expected 15", resv_tail[1]);
+    tail_log[1].delete();
+    to_send = 5;
+    settle(1, 30);
+    rb_read(RegPendingBase + 12'(4 * 1), d);
+    if (d != 32'd5) $fatal(1, "tb_cpl: %0d entries pending, expected 5", d);
+    host_release(1, 8);
+    settle(1, 30);
+    expect_tails(1, '{0, 4}, "five staged, head 8, tail 15");
+
+    // Slots 4 to 6 fill the CQ, and four more wait
+    to_send = 7;
+    settle(1, 30);
+    if (resv_tail[1] != 7) $fatal(1, "tb_cpl: reserved tail %0d, expected 7", resv_tail[1]);
+    tail_log[1].delete();
+    rb_read(RegPendingBase + 12'(4 * 1), d);
+    if (d != 32'd4) $fatal(1, "tb_cpl: %0d entries pending, expected 4", d);
+
+    // Open the room one entry at a time
+    for (int i = 0; i < 4; i++) begin
+      int want[$];
+      host_release(1, 1);
+      settle(1, 30);
+      want = '{8 + i};
+      expect_tails(1, want, "room by one");
+    end
+
+    // Stage six on the full CQ, then release 15 entries so the head passes
+    // the wrap, and the six go to slots 11 to 15 and 0
+    to_send = 6;
+    settle(1, 30);
+    expect_tails(1, none, "full CQ");
+    host_release(1, 15);
+    if (cq_head[1] != 11) $fatal(1, "tb_cpl: head %0d, expected 11", cq_head[1]);
+    settle(1, 30);
+    expect_tails(1, '{0, 1}, "room across the wrap");
+    host_consume_all(1);
+    if (consumed[1] != 33)
+      $fatal(1, "tb_cpl: host read %0d entries of CQ 1, expected 33", consumed[1]);
+    hold_host = 1'b0;
+    run_until_posted("room by one");
   endtask
 
   task automatic directed_merge();
@@ -1047,6 +1199,7 @@ module tb_cpl;
     end
     while (cq_head[c] != host_head[c]) begin
       released[c][cq_head[c]] = 1'b1;
+      reserved[c][cq_head[c]] = 1'b0;
       cq_head[c] = (cq_head[c] + 1) % cq_size[c];
     end
   endtask
@@ -1079,6 +1232,7 @@ module tb_cpl;
     rb_req = '0;
     tb_now = '0;
     tb_div = 7;
+    ptr_lag = 0;
     cycle = 0;
     drive_now = 1'b0;
     traffic_on = 1'b0;
@@ -1102,6 +1256,12 @@ module tb_cpl;
     rb_access(1'b0, 12'hff0, '0, d, unmapped_err);
     if (!unmapped_err) $fatal(1, "tb_cpl: unmapped window address answered without error");
 
+    void'($value$plusargs("ptr_lag=%d", ptr_lag));
+    if ($test$plusargs("room_by_one")) begin
+      room_by_one();
+      $display("TEST PASSED");
+      $finish;
+    end
     merge_reserved_tail();
     if ($test$plusargs("case_only")) begin
       $display("TEST PASSED");
