@@ -818,6 +818,117 @@ wide selects, and where they should go:
   cycle should be reduced to what the drain needs at once (the next tag of
   each stream), and the rest moved to a 64-entry register file.
 
+kh_cpl by submodule
+~~~~~~~~~~~~~~~~~~~
+
+The table below splits ``kh_cpl`` by instance. It comes from a hierarchical
+Yosys run of ``kh_cpl`` alone (``read_slang -DSYNTHESIS --keep-hierarchy``,
+generic ``synth`` and ``stat``, with ``-DKH_SMALL_BUILD`` for the layout
+size), not from ``make synth``. The cells are Yosys generic gates, which
+``make synth`` maps to about 1.2 to 1.4 ASAP7 cells each (89,632 and 61,793
+mapped cells against 75,454 and 44,104 generic ones). A RAM wrapper mapped to
+macros counts as a few cells. The layout size has 5 CQs, 32 tags, 16 burst
+entries and merges of 8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 9 9 9 9 42
+
+   * - Instance
+     - Cells, full
+     - Flops, full
+     - Cells, layout
+     - Flops, layout
+     - What it holds
+   * - ``kh_cpl`` itself
+     - 41,409
+     - 4,691
+     - 2,368
+     - 530
+     - per CQ: enable, halt, phase, mask and request bits, the 10-bit
+       pending count with its adder, and the head and tail tag of the list;
+       the grant stages G1 to G4, the intake and the window decode with its
+       129-way read of the pending counts
+   * - ``u_stage_ram``
+     - 97
+     - 1
+     - 9,102
+     - 2,871
+     - the staging of entries by tag (``kh_sram_sp``, 87 bits a tag), in a
+       macro at full size but in flops at the layout size, where 32 x 87
+       bits is under the wrapper's 4,096-bit limit
+   * - ``u_next_ram``
+     - 15
+     - 1
+     - 574
+     - 165
+     - the list link by tag, flops at the layout size for the same reason
+   * - ``u_cfg_ram``
+     - 3
+     - 0
+     - 1,170
+     - 462
+     - base page, size, vector and interrupt enable of each CQ
+   * - ``u_arb``
+     - 1,407
+     - 129
+     - 45
+     - 5
+     - round robin over the CQ request vector
+   * - ``u_post_fifo``
+     - 657
+     - 207
+     - 651
+     - 207
+     - postings to kh_sqarb, 16 x 12
+   * - ``u_window``
+     - 285
+     - 113
+     - 285
+     - 113
+     - firmware window and its event queue
+   * - ``u_post`` itself
+     - 15,689
+     - 4,146
+     - 14,216
+     - 3,626
+     - the burst table (CQ, count, vector, stamp, and eight tags and SQ ids
+       for each of 16 bursts), the write-response order lists for all 128
+       AWIDs (valid, head and tail, 1,152 flops whatever the CQ count), the
+       walk and the low half beat
+   * - ``u_post.u_w_fifo``
+     - 6,390
+     - 2,324
+     - 6,390
+     - 2,324
+     - W beats, 8 x 289
+   * - ``u_post.u_desc_fifo``
+     - 4,819
+     - 1,695
+     - 4,635
+     - 1,631
+     - granted bursts waiting for the walk, 16 deep
+   * - ``u_post.u_aw_fifo``
+     - 4,419
+     - 1,551
+     - 4,404
+     - 1,551
+     - AW requests, 16 deep
+   * - ``u_post`` return and event FIFOs
+     - 264
+     - 135
+     - 264
+     - 135
+     - tag and SQ returns and interrupt events
+
+The reserved tail of each CQ is held in the pointer file of kh_regs, not in
+kh_cpl. ``resv_tail_q``, ``staged_tag_q`` and ``staged_sq_q`` of
+``kh_cpl.sv`` are simulation twins of the formal proof and are not
+synthesized. At the layout size most of the cells are in the staging table
+held in flops, in the burst table and AWID lists of ``kh_cpl_post`` and in
+its three FIFOs. At full size the per-CQ flops of ``kh_cpl`` add about
+39,000 generic cells.
+
 Run time of the speed script
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
