@@ -79,6 +79,7 @@ module fv_cpl_post
       .clr_i           (1'b0),
       .desc_valid_i    (desc_valid_i),
       .desc_ready_o    (desc_ready),
+      .desc_free_o     (),
       .desc_burst_i    (desc_burst_i),
       .desc_cqid_i     (QidW'(desc_cq_i)),
       .desc_count_i    (desc_count_i),

@@ -89,6 +89,7 @@ module eqy_kh_cpl_post
       .clr_i           (clr_i),
       .desc_valid_i    (desc_valid_i),
       .desc_ready_o    (desc_ready_o),
+      .desc_free_o     (),
       .desc_burst_i    (desc_burst_i),
       .desc_cqid_i     (desc_cqid_i),
       .desc_count_i    (desc_count_i),

@@ -74,6 +74,8 @@ module kh_cpl
   localparam int unsigned PipeGrants = 4;
   localparam int unsigned EvtDepth = 4;
   localparam int unsigned HaltWords = (NumQ + 31) / 32;
+  localparam int unsigned QAddrW = (NumQ > 1) ? $clog2(NumQ) : 1;
+  localparam int unsigned BurstCntW = $clog2(Bursts + 1);
 
   // Window offsets
   localparam logic [11:0] RegStatus = 12'h000;
@@ -110,15 +112,30 @@ module kh_cpl
   logic alive_q;
   logic drain;
 
-  // Per-CQ state
+  // Per-CQ state needed for every CQ at once
   logic [NumQ-1:0] enabled_q;
   logic [NumQ-1:0] halted_q;
-  logic [NumQ-1:0] phase_q;
   logic [NumQ-1:0] mask_q;
   logic [NumQ-1:0] req_q;
   logic [NumQ-1:0][PendW-1:0] pending_q;
-  logic [NumQ-1:0][TagIdxW-1:0] head_tag_q;
-  logic [NumQ-1:0][TagIdxW-1:0] tail_tag_q;
+
+  // Per-CQ list ends and phase in register files
+  logic tail_re;
+  logic [TagIdxW-1:0] tail_rdata;
+  logic i1_first_q;
+  logic i1_fwd_q;
+  logic [TagIdxW-1:0] i1_fwd_tag_q;
+  logic [TagIdxW-1:0] i1_tail_q;
+  logic [TagIdxW-1:0] i1_tail;
+  logic head_walk;
+  logic head_we;
+  logic [QAddrW-1:0] head_waddr;
+  logic [TagIdxW-1:0] head_wdata;
+  logic [TagIdxW-1:0] head_rdata;
+  logic phase_we;
+  logic [QAddrW-1:0] phase_waddr;
+  logic phase_wdata;
+  logic phase_rdata;
 
   // Configuration
   logic cfg_take;
@@ -145,13 +162,8 @@ module kh_cpl
   // Staging and link RAMs
   logic walk_rd;
   logic [TagIdxW-1:0] walk_tag;
-  logic stage_en;
-  logic stage_we;
-  logic [TagIdxW-1:0] stage_addr;
   stage_t stage_rdata;
-  logic next_en;
   logic next_we;
-  logic [TagIdxW-1:0] next_addr;
   logic [TagIdxW-1:0] next_rdata;
 
   // Arbitration
@@ -212,6 +224,8 @@ module kh_cpl
 
   // Posting engine
   logic desc_ready;
+  logic [BurstCntW-1:0] desc_free;
+  logic desc_room;
   logic walk_done;
   logic [QidW-1:0] walk_cqid;
   logic walk_more;
@@ -263,8 +277,10 @@ module kh_cpl
   // Queue configuration
   // --------------------------------------------------------------------------
 
-  // Stage G1 owns the RAM port, so a configuration write waits for a free cycle
-  assign cq_cfg_ready_o = alive_q && !clr_i && !g1_valid_q;
+  // Stage G1 owns the RAM port and G3 reads the phase that a create writes, so
+  // a configuration waits until the grant stages are empty
+  assign cq_cfg_ready_o = alive_q && !clr_i && !g1_valid_q && !g2_valid_q && !g3_valid_q &&
+      !g4_valid_q;
   assign cfg_take = cq_cfg_valid_i && cq_cfg_ready_o;
   assign cfg_create = cfg_take && cq_cfg_i.create;
   assign cfg_delete = cfg_take && !cq_cfg_i.create;
@@ -296,12 +312,15 @@ module kh_cpl
   // --------------------------------------------------------------------------
 
   // Completions that arrive during a drain are taken and dropped
-  // An entry waits while the walk owns the RAM ports or while its own CQ is
-  // being sized in G4, so the pending count it reads is settled.
+  // An entry waits while its own CQ is being sized in G4, so the pending count
+  // it reads is settled, and while a walk end writes a list head if it needs
+  // the head port itself.
   assign i1_cqid = i1_q.cqid;
   assign i1_missing = (32'(i1_cqid) >= NumQ) || !enabled_q[i1_cqid];
-  assign i1_fire = i1_valid_q && !i1_missing && !walk_rd && !(g4_valid_q && g4_cqid_q == i1_cqid);
   assign i1_link = pending_q[i1_cqid] != '0;
+  assign head_walk = walk_done && walk_more;
+  assign i1_fire = i1_valid_q && !i1_missing && !(g4_valid_q && g4_cqid_q == i1_cqid) &&
+      !(head_walk && !i1_link);
 
   // Drop a completion for a CQ that does not exist
   // Its tag goes back as if its entry had been written, it counts as posted
@@ -342,36 +361,114 @@ module kh_cpl
           status: i1_q.status
       };
 
-  // Share the RAM ports, walk first
-  assign stage_en = walk_rd || i1_fire;
-  assign stage_we = !walk_rd;
-  assign stage_addr = walk_rd ? walk_tag : TagIdxW'(i1_q.tag);
-  assign next_en = walk_rd || (i1_fire && i1_link);
-  assign next_we = !walk_rd;
-  assign next_addr = walk_rd ? walk_tag : tail_tag_q[i1_cqid];
+  // Read the list tail of the CQ at intake
+  // The entry in I1 is the only writer of a list tail, so a tail read in the
+  // cycle in which the entry before fires for the same CQ takes that entry's
+  // tag instead of the old RAM data.
+  assign tail_re = req_take && (32'(cpl_req_i.cqid) < NumQ);
 
-  kh_sram_sp #(
-      .Width($bits(stage_t)),
-      .Depth(Cfg.num_tags)
-  ) u_stage_ram (
+  kh_rf_1r1w #(
+      .Width(TagIdxW),
+      .Depth(NumQ)
+  ) u_tail_rf (
       .clk_i  (clk_i),
-      .en_i   (stage_en),
-      .we_i   (stage_we),
-      .addr_i (stage_addr),
-      .wdata_i(stage_wdata),
-      .rdata_o(stage_rdata)
+      .re_i   (tail_re),
+      .raddr_i(QAddrW'(cpl_req_i.cqid)),
+      .rdata_o(tail_rdata),
+      .we_i   (i1_fire),
+      .waddr_i(QAddrW'(i1_cqid)),
+      .wdata_i(TagIdxW'(i1_q.tag))
   );
 
-  kh_sram_sp #(
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      i1_first_q <= 1'b0;
+    end else if (clr_i) begin
+      i1_first_q <= 1'b0;
+    end else begin
+      i1_first_q <= req_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_take) begin
+      i1_fwd_q     <= i1_fire && i1_cqid == cpl_req_i.cqid;
+      i1_fwd_tag_q <= TagIdxW'(i1_q.tag);
+    end
+    if (i1_first_q) begin
+      i1_tail_q <= i1_tail;
+    end
+  end
+
+  assign i1_tail = !i1_first_q ? i1_tail_q : i1_fwd_q ? i1_fwd_tag_q : tail_rdata;
+
+  // Stage the entry and link it behind the list tail
+  // The walk reads only staged tags and the links of its own burst, which an
+  // intake never writes, so the two ports never meet on one entry.
+  assign next_we = i1_fire && i1_link;
+
+  kh_rf_1r1w #(
+      .Width($bits(stage_t)),
+      .Depth(Cfg.num_tags)
+  ) u_stage_rf (
+      .clk_i  (clk_i),
+      .re_i   (walk_rd),
+      .raddr_i(walk_tag),
+      .rdata_o(stage_rdata),
+      .we_i   (i1_fire),
+      .waddr_i(TagIdxW'(i1_q.tag)),
+      .wdata_i(stage_wdata)
+  );
+
+  kh_rf_1r1w #(
       .Width(TagIdxW),
       .Depth(Cfg.num_tags)
-  ) u_next_ram (
+  ) u_link_rf (
       .clk_i  (clk_i),
-      .en_i   (next_en),
+      .re_i   (walk_rd),
+      .raddr_i(walk_tag),
+      .rdata_o(next_rdata),
       .we_i   (next_we),
-      .addr_i (next_addr),
-      .wdata_i(TagIdxW'(i1_q.tag)),
-      .rdata_o(next_rdata)
+      .waddr_i(i1_tail),
+      .wdata_i(TagIdxW'(i1_q.tag))
+  );
+
+  // Write the list head from an intake into an empty list or a walk end
+  // A granted CQ has pending entries from G0 to G4 and stays masked until two
+  // cycles after its walk end, so neither writer meets the G3 read of its CQ.
+  assign head_we = (i1_fire && !i1_link) || head_walk;
+  assign head_waddr = head_walk ? QAddrW'(walk_cqid) : QAddrW'(i1_cqid);
+  assign head_wdata = head_walk ? walk_head : TagIdxW'(i1_q.tag);
+
+  kh_rf_1r1w #(
+      .Width(TagIdxW),
+      .Depth(NumQ)
+  ) u_head_rf (
+      .clk_i  (clk_i),
+      .re_i   (g3_valid_q),
+      .raddr_i(QAddrW'(g3_cqid_q)),
+      .rdata_o(head_rdata),
+      .we_i   (head_we),
+      .waddr_i(head_waddr),
+      .wdata_i(head_wdata)
+  );
+
+  // Write the phase at create and when a reservation wraps
+  assign phase_we = (cfg_create && 32'(cq_cfg_i.qid) < NumQ) || (g4_issue && g4_wrap);
+  assign phase_waddr = g4_issue ? QAddrW'(g4_cqid_q) : QAddrW'(cq_cfg_i.qid);
+  assign phase_wdata = g4_issue ? !phase_rdata : 1'b1;
+
+  kh_rf_1r1w #(
+      .Width(1),
+      .Depth(NumQ)
+  ) u_phase_rf (
+      .clk_i  (clk_i),
+      .re_i   (g3_valid_q),
+      .raddr_i(QAddrW'(g3_cqid_q)),
+      .rdata_o(phase_rdata),
+      .we_i   (phase_we),
+      .waddr_i(phase_waddr),
+      .wdata_i(phase_wdata)
   );
 
   // --------------------------------------------------------------------------
@@ -404,9 +501,12 @@ module kh_cpl
     end
   end
 
-  // Leave room in the posting queue for every grant in the pipeline
+  // Leave room in the posting and descriptor queues for every grant in the
+  // pipeline
   assign post_room = post_count <= ($clog2(PostDepth + 1))'(PostDepth - PipeGrants - 1);
-  assign grant_allowed = alive_q && !clr_i && !drain && !cq_cfg_valid_i && burst_found && post_room;
+  assign desc_room = desc_free > BurstCntW'(PipeGrants);
+  assign grant_allowed = alive_q && !clr_i && !drain && !cq_cfg_valid_i && burst_found &&
+      post_room && desc_room;
   assign grant = grant_allowed && (|arb_req);
 
   kh_rr_arb #(
@@ -560,13 +660,14 @@ module kh_cpl
       .clr_i           (clr_i),
       .desc_valid_i    (g4_issue),
       .desc_ready_o    (desc_ready),
+      .desc_free_o     (desc_free),
       .desc_burst_i    (g4_burst_q),
       .desc_cqid_i     (g4_cqid_q),
       .desc_count_i    (g4_count),
-      .desc_first_tag_i(head_tag_q[g4_cqid_q]),
+      .desc_first_tag_i(head_rdata),
       .desc_more_i     (g4_pending != PendW'(g4_count)),
       .desc_tail_i     (g4_tail_q),
-      .desc_phase_i    (phase_q[g4_cqid_q]),
+      .desc_phase_i    (phase_rdata),
       .desc_pfn_low_i  (g4_pfn_low_q),
       .desc_pfn_high_i (g4_pfn_high_q),
       .desc_vector_i   (g4_vector_q),
@@ -658,27 +759,18 @@ module kh_cpl
     if (!rst_ni) begin
       enabled_q <= '0;
       halted_q  <= '0;
-      phase_q   <= '0;
       mask_q    <= '0;
     end else if (clr_i) begin
       enabled_q <= '0;
       halted_q  <= '0;
-      phase_q   <= '0;
       mask_q    <= '0;
     end else begin
-      // Create starts the phase tag at one
       if (cfg_create) begin
         enabled_q[cq_cfg_i.qid] <= 1'b1;
         halted_q[cq_cfg_i.qid]  <= 1'b0;
-        phase_q[cq_cfg_i.qid]   <= 1'b1;
       end
       if (cfg_delete) begin
         enabled_q[cq_cfg_i.qid] <= 1'b0;
-      end
-
-      // Flip the phase when the reserved tail wraps
-      if (g4_issue && g4_wrap) begin
-        phase_q[g4_cqid_q] <= !phase_q[g4_cqid_q];
       end
 
       // Mask from grant to two cycles after the walk
@@ -713,21 +805,6 @@ module kh_cpl
         pending_q[q] <= pending_q[q] + PendW'(i1_fire && i1_cqid == QidW'(q)) -
             ((g4_issue && g4_cqid_q == QidW'(q)) ? PendW'(g4_count) : '0);
       end
-    end
-  end
-
-  // List head and tail
-  // An entry added to an empty list becomes its head. A walk that leaves
-  // entries behind moves the head to the link of its last entry.
-  always_ff @(posedge clk_i) begin
-    if (i1_fire) begin
-      if (!i1_link) begin
-        head_tag_q[i1_cqid] <= TagIdxW'(i1_q.tag);
-      end
-      tail_tag_q[i1_cqid] <= TagIdxW'(i1_q.tag);
-    end
-    if (walk_done && walk_more) begin
-      head_tag_q[walk_cqid] <= walk_head;
     end
   end
 
@@ -859,6 +936,27 @@ module kh_cpl
   // Bursts are taken only when free
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant |-> !burst_busy_q[burst_free]);
 
+  // No register file is read and written at one entry in one cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_rd && i1_fire |-> walk_tag != TagIdxW'(i1_q.tag));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_rd && next_we |-> walk_tag != i1_tail);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    g3_valid_q && head_we |-> head_waddr != QAddrW'(g3_cqid_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    g3_valid_q && phase_we |-> phase_waddr != QAddrW'(g3_cqid_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(cfg_create && g4_issue));
+
+  // A posting reaches kh_sqarb no earlier than its tail write
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    g4_issue && !clr_i |=> cq_tail_wr_o.valid && cq_tail_wr_o.qid == $past(
+      g4_cqid_q
+  ));
+
+  // A CQ is created with no staged entries
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cfg_create && 32'(cq_cfg_i.qid) < NumQ |-> pending_q[cq_cfg_i.qid] == '0);
+
   // Configuration and completion channels hold until taken
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cq_cfg_valid_i && !cq_cfg_ready_o && !clr_i |=> cq_cfg_valid_i && $stable(
@@ -921,6 +1019,31 @@ module kh_cpl
   // A burst is sized against the last reserved tail of its CQ
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     g4_issue |-> g4_tail_q == resv_tail_q[g4_cqid_q]);
+
+  // Track list heads written by the intake since the last grant of the CQ
+  // A walk end moves the head exactly when its grant left entries behind.
+  // Without that, the list is empty or an intake has written a new head.
+  logic [NumQ-1:0] head_fresh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_fresh_q <= '0;
+    end else if (clr_i) begin
+      head_fresh_q <= '0;
+    end else begin
+      if (g4_issue) begin
+        head_fresh_q[g4_cqid_q] <= 1'b0;
+      end
+      if (i1_fire && !i1_link) begin
+        head_fresh_q[i1_cqid] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_done && walk_more |-> !head_fresh_q[walk_cqid] && pending_q[walk_cqid] != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_done && !walk_more |-> pending_q[walk_cqid] == '0 || head_fresh_q[walk_cqid]);
 `endif
 
 endmodule

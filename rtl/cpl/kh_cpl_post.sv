@@ -8,6 +8,7 @@ module kh_cpl_post
     parameter type wr_rsp_t = kh_pkg::axi_wr_rsp_t,
     parameter int unsigned Bursts = 16,
     localparam int unsigned BurstIdxW = $clog2(Bursts),
+    localparam int unsigned BurstCntW = $clog2(Bursts + 1),
     localparam int unsigned MergeW = $clog2(Cfg.cpl_merge + 1),
     localparam int unsigned TagIdxW = $clog2(Cfg.num_tags),
     localparam int unsigned PfnLowW = 26,
@@ -20,6 +21,7 @@ module kh_cpl_post
     // Granted burst
     input  logic                 desc_valid_i,
     output logic                 desc_ready_o,
+    output logic [BurstCntW-1:0] desc_free_o,
     input  logic [BurstIdxW-1:0] desc_burst_i,
     input  logic [     QidW-1:0] desc_cqid_i,
     input  logic [   MergeW-1:0] desc_count_i,
@@ -83,11 +85,15 @@ module kh_cpl_post
 );
 
   localparam int unsigned Merge = Cfg.cpl_merge;
-  localparam int unsigned NumIds = 128;
   localparam int unsigned IdW = 7;
   localparam int unsigned WDepth = 8;
   localparam int unsigned MaxBeats = Merge / 2 + 1;
-  localparam int unsigned RetDepth = 2;
+  localparam int unsigned RetDepth = 3;
+  localparam int unsigned RetCountW = $clog2(RetDepth + 1);
+  localparam int unsigned DescDepth = (Bursts > 8) ? 8 : Bursts;
+  localparam int unsigned AwDepth = 4;
+  localparam int unsigned EntryW = $clog2(Merge);
+  localparam int unsigned EntryDepth = Bursts * Merge;
   localparam int unsigned IrqDepth = 2;
   localparam int unsigned CqeW = $bits(kh_cqe_t);
   localparam logic [2:0] BeatSize32 = 3'd5;
@@ -121,6 +127,20 @@ module kh_cpl_post
     logic [BurstIdxW-1:0] burst;
   } aw_entry_t;
 
+  // W beat with one strobe bit per entry half
+  typedef struct packed {
+    logic [BeatW-1:0] data;
+    logic             high;
+    logic             low;
+    logic             last;
+  } beat_t;
+
+  // Tag and SQ of one burst entry
+  typedef struct packed {
+    logic [TagIdxW-1:0] tag;
+    logic [QidW-1:0]    sqid;
+  } entry_t;
+
   logic alive_q;
 
   // Descriptor queue
@@ -129,7 +149,7 @@ module kh_cpl_post
   logic desc_valid;
   logic desc_pop;
   logic desc_in_ready;
-  logic [$clog2(Bursts+1)-1:0] desc_count;
+  logic [$clog2(DescDepth+1)-1:0] desc_count;
 
   // Walk
   logic wk_active_q;
@@ -137,7 +157,7 @@ module kh_cpl_post
   logic [MergeW-1:0] wk_issued_q;
   logic wk_start;
   logic rd_pend_q;
-  logic [MergeW-1:0] rd_index_q;
+  logic [EntryW-1:0] rd_index_q;
   logic rd_last_q;
   logic rd_half_q;
   logic [QidW-1:0] rd_cqid_q;
@@ -152,10 +172,10 @@ module kh_cpl_post
   logic [CqeW-1:0] low_q;
   logic low_valid_q;
   logic w_push;
-  axi_w_t w_in;
+  beat_t w_in;
   logic w_in_ready;
   logic w_valid;
-  axi_w_t w_out;
+  beat_t w_out;
   logic [$clog2(WDepth+1)-1:0] w_count;
 
   // AW
@@ -164,7 +184,7 @@ module kh_cpl_post
   logic aw_valid;
   aw_entry_t aw_out;
   logic aw_take;
-  logic [$clog2(Bursts+1)-1:0] aw_count;
+  logic [$clog2(AwDepth+1)-1:0] aw_count;
   logic [MergeW:0] beat_ends;
   logic [MergeW-1:0] beats;
 
@@ -174,14 +194,24 @@ module kh_cpl_post
   logic [Bursts-1:0][VecW-1:0] bt_vector_q;
   logic [Bursts-1:0] bt_ien_q;
   logic [Bursts-1:0][StampW-1:0] bt_stamp_q;
-  logic [Bursts-1:0][Merge-1:0][TagIdxW-1:0] bt_tag_q;
-  logic [Bursts-1:0][Merge-1:0][QidW-1:0] bt_sqid_q;
 
-  // B order per AWID
-  logic [NumIds-1:0] id_valid_q;
-  logic [NumIds-1:0][BurstIdxW-1:0] id_head_q;
-  logic [NumIds-1:0][BurstIdxW-1:0] id_tail_q;
+  // Burst entries in RAM
+  logic entry_we;
+  logic [$clog2(EntryDepth)-1:0] entry_waddr;
+  entry_t entry_wdata;
+  logic entry_re;
+  logic [$clog2(EntryDepth)-1:0] entry_raddr;
+  entry_t entry_rdata;
+
+  // B order per AWID, kept per burst
+  logic [Bursts-1:0] ord_live_q;
+  logic [Bursts-1:0] ord_first_q;
+  logic [Bursts-1:0] ord_last_q;
   logic [Bursts-1:0][BurstIdxW-1:0] link_q;
+  logic [Bursts-1:0] b_match;
+  logic [Bursts-1:0] tail_match;
+  logic tail_found;
+  logic [BurstIdxW-1:0] tail_burst;
   logic id_append;
   logic [IdW-1:0] append_id;
   logic b_take;
@@ -193,6 +223,9 @@ module kh_cpl_post
   logic ret_active_q;
   logic [BurstIdxW-1:0] ret_burst_q;
   logic [MergeW-1:0] ret_index_q;
+  logic ret_room;
+  logic ret_rd;
+  logic ret2_valid_q;
   logic ret_push;
   logic ret_last;
   logic drop_push;
@@ -205,8 +238,8 @@ module kh_cpl_post
   logic irq_in_ready;
   kh_irq_evt_t irq_in;
   logic [$clog2(IrqDepth+1)-1:0] irq_count;
-  logic [$clog2(RetDepth+1)-1:0] tag_count;
-  logic [$clog2(RetDepth+1)-1:0] sq_count;
+  logic [RetCountW-1:0] tag_count;
+  logic [RetCountW-1:0] sq_count;
 
   // Track reset release
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -237,7 +270,7 @@ module kh_cpl_post
 
   kh_fifo #(
       .T    (desc_t),
-      .Depth(Bursts)
+      .Depth(DescDepth)
   ) u_desc_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -252,15 +285,16 @@ module kh_cpl_post
   );
 
   assign desc_ready_o = desc_in_ready;
+  assign desc_free_o = BurstCntW'(DescDepth) - BurstCntW'(desc_count);
 
   // --------------------------------------------------------------------------
   // Walk the CQ list
   // --------------------------------------------------------------------------
 
-  // Start a burst only when the W queue can take all of it
+  // Start a burst only when the W queue can take all of it and the AW queue one
   // The walk then reads one entry per cycle without a stall, because the next
   // link comes straight from the RAM output of the previous read.
-  assign wk_start = desc_valid && !wk_active_q && (w_count <= ($clog2(
+  assign wk_start = desc_valid && !wk_active_q && aw_in_ready && (w_count <= ($clog2(
       WDepth + 1
   ))'(WDepth - MaxBeats - 1));
   assign desc_pop = wk_start;
@@ -315,7 +349,7 @@ module kh_cpl_post
 
   always_ff @(posedge clk_i) begin
     if (wk_active_q) begin
-      rd_index_q <= wk_issued_q;
+      rd_index_q <= EntryW'(wk_issued_q);
       rd_last_q  <= (wk_issued_q == wk_q.count - 1'b1);
       rd_half_q  <= wk_half;
       rd_cqid_q  <= wk_q.cqid;
@@ -371,15 +405,16 @@ module kh_cpl_post
     w_in.last = rd_last_q;
     if (rd_half_q) begin
       w_in.data = {cqe, low_valid_q ? low_q : CqeW'(0)};
-      w_in.strb = {{(BeatBytes / 2) {1'b1}}, {(BeatBytes / 2) {low_valid_q}}};
+      w_in.high = 1'b1;
+      w_in.low  = low_valid_q;
     end else begin
       w_in.data = {CqeW'(0), cqe};
-      w_in.strb = {{(BeatBytes / 2) {1'b0}}, {(BeatBytes / 2) {1'b1}}};
+      w_in.low  = 1'b1;
     end
   end
 
   kh_fifo #(
-      .T    (axi_w_t),
+      .T    (beat_t),
       .Depth(WDepth)
   ) u_w_fifo (
       .clk_i      (clk_i),
@@ -421,7 +456,7 @@ module kh_cpl_post
 
   kh_fifo #(
       .T    (aw_entry_t),
-      .Depth(Bursts)
+      .Depth(AwDepth)
   ) u_aw_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -441,7 +476,9 @@ module kh_cpl_post
     axi_wr_req_o          = '0;
     axi_wr_req_o.aw       = aw_out.ax;
     axi_wr_req_o.aw_valid = aw_valid;
-    axi_wr_req_o.w        = w_out;
+    axi_wr_req_o.w.data   = w_out.data;
+    axi_wr_req_o.w.strb   = {{(BeatBytes / 2) {w_out.high}}, {(BeatBytes / 2) {w_out.low}}};
+    axi_wr_req_o.w.last   = w_out.last;
     axi_wr_req_o.w_valid  = w_valid;
     axi_wr_req_o.b_ready  = alive_q && !clr_i && !ret_active_q && irq_in_ready;
   end
@@ -454,14 +491,28 @@ module kh_cpl_post
       bt_vector_q[desc.burst] <= desc.vector;
       bt_ien_q[desc.burst]    <= desc.ien;
     end
-    if (rd_pend_q) begin
-      bt_tag_q[rd_burst_q][rd_index_q]  <= rd_tag_q;
-      bt_sqid_q[rd_burst_q][rd_index_q] <= stage_sqid_i;
-    end
     if (aw_take) begin
       bt_stamp_q[aw_out.burst] <= tb_now_i;
     end
   end
+
+  // Write the tag and SQ of each walked entry
+  assign entry_we = rd_pend_q;
+  assign entry_waddr = {rd_burst_q, rd_index_q};
+  assign entry_wdata = '{tag: rd_tag_q, sqid: stage_sqid_i};
+
+  kh_rf_1r1w #(
+      .Width($bits(entry_t)),
+      .Depth(EntryDepth)
+  ) u_entry_rf (
+      .clk_i  (clk_i),
+      .re_i   (entry_re),
+      .raddr_i(entry_raddr),
+      .rdata_o(entry_rdata),
+      .we_i   (entry_we),
+      .waddr_i(entry_waddr),
+      .wdata_i(entry_wdata)
+  );
 
   // --------------------------------------------------------------------------
   // Write responses in order per AWID
@@ -471,38 +522,72 @@ module kh_cpl_post
   assign append_id = desc.cqid[IdW-1:0];
   assign b_take = axi_wr_rsp_i.b_valid && axi_wr_req_o.b_ready;
   assign b_id = axi_wr_rsp_i.b.id[IdW-1:0];
-  assign b_burst = id_head_q[b_id];
   assign b_err = axi_wr_rsp_i.b.resp != AxiRespOkay;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      id_valid_q <= '0;
-    end else if (clr_i) begin
-      id_valid_q <= '0;
-    end else begin
-      if (b_take && id_head_q[b_id] == id_tail_q[b_id]) begin
-        id_valid_q[b_id] <= 1'b0;
+  // Find the oldest unanswered burst of the B's AWID, and the youngest of the
+  // appended AWID
+  // A burst that leaves at this B is not a tail, so an append to a list that
+  // the same B empties starts it afresh.
+  always_comb begin
+    b_match = '0;
+    tail_match = '0;
+    for (int unsigned b = 0; b < Bursts; b++) begin
+      b_match[b] = ord_live_q[b] && ord_first_q[b] && bt_cqid_q[b][IdW-1:0] == b_id;
+      tail_match[b] = ord_live_q[b] && ord_last_q[b] && bt_cqid_q[b][IdW-1:0] == append_id &&
+          !(b_take && b_match[b]);
+    end
+  end
+
+  always_comb begin
+    b_burst = '0;
+    tail_burst = '0;
+    for (int unsigned b = 0; b < Bursts; b++) begin
+      if (b_match[b]) begin
+        b_burst = b_burst | BurstIdxW'(b);
       end
-      if (id_append) begin
-        id_valid_q[append_id] <= 1'b1;
+      if (tail_match[b]) begin
+        tail_burst = tail_burst | BurstIdxW'(b);
       end
     end
   end
 
-  // Keep a list of bursts per AWID
-  // An append to a list that the same cycle empties starts it afresh.
-  always_ff @(posedge clk_i) begin
-    if (b_take && id_head_q[b_id] != id_tail_q[b_id]) begin
-      id_head_q[b_id] <= link_q[b_burst];
-    end
-    if (id_append) begin
-      if (!id_valid_q[append_id] ||
-          (b_take && b_id == append_id && id_head_q[b_id] == id_tail_q[b_id])) begin
-        id_head_q[append_id] <= desc.burst;
-      end else begin
-        link_q[id_tail_q[append_id]] <= desc.burst;
+  assign tail_found = |tail_match;
+
+  // Keep the bursts of each AWID in issue order
+  // A B takes its burst out of the order, and the next burst of the AWID
+  // becomes the oldest.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ord_live_q  <= '0;
+      ord_first_q <= '0;
+      ord_last_q  <= '0;
+    end else if (clr_i) begin
+      ord_live_q  <= '0;
+      ord_first_q <= '0;
+      ord_last_q  <= '0;
+    end else begin
+      if (b_take) begin
+        ord_live_q[b_burst]  <= 1'b0;
+        ord_first_q[b_burst] <= 1'b0;
+        ord_last_q[b_burst]  <= 1'b0;
+        if (!ord_last_q[b_burst]) begin
+          ord_first_q[link_q[b_burst]] <= 1'b1;
+        end
       end
-      id_tail_q[append_id] <= desc.burst;
+      if (id_append) begin
+        ord_live_q[desc.burst]  <= 1'b1;
+        ord_first_q[desc.burst] <= !tail_found;
+        ord_last_q[desc.burst]  <= 1'b1;
+        if (tail_found) begin
+          ord_last_q[tail_burst] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (id_append && tail_found) begin
+      link_q[tail_burst] <= desc.burst;
     end
   end
 
@@ -510,8 +595,15 @@ module kh_cpl_post
   // Returns and interrupt events
   // --------------------------------------------------------------------------
 
-  assign ret_push = ret_active_q && tag_in_ready && sq_in_ready;
+  // Read an entry only when both return queues have room for it and for the
+  // one read in the cycle before
+  assign ret_room = (RetCountW + 1)'(tag_count) + (RetCountW + 1)'(ret2_valid_q) <
+      (RetCountW + 1)'(RetDepth) &&
+      (RetCountW + 1)'(sq_count) + (RetCountW + 1)'(ret2_valid_q) < (RetCountW + 1)'(RetDepth);
+  assign ret_rd = ret_active_q && ret_room;
   assign ret_last = ret_index_q == bt_count_q[ret_burst_q] - 1'b1;
+  assign entry_re = ret_rd;
+  assign entry_raddr = {ret_burst_q, ret_index_q[EntryW-1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -526,7 +618,7 @@ module kh_cpl_post
       ret_active_q <= 1'b1;
       ret_burst_q  <= b_burst;
       ret_index_q  <= '0;
-    end else if (ret_push) begin
+    end else if (ret_rd) begin
       ret_index_q <= ret_index_q + 1'b1;
       if (ret_last) begin
         ret_active_q <= 1'b0;
@@ -534,23 +626,35 @@ module kh_cpl_post
     end
   end
 
-  assign release_o = ret_push && ret_last;
+  // Push the entry read in the cycle before
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret2_valid_q <= 1'b0;
+    end else if (clr_i) begin
+      ret2_valid_q <= 1'b0;
+    end else begin
+      ret2_valid_q <= ret_rd;
+    end
+  end
+
+  assign ret_push = ret2_valid_q;
+
+  // Release the burst at the read of its last entry
+  assign release_o = ret_rd && ret_last;
   assign release_burst_o = ret_burst_q;
 
   // Tell the owner of a CQ write error
   assign halt_o = b_take && b_err;
   assign halt_cqid_o = bt_cqid_q[b_burst];
 
-  assign ret_entry = '{
-          tag: TagW'(bt_tag_q[ret_burst_q][ret_index_q]),
-          sqid: bt_sqid_q[ret_burst_q][ret_index_q]
-      };
+  assign ret_entry = '{tag: TagW'(entry_rdata.tag), sqid: entry_rdata.sqid};
 
   // Return a dropped completion between bursts
-  assign drop_ready_o = alive_q && !clr_i && !ret_active_q && tag_in_ready && sq_in_ready;
+  assign drop_ready_o = alive_q && !clr_i && !ret_active_q && !ret2_valid_q && tag_in_ready &&
+      sq_in_ready;
   assign drop_push = drop_valid_i && drop_ready_o;
   assign ret_in_valid = ret_push || drop_push;
-  assign ret_in = ret_active_q ? ret_entry : '{tag: drop_tag_i, sqid: drop_sqid_i};
+  assign ret_in = ret2_valid_q ? ret_entry : '{tag: drop_tag_i, sqid: drop_sqid_i};
 
   kh_fifo #(
       .T    (kh_tag_ret_t),
@@ -611,24 +715,34 @@ module kh_cpl_post
   );
 
   assign busy_o = desc_valid || wk_active_q || rd_pend_q || w_valid || aw_valid ||
-      (|id_valid_q) || ret_active_q || tag_ret_valid_o || sq_ret_valid_o || irq_evt_valid_o;
+      (|ord_live_q) || ret_active_q || ret2_valid_q || tag_ret_valid_o || sq_ret_valid_o ||
+      irq_evt_valid_o;
 
   // Levels bounded by construction
   logic unused_levels;
-  assign unused_levels = ^{aw_count, tag_count, sq_count, irq_count, desc_count, beat_ends[0]};
+  assign unused_levels = ^{aw_count, irq_count, beat_ends[0]};
 
 `ifndef SYNTHESIS
-  // Queues sized by the burst count never refuse a push
+  // The sender keeps within the free descriptor entries, and the other queues
+  // are sized by the burst count or checked before the walk starts
   assert property (@(posedge clk_i) disable iff (!rst_ni) desc_valid_i |-> desc_in_ready);
   assert property (@(posedge clk_i) disable iff (!rst_ni) wk_start |-> aw_in_ready);
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_push |-> w_in_ready);
   assert property (@(posedge clk_i) disable iff (!rst_ni) irq_push |-> irq_in_ready);
 
-  // A dropped completion never meets a burst return
+  // A dropped completion never meets a burst return, and a return always fits
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ret_push && drop_push));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ret_push |-> tag_in_ready && sq_in_ready);
 
-  // A write response belongs to an issued burst of its AWID
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_take |-> id_valid_q[b_id]);
+  // A write response belongs to exactly one unanswered burst of its AWID, and
+  // an append finds at most one tail
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_take |-> $onehot(b_match));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) id_append |-> $onehot0(tail_match));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) id_append |-> !ord_live_q[desc.burst]);
+
+  // The walk never writes the entries of a burst being returned
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    entry_we && entry_re |-> entry_waddr[EntryW+:BurstIdxW] != entry_raddr[EntryW+:BurstIdxW]);
 
   // A walk never runs past its burst
   assert property (@(posedge clk_i) disable iff (!rst_ni) wk_active_q |-> wk_issued_q < wk_q.count);
@@ -650,6 +764,35 @@ module kh_cpl_post
   ));
 `endif
 
+`ifndef SYNTHESIS
+  // Every AWID with unanswered bursts has exactly one oldest
+  logic order_ok;
+
+  always_comb begin
+    int unsigned firsts;
+    order_ok = 1'b1;
+    firsts   = 0;
+    for (int unsigned b = 0; b < Bursts; b++) begin
+      firsts = 0;
+      for (int unsigned o = 0; o < Bursts; o++) begin
+        if (ord_live_q[o] && ord_first_q[o] && bt_cqid_q[o][IdW-1:0] == bt_cqid_q[b][IdW-1:0]) begin
+          firsts++;
+        end
+      end
+      if (ord_live_q[b] && firsts != 1) begin
+        order_ok = 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_ok);
+`endif
+
+  // The burst entry index is the burst and the entry side by side
+  if ((1 << EntryW) != Merge) begin : g_merge_check
+    $error("kh_cpl_post: Cfg.cpl_merge must be a power of two");
+  end
+
   // --------------------------------------------------------------------------
   // Drain bound twin of the formal proof
   // --------------------------------------------------------------------------
@@ -669,7 +812,7 @@ module kh_cpl_post
 
   assign drain_stall = (aw_valid && !axi_wr_rsp_i.aw_ready) || (w_valid && !axi_wr_rsp_i.w_ready) ||
       (tag_ret_valid_o && !tag_ret_ready_i) || (sq_ret_valid_o && !sq_ret_ready_i) ||
-      (irq_evt_valid_o && !irq_evt_ready_i) || ((|id_valid_q) && !axi_wr_rsp_i.b_valid);
+      (irq_evt_valid_o && !irq_evt_ready_i) || ((|ord_live_q) && !axi_wr_rsp_i.b_valid);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -201,6 +201,7 @@ module tb_cpl;
   int irq_events;
   int tb_div;
   bit aw_hold;
+  bit ret_hold;
   bit drain_seen;
   int overflow_seen;
 
@@ -548,7 +549,7 @@ module tb_cpl;
   // --------------------------------------------------------------------------
 
   always @(negedge clk) begin
-    tag_ret_ready <= $urandom_range(9) < 6;
+    tag_ret_ready <= !ret_hold && $urandom_range(9) < 6;
     sq_ret_ready  <= $urandom_range(9) < 6;
     cq_post_ready <= $urandom_range(9) < 5;
     irq_evt_ready <= $urandom_range(9) < 5;
@@ -999,6 +1000,116 @@ module tb_cpl;
     run_until_posted("room by one");
   endtask
 
+  // Offer one completion in this cycle, taken at the next edge
+  task automatic offer_now(int sqid, int cqid);
+    int tag;
+    tag = -1;
+    while (tag < 0) begin
+      int t;
+      t = $urandom_range(Cfg.num_tags - 1);
+      if (!tag_busy[t]) tag = t;
+    end
+    cpl_req.tag = TagW'(tag);
+    cpl_req.sqid = QidW'(sqid);
+    cpl_req.cqid = QidW'(cqid);
+    cpl_req.cid = CidW'($urandom);
+    cpl_req.status = kh_status_t'($urandom);
+    cpl_req.dw0 = $urandom;
+    cpl_req_valid = 1'b1;
+    tag_busy[tag] = 1'b1;
+    tags_in_use++;
+    to_send++;
+  endtask
+
+  // The returns of one burst of CQ 3 are held after its B while the next
+  // bursts of CQ 3 are walked and written, so a burst of the AWID starts while
+  // the one before is still returning
+  task automatic return_overlap();
+    bit seen;
+    $display("tb_cpl: case cpl_return_overlap");
+    create_cq(3, 64, 4, 1'b1, 0);
+    for (int s = 0; s < NumSq; s++) sq_cq[s] = 3;
+    hold_host = 1'b0;
+    traffic_on = 1'b1;
+    ret_hold = 1'b1;
+    sending = 1'b1;
+    to_send = 8;
+    while (bursts_done == 0) @(negedge clk);
+    to_send = 16;
+    seen = 1'b0;
+    repeat (400) begin
+      @(negedge clk);
+      if (dut.u_post.ret_active_q && dut.u_post.wk_active_q &&
+          dut.u_post.bt_cqid_q[dut.u_post.ret_burst_q] == dut.u_post.wk_q.cqid)
+        seen = 1'b1;
+    end
+    if (!seen) $fatal(1, "tb_cpl: no walk of CQ 3 met a held return of CQ 3");
+    ret_hold = 1'b0;
+    run_until_posted("return overlap");
+  endtask
+
+  // An intake of the granted CQ fires while its grant is in G1, G2, G3 or G4
+  // The intake in G4 waits a cycle. Every entry must still be written once,
+  // in order, and the list head must follow.
+  task automatic intake_in_grant();
+    int hits[5];
+    $display("tb_cpl: case cpl_intake_in_grant");
+    create_cq(2, 256, 3, 1'b1, 0);
+    for (int s = 0; s < NumSq; s++) sq_cq[s] = 2;
+    hold_host = 1'b0;
+    traffic_on = 1'b1;
+    sending = 1'b0;
+    for (int k = 0; k < 5; k++) hits[k] = 0;
+    for (int round = 0; round < 40; round++) begin
+      int k;
+      bit offered;
+      k = 1 + round % 4;
+
+      // Stage a few entries so that a grant follows
+      for (int i = 0; i < 1 + round % 3; i++) begin
+        @(negedge clk);
+        while (cpl_req_valid) @(negedge clk);
+        offer_now(round % NumSq, 2);
+      end
+      @(negedge clk);
+      while (cpl_req_valid) @(negedge clk);
+
+      // Offer one more when the grant is in the stage before k
+      offered = 1'b0;
+      repeat (200) begin
+        bit hit;
+        case (k)
+          1: hit = dut.grant && dut.arb_idx == 2;
+          2: hit = dut.g1_valid_q && dut.g1_cqid_q == 2;
+          3: hit = dut.g2_valid_q && dut.g2_cqid_q == 2;
+          default: hit = dut.g3_valid_q && dut.g3_cqid_q == 2;
+        endcase
+        if (hit && !cpl_req_valid && cpl_req_ready) begin
+          offer_now(round % NumSq, 2);
+          offered = 1'b1;
+          break;
+        end
+        @(negedge clk);
+      end
+      if (!offered) $fatal(1, "tb_cpl: no grant of CQ 2 for stage %0d", k);
+      @(negedge clk);
+      case (k)
+        1: if (dut.i1_fire && dut.g1_valid_q && dut.g1_cqid_q == 2) hits[1]++;
+        2: if (dut.i1_fire && dut.g2_valid_q && dut.g2_cqid_q == 2) hits[2]++;
+        3: if (dut.i1_fire && dut.g3_valid_q && dut.g3_cqid_q == 2) hits[3]++;
+        default:
+        if (dut.i1_valid_q && !dut.i1_fire && dut.g4_valid_q && dut.g4_cqid_q == 2) hits[4]++;
+      endcase
+      settle(2, 20);
+    end
+    for (int k = 1; k < 5; k++) begin
+      if (hits[k] == 0) $fatal(1, "tb_cpl: no intake met its own grant in G%0d", k);
+    end
+    $display("tb_cpl: intakes in G1 to G4 of their own grant: %0d %0d %0d %0d", hits[1], hits[2],
+             hits[3], hits[4]);
+    run_until_posted("intake in grant");
+  endtask
+
   task automatic directed_merge();
     logic [31:0] d;
     int exp[$];
@@ -1257,6 +1368,16 @@ module tb_cpl;
     if (!unmapped_err) $fatal(1, "tb_cpl: unmapped window address answered without error");
 
     void'($value$plusargs("ptr_lag=%d", ptr_lag));
+    if ($test$plusargs("return_overlap")) begin
+      return_overlap();
+      $display("TEST PASSED");
+      $finish;
+    end
+    if ($test$plusargs("intake_in_grant")) begin
+      intake_in_grant();
+      $display("TEST PASSED");
+      $finish;
+    end
     if ($test$plusargs("room_by_one")) begin
       room_by_one();
       $display("TEST PASSED");

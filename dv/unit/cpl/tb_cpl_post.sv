@@ -17,6 +17,7 @@ module tb_cpl_post;
   logic rst_n = 1'b0;
   logic desc_valid;
   logic desc_ready;
+  logic [$clog2(Bursts+1)-1:0] desc_free;
   logic [BurstIdxW-1:0] desc_burst;
   logic [QidW-1:0] desc_cqid;
   logic [MergeW-1:0] desc_count;
@@ -55,6 +56,7 @@ module tb_cpl_post;
       .clr_i           (1'b0),
       .desc_valid_i    (desc_valid),
       .desc_ready_o    (desc_ready),
+      .desc_free_o     (desc_free),
       .desc_burst_i    (desc_burst),
       .desc_cqid_i     (desc_cqid),
       .desc_count_i    (desc_count),
@@ -198,6 +200,7 @@ module tb_cpl_post;
 
   // Offer one burst and wait until it is taken
   task automatic send(int burst, int cqid, int count, int tail);
+    while (desc_free == 0) @(posedge clk);
     desc_valid <= 1'b1;
     desc_burst <= BurstIdxW'(burst);
     desc_cqid <= QidW'(cqid);
