@@ -521,3 +521,68 @@ doc/known_issues.rst, and the row then stands on its unit test alone.
        kh_nvme wakes the unit while that level meets an open function. Pending bits under a mask still keep no clock
        on.
      - ``top_msix_unmask_gated``, ``top_msix_unmask_gated_lean``, ``irq``
+
+Storage of kh_cpl
+-----------------
+
+The move of the kh_cpl tables into register files was reviewed from its design note by a reviewer who had only the
+requirements, the plan and the note, and who worked the cases CP-1 to CP-5 by hand. The row SA-1 is the case of the
+storage review of the plan that kh_cpl owns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 8 26 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - SA-1
+     - CQ 1 (16 entries, head 8, reserved tail 15) holds five staged completions. It is granted in c0, and its tail
+       write lands only at the end of c3, so grants in c1 to c3 reserve slot 15 again.
+     - high
+     - A granted CQ is masked from the grant until two cycles after its list walk ends, which is at least four
+       cycles after its tail write. kh_cpl holds the phase of each CQ in its own register file, written at the
+       reservation. The pointer file must show a tail write in ``cq_room_i`` within four cycles, and kh_regs does in
+       two. A pointer file that is four or more cycles slower than kh_regs fails the assertions on the reserved tail
+       and the burst limit, so the margin is real and finite.
+     - ``cpl_room_by_one``, ``cpl_room_by_one_lag3``, ``cpl_ptr_lag3``
+   * - CP-1
+     - The pointer-file read ports become registered register-file reads, with the data in the cycle after the queue
+       ID. If kh_cpl still presents the ID in G1, a grant of CQ 5 registers the head and tail of the CQ granted a
+       cycle before and reserves from the wrong tail. The same holds for SQHD in I1.
+     - high
+     - The queue ID moves to the grant cycle, and the SQ ID of ``sqhd_qid_o`` to the intake cycle, together with the
+       register files of kh_regs. The contract is in doc/units/kh_cpl.rst: data in the cycle after the ID, and a tail
+       write in T shown by T+4.
+     - ``cpl_room_by_one_lag3``, ``cpl_ptr_lag3``; the pointer-file change of kh_regs is not in this design
+   * - CP-2
+     - A B cleared only the oldest flag of its burst, which stayed the youngest of its AWID. The next burst of the CQ
+       was linked behind it, and its own B found no oldest burst, so its tags and SQ counts were never returned.
+     - high
+     - A B takes its burst out of the AWID order (live, oldest and youngest flags cleared), and an append searches
+       only live bursts. Assertions check one match per B, at most one tail per append and one oldest burst per
+       AWID.
+     - ``cpl_return_overlap``, ``cpl``
+   * - CP-3
+     - An intake of CQ c fires while c's grant is in G3. If the grant decided at G3 that no entries remain, the walk
+       end would not move the list head, and the next grant would post an entry already posted.
+     - medium
+     - Whether entries remain is decided at G4 from the pending count, which includes the intake of G3, and the
+       intake still waits while G4 holds its CQ. An assertion checks that a walk end moves the head exactly when
+       entries remain.
+     - ``cpl_intake_in_grant``
+   * - CP-4
+     - kh_sqarb's CQ credit assumes that a posting reaches it no earlier than the tail write of the same burst.
+     - low
+     - The posting is queued at G4 and leaves the queue's output register at G4+1 at the earliest, the cycle of the
+       tail write. An assertion checks the tail write after each issue.
+     - assertion in ``cpl`` and the top-level tests
+   * - CP-5
+     - A CQ deleted with staged entries and created again would find its list non-empty and link new entries behind
+       tags that have been reused.
+     - low
+     - No change. A CQ is deleted only after its SQs, and an SQ delete completes only when its staged completions
+       have been returned, so a CQ is created with no staged entries. An assertion at create checks it.
+     - assertion in ``cpl`` and ``top_delete_cq_bound``

@@ -924,10 +924,98 @@ entries and merges of 8.
 The reserved tail of each CQ is held in the pointer file of kh_regs, not in
 kh_cpl. ``resv_tail_q``, ``staged_tag_q`` and ``staged_sq_q`` of
 ``kh_cpl.sv`` are simulation twins of the formal proof and are not
-synthesized. At the layout size most of the cells are in the staging table
+synthesized. At the layout size most of the cells were in the staging table
 held in flops, in the burst table and AWID lists of ``kh_cpl_post`` and in
-its three FIFOs. At full size the per-CQ flops of ``kh_cpl`` add about
+its three FIFOs. At full size the per-CQ flops of ``kh_cpl`` added about
 39,000 generic cells.
+
+The tables then moved as follows: the staging and link tables into
+``kh_rf_1r1w`` by tag, the list head, list tail and phase of each CQ into
+``kh_rf_1r1w`` by CQ (flops at the layout size, where they have 5 entries),
+and the tags and SQ ids of the burst entries into one ``kh_rf_1r1w`` of
+128 entries. The 128 AWID lists became an order kept by each of the 16
+burst entries, the AW queue went from 16 to 4 entries, the walk queue from
+16 to 8, and the W queue keeps two strobe bits a beat instead of 32. The
+same hierarchical run then gives these figures (instances not listed are
+unchanged).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 9 9 9 9 42
+
+   * - Instance
+     - Cells, full
+     - Flops, full
+     - Cells, layout
+     - Flops, layout
+     - What it holds
+   * - ``kh_cpl`` itself
+     - 26,040
+     - 2,276
+     - 2,139
+     - 487
+     - per CQ: enable, halt, mask and request bits and the pending count;
+       the grant stages, intake and window
+   * - register files of ``kh_cpl``
+     - 533
+     - 13
+     - 143
+     - 66
+     - staging, link, list head, list tail and phase
+   * - ``u_post`` itself
+     - 4,133
+     - 866
+     - 4,352
+     - 858
+     - burst table with the AWID order, walk, returns (the entry file
+       ``u_entry_rf`` is one macro at both sizes)
+   * - ``u_post.u_w_fifo``
+     - 5,469
+     - 2,084
+     - 5,624
+     - 2,084
+     - W beats, 8 x 259
+   * - ``u_post.u_desc_fifo``
+     - 2,259
+     - 852
+     - 2,262
+     - 820
+     - granted bursts, 8 deep
+   * - ``u_post.u_aw_fifo``
+     - 723
+     - 393
+     - 724
+     - 393
+     - AW requests, 4 deep
+   * - whole unit
+     - 41,848
+     - 7,107
+     - 17,740
+     - 5,669
+     -
+
+``make synth`` of ``kh_cpl`` alone gives the following. The figures before
+the change are those of the tables above.
+
+==========================================  =======  ======  ======  ========  =======
+Run                                          Cells    Flops   Macros  WNS (ps)  Failing
+                                                                                ends
+==========================================  =======  ======  ======  ========  =======
+layout size before                           61,793   n/a     n/a     50.3      0
+layout size (``make synth SYNTH_TOPS=kh_cpl  25,315   4,705   4       70.9      0
+KH_BUILD=small NUM_CORES=1``, speed script)
+full size before (``ABC_AREA=1``)            89,632   13,619  11      205.3     0
+==========================================  =======  ======  ======  ========  =======
+
+At the layout size the worst path is ``clr_i`` to ``cpl_req_ready_o`` under
+the port budget, and the worst path between flops (956.3 ps of slack) runs
+from the CQ record to the burst limit in G3. The RTL digest of the run is
+``cc7a732ea772``. The pending counts of 129 CQs remain in flops with an
+adder each, which is most of what is left of ``kh_cpl`` itself at full size.
+The request vector needs every count to be nonzero, and the window reads the
+count of any CQ in the cycle of its access, so a move into a register file
+needs a nonzero vector in flops, two copies of the counts and a window that
+answers a cycle later.
 
 Run time of the speed script
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

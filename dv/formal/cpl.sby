@@ -3,7 +3,7 @@ prove
 
 [options]
 mode bmc
-depth 18
+depth 20
 
 [engines]
 abc bmc3

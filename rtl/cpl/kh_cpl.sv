@@ -313,14 +313,14 @@ module kh_cpl
 
   // Completions that arrive during a drain are taken and dropped
   // An entry waits while its own CQ is being sized in G4, so the pending count
-  // it reads is settled, and while a walk end writes a list head if it needs
-  // the head port itself.
+  // it reads is settled, and while a walk end writes a list head. The second
+  // wait does not look at the entry's own list, which keeps the pending
+  // select out of the intake ready.
   assign i1_cqid = i1_q.cqid;
   assign i1_missing = (32'(i1_cqid) >= NumQ) || !enabled_q[i1_cqid];
   assign i1_link = pending_q[i1_cqid] != '0;
   assign head_walk = walk_done && walk_more;
-  assign i1_fire = i1_valid_q && !i1_missing && !(g4_valid_q && g4_cqid_q == i1_cqid) &&
-      !(head_walk && !i1_link);
+  assign i1_fire = i1_valid_q && !i1_missing && !(g4_valid_q && g4_cqid_q == i1_cqid) && !head_walk;
 
   // Drop a completion for a CQ that does not exist
   // Its tag goes back as if its entry had been written, it counts as posted
