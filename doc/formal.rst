@@ -154,7 +154,9 @@ of its last use may still wait), and only for a created CQ. A CQ is
     doorbell check in kh_regs allows, and ``cq_room_i`` is registered from the next pointers as in kh_regs. The
     host answers B only after a burst's AW and last W, in AW order for each AWID, with OKAY or SLVERR, and holds
     AW ready low while eight AWs wait for their W. Payload fields (DW0, CID, status, SQHD, stamps, base address)
-    are tied to zero because no property reads them.
+    are tied to zero because no property reads them. The register-file macro that ``kh_rf_1r1w`` uses for the 32
+    burst entries is modelled by ``dv/formal/fv_fakeregfile_32x46.sv``, which holds its read data between reads,
+    where the simulation model scrambles it, so the proof does not show that no read data is used late.
 
 ``cpl_post``
     kh_cpl_post alone with four tags, four burst entries and bursts of up to two entries. kh_cpl gives a burst
@@ -188,8 +190,8 @@ Proof            Engine            Result                  Time
 ``buf_alloc``    smtbmc yices      proved (k-induction,    5 s
                                    depth 6)
 ``cmdctx_tags``  abc pdr           proved                  7 s
-``cpl``          abc bmc3          holds to depth 18       56 s
-``cpl_post``     abc bmc3          holds to depth 26       49 s
+``cpl``          abc bmc3          holds to depth 20       98 s
+``cpl_post``     abc bmc3          holds to depth 26       73 s
 ``dmawr_trk``    abc bmc3          holds to depth 8        25 s
 ``rr_arb_n5``    abc pdr           proved                  2 s
 ``rr_arb_n8``    abc pdr           proved                  1 s
@@ -198,14 +200,19 @@ Proof            Engine            Result                  Time
 whole target                                               193 s
 ===============  ================  ======================  ========
 
+The whole-target time was measured before ``cpl`` went from depth 18 to 20, and was not measured again.
+
 The eqy check is the longest. In a run of ``bash dv/mutants/eqy_row.sh M013`` alone, the sby preparation of the
 grouped partition took 60 s, each solver step about 11 s, and the counterexample came at step 2, in 132 s in
 all. In CI it runs beside the top-level tests, at low priority, and took 348 s in one run, more than 600 s in
 another and 494 s in the latest, which is why it starts first and has a limit of its own.
 
 Three proofs are bounded. ``cpl_post`` holds to depth 26, which lets the last of four bursts be given as late as
-step 6 and still be checked 20 cycles on. ``cpl`` holds to depth 18. The first tag return is reachable at step 17,
-so the depth covers the first round trip of a tag and not its reuse. ``dmawr_trk`` holds to depth 8, which covers a
+step 6 and still be checked 20 cycles on. ``cpl`` holds to depth 20. A cover run of the same wrapper (smtbmc with
+yices, outside ``make formal``) reaches the first tag return at step 19, two steps later than before the tables of
+kh_cpl moved into register files, so depth 18 would no longer reach a return. The depth covers the first round
+trip of a tag and not its reuse. The ``cpl`` and ``cpl_post`` times in the table above come from ``make formal
+PROOFS="cpl cpl_post"`` on a machine with a load average of about 30. ``dmawr_trk`` holds to depth 8, which covers a
 command with two bursts but not every interleaving of two commands. These two depend on how the unit's internal
 counters and lists relate to the wrapper's model, which the wrapper cannot see through the ports. PDR did not
 converge on ``dmawr_trk`` within ten minutes, k-induction was not tried on either, and neither was PDR on ``cpl``.

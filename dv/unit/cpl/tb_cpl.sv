@@ -1021,21 +1021,33 @@ module tb_cpl;
     to_send++;
   endtask
 
-  // The returns of one burst of CQ 3 are held after its B while the next
-  // bursts of CQ 3 are walked and written, so a burst of the AWID starts while
-  // the one before is still returning
+  // The returns of a lone burst of CQ 3 are held after its B while the next
+  // bursts of CQ 3 are walked and written, so a burst of the AWID starts after
+  // the only one before it has been answered but not yet returned
   task automatic return_overlap();
     bit seen;
     $display("tb_cpl: case cpl_return_overlap");
-    create_cq(3, 64, 4, 1'b1, 0);
+    create_cq(3, 16, 4, 1'b1, 0);
     for (int s = 0; s < NumSq; s++) sq_cq[s] = 3;
-    hold_host = 1'b0;
+    hold_host = 1'b1;
     traffic_on = 1'b1;
-    ret_hold = 1'b1;
     sending = 1'b1;
+
+    // Fill the CQ, stage eight, and let one through to the wrap
+    to_send = 15;
+    settle(3, 20);
     to_send = 8;
-    while (bursts_done == 0) @(negedge clk);
-    to_send = 16;
+    settle(3, 30);
+    host_release(3, 1);
+    settle(3, 30);
+
+    // Seven staged entries leave in one burst, whose returns are then held
+    ret_hold = 1'b1;
+    host_release(3, 14);
+    while (b_wait[3].size() == 0 && !(dut.u_post.ret_active_q)) @(negedge clk);
+    while (!dut.u_post.ret_active_q) @(negedge clk);
+    host_consume_all(3);
+    to_send = 8;
     seen = 1'b0;
     repeat (400) begin
       @(negedge clk);
@@ -1044,7 +1056,8 @@ module tb_cpl;
         seen = 1'b1;
     end
     if (!seen) $fatal(1, "tb_cpl: no walk of CQ 3 met a held return of CQ 3");
-    ret_hold = 1'b0;
+    ret_hold  = 1'b0;
+    hold_host = 1'b0;
     run_until_posted("return overlap");
   endtask
 
