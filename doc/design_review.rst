@@ -545,7 +545,7 @@ storage review of the plan that kh_cpl owns.
      - A granted CQ is masked from the grant until two cycles after its list walk ends, which is at least four
        cycles after its tail write. kh_cpl holds the phase of each CQ in its own register file, written at the
        reservation. The pointer file must show a tail write in ``cq_room_i`` within four cycles, and kh_regs does in
-       two. A pointer file that is four or more cycles slower than kh_regs fails the assertions on the reserved tail
+       one. A pointer file that is four or more cycles slower than kh_regs fails the assertions on the reserved tail
        and the burst limit, so the margin is real and finite.
      - ``cpl_room_by_one``, ``cpl_room_by_one_lag3``, ``cpl_ptr_lag3``
    * - CP-1

@@ -51,7 +51,7 @@ cycle T, the walk ends in T+2 at the earliest, so the next grant of the CQ
 is in T+5 at the earliest and uses ``cq_room_i`` of T+4. The pointer file
 must therefore show a tail write in ``cq_room_i`` by T+4, and in
 ``cq_rd_tail_i`` for a queue ID presented in T+5 (in T+4 once the ID is
-presented at the grant). kh_regs shows it in T+2.
+presented at the grant). kh_regs shows it in T+1.
 
 =======  ==============================================================
 Stage    Work
