@@ -1005,13 +1005,18 @@ layout size before                           61,793   n/a     n/a     50.3      
 layout size (``make synth SYNTH_TOPS=kh_cpl  25,202   4,705   4       98.6      0
 KH_BUILD=small NUM_CORES=1``, speed script)
 full size before (``ABC_AREA=1``)            89,632   13,619  11      205.3     0
+full size (``make synth SYNTH_TOPS=kh_cpl    52,552   6,307   31      40.7      0
+NUM_CORES=1 ABC_AREA=1``, area script)
 ==========================================  =======  ======  ======  ========  =======
 
 At the layout size the worst path is ``clr_i`` to ``cpl_req_ready_o`` under
 the port budget, and the worst path between flops (1,023.7 ps of slack) runs
 from the CQ record to the burst limit in G3. The RTL digest of the run is
 ``542eacbb05cd``. The four macros are the staging table (two 32 x 46 tiles),
-the link table (one) and the burst entries (one 128 x 64). The pending counts of 129 CQs remain in flops with an
+the link table (one) and the burst entries (one 128 x 64). At full size the
+worst path is the same port path, with 40.7 ps of slack against 205.3 ps
+before, and the worst path between flops (837.1 ps of slack) runs from
+``g4_cqid_q`` to the write address of the phase file. The pending counts of 129 CQs remain in flops with an
 adder each, which is most of what is left of ``kh_cpl`` itself at full size.
 The request vector needs every count to be nonzero, and the window reads the
 count of any CQ in the cycle of its access, so a move into a register file
