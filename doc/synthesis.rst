@@ -818,6 +818,211 @@ wide selects, and where they should go:
   the first two bursts of each stream in flops (see "Cells of kh_dmard by
   block").
 
+kh_cpl by submodule
+~~~~~~~~~~~~~~~~~~~
+
+The table below splits ``kh_cpl`` by instance. It comes from a hierarchical
+Yosys run of ``kh_cpl`` alone (``read_slang -DSYNTHESIS --keep-hierarchy``,
+generic ``synth`` and ``stat``, with ``-DKH_SMALL_BUILD`` for the layout
+size), not from ``make synth``. The cells are Yosys generic gates, which
+``make synth`` maps to about 1.2 to 1.4 ASAP7 cells each (89,632 and 61,793
+mapped cells against 75,454 and 44,104 generic ones). A RAM wrapper mapped to
+macros counts as a few cells. The layout size has 5 CQs, 32 tags, 16 burst
+entries and merges of 8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 9 9 9 9 42
+
+   * - Instance
+     - Cells, full
+     - Flops, full
+     - Cells, layout
+     - Flops, layout
+     - What it holds
+   * - ``kh_cpl`` itself
+     - 41,409
+     - 4,691
+     - 2,368
+     - 530
+     - per CQ: enable, halt, phase, mask and request bits, the 10-bit
+       pending count with its adder, and the head and tail tag of the list;
+       the grant stages G1 to G4, the intake and the window decode with its
+       129-way read of the pending counts
+   * - ``u_stage_ram``
+     - 97
+     - 1
+     - 9,102
+     - 2,871
+     - the staging of entries by tag (``kh_sram_sp``, 87 bits a tag), in a
+       macro at full size but in flops at the layout size, where 32 x 87
+       bits is under the wrapper's 4,096-bit limit
+   * - ``u_next_ram``
+     - 15
+     - 1
+     - 574
+     - 165
+     - the list link by tag, flops at the layout size for the same reason
+   * - ``u_cfg_ram``
+     - 3
+     - 0
+     - 1,170
+     - 462
+     - base page, size, vector and interrupt enable of each CQ
+   * - ``u_arb``
+     - 1,407
+     - 129
+     - 45
+     - 5
+     - round robin over the CQ request vector
+   * - ``u_post_fifo``
+     - 657
+     - 207
+     - 651
+     - 207
+     - postings to kh_sqarb, 16 x 12
+   * - ``u_window``
+     - 285
+     - 113
+     - 285
+     - 113
+     - firmware window and its event queue
+   * - ``u_post`` itself
+     - 15,689
+     - 4,146
+     - 14,216
+     - 3,626
+     - the burst table (CQ, count, vector, stamp, and eight tags and SQ ids
+       for each of 16 bursts), the write-response order lists for all 128
+       AWIDs (valid, head and tail, 1,152 flops whatever the CQ count), the
+       walk and the low half beat
+   * - ``u_post.u_w_fifo``
+     - 6,390
+     - 2,324
+     - 6,390
+     - 2,324
+     - W beats, 8 x 289
+   * - ``u_post.u_desc_fifo``
+     - 4,819
+     - 1,695
+     - 4,635
+     - 1,631
+     - granted bursts waiting for the walk, 16 deep
+   * - ``u_post.u_aw_fifo``
+     - 4,419
+     - 1,551
+     - 4,404
+     - 1,551
+     - AW requests, 16 deep
+   * - ``u_post`` return and event FIFOs
+     - 264
+     - 135
+     - 264
+     - 135
+     - tag and SQ returns and interrupt events
+
+The reserved tail of each CQ is held in the pointer file of kh_regs, not in
+kh_cpl. ``resv_tail_q``, ``staged_tag_q`` and ``staged_sq_q`` of
+``kh_cpl.sv`` are simulation twins of the formal proof and are not
+synthesized. At the layout size most of the cells were in the staging table
+held in flops, in the burst table and AWID lists of ``kh_cpl_post`` and in
+its three FIFOs. At full size the per-CQ flops of ``kh_cpl`` added about
+39,000 generic cells.
+
+The tables then moved as follows: the staging and link tables into
+``kh_rf_1r1w`` by tag, the list head, list tail and phase of each CQ into
+``kh_rf_1r1w`` by CQ (flops at the layout size, where they have 5 entries),
+and the tags and SQ ids of the burst entries into one ``kh_rf_1r1w`` of
+128 entries. The 128 AWID lists became an order kept by each of the 16
+burst entries, the AW queue went from 16 to 4 entries, the walk queue from
+16 to 8, and the W queue keeps two strobe bits a beat instead of 32. The
+same hierarchical run then gives these figures (instances not listed are
+unchanged).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 9 9 9 9 42
+
+   * - Instance
+     - Cells, full
+     - Flops, full
+     - Cells, layout
+     - Flops, layout
+     - What it holds
+   * - ``kh_cpl`` itself
+     - 26,040
+     - 2,276
+     - 2,139
+     - 487
+     - per CQ: enable, halt, mask and request bits and the pending count;
+       the grant stages, intake and window
+   * - register files of ``kh_cpl``
+     - 533
+     - 13
+     - 143
+     - 66
+     - staging, link, list head, list tail and phase
+   * - ``u_post`` itself
+     - 4,133
+     - 866
+     - 4,352
+     - 858
+     - burst table with the AWID order, walk, returns (the entry file
+       ``u_entry_rf`` is one macro at both sizes)
+   * - ``u_post.u_w_fifo``
+     - 5,469
+     - 2,084
+     - 5,624
+     - 2,084
+     - W beats, 8 x 259
+   * - ``u_post.u_desc_fifo``
+     - 2,259
+     - 852
+     - 2,262
+     - 820
+     - granted bursts, 8 deep
+   * - ``u_post.u_aw_fifo``
+     - 723
+     - 393
+     - 724
+     - 393
+     - AW requests, 4 deep
+   * - whole unit
+     - 41,848
+     - 7,107
+     - 17,740
+     - 5,669
+     -
+
+``make synth`` of ``kh_cpl`` alone gives the following. The figures before
+the change are those of the tables above.
+
+==========================================  =======  ======  ======  ========  =======
+Run                                          Cells    Flops   Macros  WNS (ps)  Failing
+                                                                                ends
+==========================================  =======  ======  ======  ========  =======
+layout size before                           61,793   n/a     n/a     50.3      0
+layout size (``make synth SYNTH_TOPS=kh_cpl  25,202   4,705   4       98.6      0
+KH_BUILD=small NUM_CORES=1``, speed script)
+full size before (``ABC_AREA=1``)            89,632   13,619  11      205.3     0
+full size (``make synth SYNTH_TOPS=kh_cpl    52,552   6,307   31      40.7      0
+NUM_CORES=1 ABC_AREA=1``, area script)
+==========================================  =======  ======  ======  ========  =======
+
+At the layout size the worst path is ``clr_i`` to ``cpl_req_ready_o`` under
+the port budget, and the worst path between flops (1,023.7 ps of slack) runs
+from the CQ record to the burst limit in G3. The RTL digest of the run is
+``542eacbb05cd``. The four macros are the staging table (two 32 x 46 tiles),
+the link table (one) and the burst entries (one 128 x 64). At full size the
+worst path is the same port path, with 40.7 ps of slack against 205.3 ps
+before, and the worst path between flops (837.1 ps of slack) runs from
+``g4_cqid_q`` to the write address of the phase file. The pending counts of 129 CQs remain in flops with an
+adder each, which is most of what is left of ``kh_cpl`` itself at full size.
+The request vector needs every count to be nonzero, and the window reads the
+count of any CQ in the cycle of its access, so a move into a register file
+needs a nonzero vector in flops, two copies of the counts and a window that
+answers a cycle later.
+
 Run time of the speed script
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

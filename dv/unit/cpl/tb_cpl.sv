@@ -128,6 +128,11 @@ module tb_cpl;
   // CQ configuration and pointer file
   int cq_size[NumQ];
   int cq_tail[NumQ];
+  int resv_tail[NumQ];
+  int resv_base[NumQ][$];
+  int tail_log[NumQ][$];
+  bit reserved[NumQ][MaxEntries];
+  int ptr_lag;
   int cq_head[NumQ];
   bit cq_on[NumQ];
   int cq_vector[NumQ];
@@ -196,6 +201,7 @@ module tb_cpl;
   int irq_events;
   int tb_div;
   bit aw_hold;
+  bit ret_hold;
   bit drain_seen;
   int overflow_seen;
 
@@ -223,29 +229,60 @@ module tb_cpl;
   assign cq_rd_tail = QptrW'(cq_tail[cq_rd_qid]);
   assign sqhd = QptrW'(sqhd_val[sqhd_qid]);
 
+  // Reservations are checked against the last reserved tail at once, and the
+  // pointer file shows the new tail ptr_lag cycles later
+  typedef struct {
+    int cq;
+    int ptr;
+    longint due;
+  } tail_upd_t;
+  tail_upd_t tail_upd[$];
+
   always @(posedge clk) begin
     if (rst_n && cq_tail_wr.valid) begin
       int c;
       int n;
       int free;
+      tail_upd_t u;
       c = int'(cq_tail_wr.qid);
-      n = (int'(cq_tail_wr.ptr) - cq_tail[c] + cq_size[c]) % cq_size[c];
+      n = (int'(cq_tail_wr.ptr) - resv_tail[c] + cq_size[c]) % cq_size[c];
       if (n == 0) n = cq_size[c];
-      free = (cq_head[c] - cq_tail[c] - 1 + cq_size[c]) % cq_size[c];
+      free = (cq_head[c] - resv_tail[c] - 1 + cq_size[c]) % cq_size[c];
       if (!cq_on[c]) $fatal(1, "tb_cpl: tail write for CQ %0d that is not created", c);
       if (n > free) $fatal(1, "tb_cpl: CQ %0d reserves %0d with %0d free", c, n, free);
       if (n > Cfg.cpl_merge || n > pending[c].size() - granted[c]) begin
         $fatal(1, "tb_cpl: CQ %0d reserves %0d entries, %0d waiting", c, n,
                pending[c].size() - granted[c]);
       end
-      if (cq_tail[c] + n > cq_size[c]) $fatal(1, "tb_cpl: CQ %0d burst wraps", c);
-      if ((cq_tail[c] % 256) + n > 256) $fatal(1, "tb_cpl: CQ %0d burst crosses 4 KiB", c);
+      if (resv_tail[c] + n > cq_size[c]) $fatal(1, "tb_cpl: CQ %0d burst wraps", c);
+      if ((resv_tail[c] % 256) + n > 256) $fatal(1, "tb_cpl: CQ %0d burst crosses 4 KiB", c);
       if (halted[c] && cycle > halt_at[c] + 2) $fatal(1, "tb_cpl: halted CQ %0d granted", c);
       if (pm_ctl.drain && drain_seen) $fatal(1, "tb_cpl: grant during drain");
+
+      // Mark the reserved slots until the host releases them
+      for (int k = 0; k < n; k++) begin
+        int slot;
+        slot = (resv_tail[c] + k) % cq_size[c];
+        if (reserved[c][slot])
+          $fatal(1, "tb_cpl: CQ %0d slot %0d reserved twice before the host released it", c, slot);
+        reserved[c][slot] = 1'b1;
+      end
+      resv_base[c].push_back(resv_tail[c]);
+      tail_log[c].push_back(int'(cq_tail_wr.ptr));
       granted[c] += n;
-      cq_tail[c] = int'(cq_tail_wr.ptr);
+      resv_tail[c] = int'(cq_tail_wr.ptr);
       posts_expected.push_back(c);
       posts_count_expected.push_back(n);
+      u.cq  = c;
+      u.ptr = int'(cq_tail_wr.ptr);
+      u.due = cycle + ptr_lag;
+      tail_upd.push_back(u);
+    end
+
+    // Show the tail in the pointer file when it is due
+    while (tail_upd.size() != 0 && tail_upd[0].due <= cycle) begin
+      cq_tail[tail_upd[0].cq] = tail_upd[0].ptr;
+      void'(tail_upd.pop_front());
     end
     for (int c = 0; c < NumQ; c++) begin
       cq_room[c] <= cq_on[c] && ((cq_tail[c] + 1) % cq_size[c] != cq_head[c]);
@@ -360,6 +397,10 @@ module tb_cpl;
         $fatal(1, "tb_cpl: malformed AW %p", axi_req.aw);
       end
       if ((off % 256) + 2 * b.beats > 256) $fatal(1, "tb_cpl: AW crosses 4 KiB");
+      if (resv_base[b.cq].size() == 0) $fatal(1, "tb_cpl: CQ %0d AW without a reservation", b.cq);
+      if (off - (off % 2) != resv_base[b.cq][0] - (resv_base[b.cq][0] % 2))
+        $fatal(1, "tb_cpl: CQ %0d AW at slot %0d, reserved at %0d", b.cq, off, resv_base[b.cq][0]);
+      void'(resv_base[b.cq].pop_front());
       aw_list.push_back(b);
     end
   end
@@ -495,6 +536,7 @@ module tb_cpl;
         if (cq_head[c] != host_head[c] && $urandom_range(late_doorbell[c]) == 0) begin
           while (cq_head[c] != host_head[c]) begin
             released[c][cq_head[c]] = 1'b1;
+            reserved[c][cq_head[c]] = 1'b0;
             cq_head[c] = (cq_head[c] + 1) % cq_size[c];
           end
         end
@@ -507,7 +549,7 @@ module tb_cpl;
   // --------------------------------------------------------------------------
 
   always @(negedge clk) begin
-    tag_ret_ready <= $urandom_range(9) < 6;
+    tag_ret_ready <= !ret_hold && $urandom_range(9) < 6;
     sq_ret_ready  <= $urandom_range(9) < 6;
     cq_post_ready <= $urandom_range(9) < 5;
     irq_evt_ready <= $urandom_range(9) < 5;
@@ -639,8 +681,11 @@ module tb_cpl;
   endtask
 
   task automatic create_cq(int c, int entries, int vector, bit ien, int late);
-    cq_size[c] = entries;
-    cq_tail[c] = 0;
+    cq_size[c]   = entries;
+    cq_tail[c]   = 0;
+    resv_tail[c] = 0;
+    resv_base[c].delete();
+    tail_log[c].delete();
     cq_head[c] = 0;
     cq_vector[c] = vector;
     cq_ien[c] = ien;
@@ -653,6 +698,7 @@ module tb_cpl;
     for (int s = 0; s < MaxEntries; s++) begin
       written[c][s]  = 1'b0;
       released[c][s] = 1'b1;
+      reserved[c][s] = 1'b0;
     end
     if (!drive_now) @(negedge clk);
     drive_now = 1'b0;
@@ -692,12 +738,17 @@ module tb_cpl;
       pending[c].delete();
       b_wait[c].delete();
       granted[c] = 0;
-      halted[c]  = 1'b0;
-      cq_on[c]   = 1'b0;
+      halted[c] = 1'b0;
+      cq_on[c] = 1'b0;
       cq_size[c] = 2;
       cq_tail[c] = 0;
+      resv_tail[c] = 0;
+      resv_base[c].delete();
+      tail_log[c].delete();
       cq_head[c] = 0;
+      for (int s = 0; s < MaxEntries; s++) reserved[c][s] = 1'b0;
     end
+    tail_upd.delete();
     for (int t = 0; t < Cfg.num_tags; t++) tag_busy[t] = 1'b0;
     tags_in_use = 0;
     cpl_req_valid = 1'b0;
@@ -830,7 +881,7 @@ module tb_cpl;
     traffic_on = 1'b1;
     to_send = 1;
     sending = 1'b1;
-    while (cq_tail[0] != 1) @(negedge clk);
+    while (resv_tail[0] != 1) @(negedge clk);
     to_send = 2;
     while (to_send != 0 || cpl_req_valid) @(negedge clk);
     repeat (30) @(negedge clk);
@@ -839,12 +890,237 @@ module tb_cpl;
     to_send = 1;
     while (to_send != 0 || cpl_req_valid) @(negedge clk);
     repeat (50) @(negedge clk);
-    if (cq_tail[0] != 2) $fatal(1, "tb_cpl: reserved tail %0d, expected 2", cq_tail[0]);
+    if (resv_tail[0] != 2) $fatal(1, "tb_cpl: reserved tail %0d, expected 2", resv_tail[0]);
     rb_read(RegPendingBase, d);
     if (d != 32'd2) $fatal(1, "tb_cpl: %0d entries pending, expected 2 (C and D)", d);
     host_consume_all(0);
     hold_host = 1'b0;
     run_until_posted("reserved tail case");
+  endtask
+
+  // Read k written entries and ring the head doorbell behind them
+  task automatic host_release(int c, int k);
+    @(negedge clk);
+    for (int i = 0; i < k; i++) begin
+      int h;
+      h = host_head[c];
+      if (!written[c][h]) $fatal(1, "tb_cpl: CQ %0d slot %0d not written", c, h);
+      if (mem[c][h].phase != host_phase[c]) $fatal(1, "tb_cpl: CQ %0d slot %0d phase wrong", c, h);
+      written[c][h] = 1'b0;
+      host_head[c]  = (h + 1) % cq_size[c];
+      if (host_head[c] == 0) host_phase[c] = !host_phase[c];
+      consumed[c]++;
+    end
+    while (cq_head[c] != host_head[c]) begin
+      released[c][cq_head[c]] = 1'b1;
+      reserved[c][cq_head[c]] = 1'b0;
+      cq_head[c] = (cq_head[c] + 1) % cq_size[c];
+    end
+  endtask
+
+  // Wait until every staged entry of CQ c that has room is written
+  task automatic settle(int c, int cycles);
+    repeat (cycles) @(negedge clk);
+    while (to_send != 0 || cpl_req_valid || aw_list.size() != 0 || b_wait[c].size() != 0)
+      @(negedge clk);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // Check the tail writes of CQ c since the last check
+  task automatic expect_tails(int c, int want[$], string what);
+    if (tail_log[c].size() != want.size())
+      $fatal(1, "tb_cpl: %s: %0d tail writes, expected %0d", what, tail_log[c].size(), want.size());
+    foreach (want[i]) begin
+      if (tail_log[c][i] != want[i])
+        $fatal(
+            1, "tb_cpl: %s: tail write %0d to %0d, expected %0d", what, i, tail_log[c][i], want[i]
+        );
+    end
+    tail_log[c].delete();
+  endtask
+
+  // Staged completions of one CQ whose room opens one entry at a time
+  // CQ 1 of 16 entries with head 8 and reserved tail 15 holds five staged
+  // completions. The first grant takes slot 15 up to the wrap, and the next
+  // must start at slot 0. Then the host releases one entry at a time with
+  // four entries staged, and last opens room across the wrap.
+  task automatic room_by_one();
+    logic [31:0] d;
+    int none[$];
+    $display("tb_cpl: case cpl_room_by_one, pointer lag %0d", ptr_lag);
+    create_cq(1, 16, 3, 1'b1, 0);
+    for (int s = 0; s < NumSq; s++) sq_cq[s] = 1;
+    hold_host = 1'b1;
+    traffic_on = 1'b1;
+    sending = 1'b1;
+
+    // Fill slots 0 to 14, then free 0 to 7
+    to_send = 15;
+    settle(1, 20);
+    if (resv_tail[1] != 15) $fatal(1, "tb_cpl: reserved tail %0d, expected 15", resv_tail[1]);
+    tail_log[1].delete();
+    to_send = 5;
+    settle(1, 30);
+    rb_read(RegPendingBase + 12'(4 * 1), d);
+    if (d != 32'd5) $fatal(1, "tb_cpl: %0d entries pending, expected 5", d);
+    host_release(1, 8);
+    settle(1, 30);
+    expect_tails(1, '{0, 4}, "five staged, head 8, tail 15");
+
+    // Slots 4 to 6 fill the CQ, and four more wait
+    to_send = 7;
+    settle(1, 30);
+    if (resv_tail[1] != 7) $fatal(1, "tb_cpl: reserved tail %0d, expected 7", resv_tail[1]);
+    tail_log[1].delete();
+    rb_read(RegPendingBase + 12'(4 * 1), d);
+    if (d != 32'd4) $fatal(1, "tb_cpl: %0d entries pending, expected 4", d);
+
+    // Open the room one entry at a time
+    for (int i = 0; i < 4; i++) begin
+      int want[$];
+      host_release(1, 1);
+      settle(1, 30);
+      want = '{8 + i};
+      expect_tails(1, want, "room by one");
+    end
+
+    // Stage six on the full CQ, then release 15 entries so the head passes
+    // the wrap, and the six go to slots 11 to 15 and 0
+    to_send = 6;
+    settle(1, 30);
+    expect_tails(1, none, "full CQ");
+    host_release(1, 15);
+    if (cq_head[1] != 11) $fatal(1, "tb_cpl: head %0d, expected 11", cq_head[1]);
+    settle(1, 30);
+    expect_tails(1, '{0, 1}, "room across the wrap");
+    host_consume_all(1);
+    if (consumed[1] != 33)
+      $fatal(1, "tb_cpl: host read %0d entries of CQ 1, expected 33", consumed[1]);
+    hold_host = 1'b0;
+    run_until_posted("room by one");
+  endtask
+
+  // Offer one completion in this cycle, taken at the next edge
+  task automatic offer_now(int sqid, int cqid);
+    int tag;
+    tag = -1;
+    while (tag < 0) begin
+      int t;
+      t = $urandom_range(Cfg.num_tags - 1);
+      if (!tag_busy[t]) tag = t;
+    end
+    cpl_req.tag = TagW'(tag);
+    cpl_req.sqid = QidW'(sqid);
+    cpl_req.cqid = QidW'(cqid);
+    cpl_req.cid = CidW'($urandom);
+    cpl_req.status = kh_status_t'($urandom);
+    cpl_req.dw0 = $urandom;
+    cpl_req_valid = 1'b1;
+    tag_busy[tag] = 1'b1;
+    tags_in_use++;
+    to_send++;
+  endtask
+
+  // The returns of a lone burst of CQ 3 are held after its B while the next
+  // bursts of CQ 3 are walked and written, so a burst of the AWID starts after
+  // the only one before it has been answered but not yet returned
+  task automatic return_overlap();
+    bit seen;
+    $display("tb_cpl: case cpl_return_overlap");
+    create_cq(3, 16, 4, 1'b1, 0);
+    for (int s = 0; s < NumSq; s++) sq_cq[s] = 3;
+    hold_host = 1'b1;
+    traffic_on = 1'b1;
+    sending = 1'b1;
+
+    // Fill the CQ, stage eight, and let one through to the wrap
+    to_send = 15;
+    settle(3, 20);
+    to_send = 8;
+    settle(3, 30);
+    host_release(3, 1);
+    settle(3, 30);
+
+    // Seven staged entries leave in one burst, whose returns are then held
+    ret_hold = 1'b1;
+    host_release(3, 14);
+    while (b_wait[3].size() == 0 && !(dut.u_post.ret_active_q)) @(negedge clk);
+    while (!dut.u_post.ret_active_q) @(negedge clk);
+    host_consume_all(3);
+    to_send = 8;
+    seen = 1'b0;
+    repeat (400) begin
+      @(negedge clk);
+      if (dut.u_post.ret_active_q && dut.u_post.wk_active_q &&
+          dut.u_post.bt_cqid_q[dut.u_post.ret_burst_q] == dut.u_post.wk_q.cqid)
+        seen = 1'b1;
+    end
+    if (!seen) $fatal(1, "tb_cpl: no walk of CQ 3 met a held return of CQ 3");
+    ret_hold  = 1'b0;
+    hold_host = 1'b0;
+    run_until_posted("return overlap");
+  endtask
+
+  // An intake of the granted CQ fires while its grant is in G1, G2, G3 or G4
+  // The intake in G4 waits a cycle. Every entry must still be written once,
+  // in order, and the list head must follow.
+  task automatic intake_in_grant();
+    int hits[5];
+    $display("tb_cpl: case cpl_intake_in_grant");
+    create_cq(2, 256, 3, 1'b1, 0);
+    for (int s = 0; s < NumSq; s++) sq_cq[s] = 2;
+    hold_host = 1'b0;
+    traffic_on = 1'b1;
+    sending = 1'b0;
+    for (int k = 0; k < 5; k++) hits[k] = 0;
+    for (int round = 0; round < 40; round++) begin
+      int k;
+      bit offered;
+      k = 1 + round % 4;
+
+      // Stage a few entries so that a grant follows
+      for (int i = 0; i < 1 + round % 3; i++) begin
+        @(negedge clk);
+        while (cpl_req_valid) @(negedge clk);
+        offer_now(round % NumSq, 2);
+      end
+      @(negedge clk);
+      while (cpl_req_valid) @(negedge clk);
+
+      // Offer one more when the grant is in the stage before k
+      offered = 1'b0;
+      repeat (200) begin
+        bit hit;
+        case (k)
+          1: hit = dut.grant && dut.arb_idx == 2;
+          2: hit = dut.g1_valid_q && dut.g1_cqid_q == 2;
+          3: hit = dut.g2_valid_q && dut.g2_cqid_q == 2;
+          default: hit = dut.g3_valid_q && dut.g3_cqid_q == 2;
+        endcase
+        if (hit && !cpl_req_valid && cpl_req_ready) begin
+          offer_now(round % NumSq, 2);
+          offered = 1'b1;
+          break;
+        end
+        @(negedge clk);
+      end
+      if (!offered) $fatal(1, "tb_cpl: no grant of CQ 2 for stage %0d", k);
+      @(negedge clk);
+      case (k)
+        1: if (dut.i1_fire && dut.g1_valid_q && dut.g1_cqid_q == 2) hits[1]++;
+        2: if (dut.i1_fire && dut.g2_valid_q && dut.g2_cqid_q == 2) hits[2]++;
+        3: if (dut.i1_fire && dut.g3_valid_q && dut.g3_cqid_q == 2) hits[3]++;
+        default:
+        if (dut.i1_valid_q && !dut.i1_fire && dut.g4_valid_q && dut.g4_cqid_q == 2) hits[4]++;
+      endcase
+      settle(2, 20);
+    end
+    for (int k = 1; k < 5; k++) begin
+      if (hits[k] == 0) $fatal(1, "tb_cpl: no intake met its own grant in G%0d", k);
+    end
+    $display("tb_cpl: intakes in G1 to G4 of their own grant: %0d %0d %0d %0d", hits[1], hits[2],
+             hits[3], hits[4]);
+    run_until_posted("intake in grant");
   endtask
 
   task automatic directed_merge();
@@ -1047,6 +1323,7 @@ module tb_cpl;
     end
     while (cq_head[c] != host_head[c]) begin
       released[c][cq_head[c]] = 1'b1;
+      reserved[c][cq_head[c]] = 1'b0;
       cq_head[c] = (cq_head[c] + 1) % cq_size[c];
     end
   endtask
@@ -1079,6 +1356,7 @@ module tb_cpl;
     rb_req = '0;
     tb_now = '0;
     tb_div = 7;
+    ptr_lag = 0;
     cycle = 0;
     drive_now = 1'b0;
     traffic_on = 1'b0;
@@ -1102,6 +1380,22 @@ module tb_cpl;
     rb_access(1'b0, 12'hff0, '0, d, unmapped_err);
     if (!unmapped_err) $fatal(1, "tb_cpl: unmapped window address answered without error");
 
+    void'($value$plusargs("ptr_lag=%d", ptr_lag));
+    if ($test$plusargs("return_overlap")) begin
+      return_overlap();
+      $display("TEST PASSED");
+      $finish;
+    end
+    if ($test$plusargs("intake_in_grant")) begin
+      intake_in_grant();
+      $display("TEST PASSED");
+      $finish;
+    end
+    if ($test$plusargs("room_by_one")) begin
+      room_by_one();
+      $display("TEST PASSED");
+      $finish;
+    end
     merge_reserved_tail();
     if ($test$plusargs("case_only")) begin
       $display("TEST PASSED");
