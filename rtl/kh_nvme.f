@@ -5,6 +5,7 @@ regs/kh_regs.sv
 regs/kh_regs_bar.sv
 regs/kh_regs_ctrl.sv
 regs/kh_regs_fw.sv
+regs/kh_regs_field.sv
 regs/kh_regs_ptr.sv
 pm/kh_pm.sv
 sqarb/kh_sqarb.sv

@@ -332,7 +332,9 @@ module kh_cpl
   end
 
   // Take SQHD when the entry is formed
-  assign sqhd_qid_o = i1_q.sqid;
+  // The SQ head is a registered read, so the qid goes out with the request and
+  // is read again in every cycle that the entry waits in I1.
+  assign sqhd_qid_o = req_take ? cpl_req_i.sqid : i1_q.sqid;
 
   assign stage_wdata = '{
           dw0: i1_q.dw0,
@@ -425,7 +427,8 @@ module kh_cpl
   // --------------------------------------------------------------------------
 
   // G1: read the CQ record and pointers
-  assign cq_rd_qid_o = g1_cqid_q;
+  // The pointers are a registered read, so they are named with the grant.
+  assign cq_rd_qid_o = arb_idx;
 
   // G3: limits from the queue, the wrap and the 4 KiB page
   assign g3_entries = EntriesW'(g3_rec_q.qsize) + 1'b1;

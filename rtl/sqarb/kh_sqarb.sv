@@ -71,6 +71,12 @@ module kh_sqarb
   localparam int unsigned HeadPageW = QptrW - 6;
   localparam int unsigned RetryW = 6;
   localparam int unsigned EvtDepth = 4;
+
+  // Cycles from a pointer write to its flag and every register file copy
+  localparam int unsigned PtrLatency = 2;
+
+  // Cycles from a head write to the fall of fetch-in-flight, one of margin
+  localparam int unsigned SettleCycles = PtrLatency + 1;
   localparam int unsigned HaltWords = (NumQ + 31) / 32;
 
   // Window offsets
@@ -210,10 +216,10 @@ module kh_sqarb
   logic head_wr_valid_q;
   logic [QidW-1:0] head_wr_qid_q;
   logic [QptrW-1:0] head_wr_ptr_q;
-  logic settle_valid_q;
-  logic [QidW-1:0] settle_qid_q;
-  logic unfetch_valid_q;
-  logic [QidW-1:0] unfetch_qid_q;
+  logic [SettleCycles-1:0] settle_valid_q;
+  logic [SettleCycles-1:0][QidW-1:0] settle_qid_q;
+  logic unfetch_valid;
+  logic [QidW-1:0] unfetch_qid;
   logic fetch_busy;
 
   // Credit retry
@@ -223,6 +229,8 @@ module kh_sqarb
   // Count updates
   logic post_take;
   logic ret_take;
+  logic [PtrLatency-1:0] post_dly_valid_q;
+  kh_cq_post_t [PtrLatency-1:0] post_dly_q;
 
   // Window
   logic rb_take;
@@ -344,8 +352,15 @@ module kh_sqarb
   // --------------------------------------------------------------------------
 
   // Stage B: read the SQ record and pointers
-  // Both reads are registered, the pointers in kh_regs, so stage C sees them.
+  // Both reads are registered, the pointers in a register file of kh_regs, so
+  // stage C sees them.
   assign sq_rd_qid_o = b_qid_q;
+
+  // Stage C: name the CQ for its free count
+  // The count is a register file read followed by a registered sum in kh_regs,
+  // so the CQ is named straight from the record RAM, two cycles ahead of
+  // stage E. The qid is only an address here.
+  assign cq_free_qid_o = ram_rdata.cqid;
 
   // Stage D: size limits other than the CQ
   assign d_entries = EntriesW'(d_rec_q.qsize) + 1'b1;
@@ -365,11 +380,10 @@ module kh_sqarb
     if (d_to_page < 7'(d_pre)) d_pre = SizeW'(d_to_page);
   end
 
-  assign cq_free_qid_o = d_rec_q.cqid;
 
   // Stage E: CQ credit
-  // kh_regs registers the free count of the CQ named in stage D, so the count
-  // and the outstanding count sampled in D arrive together in stage E.
+  // kh_regs gives the free count of the CQ named in stage C, so the count and
+  // the outstanding count sampled in D arrive together in stage E.
   // The counts are raised in stage F, so the outstanding count sampled in D
   // misses the issues of the two stages ahead. A grant for the same CQ as
   // either of them is cancelled and the SQ simply requests again.
@@ -535,31 +549,27 @@ module kh_sqarb
 
   assign sq_head_wr_o = '{valid: head_wr_valid_q, qid: head_wr_qid_q, ptr: head_wr_ptr_q};
 
-  // Clear fetch-in-flight two cycles after the head write
-  // sq_nonempty_i shows the new head in the cycle after the write. The extra
-  // cycle keeps the SQ masked even if the pointer file takes one cycle more,
-  // so ready_q never offers a stale head.
+  // Clear fetch-in-flight SettleCycles cycles after the head write
+  // The pointer file writes the new head into sq_nonempty_i and every register
+  // file copy PtrLatency - 1 cycles after the write. ready_q has the new flag
+  // one cycle later, and the extra cycle keeps the SQ masked even if the
+  // pointer file takes one cycle more, so the next grant reads the new head.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      settle_valid_q  <= 1'b0;
-      unfetch_valid_q <= 1'b0;
+      settle_valid_q <= '0;
     end else if (clr_i) begin
-      settle_valid_q  <= 1'b0;
-      unfetch_valid_q <= 1'b0;
+      settle_valid_q <= '0;
     end else begin
-      settle_valid_q  <= head_wr_valid_q;
-      unfetch_valid_q <= settle_valid_q;
+      settle_valid_q <= {settle_valid_q[SettleCycles-2:0], head_wr_valid_q};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (head_wr_valid_q) begin
-      settle_qid_q <= head_wr_qid_q;
-    end
-    if (settle_valid_q) begin
-      unfetch_qid_q <= settle_qid_q;
-    end
+    settle_qid_q <= {settle_qid_q[SettleCycles-2:0], head_wr_qid_q};
   end
+
+  assign unfetch_valid = settle_valid_q[SettleCycles-1];
+  assign unfetch_qid = settle_qid_q[SettleCycles-1];
 
   // --------------------------------------------------------------------------
   // Per-SQ state
@@ -609,8 +619,8 @@ module kh_sqarb
       if (done_valid && (done_err || done_drop)) begin
         fetching_q[done_qid] <= 1'b0;
       end
-      if (unfetch_valid_q) begin
-        fetching_q[unfetch_qid_q] <= 1'b0;
+      if (unfetch_valid) begin
+        fetching_q[unfetch_qid] <= 1'b0;
       end
 
       // Park SQs whose CQ has no credit and retry them later
@@ -640,6 +650,25 @@ module kh_sqarb
   assign post_take = cq_post_valid_i && cq_post_ready_o;
   assign ret_take = sq_ret_valid_i && sq_ret_ready_o;
 
+  // Delay each posting until its tail write shows in the free count
+  // kh_cpl reports a posting no earlier than its tail write, and the free count
+  // of a CQ named in stage C misses tail writes of the two cycles before, so a
+  // posting that lowered the outstanding count at once could make the credit
+  // too large.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      post_dly_valid_q <= '0;
+    end else if (clr_i) begin
+      post_dly_valid_q <= '0;
+    end else begin
+      post_dly_valid_q <= {post_dly_valid_q[PtrLatency-2:0], post_take};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    post_dly_q <= {post_dly_q[PtrLatency-2:0], cq_post_i};
+  end
+
   for (genvar q = 0; q < NumQ; q++) begin : g_count
     logic [CntW-1:0] inflight_up;
     logic [CntW-1:0] inflight_down;
@@ -667,8 +696,8 @@ module kh_sqarb
       if (ret_take && sq_ret_i.sqid == QidW'(q)) begin
         inflight_down = inflight_down + 1'b1;
       end
-      if (post_take && cq_post_i.cqid == QidW'(q)) begin
-        out_down = out_down + CntW'(cq_post_i.count);
+      if (post_dly_valid_q[PtrLatency-1] && post_dly_q[PtrLatency-1].cqid == QidW'(q)) begin
+        out_down = out_down + CntW'(post_dly_q[PtrLatency-1].count);
       end
     end
 
@@ -793,8 +822,7 @@ module kh_sqarb
 
   assign busy_o = (|req) || (|blocked_q) || b_valid_q || c_valid_q || d_valid_q || e_valid_q ||
       f_valid_q ||
-      fetch_busy || head_wr_valid_q || settle_valid_q ||
-      unfetch_valid_q || rb_busy;
+      fetch_busy || head_wr_valid_q || (|settle_valid_q) || (|post_dly_valid_q) || rb_busy;
 
 `ifndef SYNTHESIS
   // One fetch per SQ
@@ -825,9 +853,37 @@ module kh_sqarb
   // Stage E never holds, so the registered free count belongs to its CQ
   assert property (@(posedge clk_i) disable iff (!rst_ni) e_valid_q && !$past(
       clr_i
+  ) && !$past(
+      clr_i, 2
   ) |-> $past(
-      cq_free_qid_o
+      cq_free_qid_o, 2
   ) == e_cqid_q);
+
+  // Track the last head written for every SQ since its create
+  logic [NumQ-1:0][QptrW-1:0] last_head_q;
+  logic [NumQ-1:0] last_head_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_head_q <= '0;
+      last_head_valid_q <= '0;
+    end else if (clr_i) begin
+      last_head_q <= '0;
+      last_head_valid_q <= '0;
+    end else begin
+      if (sq_head_wr_o.valid) begin
+        last_head_q[sq_head_wr_o.qid] <= sq_head_wr_o.ptr;
+        last_head_valid_q[sq_head_wr_o.qid] <= 1'b1;
+      end
+      if (cfg_create) begin
+        last_head_valid_q[sq_cfg_i.qid] <= 1'b0;
+      end
+    end
+  end
+
+  // Every fetch starts at the last head written, so no entry is fetched twice
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    f_issue && last_head_valid_q[f_qid_q] |-> f_head_q == last_head_q[f_qid_q]);
 `endif
 
 endmodule

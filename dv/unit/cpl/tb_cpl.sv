@@ -219,11 +219,20 @@ module tb_cpl;
   // Pointer file model
   // --------------------------------------------------------------------------
 
-  assign cq_rd_head = QptrW'(cq_head[cq_rd_qid]);
-  assign cq_rd_tail = QptrW'(cq_tail[cq_rd_qid]);
-  assign sqhd = QptrW'(sqhd_val[sqhd_qid]);
+  // The reads are registered, as in kh_regs, and a tail write reaches
+  // cq_room and the reads presented two cycles after it. Each read is taken
+  // at the rising edge before this block applies the edge's updates.
+  int cq_tail_seen[NumQ];
+  bit tail_wr_last;
+  int tail_wr_last_qid;
+  int tail_wr_last_ptr;
 
   always @(posedge clk) begin
+    cq_rd_head <= QptrW'(cq_head[cq_rd_qid]);
+    cq_rd_tail <= QptrW'(cq_tail_seen[cq_rd_qid]);
+    sqhd <= QptrW'(sqhd_val[sqhd_qid]);
+    if (tail_wr_last) cq_tail_seen[tail_wr_last_qid] = tail_wr_last_ptr;
+    tail_wr_last = 1'b0;
     if (rst_n && cq_tail_wr.valid) begin
       int c;
       int n;
@@ -244,11 +253,14 @@ module tb_cpl;
       if (pm_ctl.drain && drain_seen) $fatal(1, "tb_cpl: grant during drain");
       granted[c] += n;
       cq_tail[c] = int'(cq_tail_wr.ptr);
+      tail_wr_last = 1'b1;
+      tail_wr_last_qid = c;
+      tail_wr_last_ptr = cq_tail[c];
       posts_expected.push_back(c);
       posts_count_expected.push_back(n);
     end
     for (int c = 0; c < NumQ; c++) begin
-      cq_room[c] <= cq_on[c] && ((cq_tail[c] + 1) % cq_size[c] != cq_head[c]);
+      cq_room[c] <= cq_on[c] && ((cq_tail_seen[c] + 1) % cq_size[c] != cq_head[c]);
     end
   end
 
@@ -641,6 +653,7 @@ module tb_cpl;
   task automatic create_cq(int c, int entries, int vector, bit ien, int late);
     cq_size[c] = entries;
     cq_tail[c] = 0;
+    cq_tail_seen[c] = 0;
     cq_head[c] = 0;
     cq_vector[c] = vector;
     cq_ien[c] = ien;
@@ -692,13 +705,15 @@ module tb_cpl;
       pending[c].delete();
       b_wait[c].delete();
       granted[c] = 0;
-      halted[c]  = 1'b0;
-      cq_on[c]   = 1'b0;
+      halted[c] = 1'b0;
+      cq_on[c] = 1'b0;
       cq_size[c] = 2;
       cq_tail[c] = 0;
+      cq_tail_seen[c] = 0;
       cq_head[c] = 0;
     end
     for (int t = 0; t < Cfg.num_tags; t++) tag_busy[t] = 1'b0;
+    tail_wr_last = 1'b0;
     tags_in_use = 0;
     cpl_req_valid = 1'b0;
     b_valid_r = 1'b0;

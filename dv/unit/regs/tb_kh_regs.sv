@@ -146,6 +146,8 @@ module tb_kh_regs;
   bit slow_units;  // kh_irq and window units answer late
   int gap_pct;  // idle cycles between host beats
   bit unit_traffic;  // kh_sqarb and kh_cpl pointer writes
+  kh_ptr_wr_t force_hw;  // one head write in the next driven cycle
+  kh_ptr_wr_t force_tw;  // one tail write in the next driven cycle
 
   // ==========================================================================
   // Reference model
@@ -401,7 +403,8 @@ module tb_kh_regs;
     return 16'(addr);
   endfunction
 
-  // Doorbell decision from the state before the edge
+  // Doorbell decision in stage 1, from the state before the edge and the
+  // enables of stage 0
   typedef struct {
     bit sq_touch;
     bit cq_touch;
@@ -413,7 +416,8 @@ module tb_kh_regs;
     int cq_kind;
   } db_t;
 
-  function automatic db_t doorbell(input int q, input logic [63:0] data, input logic [7:0] strb);
+  function automatic db_t doorbell(input int q, input logic [63:0] data, input logic [7:0] strb,
+                                   input bit sq_en, input bit cq_en);
     db_t d;
     int  head;
     int  tail;
@@ -422,14 +426,14 @@ module tb_kh_regs;
     d.cq_touch = (strb[7:4] != 0);
     d.sq_new = data[15:0];
     d.cq_new = data[47:32];
-    d.sq_ok = m_sq_en[q] && d.sq_new <= m_sq_size[q];
+    d.sq_ok = sq_en && d.sq_new <= m_sq_size[q];
     head = m_cq_head[q];
     tail = m_cq_tail[q];
     if (head <= tail) window_ok = d.cq_new >= head && d.cq_new <= tail;
     else window_ok = d.cq_new >= head || d.cq_new <= tail;
-    d.cq_ok   = m_cq_en[q] && d.cq_new <= m_cq_size[q] && window_ok;
-    d.sq_kind = !d.sq_touch ? 0 : !m_sq_en[q] ? 1 : !d.sq_ok ? 2 : 0;
-    d.cq_kind = !d.cq_touch ? 0 : !m_cq_en[q] ? 1 : !d.cq_ok ? 2 : 0;
+    d.cq_ok   = cq_en && d.cq_new <= m_cq_size[q] && window_ok;
+    d.sq_kind = !d.sq_touch ? 0 : !sq_en ? 1 : !d.sq_ok ? 2 : 0;
+    d.cq_kind = !d.cq_touch ? 0 : !cq_en ? 1 : !d.cq_ok ? 2 : 0;
     return d;
   endfunction
 
@@ -473,10 +477,10 @@ module tb_kh_regs;
       FwDbEvtPop: v = 0;
       FwDbEvtCount: v = m_evt_fifo.size();
       FwPtrQid: v = 32'(m_ptr_qid);
-      FwPtrSq: if (pq < NumQ) v = {16'(m_sq_head[pq]), 16'(m_sq_tail[pq])};
-      FwPtrCq: if (pq < NumQ) v = {16'(m_cq_tail[pq]), 16'(m_cq_head[pq])};
-      FwPtrSize: if (pq < NumQ) v = {16'(m_cq_size[pq]), 16'(m_sq_size[pq])};
-      FwPtrEn: if (pq < NumQ) v = {30'h0, m_cq_en[pq], m_sq_en[pq]};
+      FwPtrSq: v = fw_ptr_prev[0];
+      FwPtrCq: v = fw_ptr_prev[1];
+      FwPtrSize: v = fw_ptr_prev[2];
+      FwPtrEn: v = fw_ptr_prev[3];
       default: hit = 0;
     endcase
     return v;
@@ -566,18 +570,56 @@ module tb_kh_regs;
   logic [31:0] apb_wdata;
   logic [3:0] apb_strb;
 
-  // Pointer writers
+  // Pointer writers, and their writes of the last two cycles
   bit head_wr_last[NumQ];
   bit tail_wr_last[NumQ];
+  bit head_wr_prev[NumQ];
+  bit tail_wr_prev[NumQ];
+
+  // Pointer pipeline, operations taken in the previous cycle
+  typedef struct {
+    bit valid;
+    int q;
+    logic [63:0] data;
+    logic [7:0] strb;
+    bit sq_en;
+    bit cq_en;
+    bit sq_kill;
+    bit cq_kill;
+  } db_stage_t;
+
+  typedef struct {
+    bit valid;
+    int q;
+    int ptr;
+    bit kill;
+  } wr_stage_t;
+
+  db_stage_t p_db;
+  wr_stage_t p_hw;
+  wr_stage_t p_tw;
 
   // Expected registered reads
   bit sq_exp_valid;
   int sq_exp_qid;
   logic [15:0] sq_exp_tail;
   logic [15:0] sq_exp_head;
+  bit cq_exp_valid;
+  int cq_exp_qid;
+  logic [15:0] cq_exp_head;
+  logic [15:0] cq_exp_tail;
+  bit sqhd_exp_valid;
+  logic [15:0] sqhd_exp;
   bit free_exp_valid;
   int free_exp_qid;
   logic [15:0] free_exp;
+  bit free_pipe_valid;
+  int free_pipe_qid;
+  logic [15:0] free_pipe;
+
+  // Firmware view of the previous cycle and of this one
+  logic [31:0] fw_ptr_prev[4];
+  logic [31:0] fw_ptr_now[4];
 
   // kh_pm model
   int drain_wait;
@@ -591,14 +633,24 @@ module tb_kh_regs;
     if (!rst_n) begin
       model_reset();
       free_exp_valid = 0;
+      free_pipe_valid = 0;
       sq_exp_valid = 0;
+      cq_exp_valid = 0;
+      sqhd_exp_valid = 0;
+      p_db.valid = 0;
+      p_hw.valid = 0;
+      p_tw.valid = 0;
+      for (int i = 0; i < 4; i++) begin
+        fw_ptr_prev[i] = '0;
+        fw_ptr_now[i]  = '0;
+      end
       aw_fire = 0;
-      w_fire = 0;
+      w_fire  = 0;
       ar_fire = 0;
-      r_fire = 0;
-      b_fire = 0;
+      r_fire  = 0;
+      b_fire  = 0;
       aw_take = 0;
-      w_take = 0;
+      w_take  = 0;
       ar_take = 0;
       port_aw.delete();
       port_ar.delete();
@@ -640,6 +692,8 @@ module tb_kh_regs;
     bit cq_apply;
     bit next_irq;
     int next_state;
+    bit pre_sq_en;
+    bit pre_cq_en;
 
     flr = clr & pm_ctl.flr;
     next_irq = |(irq_status() & m_irq_enable);
@@ -827,9 +881,17 @@ module tb_kh_regs;
     if (msix_wr_take && !w_apply) fail("MSI-X table write taken with no table beat held");
 
     // ---- Doorbell
-    if (db_valid) d = doorbell(db_q, held.data, held.strb);
-    if (sq_db !== (db_valid && d.sq_touch && d.sq_ok)) fail($sformatf("sq_db %b", sq_db));
-    if (cq_db !== (db_valid && d.cq_touch && d.cq_ok)) fail($sformatf("cq_db %b", cq_db));
+    // The wake comes at decode for an enabled queue, and the check one cycle
+    // later in stage 1
+    if (sq_db !== (db_valid && held.strb[3:0] != 0 && m_sq_en[db_q]))
+      fail($sformatf("sq_db %b", sq_db));
+    if (cq_db !== (db_valid && held.strb[7:4] != 0 && m_cq_en[db_q]))
+      fail($sformatf("cq_db %b", cq_db));
+    if (p_db.valid) d = doorbell(p_db.q, p_db.data, p_db.strb, p_db.sq_en, p_db.cq_en);
+    if (db_valid) begin
+      pre_sq_en = m_sq_en[db_q];
+      pre_cq_en = m_cq_en[db_q];
+    end
 
     // ---- Host reads, all earlier writes have taken effect
     if (ar_take) begin
@@ -1112,11 +1174,11 @@ module tb_kh_regs;
     if (pop) void'(m_evt_fifo.pop_front());
     if (evt_push_ok) m_evt_fifo.push_back(m_evt_next);
     m_evt_pending = 0;
-    if (db_valid && !clr && (d.sq_kind != 0 || d.cq_kind != 0)) begin
+    if (p_db.valid && !clr && (d.sq_kind != 0 || d.cq_kind != 0)) begin
       m_evt_pending = 1;
-      m_evt_next = '{db_q, d.sq_kind, d.cq_kind, d.sq_new, d.cq_new};
+      m_evt_next = '{p_db.q, d.sq_kind, d.cq_kind, d.sq_new, d.cq_new};
     end
-    if (db_valid) begin
+    if (p_db.valid) begin
       if (d.sq_kind == 1 || d.cq_kind == 1) n_db_bad_reg++;
       if (d.sq_kind == 2 || d.cq_kind == 2) n_db_bad_val++;
       if ((d.sq_touch && d.sq_ok) || (d.cq_touch && d.cq_ok)) n_db_ok++;
@@ -1210,23 +1272,51 @@ module tb_kh_regs;
       end
     end
 
-    // Pointer writes from the units and the host
+    // Pointer writes from the units and the host, one cycle after they are
+    // taken. A config of the queue in the cycle they are taken kills them, and
+    // so does a create, or any CQ config, in the cycle they land.
     if (!clr) begin
-      if (db_valid && d.sq_touch && d.sq_ok && !(sq_apply && sq_cfg.qid == db_q)) begin
-        m_sq_tail[db_q] = d.sq_new;
+      if (p_db.valid && d.sq_touch && d.sq_ok && !p_db.sq_kill &&
+          !(sq_apply && sq_cfg.create && sq_cfg.qid == p_db.q)) begin
+        m_sq_tail[p_db.q] = d.sq_new;
       end
-      if (db_valid && d.cq_touch && d.cq_ok && !(cq_apply && cq_cfg.qid == db_q)) begin
-        m_cq_head[db_q] = d.cq_new;
+      if (p_db.valid && d.cq_touch && d.cq_ok && !p_db.cq_kill &&
+          !(cq_apply && cq_cfg.qid == p_db.q)) begin
+        m_cq_head[p_db.q] = d.cq_new;
       end
-      if (sq_head_wr.valid && !(sq_apply && sq_cfg.qid == sq_head_wr.qid)) begin
-        m_sq_head[sq_head_wr.qid] = sq_head_wr.ptr;
+      if (p_hw.valid && !p_hw.kill && !(sq_apply && sq_cfg.create && sq_cfg.qid == p_hw.q)) begin
+        m_sq_head[p_hw.q] = p_hw.ptr;
         n_head_wr++;
       end
-      if (cq_tail_wr.valid && !(cq_apply && cq_cfg.qid == cq_tail_wr.qid)) begin
-        m_cq_tail[cq_tail_wr.qid] = cq_tail_wr.ptr;
+      if (p_tw.valid && !p_tw.kill && !(cq_apply && cq_cfg.qid == p_tw.q)) begin
+        m_cq_tail[p_tw.q] = p_tw.ptr;
         n_tail_wr++;
       end
     end
+
+    // Take this cycle's operations into the pipeline
+    p_db.valid = db_valid && !clr && (held.strb != 0);
+    if (db_valid) begin
+      p_db.q = db_q;
+      p_db.data = held.data;
+      p_db.strb = held.strb;
+      p_db.sq_en = pre_sq_en;
+      p_db.cq_en = pre_cq_en;
+      p_db.sq_kill = sq_apply && sq_cfg.qid == db_q;
+      p_db.cq_kill = cq_apply && cq_cfg.qid == db_q;
+    end
+    p_hw = '{
+        sq_head_wr.valid && !clr,
+        int'(sq_head_wr.qid),
+        int'(sq_head_wr.ptr),
+        sq_apply && sq_cfg.qid == sq_head_wr.qid
+    };
+    p_tw = '{
+        cq_tail_wr.valid && !clr,
+        int'(cq_tail_wr.qid),
+        int'(cq_tail_wr.ptr),
+        cq_apply && cq_cfg.qid == cq_tail_wr.qid
+    };
 
     // Clear from kh_pm
     if (clr) begin
@@ -1266,12 +1356,19 @@ module tb_kh_regs;
   endtask
 
   // Read ports against the state before the edge
+  // Every read is registered, so compare the values of the queues named a
+  // cycle ago. The free count comes one cycle later still.
   task automatic check_read_ports();
     int q;
-    // The SQ pointer and free count reads are registered, so compare the
-    // values of the queues named a cycle ago
     if (sq_exp_valid && (sq_rd_tail !== sq_exp_tail || sq_rd_head !== sq_exp_head)) begin
       fail($sformatf("sq_rd port q%0d", sq_exp_qid));
+    end
+    if (cq_exp_valid && (cq_rd_head !== cq_exp_head || cq_rd_tail !== cq_exp_tail)) begin
+      fail($sformatf("cq_rd port q%0d", cq_exp_qid));
+    end
+    if (sqhd_exp_valid && sqhd !== sqhd_exp) fail("sqhd port");
+    if (free_exp_valid && cq_free !== free_exp) begin
+      fail($sformatf("cq_free q%0d %0d expected %0d", free_exp_qid, cq_free, free_exp));
     end
     q = sq_rd_qid;
     sq_exp_valid = q < NumQ;
@@ -1279,18 +1376,31 @@ module tb_kh_regs;
     sq_exp_tail = sq_exp_valid ? 16'(m_sq_tail[q]) : '0;
     sq_exp_head = sq_exp_valid ? 16'(m_sq_head[q]) : '0;
     q = cq_rd_qid;
-    if (q < NumQ && (cq_rd_head !== 16'(m_cq_head[q]) || cq_rd_tail !== 16'(m_cq_tail[q]))) begin
-      fail($sformatf("cq_rd port q%0d", q));
-    end
+    cq_exp_valid = q < NumQ;
+    cq_exp_qid = q;
+    cq_exp_head = cq_exp_valid ? 16'(m_cq_head[q]) : '0;
+    cq_exp_tail = cq_exp_valid ? 16'(m_cq_tail[q]) : '0;
     q = sqhd_qid;
-    if (q < NumQ && sqhd !== 16'(m_sq_head[q])) fail("sqhd port");
-    if (free_exp_valid && cq_free !== free_exp) begin
-      fail($sformatf("cq_free q%0d %0d expected %0d", free_exp_qid, cq_free, free_exp));
-    end
+    sqhd_exp_valid = q < NumQ;
+    sqhd_exp = sqhd_exp_valid ? 16'(m_sq_head[q]) : '0;
+    free_exp_valid = free_pipe_valid;
+    free_exp_qid = free_pipe_qid;
+    free_exp = free_pipe;
     q = cq_free_qid;
-    free_exp_valid = q < NumQ && m_cq_en[q];
-    free_exp_qid = q;
-    free_exp = free_exp_valid ? 16'(cq_free_count(q)) : '0;
+    free_pipe_valid = q < NumQ && m_cq_en[q];
+    free_pipe_qid = q;
+    free_pipe = free_pipe_valid ? 16'(cq_free_count(q)) : '0;
+
+    // Take the firmware view for the next cycle
+    for (int i = 0; i < 4; i++) fw_ptr_prev[i] = fw_ptr_now[i];
+    q = m_ptr_qid;
+    for (int i = 0; i < 4; i++) fw_ptr_now[i] = '0;
+    if (q < NumQ) begin
+      fw_ptr_now[0] = {16'(m_sq_head[q]), 16'(m_sq_tail[q])};
+      fw_ptr_now[1] = {16'(m_cq_tail[q]), 16'(m_cq_head[q])};
+      fw_ptr_now[2] = {16'(m_cq_size[q]), 16'(m_sq_size[q])};
+      fw_ptr_now[3] = {30'h0, m_cq_en[q], m_sq_en[q]};
+    end
   endtask
 
   // ==========================================================================
@@ -1312,7 +1422,9 @@ module tb_kh_regs;
       cq_cfg_ready <= 0;
       sq_head_wr <= '0;
       cq_tail_wr <= '0;
-      w_beat = 0;
+      force_hw = '0;
+      force_tw = '0;
+      w_beat   = 0;
       for (int w = 1; w < 8; w++) win_ans[w].delete();
       msix_ans.delete();
       msix_rd_log.delete();
@@ -1388,17 +1500,20 @@ module tb_kh_regs;
     cq_cfg_ready <= ($urandom_range(99) >= bp_pct);
 
     // kh_sqarb consumes entries and kh_cpl reserves tails. Each queue is left
-    // alone for one cycle after a write, as the units mask it.
+    // alone for two cycles after a write, as the units mask it until the
+    // pointer file shows the write.
     hw = '0;
     tw = '0;
     for (int q = 0; q < NumQ; q++) begin
+      head_wr_prev[q] = head_wr_last[q];
+      tail_wr_prev[q] = tail_wr_last[q];
       head_wr_last[q] = sq_head_wr.valid && sq_head_wr.qid == q;
       tail_wr_last[q] = cq_tail_wr.valid && cq_tail_wr.qid == q;
     end
     if (unit_traffic && $urandom_range(2) == 0) begin
       int q;
       q = $urandom_range(NumQ - 1);
-      if (m_nonempty[q] && !head_wr_last[q]) begin
+      if (m_nonempty[q] && !head_wr_last[q] && !head_wr_prev[q]) begin
         int entries;
         int span;
         entries = m_sq_size[q] + 1;
@@ -1411,7 +1526,7 @@ module tb_kh_regs;
     if (unit_traffic && $urandom_range(2) == 0) begin
       int q;
       q = $urandom_range(NumQ - 1);
-      if (m_room[q] && !tail_wr_last[q]) begin
+      if (m_room[q] && !tail_wr_last[q] && !tail_wr_prev[q]) begin
         int entries;
         int free;
         int k;
@@ -1423,6 +1538,10 @@ module tb_kh_regs;
         tw.ptr = 16'((m_cq_tail[q] + k) % entries);
       end
     end
+    if (force_hw.valid) hw = force_hw;
+    if (force_tw.valid) tw = force_tw;
+    force_hw = '0;
+    force_tw = '0;
     sq_head_wr <= hw;
     cq_tail_wr <= tw;
 
@@ -2014,7 +2133,106 @@ module tb_kh_regs;
       wait_cycles++;
     end
     $display("[%0d] sq_nonempty high %0d cycles after the W handshake", cycle, wait_cycles);
-    if (wait_cycles > 2) fail("sq_nonempty not high two cycles after the W handshake");
+    if (wait_cycles > 3) fail("sq_nonempty not high three cycles after the W handshake");
+    bar_wait();
+    unit_traffic = 1;
+  endtask
+
+  // Ring an SQ tail doorbell and return in the cycle the engine takes it
+  task automatic ring_sq_taken(input int q, input int tail);
+    bar_wr32(16'h1000 + 16'(8 * q), 32'(tail));
+    do tick(); while (!w_fire);
+  endtask
+
+  // Count the cycles from the W handshake until an SQ flag is high
+  task automatic flag_latency(input int q, output int wait_cycles);
+    wait_cycles = 1;
+    while (!sq_nonempty[q] && wait_cycles < 8) begin
+      tick();
+      wait_cycles++;
+    end
+  endtask
+
+  // A doorbell meets a head write of the same SQ and of another SQ, in the
+  // cycle it is taken and in the cycle after, and a CQ head doorbell meets a
+  // tail write of its CQ. Both writes must land, the flags must follow the
+  // pointers (the model checks them every cycle) and the flag of the rung SQ
+  // must be high three cycles after the W handshake, so that kh_sqarb's
+  // request comes within four.
+  task automatic test_doorbell_collision();
+    int q;
+    int r;
+    int t;
+    int wait_cycles;
+    int worst;
+    $display("[%0d] doorbell against head and tail writes", cycle);
+    unit_traffic = 0;
+    tick(4);
+    q = 7;
+    r = 8;
+    if (!m_sq_en[q]) create_pair(q, 20, 20);
+    if (!m_sq_en[r]) create_pair(r, 20, 20);
+    worst = 0;
+    for (int lag = 0; lag < 2; lag++) begin
+      // Another SQ: empty q, give r two entries, then take them as q rings
+      bar_wr32(16'h1000 + 16'(8 * q), 32'(m_sq_head[q]));
+      bar_wait();
+      t = (m_sq_tail[r] + 2) % (m_sq_size[r] + 1);
+      bar_wr32(16'h1000 + 16'(8 * r), 32'(t));
+      bar_wait();
+      tick(3);
+      if (sq_nonempty[q] || !sq_nonempty[r]) fail("collision setup flags");
+      ring_sq_taken(q, (m_sq_head[q] + 3) % (m_sq_size[q] + 1));
+      if (lag == 1) tick();
+      force_hw = '{valid: 1'b1, qid: 8'(r), ptr: 16'(t)};
+      flag_latency(q, wait_cycles);
+      wait_cycles += lag;
+      if (wait_cycles > worst) worst = wait_cycles;
+      tick(3);
+      if (m_sq_head[r] != t || sq_nonempty[r]) fail("head write beside a doorbell lost");
+
+      // Same SQ: take the two entries of q as it rings two more
+      t = m_sq_tail[q];
+      ring_sq_taken(q, (t + 2) % (m_sq_size[q] + 1));
+      if (lag == 1) tick();
+      force_hw = '{valid: 1'b1, qid: 8'(q), ptr: 16'(t)};
+      tick(3);
+      if (m_sq_head[q] != t || m_sq_tail[q] != (t + 2) % (m_sq_size[q] + 1))
+        fail("doorbell and head write of one SQ did not both land");
+      if (!sq_nonempty[q]) fail("SQ empty after a doorbell merged with its head write");
+
+      // Same SQ, the head write empties it: the flag must fall
+      ring_sq_taken(q, (t + 2) % (m_sq_size[q] + 1));
+      if (lag == 1) tick();
+      force_hw = '{valid: 1'b1, qid: 8'(q), ptr: 16'((t + 2) % (m_sq_size[q] + 1))};
+      tick(3);
+      if (sq_nonempty[q]) fail("SQ flag high after its head reached the tail");
+
+      // CQ head doorbell against a tail write of the same CQ, from an empty CQ
+      bar_wr32(16'h1004 + 16'(8 * q), 32'(m_cq_tail[q]));
+      bar_wait();
+      tick(3);
+      $display("[%0d] CQ %0d head %0d tail %0d size %0d free %0d room %0d", cycle, q, m_cq_head[q],
+               m_cq_tail[q], m_cq_size[q], cq_free_count(q), m_room[q]);
+      if (cq_free_count(q) < 6) fail("collision case needs six free CQ entries");
+      t = (m_cq_tail[q] + 3) % (m_cq_size[q] + 1);
+      force_tw = '{valid: 1'b1, qid: 8'(q), ptr: 16'(t)};
+      tick(3);
+      bar_wr32(16'h1004 + 16'(8 * q), 32'((m_cq_head[q] + 1) % (m_cq_size[q] + 1)));
+      do tick(); while (!w_fire);
+      if (lag == 1) tick();
+      force_tw = '{valid: 1'b1, qid: 8'(q), ptr: 16'((t + 2) % (m_cq_size[q] + 1))};
+      tick(3);
+      if (m_cq_tail[q] != (t + 2) % (m_cq_size[q] + 1))
+        fail("tail write beside a head doorbell lost");
+      // Release every reserved entry, so that later phases find room
+      bar_wr32(16'h1004 + 16'(8 * q), 32'(m_cq_tail[q]));
+      bar_wait();
+      tick(3);
+    end
+    $display("[%0d] doorbell beside head writes: sq_nonempty high %0d cycles after the W handshake",
+             cycle, worst);
+    if (worst > 3) fail("doorbell beside a head write later than three cycles");
     bar_wait();
     unit_traffic = 1;
   endtask
@@ -2337,6 +2555,48 @@ module tb_kh_regs;
   // queue, and the clear then leaves no event. One accepted in the cycle
   // before the clear acts after it, finds its queue deleted and leaves one
   // invalid doorbell register event for firmware.
+  // Ring the admin SQ as soon as the enable sequence has created it, from the
+  // random register file contents of power-up. The doorbell must be accepted
+  // against head 0 and size 15, and the firmware view must show exactly it.
+  task automatic test_first_doorbell();
+    logic [31:0] v;
+    int n;
+    $display("[%0d] first doorbell after enable, from random register file contents", cycle);
+    bp_pct = 0;
+    gap_pct = 0;
+    unit_traffic = 0;
+    for (int q = 0; q < NumQ; q += 16) begin
+      fw_wr(FwPtrQid, q);
+      fw_rd(FwPtrSq, v);
+      if (v != 0) fail($sformatf("PTR_SQ of queue %0d is %h before any create", q, v));
+      fw_rd(FwPtrCq, v);
+      if (v != 0) fail($sformatf("PTR_CQ of queue %0d is %h before any create", q, v));
+    end
+    fw_wr(FwPtrQid, 0);
+    bar_wr32(16'h0024, {4'h0, 12'd15, 4'h0, 12'd15});
+    bar_wr64(16'h0028, 64'h0000_1234_5678_9000);
+    bar_wr64(16'h0030, 64'h0000_0abc_def0_1000);
+    bar_wr32(16'h0014, 32'h0046_0001);
+    bar_wait();
+    wait_state(StWaitAck);
+    fw_wr(FwIrqStatus, 32'h1);
+    fw_wr(FwCtrlAck, 32'h1);
+    n = 0;
+    while (!m_sq_en[0]) begin
+      tick();
+      if (++n > 1000) fail("admin SQ never created");
+    end
+    bar_wr32(16'h1000, 32'd1);
+    do tick(); while (!w_fire);
+    $display("[%0d] admin SQ doorbell taken %0d cycles after its create", cycle, n + 1);
+    tick(3);
+    if (!sq_nonempty[0]) fail("first admin SQ doorbell did not raise sq_nonempty");
+    fw_rd(FwPtrSq, v);
+    if (v != 32'h0000_0001) fail($sformatf("PTR_SQ %h after the first doorbell, expected 1", v));
+    fw_rd(FwDbEvtCount, v);
+    if (v != 0) fail("first admin SQ doorbell refused");
+  endtask
+
   task automatic test_doorbell_before_clear();
     $display("[%0d] SQ tail doorbells accepted ahead of a controller reset clear", cycle);
     bp_pct = 0;
@@ -2368,6 +2628,11 @@ module tb_kh_regs;
     if (timed_clr_cycle != w_hs_cycle + lead)
       fail($sformatf("clear not %0d cycles after the W handshake", lead));
     tick(4);
+
+    // Check that the doorbell left no pointer behind the clear
+    fw_wr(FwPtrQid, 1);
+    fw_rd(FwPtrSq, v);
+    if (v != 0) fail($sformatf("PTR_SQ of queue 1 is %h after the clear", v));
     fw_rd(FwDbEvtCount, v);
     $display("[%0d] doorbell events after the clear: %0d, expected %0d", cycle, v, events);
     if (v != 32'(events))
@@ -2534,6 +2799,7 @@ module tb_kh_regs;
       case (case_name)
         "doorbell_before_clear": test_doorbell_before_clear();
         "write_before_flr": test_write_before_flr();
+        "first_doorbell": test_first_doorbell();
         default: fail($sformatf("unknown case %s", case_name));
       endcase
       tick(20);
@@ -2571,6 +2837,9 @@ module tb_kh_regs;
     test_reset_mid_traffic();
     test_enable_accept();
     test_random_traffic(100);
+    test_doorbell_collision();
+    test_disable();
+    test_doorbell_before_clear();
     tick(20);
 
     $display(

@@ -147,6 +147,8 @@ module tb_sqarb;
   bit slverr_on;
   int admin_latency;
   int slow_sq = -1;
+  int range_sq = -1;
+  int range_next;
   int ar_of_sq[NumQ];
   longint cycle;
   longint last_progress;
@@ -177,28 +179,49 @@ module tb_sqarb;
   // Pointer file model
   // --------------------------------------------------------------------------
 
-  // The pointer reads are registered, as in kh_regs
+  // Model the pointer file of kh_regs
+  // A head write in cycle t reaches sq_nonempty and every read presented in
+  // t + 2 or later, and a CQ tail reservation, made here at its posting,
+  // reaches the free count of a CQ named two cycles later or more. cq_free comes two
+  // cycles after its CQ is named. The reads are sampled at the falling edge,
+  // so that no update of the same rising edge races them.
   logic [QptrW-1:0] sq_rd_tail_now;
   logic [QptrW-1:0] sq_rd_head_now;
-  assign sq_rd_tail_now = QptrW'(sq_tail[sq_rd_qid]);
-  assign sq_rd_head_now = QptrW'(sq_head[sq_rd_qid]);
+  logic [QptrW-1:0] cq_free_now;
+  logic [QptrW-1:0] cq_free_pipe;
+  int cq_used_last[NumQ];
+  int head_delay;
+  bit hd_valid[3];
+  int hd_qid[3];
+  int hd_ptr[3];
+
+  always @(negedge clk) begin
+    sq_rd_tail_now = QptrW'(sq_tail[sq_rd_qid]);
+    sq_rd_head_now = QptrW'(sq_head[sq_rd_qid]);
+    cq_free_now = QptrW'(cq_cap[cq_free_qid] - cq_used_last[cq_free_qid]);
+    cq_used_last = cq_used;
+  end
+
   always @(posedge clk) begin
     sq_rd_tail <= sq_rd_tail_now;
     sq_rd_head <= sq_rd_head_now;
+    cq_free_pipe <= cq_free_now;
+    cq_free <= cq_free_pipe;
   end
-  logic [QptrW-1:0] cq_free_now;
-  assign cq_free_now = QptrW'(cq_cap[cq_free_qid] - cq_used[cq_free_qid]);
-  always @(posedge clk) cq_free <= cq_free_now;
 
-  // With +nonempty_lag the pointer file shows a head write in sq_nonempty one
-  // cycle later than the contract allows, to show the margin of the
-  // fetch-in-flight bit
+  // With +nonempty_lag the pointer file takes one cycle more than the
+  // contract allows, to show the margin of the fetch-in-flight bit
   always @(posedge clk) begin
-    if (nonempty_lag) begin
-      for (int q = 0; q < NumQ; q++) begin
-        sq_nonempty[q] <= sq_on[q] && (sq_tail[q] != sq_head[q]);
-      end
+    head_delay = nonempty_lag ? 2 : 1;
+    if (hd_valid[head_delay-1]) begin
+      sq_head[hd_qid[head_delay-1]] = hd_ptr[head_delay-1];
     end
+    for (int i = 2; i > 0; i--) begin
+      hd_valid[i] = hd_valid[i-1];
+      hd_qid[i]   = hd_qid[i-1];
+      hd_ptr[i]   = hd_ptr[i-1];
+    end
+    hd_valid[0] = 1'b0;
     if (sq_head_wr.valid && rst_n) begin
       int q;
       q = int'(sq_head_wr.qid);
@@ -207,14 +230,14 @@ module tb_sqarb;
       if (int'(sq_head_wr.ptr) != head_due[q]) begin
         $fatal(1, "tb_sqarb: SQ %0d head %0d, expected %0d", q, sq_head_wr.ptr, head_due[q]);
       end
-      sq_head[q] = int'(sq_head_wr.ptr);
+      hd_valid[0] = 1'b1;
+      hd_qid[0] = q;
+      hd_ptr[0] = int'(sq_head_wr.ptr);
       head_pending[q] = 1'b0;
       fetch_out[q] = 1'b0;
     end
-    if (!nonempty_lag) begin
-      for (int q = 0; q < NumQ; q++) begin
-        sq_nonempty[q] <= sq_on[q] && (sq_tail[q] != sq_head[q]);
-      end
+    for (int q = 0; q < NumQ; q++) begin
+      sq_nonempty[q] <= sq_on[q] && (sq_tail[q] != sq_head[q]);
     end
   end
 
@@ -264,6 +287,13 @@ module tb_sqarb;
       if (halted[q]) $fatal(1, "tb_sqarb: fetch for halted SQ %0d", q);
       if (off != sq_head[q])
         $fatal(1, "tb_sqarb: SQ %0d fetch at %0d, head %0d", q, off, sq_head[q]);
+      if (q == range_sq) begin
+        if (off != range_next) begin
+          $fatal(1, "tb_sqarb: SQ %0d fetch at %0d, expected %0d, entries fetched twice or skipped",
+                 q, off, range_next);
+        end
+        range_next = (off + f.count) % sq_size[q];
+      end
       if (f.count > Cfg.fetch_max || f.count > burst_limit) begin
         $fatal(1, "tb_sqarb: SQ %0d fetch of %0d too long", q, f.count);
       end
@@ -547,8 +577,10 @@ module tb_sqarb;
       to_submit[q] = 0;
       cq_cap[q] = 1000;
       cq_used[q] = 0;
+      cq_used_last[q] = 0;
       cq_out[q] = 0;
     end
+    for (int i = 0; i < 3; i++) hd_valid[i] = 1'b0;
     r_valid_r = 1'b0;
     cq_post_valid = 1'b0;
     sq_ret_valid = 1'b0;
@@ -678,6 +710,56 @@ module tb_sqarb;
       $fatal(1, "tb_sqarb: SQ 1 fetched %0d times for two entries", ar_of_sq[1]);
     settle_returns();
     slow_sq = -1;
+  endtask
+
+  // Ring a tail doorbell for n entries at once
+  task automatic submit_now(int q, int n);
+    for (int i = 0; i < n; i++) begin
+      entry_t e;
+      e.pos = sq_tail[q];
+      e.seq = next_seq[q]++;
+      seq_mem[q][e.pos] = e.seq;
+      expect_q[q].push_back(e);
+      sq_tail[q] = (sq_tail[q] + 1) % sq_size[q];
+    end
+  endtask
+
+  // Refill one SQ by exactly one fetch in the cycle after each head write, so
+  // that a stale non-empty flag or head would fetch the old entries again
+  task automatic refill_back_to_back();
+    localparam int Rounds = 12;
+    longint start;
+    $display("tb_sqarb: case sqarb_refill_back_to_back");
+    fetch_en  = 1'b0;
+    sink_on   = 1'b1;
+    slverr_on = 1'b0;
+    create_sq(2, 64, 1, 2, 0);
+    traffic_on = 1'b1;
+    ar_of_sq[2] = 0;
+    range_sq = 2;
+    range_next = 0;
+    for (int i = 0; i < Rounds; i++) exp_sizes[2].push_back(Cfg.fetch_max);
+    @(negedge clk);
+    submit_now(2, Cfg.fetch_max);
+    fetch_en = 1'b1;
+    start = cycle;
+    for (int i = 1; i < Rounds; i++) begin
+      @(posedge clk);
+      while (!(sq_head_wr.valid && sq_head_wr.qid == QidW'(2))) begin
+        @(posedge clk);
+        if (cycle - start > 20000) $fatal(1, "tb_sqarb: refill case stalled");
+      end
+      @(negedge clk);
+      submit_now(2, Cfg.fetch_max);
+    end
+    run_until_delivered("refill case");
+    if (ar_of_sq[2] != Rounds) begin
+      $fatal(1, "tb_sqarb: SQ 2 fetched %0d times for %0d refills", ar_of_sq[2], Rounds);
+    end
+    if (exp_sizes[2].size() != 0) $fatal(1, "tb_sqarb: refill fetches missing");
+    $display("tb_sqarb: %0d refills fetched once each", Rounds);
+    range_sq = -1;
+    settle_returns();
   endtask
 
   task automatic directed_sizes();
@@ -871,6 +953,7 @@ module tb_sqarb;
     if (d != '0) $fatal(1, "tb_sqarb: EVENT %h after reset", d);
 
     grant_masks_stale_ready();
+    refill_back_to_back();
     if ($test$plusargs("case_only")) begin
       $display("TEST PASSED");
       $finish;
