@@ -521,3 +521,94 @@ doc/known_issues.rst, and the row then stands on its unit test alone.
        kh_nvme wakes the unit while that level meets an open function. Pending bits under a mask still keep no clock
        on.
      - ``top_msix_unmask_gated``, ``top_msix_unmask_gated_lean``, ``irq``
+
+Storage of the pointer file
+---------------------------
+
+The move of the kh_regs pointer file into register files, with the fetch-in-flight rule of kh_sqarb that depends on
+it, was reviewed from its design note by a reviewer who had only the requirements, the plan and the note, and who
+worked the cases by hand (RG-1 to RG-6). The rows SA-2, SA-3 and SA-5 are the plan's own cases for this change. The
+doorbell and the unit writes each have a two-stage lane with one register file copy of each field per reader, so
+the table gives the timings in cycles of those lanes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 8 26 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SA-2
+     - SQ 2 has head 0 and tail 8. The last beat of its fetch clears fetch-in-flight, the stale non-empty flag
+       grants SQ 2 again two cycles later, and the copy read in stage B still has head 0, so entries 0 to 7 are
+       fetched twice.
+     - high
+     - kh_regs shows a head write in the flag and in every copy two cycles after it. kh_sqarb keeps
+       fetch-in-flight set until three cycles after its head write, one cycle of margin, and asserts that every
+       fetch starts at the last head written.
+     - refill case in ``sqarb``, ``sqarb_lag`` and ``sqarb_grant_masks_stale_ready`` (one SQ refilled by exactly one
+       fetch after each of 12 head writes, every fetch range checked)
+   * - SA-3
+     - The register files come up with head 23 and tail 9 for the admin SQ, so its first doorbell is refused. A
+       doorbell taken in the cycle before a CC.EN clear lands after it and leaves a stale tail.
+     - high
+     - A written bit per field and queue, zeroed by ``rst_ni``, the clear and a create, makes an unwritten entry
+       read as zero. The clear zeroes both lane stages and their forward registers, and an assertion checks that
+       no lane is valid after a clear.
+     - ``regs_first_doorbell`` (random register file contents, admin SQ rung as soon as it is created),
+       ``regs_db_before_clear`` and the end of ``regs`` (doorbell taken in the cycle before the clear, PTR_SQ zero
+       after it)
+   * - SA-5
+     - A doorbell meets kh_sqarb's head write at one pointer pipeline read port and waits a cycle, so the request
+       rises in cycle 5.
+     - medium
+     - The doorbell and the head write have lanes of their own and never wait. On one SQ in the same stage the two
+       flag writes are merged, each with the other's new pointer. The wake is raised at decode and the tail is
+       checked at the register file output, so the flag is high 3 cycles and the request 4 cycles after the W
+       handshake.
+     - doorbell collision phase of ``regs`` and ``regs_seed3`` (same SQ and another SQ, in stage 0 and stage 1,
+       and a CQ head doorbell with a tail write), ``top_bar_doorbell_busy``, ``top_doorbell_read_beside``,
+       ``top_idle_power``
+   * - RG-1
+     - kh_cpl keeps presenting ``cq_rd_qid`` in G1 while the register file needs it a cycle earlier. CQ 2 granted in
+       c0 and CQ 5 in c1, so CQ 5 reserves entries from CQ 2's tail. ``sqhd`` takes the head of the previous
+       entry's SQ.
+     - high
+     - kh_cpl names the CQ with its grant and the SQ with its request take, and names the SQ again in every cycle
+       that I1 waits. kh_cpl and kh_sqarb assert that each read belongs to the queue of the stage that takes it.
+     - ``cpl``, ``cpl_merge_reserved_tail``, ``sqarb``
+   * - RG-2
+     - The ``cq_free`` qid comes from the record RAM output in stage C. If a stage of kh_sqarb held, the count
+       that reaches stage E would belong to another CQ and the credit could be too high.
+     - medium
+     - Stages B to E never hold, which is stated and asserted (the CQ named two cycles before stage E is its CQ).
+     - ``sqarb``, ``sqarb_lag``
+   * - RG-3
+     - SQ 4 is deleted while its fetch waits for host read data and is created again. The old fetch's head write
+       then lands on the new queue, whose flag rises, and stale entries are fetched.
+     - medium
+     - Not fixed. The flop pointer file had the same hazard. The suggested fix marks the in-flight fetch of a
+       re-created SQ stale in kh_sqarb, cancels it at issue and drops its head write. Listed in
+       doc/known_issues.rst.
+     - none
+   * - RG-4
+     - Register files read in every cycle, idle cycles included, cost read power in a unit that is never gated.
+     - low
+     - The lane copies are read only with their operation. The 14 copies behind kh_sqarb, kh_cpl and the firmware
+       view are still read in every cycle, because no read enable port was added.
+     - ``regs`` (the simulation model scrambles data read without an enable)
+   * - RG-5
+     - If kh_cpl offered a posting before its tail write, the two-cycle delay of postings in kh_sqarb would let the
+       credit be too high for one cycle.
+     - low
+     - kh_cpl's posting queue is pushed at G4 and has a registered output, so a posting comes no earlier than its
+       tail write. The testbench of kh_sqarb offers both in the same cycle.
+     - ``sqarb``
+   * - RG-6
+     - Firmware writes PTR_QID and reads PTR_SQ in the next transfer, and could see the previous queue.
+     - low
+     - PRDATA is registered at the end of the access cycle, at least two cycles after PTR_QID changes, and the
+       register file data is valid one cycle after it. No change.
+     - ``regs``

@@ -396,3 +396,15 @@ Weaknesses found by reasoning or by probes
      - The width warnings of the layout size (a queue ID, tag or slot field wider than its table index) are waived
        as a group in ``rtl/lint/verilator_small.vlt`` and were not reviewed site by site, so an index that could
        exceed its table at that size would not be reported.
+   * - kh_sqarb
+     - An SQ deleted while its fetch waits for host read data, and created again before that fetch ends, takes the
+       old fetch's head write. The new queue then shows entries from that head on, and they are fetched (design
+       review RG-3). kh_sqarb could mark the fetch stale at the create, cancel it at issue and drop its head write.
+       No test covers the case.
+   * - kh_regs
+     - The 14 register file copies behind ``sq_rd``, ``cq_free``, ``cq_rd``, ``sqhd`` and the firmware view are
+       read in every cycle, idle cycles included, because the consumers give no read enable (design review RG-4).
+       At full size that is 70 fakeregfile tiles read in every cycle of a unit that is never gated.
+   * - kh_regs
+     - The free count of ``cq_free`` and the doorbell checks of the CQ head are computed from register file outputs
+       before any register, besides the SQ tail check that the plan allows.

@@ -6,7 +6,7 @@ with the queue pointer file behind them, the enable, disable and shutdown
 sequencing, and the firmware APB port. It runs on the free clock and is never
 gated.
 
-The unit is split into four modules under ``rtl/regs``:
+The unit is split into five modules under ``rtl/regs``:
 
 =================== ===========================================================
 Module              Contents
@@ -16,6 +16,8 @@ Module              Contents
 ``kh_regs_ctrl``    CAP to ACQ, CSTS, the enable state machine and the queue
                     configuration channels.
 ``kh_regs_ptr``     Pointer file, doorbell checks and the registered flags.
+``kh_regs_field``   One pointer field, its register file copies and written
+                    bits.
 ``kh_regs_fw``      APB slave, window 0 registers, the doorbell event queue and
                     forwarding to windows 1 to 7.
 =================== ===========================================================
@@ -164,51 +166,105 @@ Fetching stops while SHST is not 00b.
 Pointer file and doorbells
 --------------------------
 
-Each of the 129 queue pairs holds, in reset flops, the SQ tail, SQ head, SQ
-size, CQ head, reserved CQ tail, CQ size and the two enabled bits. Sizes are
-NVMe 0's based. A config taken on ``sq_cfg`` or ``cq_cfg`` sets the size,
-zeroes both pointers and sets the enabled bit to ``create``. kh_sqarb writes the
-SQ head and kh_cpl the reserved CQ tail with one-cycle pulses, and the host
-writes the SQ tail and the CQ head through the doorbells. A clear wins over a
-config, and a config wins over a pointer write in the same cycle.
+Each of the 129 queue pairs has an SQ tail, SQ head, SQ size, CQ head, reserved
+CQ tail and CQ size, held in ``kh_rf_1r1w`` register files, and two enabled bits
+in flops. Sizes are NVMe 0's based. Every field has one writer and one register
+file copy for each reader, so a write never waits for another write
+(``kh_regs_field``):
 
-A doorbell is checked in the cycle in which the engine takes its beat from the
-W skid (a beat discarded by an FLR clear is not checked), against the pointers
-as they were before that cycle:
+=========== ============================ ==================================================
+Field       Writer                       Copies
+=========== ============================ ==================================================
+SQ tail     SQ tail doorbell             head lane, ``sq_rd``, firmware
+SQ head     ``sq_head_wr_i`` (kh_sqarb)  SQ doorbell lane, ``sq_rd``, ``sqhd``, firmware
+SQ size     SQ create                    SQ doorbell lane, firmware
+CQ head     CQ head doorbell             CQ doorbell lane, tail lane, ``cq_rd``, ``cq_free``,
+                                         firmware
+CQ tail     ``cq_tail_wr_i`` (kh_cpl)    CQ doorbell lane, ``cq_rd``, ``cq_free``, firmware
+CQ size     CQ create or delete          CQ doorbell lane, tail lane, ``cq_free``, firmware
+=========== ============================ ==================================================
+
+The register files have no reset. Each field has a written bit per queue in
+flops, which ``rst_ni``, the clear and a create of the queue zero, and which a
+write sets. A read of an entry whose bit is low returns zero, so a create gives
+zero pointers without writing them, and nothing from power-up is ever seen. A
+delete keeps the SQ pointers, so that completions of commands still in flight
+report the head their entries left, and zeroes the CQ pointers.
+
+Each writer has a lane of two stages. Stage 0 is the cycle in which the engine
+takes the doorbell beat, or in which the unit's write pulse is high. It reads
+the lane's copies of the other fields and samples the enabled bit. Stage 1
+checks and writes the field into all its copies, and writes the flag. A lane
+that reads a field written by another lane takes it from that lane's stage 1 in
+the same cycle or from its write of the previous cycle, one compare each, so the
+two writers of one queue in one cycle both take effect and the flag is the
+compare of both new pointers. A config of the queue kills the lane operations
+of that queue in stage 0, and a create or CQ config also those in stage 1. A
+clear drops both stages, so a write taken before a clear never lands after it.
+
+A doorbell is checked in stage 1 against the pointers of that cycle, with the
+enabled bit of stage 0:
 
 * a queue that is not enabled gives an invalid doorbell register event,
 * an SQ tail or CQ head greater than the queue size gives an invalid doorbell
   value event,
 * a CQ head that is not between the current head and the reserved tail, inclusive
   and wrapping at the end of the queue, gives an invalid doorbell value event.
+  A tail written by kh_cpl in the same cycle is not seen, which only makes the
+  check stricter.
 
-A refused doorbell changes nothing. An accepted SQ tail doorbell pulses
-``sq_db_o`` and an accepted CQ head doorbell pulses ``cq_db_o`` in the cycle in
-which the engine takes the beat. A doorbell that meets a clear is dropped but
-still pulses its wake, which keeps a unit's clock on for one cycle and keeps
-``clr_i`` off both outputs. The pointer is written at the end of that cycle, and ``sq_nonempty_o`` and ``cq_room_o`` show it in the next cycle. The
-engine takes a doorbell beat in the cycle after its W handshake (after the
-clear if that cycle is a clear), so
-``sq_nonempty_o`` rises two cycles after the handshake, and kh_sqarb's request
-one cycle later. Both flags are
-registered from the next pointer values, so a head or tail pulse from a unit is
-also reflected in the next cycle. ``sq_nonempty_o[q]`` is the enabled bit and
-tail not equal to head. ``cq_room_o[q]`` is the enabled bit and the slot after
-the reserved tail not being the head.
+The SQ tail check compares the new tail directly at the register file output.
+This is the one place where a register file output feeds logic without a
+register first, so that the doorbell reaches kh_sqarb in time.
 
-The read ports ``sq_rd``, ``cq_rd`` and ``sqhd`` are combinational from the
-flops and return zero for a qid above 128. ``cq_free`` is a registered read:
-``cq_free_o`` gives, one cycle after ``cq_free_qid_i`` names a CQ, that CQ's
-head minus tail minus 1 modulo the number of entries, from the pointers of
-the cycle in which it was named (before any write in that cycle). The count
-is built from two parallel sums. The register has no reset and no enable,
-so its value is undefined until a CQ has been named once.
+A refused doorbell changes nothing. ``sq_db_o`` and ``cq_db_o`` are pulsed at
+decode, in stage 0, for a doorbell of an enabled queue, before its value is
+checked, so a refused value can keep a unit's clock on for one cycle. A
+doorbell that meets a clear is dropped but still pulses its wake, which keeps
+``clr_i`` off both outputs. ``sq_nonempty_o[q]`` is the enabled bit and tail not
+equal to head. ``cq_room_o[q]`` is the enabled bit and the slot after the
+reserved tail not being the head. Both are written by stage 1 and show a write
+in the cycle after it.
+
+============================ ======================================================
+Cycle from the W handshake   Doorbell of SQ q
+============================ ======================================================
+0                            W handshake at the BAR0 port
+1                            engine takes the beat, stage 0, ``sq_db_o``
+2                            stage 1, check, tail and flag written
+3                            ``sq_nonempty_o[q]`` high
+4                            kh_sqarb's request
+============================ ======================================================
+
+A unit's pointer write with its valid in cycle t reaches the flags in t + 2 and
+every read presented in t + 2 or later.
+
+Every read port is a registered read with its data in the cycle after the
+queue is named, and returns zero for a queue never written since its create
+or a qid above 128:
+
+============ ========================= ===================================================
+Port         Named                     Data
+============ ========================= ===================================================
+``sq_rd``    kh_sqarb stage B          stage C, SQ tail and head
+``cq_free``  kh_sqarb stage C          stage E, the CQ's head minus tail minus 1 modulo
+                                       its entries, from the pointers of stage C, as a
+                                       registered sum of the register file outputs
+``cq_rd``    kh_cpl grant              G1, CQ head and reserved tail
+``sqhd``     kh_cpl request take, and  every I1 cycle, the SQ head
+             again while I1 waits
+firmware     ``PTR_QID``               one cycle later, PTR_SQ, PTR_CQ, PTR_SIZE, PTR_EN
+============ ========================= ===================================================
+
+The consumer and firmware copies are read in every cycle and the lane copies
+only for an operation. The sums of ``cq_free`` work on register file outputs,
+which is a second exception to registering them first.
 
 Doorbell events
 ~~~~~~~~~~~~~~~
 
-Each refused beat becomes one entry in an 8-entry event queue, two cycles after
-the engine takes it from the W skid. One entry holds the qid, the event kind of the SQ tail half and
+Each refused beat becomes one entry in an 8-entry event queue, three cycles
+after the engine takes it from the W skid. One entry holds the qid, the event kind of the SQ tail half and
 of the CQ head half (0 none, 1 invalid register, 2 invalid value) and both
 values written, so a 64-bit beat that fails on both halves takes one entry. An
 event that finds the queue full is dropped and sets the overflow bit. Firmware
@@ -331,7 +387,7 @@ enable accepted                admin configs, RDY, fetch enable
 doorbells on every queue       valid and invalid tail and head writes on all 129 queues,
                                disabled queues, 16-bit queue sizes
 doorbell latency               ``sq_db_o`` when the engine takes the beat, ``sq_nonempty_o`` at
-                               most two cycles after the W handshake
+                               most three cycles after the W handshake
 event overflow                 dropped event and the overflow bit
 refused queue operations       qid 0, qid 129, unknown command, busy, deleted queue events
 random traffic                 doorbells, pointer writes from the units, firmware reads of the
@@ -349,6 +405,11 @@ FLR under traffic              BAR registers back to reset values
 FLR and an MSI-X read          an FLR clear while an MSI-X read waits returns zero data
 reset under traffic            reset at a random cycle, then an APB access and host read and
                                write in the first cycle after reset
+doorbell collisions            an SQ tail doorbell with a head write of the same SQ and of
+                               another SQ, in stage 0 and in stage 1, and a CQ head doorbell
+                               with a tail write of its CQ. Both writes land, the flags follow,
+                               and ``sq_nonempty_o`` is high three cycles after the handshake
+doorbell before a clear        the ``doorbell_before_clear`` case below, at the end of the run
 ============================== ====================================================================
 
 At the end of the full run the test fails if any of these counts is zero:
@@ -371,8 +432,14 @@ Case                      What it checks
 ``doorbell_before_clear`` an SQ tail doorbell accepted two cycles before the clear
                           of a CC.EN drain leaves no doorbell event, and one
                           accepted in the cycle before the clear leaves exactly one
-                          invalid doorbell register event for its queue (test
+                          invalid doorbell register event for its queue, and in both
+                          PTR_SQ of the queue reads zero after the clear (test
                           ``regs_db_before_clear``)
+``first_doorbell``        from the random register file contents of power-up,
+                          every PTR_SQ and PTR_CQ reads zero, and the admin SQ
+                          doorbell rung as soon as its create is taken is accepted
+                          against head 0, raises ``sq_nonempty_o`` and shows in
+                          PTR_SQ (test ``regs_first_doorbell``)
 ``write_before_flr``      a CC write accepted in the cycle before an FLR clear reads
                           0 after it, and an MSI-X table write accepted in the cycle
                           before an FLR clear does not reach kh_irq after it (test

@@ -20,9 +20,12 @@ set, the SQ is created and not halted, no fetch of it is in flight, its CQ
 credit is not exhausted, and fetching is allowed (``fetch_en_i`` high,
 ``stop_fetch`` and ``drain`` low). The grant sets the SQ's fetch-in-flight bit,
 which masks the SQ in the very next cycle although the registered vector
-still shows it. The bit stays set until two cycles after the SQ head write,
-so the SQ returns to arbitration only once ``sq_nonempty_i`` shows the new
-head.
+still shows it. The bit stays set until three cycles after the SQ head
+write. kh_regs shows a head write in ``sq_nonempty_i`` and in every copy of
+the head two cycles after it, so the SQ returns to arbitration only once
+``sq_nonempty_i`` shows the new head, one cycle later than needed, and its
+next grant reads the new head. A fetch whose head write never comes (a read
+error or a drain) clears the bit when it ends.
 
 The admin SQ (qid 0) always wins when it requests. In round-robin mode every
 I/O SQ sits in one ring. In weighted round-robin mode each SQ belongs to the
@@ -65,21 +68,27 @@ Pipeline
 Stage    Work
 =======  ==============================================================
 A        arbitrate, reserve a fetch slot, set fetch-in-flight
-B        read the SQ record RAM and the SQ head and tail
-C        register the RAM output
-D        size limits from head, tail, queue end, page and burst; name
-         the CQ on ``cq_free_qid_o`` and sample the CQ's outstanding
-         count
+B        read the SQ record RAM and, on ``sq_rd_qid_o``, the SQ head
+         and tail
+C        take the RAM output; name the CQ of the record on
+         ``cq_free_qid_o``
+D        size limits from head, tail, queue end, page and burst; sample
+         the CQ's outstanding count
 E        subtract the outstanding count from ``cq_free_i`` and size the
          fetch
 F        issue or cancel: raise the in-flight and outstanding counts,
          record the slot and queue the AR
 =======  ==============================================================
 
-kh_regs registers the free count, so ``cq_free_i`` in stage E is the count of
-the CQ named in stage D, taken from the pointers of that cycle. Both counts
-that stage E compares therefore belong to the same cycle, and the credit
-check is exact.
+kh_regs reads the CQ pointers named in stage C from its register files and
+registers their free count, so ``cq_free_i`` in stage E is the count of the
+CQ named in stage C. The CQ is named from the record RAM output, which is
+used only as an address there. No stage of B to E ever holds, so the name and
+the count stay paired. The count misses the tail reservations of kh_cpl in
+the two cycles before stage C, so a posting from kh_cpl lowers the
+outstanding count only two cycles after it is taken. kh_cpl reports a
+posting no earlier than the tail write that reserved its entries, so the
+credit can be low for a few cycles but never too high.
 
 The counts are raised in stage F, so the outstanding count sampled in stage D
 misses the fetches issued in the two cycles before. A grant whose CQ matches
@@ -185,8 +194,11 @@ Tests
 The testbenches are ``dv/unit/sqarb/tb_sqarb_arb.sv`` and
 ``dv/unit/sqarb/tb_sqarb.sv``. ``tb_sqarb`` takes ``+tb_seed=N`` to pick
 another random stream, ``+nonempty_lag`` to make its pointer file show a head
-write in ``sq_nonempty_i`` one cycle later than the contract allows, and
-``+case_only`` to run only its first directed case.
+write in ``sq_nonempty_i`` and its reads one cycle later than the contract
+allows, and ``+case_only`` to run only its first two directed cases. Its
+pointer file model follows the kh_regs contract: registered reads, a head
+write seen two cycles after it, and a free count that misses the postings of
+the two cycles before its CQ is named.
 
 ==================================  ===============================================
 Test                                What it checks
@@ -219,7 +231,12 @@ Test                                What it checks
                                     file latency
 ``sqarb_grant_masks_stale_ready``   the protocol model's ``queue_no_grant_mask``
                                     counterexample: one SQ with two entries and
-                                    slow read data is fetched exactly once
+                                    slow read data is fetched exactly once, then
+                                    the refill case below
+refill case (in ``sqarb``,          one SQ refilled by exactly one fetch of 8
+``sqarb_lag`` and                   entries in the cycle after each of 12 head
+``sqarb_grant_masks_stale_ready``)  writes: 12 fetches of 8, each starting where
+                                    the last one ended, every entry once
 ==================================  ===============================================
 
 The RR and WRR shares over whole queues at the top level, and the doorbell to

@@ -921,6 +921,14 @@ module kh_cpl
     sq_ret_valid_o && sq_ret_ready_i |->
     32'(sq_ret_o.sqid) < MaxQueues && staged_sq_q[sq_ret_o.sqid] != '0);
 
+  // Pointer reads belong to the queue named a cycle before
+  assert property (@(posedge clk_i) disable iff (!rst_ni) g1_valid_q |-> $past(
+      cq_rd_qid_o
+  ) == g1_cqid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) i1_fire |-> $past(
+      sqhd_qid_o
+  ) == i1_q.sqid);
+
   // A burst is sized against the last reserved tail of its CQ
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     g4_issue |-> g4_tail_q == resv_tail_q[g4_cqid_q]);

@@ -19,7 +19,8 @@ module kh_regs_field #(
     input logic                zero_i,
     input logic [QidWidth-1:0] zero_qid_i,
 
-    // Read ports, read in every cycle, data one cycle later
+    // Read ports, data in the cycle after the read
+    input  logic [Copies-1:0]               re_i,
     input  logic [Copies-1:0][QidWidth-1:0] raddr_i,
     output logic [Copies-1:0][   Width-1:0] rdata_o
 );
@@ -57,7 +58,7 @@ module kh_regs_field #(
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         ok_rd_q <= 1'b0;
-      end else begin
+      end else if (re_i[c]) begin
         ok_rd_q <= in_range && ok_q[raddr];
       end
     end
@@ -67,7 +68,7 @@ module kh_regs_field #(
         .Depth(NumQ)
     ) u_rf (
         .clk_i  (clk_i),
-        .re_i   (1'b1),
+        .re_i   (re_i[c]),
         .raddr_i(raddr),
         .rdata_o(rf_rdata),
         .we_i   (we_i && !clr_i),

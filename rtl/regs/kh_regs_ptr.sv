@@ -123,6 +123,12 @@ module kh_regs_ptr
   logic [NumQ-1:0] cq_room_q;
 
   // Field ports
+  logic [SqTailCopies-1:0] sq_tail_re;
+  logic [SqHeadCopies-1:0] sq_head_re;
+  logic [SqSizeCopies-1:0] sq_size_re;
+  logic [CqHeadCopies-1:0] cq_head_re;
+  logic [CqTailCopies-1:0] cq_tail_re;
+  logic [CqSizeCopies-1:0] cq_size_re;
   logic [SqTailCopies-1:0][QidW-1:0] sq_tail_raddr;
   ptr_t [SqTailCopies-1:0] sq_tail_rdata;
   logic [SqHeadCopies-1:0][QidW-1:0] sq_head_raddr;
@@ -475,20 +481,40 @@ module kh_regs_ptr
   // Fields
   // --------------------------------------------------------------------------
 
+  // Read the lane copies only for an operation, the port copies every cycle
+  // The consumers name a queue one cycle ahead and read it again while a
+  // stage holds, so their copies are read in every cycle.
+  always_comb begin
+    sq_tail_re = '1;
+    sq_head_re = '1;
+    sq_size_re = '1;
+    cq_head_re = '1;
+    cq_tail_re = '1;
+    cq_size_re = '1;
+    sq_tail_re[SqTailDb] = sq_head_wr_i.valid;
+    sq_head_re[SqHeadDb] = db_valid_i;
+    sq_size_re[SqSizeDb] = db_valid_i;
+    cq_head_re[CqHeadDb] = db_valid_i;
+    cq_tail_re[CqTailDb] = db_valid_i;
+    cq_size_re[CqSizeDb] = db_valid_i;
+    cq_head_re[CqHeadTail] = cq_tail_wr_i.valid;
+    cq_size_re[CqSizeTail] = cq_tail_wr_i.valid;
+  end
+
   assign sq_tail_raddr[SqTailArb] = sq_rd_qid_i;
-  assign sq_tail_raddr[SqTailFw] = fw_qid_i;
+  assign sq_tail_raddr[SqTailFw]  = fw_qid_i;
   assign sq_head_raddr[SqHeadArb] = sq_rd_qid_i;
   assign sq_head_raddr[SqHeadCpl] = sqhd_qid_i;
-  assign sq_head_raddr[SqHeadFw] = fw_qid_i;
-  assign sq_size_raddr[SqSizeFw] = fw_qid_i;
+  assign sq_head_raddr[SqHeadFw]  = fw_qid_i;
+  assign sq_size_raddr[SqSizeFw]  = fw_qid_i;
   assign cq_head_raddr[CqHeadCpl] = cq_rd_qid_i;
   assign cq_head_raddr[CqHeadArb] = cq_free_qid_i;
-  assign cq_head_raddr[CqHeadFw] = fw_qid_i;
+  assign cq_head_raddr[CqHeadFw]  = fw_qid_i;
   assign cq_tail_raddr[CqTailCpl] = cq_rd_qid_i;
   assign cq_tail_raddr[CqTailArb] = cq_free_qid_i;
-  assign cq_tail_raddr[CqTailFw] = fw_qid_i;
+  assign cq_tail_raddr[CqTailFw]  = fw_qid_i;
   assign cq_size_raddr[CqSizeArb] = cq_free_qid_i;
-  assign cq_size_raddr[CqSizeFw] = fw_qid_i;
+  assign cq_size_raddr[CqSizeFw]  = fw_qid_i;
 
   // A create leaves its pointers unwritten, so that they read as zero
   kh_regs_field #(
@@ -505,6 +531,7 @@ module kh_regs_ptr
       .wdata_i   (sq_tail_wr.ptr),
       .zero_i    (sq_create),
       .zero_qid_i(sq_cfg_i.qid),
+      .re_i      (sq_tail_re),
       .raddr_i   (sq_tail_raddr),
       .rdata_o   (sq_tail_rdata)
   );
@@ -523,6 +550,7 @@ module kh_regs_ptr
       .wdata_i   (sq_head_wr.ptr),
       .zero_i    (sq_create),
       .zero_qid_i(sq_cfg_i.qid),
+      .re_i      (sq_head_re),
       .raddr_i   (sq_head_raddr),
       .rdata_o   (sq_head_rdata)
   );
@@ -541,6 +569,7 @@ module kh_regs_ptr
       .wdata_i   (sq_cfg_i.qsize),
       .zero_i    (1'b0),
       .zero_qid_i(sq_cfg_i.qid),
+      .re_i      (sq_size_re),
       .raddr_i   (sq_size_raddr),
       .rdata_o   (sq_size_rdata)
   );
@@ -559,6 +588,7 @@ module kh_regs_ptr
       .wdata_i   (cq_head_wr.ptr),
       .zero_i    (cq_any),
       .zero_qid_i(cq_cfg_i.qid),
+      .re_i      (cq_head_re),
       .raddr_i   (cq_head_raddr),
       .rdata_o   (cq_head_rdata)
   );
@@ -577,6 +607,7 @@ module kh_regs_ptr
       .wdata_i   (cq_tail_wr.ptr),
       .zero_i    (cq_any),
       .zero_qid_i(cq_cfg_i.qid),
+      .re_i      (cq_tail_re),
       .raddr_i   (cq_tail_raddr),
       .rdata_o   (cq_tail_rdata)
   );
@@ -595,6 +626,7 @@ module kh_regs_ptr
       .wdata_i   (cq_cfg_i.qsize),
       .zero_i    (1'b0),
       .zero_qid_i(cq_cfg_i.qid),
+      .re_i      (cq_size_re),
       .raddr_i   (cq_size_raddr),
       .rdata_o   (cq_size_rdata)
   );

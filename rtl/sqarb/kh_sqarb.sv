@@ -859,6 +859,13 @@ module kh_sqarb
       cq_free_qid_o, 2
   ) == e_cqid_q);
 
+  // Pointer reads belong to the SQ named a cycle before
+  assert property (@(posedge clk_i) disable iff (!rst_ni) c_valid_q && !$past(
+      clr_i
+  ) |-> $past(
+      sq_rd_qid_o
+  ) == c_qid_q);
+
   // Track the last head written for every SQ since its create
   logic [NumQ-1:0][QptrW-1:0] last_head_q;
   logic [NumQ-1:0] last_head_valid_q;
