@@ -867,6 +867,29 @@ kh_ptrwalk is timed here for the first time. Its failing paths run from the host
 that each walker holds, through the list unit's beat selection, so the R data should be registered at the unit's
 input before it is unpacked.
 
+Pointer file of kh_regs in register files
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pointer file now holds each field in ``kh_rf_1r1w`` copies, one per
+reader (doc/units/kh_regs.rst). ``make synth SYNTH_TOPS=kh_regs NUM_CORES=1``
+(speed script) and the same with ``KH_BUILD=small`` give:
+
+=========  ======  ======  ============================  ========  ============================
+Build      Cells   Flops   Macros                        WNS (ps)  Worst path
+=========  ======  ======  ============================  ========  ============================
+default    34,003  4,356   110 (``fakeregfile_32x46``)   -11.9     ``clr_i`` to ``sq_db_o``
+small      17,142  2,684   0                             37.7      ``clr_i`` to ``sq_db_o``
+=========  ======  ======  ============================  ========  ============================
+
+Both are timed alone with the port budget. The two failing ends at full size
+are ``clr_i`` to the wake pulses ``sq_db_o`` and ``cq_db_o`` through the BAR0
+engine and the enabled-bit select of the doorbell's queue. The worst path
+between flops is 396.1 ps, from the doorbell's stage 1 queue to a written bit
+of the CQ head. At the layout size every copy is 5 x 16 flops, so the unit is
+larger than with one flop per pointer (13,895 cells before), and still under
+the 30,000 of one layout. The table below was measured on the flop pointer
+file and no longer describes ``kh_regs_ptr``.
+
 Cells of kh_regs by block
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

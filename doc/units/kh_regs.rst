@@ -256,6 +256,11 @@ Port         Named                     Data
 firmware     ``PTR_QID``               one cycle later, PTR_SQ, PTR_CQ, PTR_SIZE, PTR_EN
 ============ ========================= ===================================================
 
+At full size the 22 copies are 110 ``fakeregfile_32x46`` macros, and the unit
+is 34,003 cells and 4,356 flops (``make synth SYNTH_TOPS=kh_regs``), against
+163,139 cells with the pointers in flops. At the layout size it is 17,142
+cells (``make synth SYNTH_TOPS=kh_regs KH_BUILD=small``).
+
 The consumer and firmware copies are read in every cycle and the lane copies
 only for an operation. The sums of ``cq_free`` work on register file outputs,
 which is a second exception to registering them first.
