@@ -351,7 +351,9 @@ module kh_cpl
   end
 
   // Take SQHD when the entry is formed
-  assign sqhd_qid_o = i1_q.sqid;
+  // The SQ head is a registered read, so the qid goes out with the request and
+  // is read again in every cycle that the entry waits in I1.
+  assign sqhd_qid_o = req_take ? cpl_req_i.sqid : i1_q.sqid;
 
   assign stage_wdata = '{
           dw0: i1_q.dw0,
@@ -525,7 +527,8 @@ module kh_cpl
   // --------------------------------------------------------------------------
 
   // G1: read the CQ record and pointers
-  assign cq_rd_qid_o = g1_cqid_q;
+  // The pointers are a registered read, so they are named with the grant.
+  assign cq_rd_qid_o = arb_idx;
 
   // G3: limits from the queue, the wrap and the 4 KiB page
   assign g3_entries = EntriesW'(g3_rec_q.qsize) + 1'b1;
@@ -1015,6 +1018,14 @@ module kh_cpl
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sq_ret_valid_o && sq_ret_ready_i |->
     32'(sq_ret_o.sqid) < MaxQueues && staged_sq_q[sq_ret_o.sqid] != '0);
+
+  // Pointer reads belong to the queue named a cycle before
+  assert property (@(posedge clk_i) disable iff (!rst_ni) g1_valid_q |-> $past(
+      cq_rd_qid_o
+  ) == g1_cqid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) i1_fire |-> $past(
+      sqhd_qid_o
+  ) == i1_q.sqid);
 
   // A burst is sized against the last reserved tail of its CQ
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -225,9 +225,12 @@ module tb_cpl;
   // Pointer file model
   // --------------------------------------------------------------------------
 
-  assign cq_rd_head = QptrW'(cq_head[cq_rd_qid]);
-  assign cq_rd_tail = QptrW'(cq_tail[cq_rd_qid]);
-  assign sqhd = QptrW'(sqhd_val[sqhd_qid]);
+  // Register the reads, as kh_regs does
+  always @(posedge clk) begin
+    cq_rd_head <= QptrW'(cq_head[cq_rd_qid]);
+    cq_rd_tail <= QptrW'(cq_tail[cq_rd_qid]);
+    sqhd <= QptrW'(sqhd_val[sqhd_qid]);
+  end
 
   // Reservations are checked against the last reserved tail at once, and the
   // pointer file shows the new tail ptr_lag cycles later
