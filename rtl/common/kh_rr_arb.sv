@@ -63,13 +63,21 @@ module kh_rr_arb #(
     end
   end
 
-  // Move the mask past the winner
+  // Move the mask past the winner. A prefix OR of the one-hot grant marks the
+  // winner and every position above it, so one shift leaves those after it.
+  localparam int unsigned PrefixLevels = (N > 1) ? $clog2(N) : 1;
+
+  logic [PrefixLevels:0][N-1:0] prefix;
+
+  assign prefix[0] = gnt_o;
+  for (genvar level = 0; level < PrefixLevels; level++) begin : g_prefix
+    assign prefix[level+1] = prefix[level] | (prefix[level] << (2 ** level));
+  end
+
   always_comb begin
     mask_d = mask_q;
     if (advance_i && any_gnt) begin
-      for (int unsigned i = 0; i < N; i++) begin
-        mask_d[i] = (IdxWidth'(i) > win_idx);
-      end
+      mask_d = prefix[PrefixLevels] << 1;
     end
   end
 
