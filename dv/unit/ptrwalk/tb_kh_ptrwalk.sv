@@ -349,7 +349,7 @@ module tb_kh_ptrwalk;
   // short, 5 segment length not a multiple of 16
   function automatic Cmd build_sgl(int unsigned tag, bit to_host, int unsigned len,
                                    int unsigned fmt_kind, int unsigned per_segment,
-                                   int unsigned err_kind);
+                                   int unsigned err_kind, int unsigned piece_max = 6000);
     Cmd c;
     longint unsigned described;
     Piece data[$];
@@ -363,7 +363,7 @@ module tb_kh_ptrwalk;
     while (described < len) begin
       Piece p;
       longint unsigned n;
-      n = 1 + $urandom % ((len - described < 6000) ? len - described : 6000);
+      n = 1 + $urandom % ((len - described < piece_max) ? len - described : piece_max);
       if ($urandom % 4 == 0) n = 1 + $urandom % 64;
       if (described + n > len) n = len - described;
       p = piece(alloc_page() + $urandom % 4096, n, to_host && ($urandom % 5 == 0));
@@ -570,9 +570,10 @@ module tb_kh_ptrwalk;
     if (int'(s.walker) != c.walker) $fatal(1, "tag %0d: walker changed", s.tag);
     if (s.end_mark) begin
       if (s.hdr.drop || s.len != 0) $fatal(1, "tag %0d: bad end mark", s.tag);
-      if (c.got != c.exp.size() && !c.cancelled && !c.err_seen && !c.list_err && !c.err_expected)
+      if (c.got != c.exp.size() && !c.cancelled && !c.drained && !c.err_seen && !c.list_err &&
+          !c.err_expected)
         $fatal(1, "tag %0d: end mark after %0d of %0d segments", s.tag, c.got, c.exp.size());
-      if (c.err_expected && !c.cancelled && !c.list_err && c.got != c.exp.size())
+      if (c.err_expected && !c.cancelled && !c.drained && !c.list_err && c.got != c.exp.size())
         $fatal(1, "tag %0d: error after %0d of %0d segments", s.tag, c.got, c.exp.size());
       // The error event of a stopped walker must have been taken first
       if ((c.err_expected || c.list_err) && !c.err_seen && !c.cancelled && !c.drained)
@@ -807,8 +808,9 @@ module tb_kh_ptrwalk;
       if (seg_rd_valid && seg_rd_ready) begin
         // A chunk toward the buffer comes without anything of other walkers inside it
         if (rd_lock >= 0 && int'(seg_rd.walker) != rd_lock)
-          $fatal(1, "walker %0d item inside a buffer-bound chunk of walker %0d", seg_rd.walker,
-                 rd_lock);
+          $fatal(
+              1, "walker %0d item inside a buffer-bound chunk of walker %0d", seg_rd.walker, rd_lock
+          );
         if (seg_rd.end_mark || seg_rd.chunk_end) rd_lock = -1;
         else if (seg_rd.chunk_start) rd_lock = int'(seg_rd.walker);
         check_seg(seg_rd, 1'b0);
@@ -1228,6 +1230,79 @@ module tb_kh_ptrwalk;
     end else begin
       $display("[%0d] SGL cases skipped: this build has no SGL", cycle);
     end
+
+    // Four walkers at once on short lists and short descriptors, with list data that
+    // returns within a few cycles, so that beats land while a walker uses its last
+    // entries and every walker asks for its next entry in the same cycles
+    $display("[%0d] four walkers on short entries", cycle);
+    lat_min = 1;
+    lat_max = 6;
+    ready_percent = 100;
+    job_gap_percent = 0;
+    for (int round = 0; round < 6; round++) begin
+      for (int w = 0; w < NumWalkers; w++) begin
+        if (Cfg.sgl_en && (round % 2 == 0)) begin
+          add(build_sgl(new_tag(), w % 2, 600 + $urandom % 1500, 0, 1 + $urandom % 4, 0, 40), 0);
+        end else begin
+          add(build_prp(
+              new_tag(), w % 2, 40000 + $urandom % 60000, 0, 12'h000, ($urandom % 512) * 8, 0), 0);
+        end
+      end
+    end
+    wait_idle("four walkers on short entries");
+    if (Cfg.sgl_en) begin
+      $display("[%0d] short entries with cancels and list errors", cycle);
+      slverr_percent = 5;
+      ready_percent  = 80;
+      for (int k = 0; k < 24; k++) begin
+        add(build_sgl(
+            new_tag(),
+            k % 2,
+            300 + $urandom % 3000,
+            0,
+            1 + $urandom % 4,
+            (k % 3 == 0) ? 1 + $urandom % 5 : 0,
+            40
+            ), chance(30));
+      end
+      wait_idle("short entries with cancels and list errors");
+      slverr_percent = 0;
+    end
+    job_gap_percent = 20;
+
+    // Drain and clear while walkers are inside their lists, with entries on their way
+    // from the list rows to the walkers
+    $display("[%0d] drain and clear in mid-walk", cycle);
+    lat_min = 1;
+    lat_max = 8;
+    ready_percent = 90;
+    for (int k = 0; k < 8; k++) begin
+      if (Cfg.sgl_en && (k % 2 == 1)) begin
+        add(build_sgl(new_tag(), k % 2, 20000, 0, 1 + $urandom % 4, 0, 40), 0);
+      end else begin
+        add(build_prp(new_tag(), k % 2, 200000, 0, 12'h000, 12'h000, 0), 0);
+      end
+    end
+    repeat (300 + $urandom % 200) @(posedge clk);
+    @(negedge clk);
+    foreach (live[t]) live[t].drained = 1'b1;
+    jobs.delete();
+    pm_ctl.drain = 1'b1;
+    while (fq.size() != 0 || r_cur != null) @(posedge clk);
+    repeat ($urandom % 4) @(posedge clk);
+    @(negedge clk);
+    clr = 1'b1;
+    tb_reset = 1'b1;
+    @(negedge clk);
+    clr = 1'b0;
+    pm_ctl.drain = 1'b0;
+    clear_model();
+    cancel_next = '0;
+    cancel = '0;
+    tb_reset = 1'b0;
+    if (busy) $fatal(1, "busy after the clear in mid-walk");
+    random_jobs(30, 10, 10);
+    wait_idle("traffic after the clear in mid-walk");
 
     $display("[%0d] random traffic with cancels and list errors", cycle);
     lat_min = 5;
