@@ -9,7 +9,8 @@ TESTS ?=
 # Single unit: make lint-unit UNIT=buf (TOP defaults to kh_<unit>)
 UNIT ?=
 UNIT_TOP = $(if $(filter kh_nvme,$(TOP)),kh_$(UNIT),$(TOP))
-UNIT_SOURCES = rtl/kh_pkg.sv -F rtl/common/kh_common.f $(sort $(wildcard rtl/$(UNIT)/*.sv))
+UNIT_SOURCES = rtl/kh_pkg.sv -F rtl/common/kh_common.f $(sort $(wildcard rtl/$(UNIT)/*_pkg.sv)) \
+  $(sort $(filter-out %_pkg.sv,$(wildcard rtl/$(UNIT)/*.sv)))
 
 .PHONY: lint test coverage elab model mutants synth pnr gates lint-unit elab-unit design-files unit-files
 

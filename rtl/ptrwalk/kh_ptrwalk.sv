@@ -2,6 +2,7 @@
 
 module kh_ptrwalk
   import kh_pkg::*;
+  import kh_ptrwalk_defs_pkg::*;
 #(
     parameter kh_cfg_t Cfg = kh_pkg::KhCfg,
     parameter type job_t = kh_pkg::kh_walk_job_t,
@@ -62,32 +63,36 @@ module kh_ptrwalk
   localparam int unsigned NumWalkers = Cfg.walkers;
   localparam int unsigned IdxW = (NumWalkers > 1) ? $clog2(NumWalkers) : 1;
 
-  logic       [NumWalkers-1:0]           free;
-  logic       [NumWalkers-1:0]           start;
-  logic       [NumWalkers-1:0]           bind_valid;
-  logic       [NumWalkers-1:0][TagW-1:0] walker_tag;
-  logic       [NumWalkers-1:0]           bind_ready;
-  logic       [NumWalkers-1:0]           chunk_ready;
-  seg_t       [NumWalkers-1:0]           seg;
-  logic       [NumWalkers-1:0]           seg_valid;
-  logic       [NumWalkers-1:0]           seg_ready;
-  logic       [NumWalkers-1:0]           rel;
-  axi_ax_t    [NumWalkers-1:0]           ar;
-  logic       [NumWalkers-1:0]           ar_valid;
-  logic       [NumWalkers-1:0]           ar_ready;
-  logic       [NumWalkers-1:0]           r_valid;
-  logic       [NumWalkers-1:0]           walker_evt_valid;
-  kh_status_t [NumWalkers-1:0]           walker_evt_status;
-  logic       [NumWalkers-1:0]           walker_evt_ready;
-  logic       [NumWalkers-1:0]           walker_evt_held;
-  logic       [NumWalkers-1:0]           walker_busy;
+  logic       [NumWalkers-1:0]            free;
+  logic       [NumWalkers-1:0]            start;
+  logic       [NumWalkers-1:0]            bind_valid;
+  logic       [NumWalkers-1:0][ TagW-1:0] walker_tag;
+  logic       [NumWalkers-1:0]            bind_ready;
+  logic       [NumWalkers-1:0]            chunk_ready;
+  seg_t       [NumWalkers-1:0]            seg;
+  logic       [NumWalkers-1:0]            seg_valid;
+  logic       [NumWalkers-1:0]            seg_ready;
+  logic       [NumWalkers-1:0]            rel;
+  axi_ax_t    [NumWalkers-1:0]            ar;
+  logic       [NumWalkers-1:0]            ar_valid;
+  logic       [NumWalkers-1:0]            ar_ready;
+  row_req_t   [NumWalkers-1:0]            row_req;
+  row_rsp_t   [NumWalkers-1:0]            row_rsp;
+  follow_t                                follow;
+  logic       [NumWalkers-1:0][HeldW-1:0] held_add;
+  ent_t                                   push_ent;
+  logic       [NumWalkers-1:0]            walker_evt_valid;
+  kh_status_t [NumWalkers-1:0]            walker_evt_status;
+  logic       [NumWalkers-1:0]            walker_evt_ready;
+  logic       [NumWalkers-1:0]            walker_evt_held;
+  logic       [NumWalkers-1:0]            walker_busy;
 
   // --------------------------------------------------------------------------
   // Job dispatch
   // --------------------------------------------------------------------------
 
-  logic       [      IdxW-1:0]           free_idx;
-  logic                                  free_any;
+  logic       [      IdxW-1:0]            free_idx;
+  logic                                   free_any;
 
   // Pick the lowest idle walker
   always_comb begin
@@ -143,7 +148,6 @@ module kh_ptrwalk
   for (genvar w = 0; w < NumWalkers; w++) begin : g_walker
     assign rel[w] = (rel_rd_valid_i & rel_rd_ready_o & (rel_rd_i.walker == WalkerW'(w))) |
                     (rel_wr_valid_i & rel_wr_ready_o & (rel_wr_i.walker == WalkerW'(w)));
-    assign r_valid[w] = r_valid_q & (r_q.id[2:1] == 2'(w));
 
     kh_ptrwalk_walker #(
         .Cfg  (Cfg),
@@ -170,8 +174,12 @@ module kh_ptrwalk
         .ar_o         (ar[w]),
         .ar_valid_o   (ar_valid[w]),
         .ar_ready_i   (ar_ready[w]),
-        .r_valid_i    (r_valid[w]),
         .r_i          (r_q),
+        .row_req_o    (row_req[w]),
+        .row_rsp_i    (row_rsp[w]),
+        .follow_i     (follow),
+        .held_add_i   (held_add[w]),
+        .push_ent_i   (push_ent),
         .evt_valid_o  (walker_evt_valid[w]),
         .evt_status_o (walker_evt_status[w]),
         .evt_ready_i  (walker_evt_ready[w]),
@@ -179,6 +187,22 @@ module kh_ptrwalk
         .busy_o       (walker_busy[w])
     );
   end
+
+  // List beat rows of every walker
+  kh_ptrwalk_rows #(
+      .Cfg(Cfg)
+  ) u_rows (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clr_i     (clr_i),
+      .r_valid_i (r_valid_q),
+      .r_i       (r_q),
+      .req_i     (row_req),
+      .rsp_o     (row_rsp),
+      .follow_o  (follow),
+      .held_add_o(held_add),
+      .push_ent_o(push_ent)
+  );
 
   // --------------------------------------------------------------------------
   // Segment outputs, one register per direction

@@ -15,6 +15,16 @@ package kh_ptrwalk_defs_pkg;
   localparam logic [RemW-1:0] RemMax = '1;
   localparam int unsigned HeldW = RemW + EntryIdxW + 1;
 
+  // List beat rows and the head queue of each walker
+  localparam int unsigned Rows = 8;
+  localparam int unsigned RowW = $clog2(Rows);
+  localparam int unsigned GroupRowsMax = 4;
+  localparam int unsigned Lanes = 4;
+  localparam int unsigned LaneW = 2;
+  localparam int unsigned HeadDepth = 2;
+  localparam int unsigned HeadCntW = $clog2(HeadDepth + 1);
+  localparam int unsigned InflightW = 2;
+
   typedef enum logic [1:0] {
     EntData,
     EntBucket,
@@ -30,6 +40,38 @@ package kh_ptrwalk_defs_pkg;
     logic                sgl_end;
     logic [7:0]          sc;
   } ent_t;
+
+  // Next list page or segment, from the link entry of an arriving beat
+  typedef struct packed {
+    logic [PfnW-1:0]     pfn;
+    logic [PageOffW-1:0] offset;
+    logic [NeedW-1:0]    need;
+    logic                seg_last;
+  } follow_t;
+
+  // List unit to the row store: the arriving beat's places and the next read
+  typedef struct packed {
+    logic [RowW-1:0]  arr_row;
+    logic [Lanes-1:0] arr_hit;
+    logic [Lanes-1:0] arr_link;
+    logic             rd_req;
+    logic [RowW-1:0]  rd_row;
+    logic [LaneW-1:0] rd_lane;
+    logic             rd_link;
+    logic             rd_end;
+    logic             sgl;
+    logic             to_host;
+  } row_req_t;
+
+  // Row store to the list unit and walker of one walker
+  typedef struct packed {
+    logic arr_valid;
+    logic fetch_err;
+    logic follow;
+    logic kill;
+    logic rd_gnt;
+    logic push;
+  } row_rsp_t;
 
   // SGL descriptor fields
   typedef struct packed {

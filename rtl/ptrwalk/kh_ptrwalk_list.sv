@@ -20,30 +20,32 @@ module kh_ptrwalk_list
     input logic                seed_i,
     input logic                fetch_en_i,
 
-    // Entry queue
-    input  logic [EntryIdxW-1:0] alloc_ptr_i,
-    input  logic [    UsedW-1:0] used_i,
-    output logic [     CntW-1:0] alloc_count_o,
-    output logic [    Slots-1:0] ent_write_o,
-    output ent_t [    Slots-1:0] ent_wdata_o,
-    output logic [    HeldW-1:0] held_add_o,
-    output logic                 quiet_o,
+    // Entry count and seeds
+    input  logic [UsedW-1:0] used_i,
+    output logic [ CntW-1:0] alloc_count_o,
+    output logic [      1:0] seed_count_o,
+    output ent_t [      1:0] seed_o,
+    output logic [HeldW-1:0] held_seed_o,
+    output logic             quiet_o,
+
+    // List rows and the head queue
+    input  logic                    rd_en_i,
+    input  logic     [HeadCntW-1:0] head_count_i,
+    output row_req_t                row_req_o,
+    input  row_rsp_t                row_rsp_i,
+    input  follow_t                 follow_i,
 
     // List reads
     output axi_ax_t ar_o,
     output logic    ar_valid_o,
     input  logic    ar_ready_i,
-    input  logic    r_valid_i,
     input  axi_r_t  r_i,
-    output logic    fetch_err_o,
 
     output logic busy_o
 );
 
   logic [1:0] seed_count;
   ent_t [1:0] seed;
-  logic [Slots-1:0] ent_write;
-  ent_t [Slots-1:0] ent_wdata;
 
   // Fetch pointer and groups in flight
   logic f_active_q;
@@ -60,7 +62,7 @@ module kh_ptrwalk_list
   logic [NeedW-1:0] f_start_need;
   logic f_start_seg_last;
   logic [1:0] grp_valid_q;
-  logic [1:0][EntryIdxW-1:0] grp_base_q;
+  logic [1:0][RowW-1:0] grp_row_q;
   logic [1:0][CntW-1:0] grp_count_q;
   logic [1:0][1:0] grp_lane_q;
   logic [1:0][1:0] grp_beat_q;
@@ -78,12 +80,12 @@ module kh_ptrwalk_list
   logic [7:0] f_bytes;
   logic [7:0] f_end;
   logic f_follow;
-  logic [PfnW-1:0] f_follow_pfn;
-  logic [PageOffW-1:0] f_follow_off;
-  logic [NeedW-1:0] f_follow_need;
-  logic f_follow_seg_last;
   logic f_kill;
   logic f_pfn_ok_q;
+  logic fetch_err;
+  logic [RowW:0] f_rows;
+  logic [RowW:0] rows_used_q;
+  logic [RowW-1:0] alloc_row_q;
 
   assign grp_sel = grp_valid_q[0];
 
@@ -153,171 +155,60 @@ module kh_ptrwalk_list
 
   assign ar_valid_o = ar_valid_q;
 
-  // Decode R beats into their reserved slots
+  // Place the arriving beat's entries in their group
   logic r_grp;
-  logic r_err;
-  logic r_take;
-  logic [3:0] lane_hit;
-  logic [3:0][EntryIdxW-1:0] lane_slot;
-  ent_t [3:0] lane_ent;
-  logic [3:0] lane_link;
-  logic [3:0] lane_follow;
-  logic [3:0][PfnW-1:0] lane_pfn;
-  logic [3:0][PageOffW-1:0] lane_off;
-  logic [3:0][NeedW-1:0] lane_need;
-  logic [3:0] lane_seg_last;
+  logic [Lanes-1:0] prp_hit;
+  logic [Lanes-1:0] prp_link;
 
-  assign r_grp  = r_i.id[0];
-  assign r_err  = r_i.resp[1];
-  assign r_take = r_valid_i & ~r_err;
+  assign r_grp = r_i.id[0];
 
-  if (Cfg.sgl_en) begin : g_sgl_decode
-    logic [3:0] prp_hit;
-    logic [3:0][EntryIdxW-1:0] prp_slot;
-    ent_t [3:0] prp_ent;
-    logic [3:0] prp_link;
-    logic [3:0] prp_ok;
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_prp
+    kh_ptrwalk_prp_lane #(
+        .Lane(lane)
+    ) u_lane (
+        .beat_i (grp_beat_q[r_grp]),
+        .first_i(grp_lane_q[r_grp]),
+        .count_i(grp_count_q[r_grp]),
+        .link_i (grp_link_q[r_grp]),
+        .hit_o  (prp_hit[lane]),
+        .link_o (prp_link[lane])
+    );
+  end
+
+  logic [Lanes-1:0] arr_hit;
+  logic [Lanes-1:0] arr_link;
+
+  if (Cfg.sgl_en) begin : g_sgl_place
     logic [1:0] sgl_hit;
-    logic [1:0][EntryIdxW-1:0] sgl_slot;
-    ent_t [1:0] sgl_ent;
     logic [1:0] sgl_link;
-    logic [1:0] sgl_ok;
-    sgl_desc_t [1:0] desc;
 
     // Two descriptors per beat
     for (genvar lane = 0; lane < 2; lane++) begin : g_lane
       logic [4:0] pos;
       logic [4:0] idx;
-      logic last_pos;
 
-      assign desc[lane] = r_i.data[128*lane+:128];
       assign pos = 5'({grp_beat_q[r_grp], 1'b0}) + 5'(lane);
       assign idx = pos - 5'(grp_lane_q[r_grp]);
-      assign last_pos = (idx == 5'(grp_count_q[r_grp]) - 5'd1);
       assign sgl_hit[lane] = (pos >= 5'(grp_lane_q[r_grp])) & (idx < 5'(grp_count_q[r_grp]));
-      assign sgl_slot[lane] = grp_base_q[r_grp] + EntryIdxW'(idx);
-      assign sgl_link[lane] = last_pos & grp_link_q[r_grp];
-      assign sgl_ent[lane] = sgl_entry(
-          desc[lane], sgl_link[lane], last_pos & grp_seg_last_q[r_grp], job_i.to_host
-      );
-      assign sgl_ok[lane] = sgl_link_ok(
-          desc[lane].dtype, desc[lane].subtype, desc[lane].len, desc[lane].addr[3:0]
-      );
+      assign sgl_link[lane] = grp_link_q[r_grp] & (idx == 5'(grp_count_q[r_grp]) - 5'd1);
     end
 
-    for (genvar lane = 0; lane < 4; lane++) begin : g_prp
-      kh_ptrwalk_prp_lane #(
-          .Lane(lane),
-          .IdxW(EntryIdxW)
-      ) u_lane (
-          .offset_i(r_i.data[64*lane+:PageOffW]),
-          .beat_i  (grp_beat_q[r_grp]),
-          .first_i (grp_lane_q[r_grp]),
-          .count_i (grp_count_q[r_grp]),
-          .base_i  (grp_base_q[r_grp]),
-          .link_i  (grp_link_q[r_grp]),
-          .hit_o   (prp_hit[lane]),
-          .slot_o  (prp_slot[lane]),
-          .link_o  (prp_link[lane]),
-          .ok_o    (prp_ok[lane])
-      );
-      assign prp_ent[lane] = prp_entry(r_i.data[64*lane+:64], prp_link[lane]);
-    end
-
-    for (genvar lane = 0; lane < 4; lane++) begin : g_mux
-      if (lane < 2) begin : g_both
-        assign lane_hit[lane] = sgl_mode_i ? sgl_hit[lane] : prp_hit[lane];
-        assign lane_slot[lane] = sgl_mode_i ? sgl_slot[lane] : prp_slot[lane];
-        assign lane_ent[lane] = sgl_mode_i ? sgl_ent[lane] : prp_ent[lane];
-        assign lane_link[lane] = sgl_mode_i ? sgl_link[lane] : prp_link[lane];
-        assign lane_follow[lane] = sgl_mode_i ? sgl_ok[lane] : prp_ok[lane];
-        assign lane_pfn[lane] = sgl_mode_i ? desc[lane].addr[HaddrW-1:PageOffW] :
-                                           r_i.data[64*lane+PageOffW+:PfnW];
-        assign lane_off[lane] = sgl_mode_i ? desc[lane].addr[PageOffW-1:0] : '0;
-        assign lane_need[lane] = NeedW'(desc[lane].len[31:4]);
-        assign lane_seg_last[lane] = (desc[lane].dtype == SglLastSegment);
-      end else begin : g_prp_only
-        assign lane_hit[lane] = ~sgl_mode_i & prp_hit[lane];
-        assign lane_slot[lane] = prp_slot[lane];
-        assign lane_ent[lane] = prp_ent[lane];
-        assign lane_link[lane] = prp_link[lane];
-        assign lane_follow[lane] = prp_ok[lane];
-        assign lane_pfn[lane] = r_i.data[64*lane+PageOffW+:PfnW];
-        assign lane_off[lane] = '0;
-        assign lane_need[lane] = '0;
-        assign lane_seg_last[lane] = 1'b0;
-      end
-    end
-  end else begin : g_prp_decode
-    for (genvar lane = 0; lane < 4; lane++) begin : g_prp
-      kh_ptrwalk_prp_lane #(
-          .Lane(lane),
-          .IdxW(EntryIdxW)
-      ) u_lane (
-          .offset_i(r_i.data[64*lane+:PageOffW]),
-          .beat_i  (grp_beat_q[r_grp]),
-          .first_i (grp_lane_q[r_grp]),
-          .count_i (grp_count_q[r_grp]),
-          .base_i  (grp_base_q[r_grp]),
-          .link_i  (grp_link_q[r_grp]),
-          .hit_o   (lane_hit[lane]),
-          .slot_o  (lane_slot[lane]),
-          .link_o  (lane_link[lane]),
-          .ok_o    (lane_follow[lane])
-      );
-      assign lane_ent[lane] = prp_entry(r_i.data[64*lane+:64], lane_link[lane]);
-      assign lane_pfn[lane] = r_i.data[64*lane+PageOffW+:PfnW];
-      assign lane_off[lane] = '0;
-      assign lane_need[lane] = '0;
-      assign lane_seg_last[lane] = 1'b0;
-    end
+    assign arr_hit  = sgl_mode_i ? {2'b00, sgl_hit} : prp_hit;
+    assign arr_link = sgl_mode_i ? {2'b00, sgl_link} : prp_link;
+  end else begin : g_prp_place
+    assign arr_hit  = prp_hit;
+    assign arr_link = prp_link;
   end
 
-  always_comb begin
-    ent_write = '0;
-    ent_wdata = '0;
-    f_follow = 1'b0;
-    f_follow_pfn = '0;
-    f_follow_off = '0;
-    f_follow_need = '0;
-    f_follow_seg_last = 1'b0;
-    f_kill = 1'b0;
-
-    // Seed from the command
-    for (int unsigned i = 0; i < 2; i++) begin
-      if (2'(i) < seed_count) begin
-        ent_write[alloc_ptr_i+EntryIdxW'(i)] = 1'b1;
-        ent_wdata[alloc_ptr_i+EntryIdxW'(i)] = seed[i];
-      end
-    end
-
-    // List data, and the next list or segment address from its link
-    for (int unsigned lane = 0; lane < 4; lane++) begin
-      if (r_take && lane_hit[lane]) begin
-        ent_write[lane_slot[lane]] = 1'b1;
-        ent_wdata[lane_slot[lane]] = lane_ent[lane];
-        if (lane_link[lane]) begin
-          if (lane_follow[lane]) begin
-            f_follow = 1'b1;
-            f_follow_pfn = lane_pfn[lane];
-            f_follow_off = lane_off[lane];
-            f_follow_need = lane_need[lane];
-            f_follow_seg_last = lane_seg_last[lane];
-          end else begin
-            f_kill = 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  assign fetch_err_o = r_valid_i & r_err;
+  assign f_follow  = row_rsp_i.follow;
+  assign f_kill    = row_rsp_i.kill;
+  assign fetch_err = row_rsp_i.fetch_err;
 
   // Group tracking
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       grp_valid_q <= '0;
-      grp_base_q <= '0;
+      grp_row_q <= '0;
       grp_count_q <= '0;
       grp_lane_q <= '0;
       grp_beat_q <= '0;
@@ -325,22 +216,23 @@ module kh_ptrwalk_list
       grp_seg_last_q <= '0;
     end else if (clr_i) begin
       grp_valid_q <= '0;
-      grp_base_q <= '0;
+      grp_row_q <= '0;
       grp_count_q <= '0;
       grp_lane_q <= '0;
       grp_beat_q <= '0;
       grp_link_q <= '0;
       grp_seg_last_q <= '0;
     end else begin
-      if (r_valid_i) begin
+      if (row_rsp_i.arr_valid) begin
         grp_beat_q[r_grp] <= grp_beat_q[r_grp] + 1'b1;
+        grp_row_q[r_grp]  <= grp_row_q[r_grp] + 1'b1;
         if (r_i.last) begin
           grp_valid_q[r_grp] <= 1'b0;
         end
       end
       if (f_issue) begin
         grp_valid_q[grp_sel] <= 1'b1;
-        grp_base_q[grp_sel] <= alloc_ptr_i;
+        grp_row_q[grp_sel] <= alloc_row_q;
         grp_count_q[grp_sel] <= f_count;
         grp_lane_q[grp_sel] <= sgl_mode_i ? {1'b0, f_off_q[4]} : f_off_q[4:3];
         grp_beat_q[grp_sel] <= '0;
@@ -379,7 +271,7 @@ module kh_ptrwalk_list
         f_active_q <= 1'b0;
         f_wait_q   <= 1'b0;
         f_dead_q   <= 1'b0;
-      end else if (f_start) begin
+      end else if (seed_i && f_start) begin
         f_active_q <= 1'b1;
         f_wait_q <= 1'b0;
         f_dead_q <= 1'b0;
@@ -403,14 +295,14 @@ module kh_ptrwalk_list
         end
       end else if (f_follow) begin
         f_wait_q <= 1'b0;
-        f_pfn_q <= f_follow_pfn;
+        f_pfn_q <= follow_i.pfn;
         f_pfn_ok_q <= 1'b0;
-        f_off_q <= f_follow_off;
+        f_off_q <= follow_i.offset;
         if (sgl_mode_i) begin
-          f_need_q <= f_follow_need;
-          f_seg_last_q <= f_follow_seg_last;
+          f_need_q <= follow_i.need;
+          f_seg_last_q <= follow_i.seg_last;
         end
-      end else if (f_kill || fetch_err_o) begin
+      end else if (f_kill || fetch_err) begin
         f_dead_q <= 1'b1;
       end
     end
@@ -454,7 +346,7 @@ module kh_ptrwalk_list
     f_start_off = '0;
     f_start_need = '0;
     f_start_seg_last = 1'b0;
-    if (seed_i) begin
+    begin
       if (sgl_mode_i) begin
         seed_count = cmd_seed_count;
         seed[0] = cmd_seed;
@@ -491,19 +383,16 @@ module kh_ptrwalk_list
   end
 
   // Reserve queue places for a group or the seeds
-  assign alloc_count_o = f_issue ? f_count : CntW'(seed_count);
+  assign alloc_count_o = f_issue ? f_count : seed_i ? CntW'(seed_count) : '0;
+  assign seed_count_o  = seed_count;
+  assign seed_o        = seed;
 
-  // Count the data bytes written into the queue
+  // Count the data bytes of the seeds
   always_comb begin
-    held_add_o = '0;
-    for (int unsigned lane = 0; lane < 4; lane++) begin
-      if (r_take && lane_hit[lane]) begin
-        held_add_o = held_add_o + HeldW'(held_len(lane_ent[lane].kind, lane_ent[lane].len));
-      end
-    end
+    held_seed_o = '0;
     for (int unsigned i = 0; i < 2; i++) begin
-      if (2'(i) < seed_count) begin
-        held_add_o = held_add_o + HeldW'(held_len(seed[i].kind, seed[i].len));
+      if (seed_i && 2'(i) < seed_count) begin
+        held_seed_o = held_seed_o + HeldW'(held_len(seed[i].kind, seed[i].len));
       end
     end
   end
@@ -512,19 +401,146 @@ module kh_ptrwalk_list
   assign quiet_o = ~(|grp_valid_q) & ~ar_valid_q &
                    ~(f_active_q & ~f_dead_q & (f_wait_q | (used_i <= UsedW'(RefillLevel))));
 
+  // --------------------------------------------------------------------------
+  // Row records and the read pointer
+  // --------------------------------------------------------------------------
+
+  // A row holds one beat of a group. Its record names the lanes that belong to
+  // the group and marks the beat's arrival.
+  logic [Rows-1:0] rec_arrived_q;
+  logic [Rows-1:0][LaneW-1:0] rec_first_q;
+  logic [Rows-1:0][LaneW-1:0] rec_last_q;
+  logic [Rows-1:0] rec_link_q;
+  logic [Rows-1:0] rec_end_q;
+  logic [RowW-1:0] rd_row_q;
+  logic [LaneW-1:0] rd_lane_q;
+  logic [InflightW-1:0] inflight_q;
+  logic [LaneW-1:0] f_first_lane;
+  logic [LaneW-1:0] f_last_lane;
+  logic [LaneW-1:0] rd_lane;
+  logic rd_row_done;
+  logic rd_take;
+  logic job_reset;
+
+  assign job_reset = job_start_i;
+
+  // Find the rows and lanes of the next group
+  assign f_rows = (RowW + 1)'(f_end[7:5]) + 1'b1;
+  assign f_first_lane = sgl_mode_i ? {1'b0, f_off_q[4]} : f_off_q[4:3];
+  assign f_last_lane = sgl_mode_i ? {1'b0, f_end[4]} : f_end[4:3];
+
+  // Start each row at its first lane
+  assign rd_lane = (rd_lane_q > rec_first_q[rd_row_q]) ? rd_lane_q : rec_first_q[rd_row_q];
+  assign rd_row_done = (rd_lane == rec_last_q[rd_row_q]);
+  assign rd_take = row_rsp_i.rd_gnt;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_arrived_q <= '0;
+      rec_first_q <= '0;
+      rec_last_q <= '0;
+      rec_link_q <= '0;
+      rec_end_q <= '0;
+      rd_row_q <= '0;
+      rd_lane_q <= '0;
+      alloc_row_q <= '0;
+      rows_used_q <= '0;
+      inflight_q <= '0;
+    end else if (clr_i || job_reset) begin
+      rec_arrived_q <= '0;
+      rec_first_q <= '0;
+      rec_last_q <= '0;
+      rec_link_q <= '0;
+      rec_end_q <= '0;
+      rd_row_q <= '0;
+      rd_lane_q <= '0;
+      alloc_row_q <= '0;
+      rows_used_q <= '0;
+      inflight_q <= '0;
+    end else begin
+      // Reserve the rows of a group at its issue
+      for (int unsigned row = 0; row < Rows; row++) begin
+        logic [RowW-1:0] row_off;
+        row_off = RowW'(row) - alloc_row_q;
+        if (f_issue && ((RowW + 1)'(row_off) < f_rows)) begin
+          rec_arrived_q[row] <= 1'b0;
+          rec_first_q[row] <= (row_off == '0) ? f_first_lane : '0;
+          rec_last_q[row] <= ((RowW + 1)'(row_off) == f_rows - 1'b1) ? f_last_lane :
+                             sgl_mode_i ? LaneW'(1) : LaneW'(Lanes - 1);
+          rec_link_q[row] <= ((RowW + 1)'(row_off) == f_rows - 1'b1) & f_link;
+          rec_end_q[row] <= ((RowW + 1)'(row_off) == f_rows - 1'b1) & f_pos_last & f_seg_last_q;
+        end
+      end
+      if (f_issue) begin
+        alloc_row_q <= alloc_row_q + RowW'(f_rows);
+      end
+
+      // Mark a row when its beat arrives
+      if (row_rsp_i.arr_valid) begin
+        rec_arrived_q[grp_row_q[r_grp]] <= 1'b1;
+      end
+
+      // Step the read pointer, and free a row after its last lane
+      if (rd_take) begin
+        if (rd_row_done) begin
+          rd_row_q <= rd_row_q + 1'b1;
+          rd_lane_q <= '0;
+          rec_arrived_q[rd_row_q] <= 1'b0;
+        end else begin
+          rd_lane_q <= rd_lane + 1'b1;
+        end
+      end
+      rows_used_q <= rows_used_q + (f_issue ? f_rows : '0) - (RowW + 1)'(rd_take & rd_row_done);
+      inflight_q  <= inflight_q + InflightW'(rd_take) - InflightW'(row_rsp_i.push);
+    end
+  end
+
+  // Ask for the next entry while the head queue has room for it
+  always_comb begin
+    row_req_o = '0;
+    row_req_o.arr_row = grp_row_q[r_grp];
+    row_req_o.arr_hit = arr_hit;
+    row_req_o.arr_link = arr_link;
+    row_req_o.rd_req = rd_en_i & rec_arrived_q[rd_row_q] &
+                       ((HeadCntW + 1)'(head_count_i) + (HeadCntW + 1)'(inflight_q) <
+                        (HeadCntW + 1)'(HeadDepth));
+    row_req_o.rd_row = rd_row_q;
+    row_req_o.rd_lane = rd_lane;
+    row_req_o.rd_link = rd_row_done & rec_link_q[rd_row_q];
+    row_req_o.rd_end = rd_row_done & rec_end_q[rd_row_q];
+    row_req_o.sgl = sgl_mode_i;
+    row_req_o.to_host = job_i.to_host;
+  end
+
   // Fields used only in the other build or elsewhere
   logic unused_fields;
-  assign unused_fields = ^{f_end[4:0], grp_seg_last_q, job_i};
+  assign unused_fields = ^{f_end[2:0], grp_seg_last_q, job_i, r_i};
 
-  assign ent_write_o = ent_write;
-  assign ent_wdata_o = ent_wdata;
-  assign busy_o = ar_valid_q | (|grp_valid_q);
+  assign busy_o = ar_valid_q | (|grp_valid_q) | (inflight_q != '0);
 
 `ifndef SYNTHESIS
+  // A group always finds free rows, because every reserved row holds an entry
+  // still to be read and at most four entries are in hand at an issue
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    f_issue |-> (RowW + 2)'(rows_used_q) + (RowW + 2)'(f_rows) <= (RowW + 2)'(Rows));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    f_issue |-> f_rows <= (RowW + 1)'(GroupRowsMax));
+
+  // Rows are read only after their beat, and never beyond the reserved ones
+  assert property (@(posedge clk_i) disable iff (!rst_ni) row_req_o.rd_req |-> rows_used_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_take |-> row_req_o.rd_req);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    row_rsp_i.arr_valid |-> !rec_arrived_q[grp_row_q[r_grp]]);
+
+  // Reads in flight and the head queue never pass its depth
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(head_count_i) + 32'(inflight_q) <= HeadDepth);
+
   // A fetch never runs past its group, and R only comes for a group in flight
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     f_issue |-> f_count != '0 && f_count <= CntW'(GroupMax));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> grp_valid_q[r_grp]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    row_rsp_i.arr_valid |-> grp_valid_q[r_grp]);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
       ar_o

@@ -1,19 +1,14 @@
-// PRP list lane decode
+// PRP list lane position
 
 module kh_ptrwalk_prp_lane #(
-    parameter int unsigned Lane = 0,
-    parameter int unsigned IdxW = 4
+    parameter int unsigned Lane = 0
 ) (
-    input  logic [    11:0] offset_i,
-    input  logic [     1:0] beat_i,
-    input  logic [     1:0] first_i,
-    input  logic [     3:0] count_i,
-    input  logic [IdxW-1:0] base_i,
-    input  logic            link_i,
-    output logic            hit_o,
-    output logic [IdxW-1:0] slot_o,
-    output logic            link_o,
-    output logic            ok_o
+    input  logic [1:0] beat_i,
+    input  logic [1:0] first_i,
+    input  logic [3:0] count_i,
+    input  logic       link_i,
+    output logic       hit_o,
+    output logic       link_o
 );
 
   logic [4:0] pos;
@@ -23,8 +18,6 @@ module kh_ptrwalk_prp_lane #(
   assign pos = {1'b0, beat_i, 2'b00} + 5'(Lane);
   assign idx = pos - 5'(first_i);
   assign hit_o = (pos >= 5'(first_i)) & (idx < 5'(count_i));
-  assign slot_o = base_i + IdxW'(idx);
   assign link_o = link_i & (idx == 5'(count_i) - 5'd1);
-  assign ok_o = (offset_i == 12'h000);
 
 endmodule

@@ -40,8 +40,14 @@ module kh_ptrwalk_walker
     output axi_ax_t ar_o,
     output logic    ar_valid_o,
     input  logic    ar_ready_i,
-    input  logic    r_valid_i,
     input  axi_r_t  r_i,
+
+    // List rows
+    output row_req_t             row_req_o,
+    input  row_rsp_t             row_rsp_i,
+    input  follow_t              follow_i,
+    input  logic     [HeldW-1:0] held_add_i,
+    input  ent_t                 push_ent_i,
 
     // Errors
     output logic       evt_valid_o,
@@ -59,6 +65,7 @@ module kh_ptrwalk_walker
     StSize,
     StPages,
     StSeed,
+    StSeed2,
     StLoad,
     StChunk,
     StCalc,
@@ -110,32 +117,46 @@ module kh_ptrwalk_walker
   end
 
   // --------------------------------------------------------------------------
-  // Entry queue
+  // Head queue
   // --------------------------------------------------------------------------
 
-  ent_t [Slots-1:0] ent_q;
-  logic [Slots-1:0] ent_valid_q;
-  logic [EntryIdxW-1:0] rd_ptr_q;
-  logic [EntryIdxW-1:0] alloc_ptr_q;
+  // The entries of the command and the list entries read from the rows enter a
+  // short queue, and the walk takes them at its head
   logic [UsedW-1:0] used_q;
   logic head_valid;
   ent_t head;
   logic pop;
   logic [CntW-1:0] alloc_count;
-  logic [Slots-1:0] ent_write;
-  ent_t [Slots-1:0] ent_wdata;
+  logic [1:0] seed_count;
+  ent_t [1:0] seed;
+  logic seed_push;
+  logic head_push;
+  ent_t head_in;
+  logic head_ready;
+  logic [HeadCntW-1:0] head_count;
+  logic job_start;
 
-  // Write entries from the command and from list reads
-  always_ff @(posedge clk_i) begin
-    for (int unsigned i = 0; i < Slots; i++) begin
-      if (ent_write[i]) begin
-        ent_q[i] <= ent_wdata[i];
-      end
-    end
-  end
+  assign job_start = job_valid_i & (state_q == StIdle);
+  assign seed_push = ((state_q == StSeed) & (seed_count != '0) |
+                      (state_q == StSeed2) & (seed_count == 2'd2)) & ~abort;
+  assign head_push = seed_push | row_rsp_i.push;
+  assign head_in = seed_push ? seed[(state_q==StSeed2)?1 : 0] : push_ent_i;
 
-  assign head_valid = (used_q != '0) & ent_valid_q[rd_ptr_q];
-  assign head = ent_q[rd_ptr_q];
+  kh_fifo #(
+      .T    (ent_t),
+      .Depth(HeadDepth)
+  ) u_head (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clr_i | job_start),
+      .in_valid_i (head_push),
+      .in_ready_o (head_ready),
+      .in_data_i  (head_in),
+      .out_valid_o(head_valid),
+      .out_ready_i(pop),
+      .out_data_o (head),
+      .count_o    (head_count)
+  );
 
   // --------------------------------------------------------------------------
   // Segment generator
@@ -215,8 +236,8 @@ module kh_ptrwalk_walker
   // Hold ready chunks from kh_media
   logic chunk_accept;
 
-  assign chunk_accept = read_chunks & (state_q inside {StSize, StPages, StSeed, StLoad, StChunk,
-                                                        StCalc, StEmit, StSettle, StDrop});
+  assign chunk_accept = read_chunks & (state_q inside {StSize, StPages, StSeed, StSeed2, StLoad,
+                                                        StChunk, StCalc, StEmit, StSettle, StDrop});
   assign chunk_ready_o = chunk_accept & hold_ready & (chunk_i.tag == job_q.tag);
   assign chunk_take = chunk_valid_i & chunk_ready_o;
 
@@ -238,14 +259,21 @@ module kh_ptrwalk_walker
 
   // Abort on cancel, drain or a list fetch error
   assign abort = (cancel_q | drain_i | fetch_err) &
-                 (state_q inside {StSize, StPages, StSeed, StLoad, StChunk, StCalc, StEmit});
+                 (state_q inside {StSize, StPages, StSeed, StSeed2, StLoad, StChunk, StCalc, StEmit});
 
   // Entries from the command and from list reads
   logic [31:0] first_len;
-  logic [HeldW-1:0] held_add;
+  logic [HeldW-1:0] held_seed;
   logic fetch_quiet;
 
   assign first_len = 32'(PageBytes) - 32'(job_q.dptr1[PageOffW-1:0]);
+
+  // Read entries only while walking. A list error stops the walk in the same
+  // cycle through the abort, so it is left out here to keep the read request
+  // off the row store's response.
+  logic rd_en;
+
+  assign rd_en = (state_q inside {StLoad, StChunk, StCalc, StEmit}) & ~cancel_q & ~drain_i;
 
   kh_ptrwalk_list #(
       .Cfg  (Cfg),
@@ -254,54 +282,41 @@ module kh_ptrwalk_walker
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clr_i        (clr_i),
-      .job_start_i  (job_valid_i && state_q == StIdle),
+      .job_start_i  (job_start),
       .job_i        (job_q),
       .sgl_mode_i   (sgl_mode),
       .only_first_i (only_first_q),
       .pages_i      (pages_q),
       .seed_i       ((state_q == StSeed) && !abort),
       .fetch_en_i   ((state_q inside {StLoad, StChunk, StCalc, StEmit}) && !abort),
-      .alloc_ptr_i  (alloc_ptr_q),
       .used_i       (used_q),
       .alloc_count_o(alloc_count),
-      .ent_write_o  (ent_write),
-      .ent_wdata_o  (ent_wdata),
-      .held_add_o   (held_add),
+      .seed_count_o (seed_count),
+      .seed_o       (seed),
+      .held_seed_o  (held_seed),
       .quiet_o      (fetch_quiet),
+      .rd_en_i      (rd_en),
+      .head_count_i (head_count),
+      .row_req_o    (row_req_o),
+      .row_rsp_i    (row_rsp_i),
+      .follow_i     (follow_i),
       .ar_o         (ar_o),
       .ar_valid_o   (ar_valid_o),
       .ar_ready_i   (ar_ready_i),
-      .r_valid_i    (r_valid_i),
       .r_i          (r_i),
-      .fetch_err_o  (fetch_err),
       .busy_o       (list_busy)
   );
 
-  // Queue pointers
+  assign fetch_err = row_rsp_i.fetch_err;
+
+  // Count the entries reserved and not yet taken
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ent_valid_q <= '0;
-      rd_ptr_q <= '0;
-      alloc_ptr_q <= '0;
       used_q <= '0;
-    end else if (clr_i || (job_valid_i && state_q == StIdle)) begin
-      ent_valid_q <= '0;
-      rd_ptr_q <= '0;
-      alloc_ptr_q <= '0;
+    end else if (clr_i || job_start) begin
       used_q <= '0;
     end else begin
-      for (int unsigned i = 0; i < Slots; i++) begin
-        if (ent_write[i]) begin
-          ent_valid_q[i] <= 1'b1;
-        end else if (pop && rd_ptr_q == EntryIdxW'(i)) begin
-          ent_valid_q[i] <= 1'b0;
-        end
-      end
-      alloc_ptr_q <= alloc_ptr_q + EntryIdxW'(alloc_count);
       used_q <= used_q + UsedW'(alloc_count) - UsedW'(pop);
-      if (pop) begin
-        rd_ptr_q <= rd_ptr_q + 1'b1;
-      end
     end
   end
 
@@ -314,10 +329,10 @@ module kh_ptrwalk_walker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= '0;
-    end else if (clr_i || (job_valid_i && state_q == StIdle)) begin
+    end else if (clr_i || job_start) begin
       held_q <= '0;
     end else begin
-      held_q <= held_q + held_add - held_sub;
+      held_q <= held_q + held_seed + held_add_i - held_sub;
     end
   end
 
@@ -348,7 +363,8 @@ module kh_ptrwalk_walker
   always_comb begin
     err_raise = 1'b0;
     err_sc = ScDataXferError;
-    if (fetch_err && state_q inside {StSize, StPages, StSeed, StLoad, StChunk, StCalc, StEmit}) begin
+    if (fetch_err &&
+        state_q inside {StSize, StPages, StSeed, StSeed2, StLoad, StChunk, StCalc, StEmit}) begin
       err_raise = 1'b1;
     end else if (pop) begin
       if (head.kind == EntBad) begin
@@ -467,6 +483,9 @@ module kh_ptrwalk_walker
           state_q <= (cmd_rem_q == '0) ? StMark : StSeed;
         end
         StSeed: begin
+          state_q <= StSeed2;
+        end
+        StSeed2: begin
           state_q <= StLoad;
         end
         StLoad: begin
@@ -655,8 +674,13 @@ module kh_ptrwalk_walker
       seg_o
   ));
 
-  // Reserved slots never overflow
+  // Reserved entries never overflow, and the head queue always has room
   assert property (@(posedge clk_i) disable iff (!rst_ni) used_q <= UsedW'(Slots));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i || job_start)
+    head_push |-> head_ready);
+
+  // Seeds never meet an entry read from the rows
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(seed_push && row_rsp_i.push));
 
   // A new job only lands on an idle walker
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_i |-> state_q == StIdle);

@@ -92,6 +92,10 @@ module tb_kh_ptrwalk;
   logic [63:0] hmem[longint unsigned];
   longint unsigned next_page;
 
+  // Segment offsets and the wait for a read's first chunk
+  bit sgl_odd;
+  int unsigned media_first_delay;
+
   function automatic longint unsigned alloc_page();
     next_page += 1 + $urandom % 3;
     return next_page << 12;
@@ -390,7 +394,7 @@ module tb_kh_ptrwalk;
       int unsigned i;
       int unsigned per;
       per = (per_segment == 0) ? 3 : per_segment;
-      seg_addr = alloc_page() + 16 * ($urandom % 200);
+      seg_addr = alloc_page() + 16 * (sgl_odd ? 2 * ($urandom % 100) + 1 : $urandom % 200);
       i = 0;
       // Command descriptor points at the first segment
       begin
@@ -438,7 +442,7 @@ module tb_kh_ptrwalk;
         if (!last_seg) begin
           longint unsigned next;
           int unsigned n_next;
-          next   = alloc_page() + 16 * ($urandom % 200);
+          next   = alloc_page() + 16 * (sgl_odd ? 2 * ($urandom % 100) + 1 : $urandom % 200);
           n_next = (data.size() - i <= per) ? data.size() - i : per + 1;
           put64(a, next);
           put64(
@@ -779,7 +783,7 @@ module tb_kh_ptrwalk;
         if (c.walker < 0) c.walker = w;
         media_cmd[w]  = c;
         media_next[w] = 0;
-        media_at[w]   = cycle + $urandom % 40;
+        media_at[w]   = cycle + media_first_delay + $urandom % 40;
       end
 
       if ($test$plusargs("trace") && chunk_valid && chunk_ready)
@@ -1059,6 +1063,25 @@ module tb_kh_ptrwalk;
     end
   end
 
+  // Count the cycles in which a walker's rows are written and read at once
+  int unsigned row_same_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_rows.r_take && dut.u_rows.rd_take &&
+        dut.u_rows.r_walker == dut.u_rows.rd_idx)
+      row_same_cycle++;
+  end
+
+  // Note the most list rows that one walker had in use
+  int unsigned rows_peak = 0;
+
+  for (genvar w = 0; w < NumWalkers; w++) begin : g_rows_peak
+    always @(posedge clk) begin
+      if (rst_n && 32'(dut.g_walker[w].u_walker.u_list.rows_used_q) > rows_peak)
+        rows_peak = 32'(dut.g_walker[w].u_walker.u_list.rows_used_q);
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Phases
   // --------------------------------------------------------------------------
@@ -1186,6 +1209,8 @@ module tb_kh_ptrwalk;
     evt_stall_percent = 0;
     evt_stall_left = 0;
     evt_hold = 1'b0;
+    sgl_odd = 1'b0;
+    media_first_delay = 0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -1269,6 +1294,24 @@ module tb_kh_ptrwalk;
       slverr_percent = 0;
     end
     job_gap_percent = 20;
+
+    // SGL Reads whose segments hold one data descriptor and a segment descriptor at
+    // odd 16-byte offsets, so the link sits alone in the next beat, while the first
+    // ready chunk comes late and the walkers keep fetching at their chunk gates
+    if (Cfg.sgl_en) begin
+      $display("[%0d] SGL segments of one descriptor behind a late chunk", cycle);
+      sgl_odd = 1'b1;
+      media_first_delay = 3000;
+      for (int k = 0; k < 8; k++) begin
+        add(build_sgl(new_tag(), 1, 3000 + $urandom % 6000, 0, 1, 0, 200), 0);
+      end
+      wait_idle("SGL segments of one descriptor behind a late chunk");
+      sgl_odd = 1'b0;
+      media_first_delay = 0;
+    end
+    if (row_same_cycle == 0) $fatal(1, "no list beat was written while its walker read a row");
+    $display("[%0d] %0d cycles wrote and read the rows of one walker, at most %0d rows in use",
+             cycle, row_same_cycle, rows_peak);
 
     // Drain and clear while walkers are inside their lists, with entries on their way
     // from the list rows to the walkers
