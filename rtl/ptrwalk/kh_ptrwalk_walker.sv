@@ -168,6 +168,8 @@ module kh_ptrwalk_walker
   logic [31:0] ref_tag_q;
   logic in_chunk_q;
   kh_chunk_hdr_t hdr_q;
+  logic hdr_job_q;
+  kh_chunk_hdr_t hdr_view;
   ent_kind_e cur_kind_q;
   logic cur_sgl_end_q;
   logic [PfnW-1:0] cur_pfn_q;
@@ -353,7 +355,7 @@ module kh_ptrwalk_walker
   assign load_ok = (head.kind == EntData || head.kind == EntBucket) && !load_empty;
   assign load_rem = head.len;
   assign unsent_chunk = read_chunks & in_chunk_q & (chunk_rem_q == hdr_q.host_bytes);
-  assign hold_pop = (state_q == StChunk) & ~abort & read_chunks & hold_valid & chunk_go |
+  assign hold_pop = (state_q == StChunk) & ~abort & read_chunks & hold_valid & chunk_go & seg_free |
                     (state_q == StDrop) & seg_free & ~unsent_chunk & hold_valid;
 
   // Raise an error event
@@ -408,6 +410,7 @@ module kh_ptrwalk_walker
       seg_valid_q <= 1'b0;
       seg_q <= '0;
       hdr_q <= '0;
+      hdr_job_q <= 1'b0;
     end else if (clr_i) begin
       state_q <= StIdle;
       cancel_q <= 1'b0;
@@ -434,6 +437,7 @@ module kh_ptrwalk_walker
       seg_valid_q <= 1'b0;
       seg_q <= '0;
       hdr_q <= '0;
+      hdr_job_q <= 1'b0;
     end else begin
       cur_pfn_next_q <= cur_pfn_q + 1'b1;
       cancel_q <= (state_q != StIdle) & cancel_i[job_q.tag];
@@ -503,25 +507,19 @@ module kh_ptrwalk_walker
           end
         end
         StChunk: begin
-          if (!abort && (!read_chunks || hold_valid) && chunk_go) begin
+          // The header shows on the segment output, so it waits for the segment
+          // register to be free
+          if (!abort && (!read_chunks || hold_valid) && chunk_go && seg_free) begin
             in_chunk_q <= 1'b1;
             chunk_rem_q <= chunk_bytes;
+            hdr_job_q <= 1'b1;
             hdr_q <= '0;
-            hdr_q.tag <= job_q.tag;
-            hdr_q.walker <= WalkerW'(Index);
             hdr_q.chunk <= chunk_idx_q;
             hdr_q.last_chunk <= ~chunk_full | (cmd_rem_q == 32'(chunk_host));
             hdr_q.slot <= read_chunks ? hold.slot : job_q.fw_slot ? job_q.slot : '0;
-            hdr_q.fw_slot <= job_q.fw_slot;
-            hdr_q.to_host <= job_q.to_host;
             hdr_q.data_bytes <= chunk_data;
             hdr_q.host_bytes <= chunk_bytes;
-            hdr_q.fmt <= job_q.fmt;
-            hdr_q.pract <= job_q.pract;
-            hdr_q.prchk <= job_q.prchk;
             hdr_q.ref_tag <= ref_tag_q;
-            hdr_q.app_tag <= job_q.app_tag;
-            hdr_q.app_mask <= job_q.app_mask;
             state_q <= StCalc;
           end
         end
@@ -542,7 +540,6 @@ module kh_ptrwalk_walker
             seg_q.chunk_start <= (chunk_rem_q == hdr_q.host_bytes);
             seg_q.chunk_end <= emit_chunk_end;
             seg_q.last <= emit_last;
-            seg_q.hdr <= hdr_q;
             cmd_rem_q <= cmd_rem_q - 32'(len_q);
             cur_rem_q <= cur_rem_q - 32'(len_q);
             chunk_rem_q <= chunk_rem_q - len_q;
@@ -592,8 +589,7 @@ module kh_ptrwalk_walker
               seg_q.walker <= WalkerW'(Index);
               seg_q.chunk_start <= 1'b1;
               seg_q.chunk_end <= 1'b1;
-              seg_q.hdr <= hdr_q;
-              seg_q.hdr.drop <= 1'b1;
+              hdr_q.drop <= 1'b1;
             end else if (hold_valid) begin
               seg_valid_q <= 1'b1;
               seg_q <= '0;
@@ -601,13 +597,12 @@ module kh_ptrwalk_walker
               seg_q.walker <= WalkerW'(Index);
               seg_q.chunk_start <= 1'b1;
               seg_q.chunk_end <= 1'b1;
-              seg_q.hdr.tag <= job_q.tag;
-              seg_q.hdr.walker <= WalkerW'(Index);
-              seg_q.hdr.chunk <= hold.chunk;
-              seg_q.hdr.last_chunk <= hold.last_chunk;
-              seg_q.hdr.slot <= hold.slot;
-              seg_q.hdr.to_host <= 1'b1;
-              seg_q.hdr.drop <= 1'b1;
+              hdr_job_q <= 1'b0;
+              hdr_q <= '0;
+              hdr_q.chunk <= hold.chunk;
+              hdr_q.last_chunk <= hold.last_chunk;
+              hdr_q.slot <= hold.slot;
+              hdr_q.drop <= 1'b1;
             end else if (!chunk_take) begin
               // A chunk taken in this cycle is still dropped before the end mark
               state_q <= StMark;
@@ -623,10 +618,8 @@ module kh_ptrwalk_walker
             seg_q.tag <= job_q.tag;
             seg_q.walker <= WalkerW'(Index);
             seg_q.end_mark <= 1'b1;
-            seg_q.hdr.tag <= job_q.tag;
-            seg_q.hdr.walker <= WalkerW'(Index);
-            seg_q.hdr.to_host <= job_q.to_host;
-            seg_q.hdr.fw_slot <= job_q.fw_slot;
+            hdr_job_q <= 1'b0;
+            hdr_q <= '0;
             state_q <= StWaitRel;
           end
         end
@@ -659,7 +652,25 @@ module kh_ptrwalk_walker
   assign unused_fields = ^{job_q.ref_tag, job_q.num_chunks, hold.walker, hold.tag};
 
   assign free_o = (state_q == StIdle) & ~clr_i;
-  assign seg_o = seg_q;
+  // Show the header of the chunk with the segment. Tag, walker, direction and
+  // firmware slot are the job's in every header, drops and end marks included.
+  always_comb begin
+    hdr_view = hdr_q;
+    hdr_view.tag = job_q.tag;
+    hdr_view.walker = WalkerW'(Index);
+    hdr_view.fw_slot = job_q.fw_slot;
+    hdr_view.to_host = job_q.to_host;
+    hdr_view.fmt = hdr_job_q ? job_q.fmt : '0;
+    hdr_view.pract = hdr_job_q & job_q.pract;
+    hdr_view.prchk = hdr_job_q ? job_q.prchk : '0;
+    hdr_view.app_tag = hdr_job_q ? job_q.app_tag : '0;
+    hdr_view.app_mask = hdr_job_q ? job_q.app_mask : '0;
+  end
+
+  always_comb begin
+    seg_o = seg_q;
+    seg_o.hdr = hdr_view;
+  end
   assign seg_valid_o = seg_valid_q;
   assign bind_valid_o = bind_q;
   assign tag_o = job_q.tag;
