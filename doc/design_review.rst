@@ -521,3 +521,42 @@ doc/known_issues.rst, and the row then stands on its unit test alone.
        kh_nvme wakes the unit while that level meets an open function. Pending bits under a mask still keep no clock
        on.
      - ``top_msix_unmask_gated``, ``top_msix_unmask_gated_lean``, ``irq``
+
+Storage of kh_ptrwalk
+---------------------
+
+The move of the walkers' list entries from flops into one register file of list beats, with a head queue per walker
+(doc/units/kh_ptrwalk.rst), was reviewed from its design note by a reviewer who had only the requirements, the
+plan and the note, before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 8 26 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PW-1
+     - An SGL Read whose segments each hold one data descriptor in lane 1 of a beat and the Segment descriptor in
+       lane 0 of the next beat, while the walker waits at its chunk gate for a ready chunk and keeps fetching. If a
+       link entry left its row when its beat arrived, each segment would add 2 rows but only 1 held entry, so the
+       fifth group would need 10 of the 8 rows of the walker, and rows of the first group would be written again
+       before they are read, giving wrong host addresses.
+     - medium
+     - A link entry stays in its row, is read into the head queue and is skipped by the walker, and it counts as an
+       entry in hand, as it did in the entry queue. Rows in use therefore never exceed the entries in hand, at
+       most 4 when a group is issued, and a group takes at most 4 rows. The list unit asserts at every issue that
+       the group fits in the 8 rows.
+     - ``ptrwalk``, ``ptrwalk_seed2`` (phase with one descriptor per segment at odd 16-byte offsets behind a
+       ready chunk held back 3,000 cycles, default build, at most 6 rows in use), and the row assertion in both
+       builds
+   * - PW-2
+     - The note estimated 30,000 to 35,000 cells at the layout size against about 30,000 for one layout, and
+       planned nothing that closes the gap.
+     - low
+     - The segment register of each walker no longer holds its own copy of the chunk header. The header on the
+       walker's output comes from its header register and the job, and a chunk is opened only when the segment
+       register is free. The measured size is given in doc/synthesis.rst ("Cells of kh_ptrwalk by module").
+     - ``make synth SYNTH_TOPS=kh_ptrwalk KH_BUILD=small NUM_CORES=1``, ``ptrwalk``, ``ptrwalk_seed2``

@@ -166,13 +166,22 @@ Missed targets
        13.0 ps in kh_regs, worst hold slack 9.7 ps in kh_sqarb, parasitics estimated), but none finished detailed
        routing: two were stopped after about 1 h 45 min in its first pass, and two were killed when the machine ran
        out of memory. So no unit has a layout of the RTL of this release, and the fast corner, the router DRC count
-       and the extracted timing are not known for any of these four. kh_buf, kh_ptrwalk, kh_dmard, kh_cmdctx,
-       kh_cpl and kh_media are each above 50,000 cells at the layout size and were not tried. ``make gates`` passed
+       and the extracted timing are not known for any of these four. kh_buf, kh_dmard, kh_cmdctx, kh_cpl and
+       kh_media are each above 50,000 cells at the layout size and were not tried, nor was kh_ptrwalk (41,204
+       cells at the layout size). ``make gates`` passed
        its reset check on the whole-design netlist at the layout size on older RTL. Its top-level test has never run
        on that netlist, because the Verilator build of a netlist of that size takes hours and was stopped twice in
        the conversion: after 910 s, and then, with the functional cell models written from Liberty (all 69 cell
        types of the 644,022-cell netlist matched the PDK's models in Icarus), when the machine's available memory
        fell to zero beside the layout runs.
+   * - About 30,000 cells per unit at the layout size, kh_ptrwalk
+     - Missed. ``make synth SYNTH_TOPS=kh_ptrwalk KH_BUILD=small NUM_CORES=1`` (ABC speed script) gives 41,204
+       cells, 6,246 flops and six ``fakeregfile_32x46`` macros, down from 103,739 cells. The list entries are now in
+       a register file. What is left is mostly per-walker state that is used every cycle: in a hierarchical Yosys
+       run (doc/synthesis.rst) the four walkers hold about 17,500 generic cells, their head queues 1,400, the four
+       list units 10,000 and the unit's own registers and arbiters 3,800. The AR register of each list unit, which
+       the unit's AR stage registers again, and the segment register of each walker, which the output stage
+       registers again, have not been removed.
    * - CI within about half an hour
      - Missed. One run of ``.ci/run`` on a clean clone on 8 cores took 3,970 s, of which ``make test`` took 3,543 s,
        with lint, elab and formal in its background (doc/build.rst). The top-level tests with the longest random

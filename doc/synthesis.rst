@@ -174,8 +174,8 @@ takes the bank of a beat from address bits 4:0, so the bank count stays 32,
 and it sizes the metadata rows for 128 slots, so every bank keeps at least
 256 rows. A bank of 256 rows is one ``fakeram7_256x256`` macro, so the
 layout has 33 macros against 65 at full size. The walker count, the admin
-tags and ``fetch_max`` keep their full values, and kh_ptrwalk holds 16 list
-entries per walker at any size.
+tags and ``fetch_max`` keep their full values, and kh_ptrwalk keeps 8 rows of
+list data per walker at any size.
 
 The layout size is linted with ``make lint KH_BUILD=small``. The package's
 field widths (``QidW``, ``TagW``, ``SlotW``) still cover the full size, so
@@ -983,6 +983,157 @@ same digest had not finished when this page was written, so the kh_cmdctx figure
 ``97976d40e7a7``) are still the last ones. Runs of both units on the RTL before the changes (digest
 ``637795762988``) were stopped during ABC mapping and gave no figures.
 
+Cells of kh_ptrwalk by module
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table below comes from a hierarchical Yosys run, not from ``make synth``:
+``read_slang -DSYNTHESIS --keep-hierarchy`` of the kh_ptrwalk files and the
+common cells they use, with ``kh_ptrwalk`` as the top (``-DKH_SMALL_BUILD``
+for the layout size), then ``synth -top kh_ptrwalk`` and ``stat``. The cells
+are Yosys's generic gates after its own ABC pass, so they show where the
+logic is, not the mapped ASAP7 count. The RTL is the one whose ``make synth``
+gave 116,118 and 118,931 cells at the full size and 103,739 at the layout
+size. Each of the four walkers has its own ``kh_ptrwalk_walker`` and
+``kh_ptrwalk_list``, and the range covers the four copies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 11 9 11 9 40
+
+   * - Module
+     - Cells, full
+     - Flops, full
+     - Cells, layout
+     - Flops, layout
+     - What it holds
+   * - ``kh_ptrwalk``
+     - 3,770
+     - 872
+     - 3,770
+     - 872
+     - the R input register, the two segment output registers, the bind,
+       event and AR registers and five 4-way arbiters
+   * - ``kh_ptrwalk_list`` (each)
+     - 17,465 to 17,509
+     - 242
+     - 17,135 to 17,538
+     - 242
+     - the fetch pointer and two group records in flops, four PRP and two SGL
+       lane decoders of the R beat, and the steering of two seeds and four
+       lanes into any of the 16 places of the entry queue (a 6-way select of
+       107 bits for each place)
+   * - ``kh_ptrwalk_walker`` (each)
+     - 11,167 to 11,214
+     - 2,714 to 2,717
+     - 10,154 to 10,167
+     - 2,714 to 2,717
+     - the entry FIFO of 16 list entries of 107 bits (1,712 flops) with a
+       16-way read select, the job (268 bits), the chunk header (137), the
+       segment register (230), the current entry and the segment and chunk
+       counters
+   * - ``kh_ptrwalk_prp_lane`` (each of 16)
+     - 52 to 63
+     - 0
+     - 52 to 63
+     - 0
+     - the queue place of one PRP lane
+   * - ``kh_fifo`` (ready chunks, each)
+     - 131
+     - 74
+     - 131
+     - 74
+     - two ready chunks from kh_media
+   * - the whole unit
+     - 120,049
+     - 13,021
+     - 114,973
+     - 13,021
+     -
+
+About 70,000 of the cells are the four copies of the lane decoders and of the
+steering into the entry queue, and about 20,000 are the entry flops with their
+read selects. Only the width of ``cancel_i`` (512 or 32 tags) differs between
+the two sizes.
+
+The list entries now wait as raw R beats in one register file
+(``kh_ptrwalk_rows``, 32 rows of 256 bits, six ``fakeregfile_32x46`` macros)
+and reach each walker through a head queue of 2 entries, so the steering into
+queue places, the per-walker lane decoders and the entry flops are gone. The
+segment register of each walker no longer holds a copy of the chunk header
+(doc/units/kh_ptrwalk.rst). The same Yosys run on that RTL gives:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 11 9 11 9 40
+
+   * - Module
+     - Cells, full
+     - Flops, full
+     - Cells, layout
+     - Flops, layout
+     - What it holds
+   * - ``kh_ptrwalk``
+     - 3,760
+     - 872
+     - 3,760
+     - 872
+     - as before
+   * - ``kh_ptrwalk_rows``
+     - 2,141
+     - 120
+     - 2,146
+     - 120
+     - the arrival decode of the R beat, the read arbiter, the two read
+       stages (the picked 128-bit lane), the register file (its macros are
+       counted apart)
+   * - ``kh_ptrwalk_list`` (each)
+     - 2,497 to 2,501
+     - 310
+     - 2,497 to 2,501
+     - 310
+     - the fetch pointer, two group records, the AR register, the 8 row
+       records and the read pointer
+   * - ``kh_ptrwalk_walker`` (each)
+     - 5,347 to 5,489
+     - 796 to 797
+     - 4,360 to 4,393
+     - 796 to 797
+     - the job, the chunk header, the segment register without a header, the
+       current entry and the segment and chunk counters
+   * - ``kh_fifo`` (head queue, each)
+     - 347
+     - 218
+     - 347
+     - 218
+     - two list entries of 107 bits
+   * - the whole unit
+     - 40,108
+     - 6,611
+     - 36,037
+     - 6,611
+     -
+
+``make synth SYNTH_TOPS=kh_ptrwalk KH_BUILD=small NUM_CORES=1`` on that RTL
+(digest ``45a9bef73ca5``, ABC speed script, 999 s of synthesis on a machine
+with a load average of about 29 on 8 cores) gave the figures below, timed
+alone with the port budget.
+
+==============  ======  ======  ========================  ========  ========  =======  ============
+Unit, size      Cells   Flops   Macros                    WNS (ps)  TNS (ps)  Failing  Flop to flop
+                                                                              ends     WNS (ps)
+==============  ======  ======  ========================  ========  ========  =======  ============
+``kh_ptrwalk``  41,204  6,246   6 ``fakeregfile_32x46``   -147.9    -936.5    11       317.7
+layout
+==============  ======  ======  ========================  ========  ========  =======  ============
+
+That is 60% fewer cells than the 103,739 of the layout size before, but still
+above the 30,000 of one layout (doc/known_issues.rst). The area is 6,178.2 um2,
+of which the macros take 494.5 um2. Of the ten worst of the eleven failing
+ends, which the summary lists, eight run from ``pm_ctl_i`` (the drain) through
+the abort of a walker and the pop of its head entry to ``held_q``, and two
+from ``clr_i`` to ``rel_wr_ready_o`` and ``rel_rd_ready_o``, as before. The worst path between flops is the page frame
+increment of a walker (``cur_pfn_q`` to ``cur_pfn_next_q``).
+
 BAR0 intake of kh_regs
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1154,7 +1305,9 @@ kh_buf        130,598   -150.1 ps (``clr_i`` to ``slot_req_ready_o``)
 ============  ========  ==============================================
 
 So kh_sqarb, kh_pi, kh_dmawr and kh_regs are within the size of one layout,
-and the six largest units are not, even at the layout size. The whole
+and the six largest units are not, even at the layout size. kh_ptrwalk has since
+moved its list entries into a register file and is 41,204 cells at the
+layout size (see "Cells of kh_ptrwalk by module"). The whole
 design at the layout size (631,742 cells) has no layout.
 
 Gate-level runs

@@ -15,13 +15,15 @@ command until kh_dmard or kh_dmawr returns it on ``rel_rd_i`` or ``rel_wr_i``.
 Module               Job
 ==================== ========================================================
 kh_ptrwalk           job dispatch, output channels, bind, event and AR
-                     arbitration, R routing by ARID
-kh_ptrwalk_walker    one walker: job, entry queue, chunk gate, segment
+                     arbitration, R input register
+kh_ptrwalk_rows      list beat rows of every walker, arrival decode, entry
+                     reads into the walkers' head queues
+kh_ptrwalk_walker    one walker: job, head queue, chunk gate, segment
                      generator
 kh_ptrwalk_list      list fetch of one walker: seed entries, group sizing,
-                     AR, R decode into reserved places
+                     AR, row records and the read pointer
 kh_ptrwalk_defs_pkg  entry types, descriptor decode and queue sizes
-kh_ptrwalk_prp_lane  lane decode of one PRP list entry in an R beat
+kh_ptrwalk_prp_lane  place of one PRP list entry in an R beat
 ==================== ========================================================
 
 Segments
@@ -128,18 +130,42 @@ read in flight), so about 512 cycles of data at full rate are in hand when a
 read starts, and no list is read further ahead. The first group of a new list
 page or segment follows the arrival of the entry that points to it.
 
-Each walker has a 16-entry queue. Space for a group is reserved before its AR
-is issued, so R is never held back (``r_ready`` is always 1), and the entries
-of a group go into their reserved places in whatever order the R beats of
-different reads arrive. A walker has at most two reads in flight, and ARID
-[2:0] is the walker and a group bit.
+A walker counts at most 16 entries as reserved or held, and has at most two
+reads in flight. ARID [2:0] is the walker and a group bit. Space for a group
+is reserved before its AR is issued, so R is never held back (``r_ready`` is
+always 1).
+
+Each R beat is written as it came into a row of one register file
+(``kh_rf_1r1w``, 32 rows of 256 bits, 8 rows per walker), at the row that the
+group reserved for that beat, in whatever order the beats of different reads
+arrive. A row record in flops marks the lanes of the row that belong to the
+group and the arrival of its beat. A group takes at most 2 rows (PRP) or 4
+(SGL), and because every reserved row holds an entry still to be read and a
+group is issued only while 4 entries or fewer are in hand, 8 rows always
+suffice. At arrival the beat is also decoded once for the data bytes of its
+entries (the chunk gate below counts them) and for a link entry, whose
+address starts the next group.
+
+The walker takes its entries from a head queue of 2 entries. The read pointer
+of each walker asks for its next entry when its row has arrived and the head
+queue has room for it, counting reads in flight. One read per cycle is
+granted round-robin over the walkers. The row is read in the grant cycle, the
+entry's lane is picked into a register in the next, and it is decoded into the
+walker's head queue in the cycle after, so an entry reaches the walker 3
+cycles after its grant. Link entries pass through the queue as well and are
+skipped by the walker. The entries of the command itself (PRP1, PRP2 when it
+is a page, the SGL descriptor of the command) go straight into the head queue
+in the two cycles before the walk starts.
 
 Every R beat is registered at the unit's input before it is routed by ARID and
 decoded, so the decode starts from a flop. This adds one cycle to each list
 read. With the AR registers of the list unit, of kh_ptrwalk and of the host
 read multiplexer, the R register of the multiplexer and this one, a refill
-takes 485 cycles at 480 cycles of host latency, against the 512 cycles of data
-that 4 entries hold at full rate. A clear empties the register.
+takes 485 cycles at 480 cycles of host latency, and the first entry of the
+group reaches the walker 4 cycles after its beat, against the 512 cycles of
+data that 4 entries hold at full rate. A clear empties the register, the read
+stages, the head queues and the row records. The register file has no reset,
+and a row is read only after its record marks a beat written since.
 
 Errors, cancel and drain
 ------------------------
@@ -163,7 +189,8 @@ kh_dmard may drop the stream on the cancel before the end mark arrives, as it
 does for any cancel. A clear during the wait drops the event, the end mark
 and the walker's state together. Segments already handed on are not withdrawn. Reads still in flight
 are received and thrown away, and the walker becomes free only when they are
-all back.
+all back. Entries already granted from the rows still reach the head
+queue, which the next job clears, and the walker waits for them as well.
 
 A Read that stops may hold ready chunks whose slots kh_media has handed over.
 The walker keeps accepting its own chunks for 4 cycles after it sees the
@@ -192,6 +219,9 @@ Limits
   descriptors are read. The walker then holds its channel while it waits for
   each further list read, and the other walkers wait with it.
 * The drop segment (``len`` 0) must be understood by kh_dmawr.
+* The four walkers share one row read per cycle. A walker uses an entry at
+  most every 3 cycles, so with four walkers on SGL descriptors of one beat or
+  less each a walker can wait up to 3 cycles for its next entry.
 * ``rd_chunk_ready_o`` depends on the offered chunk's walker and tag, and
   ``walk_job_ready_o`` on ``pm_ctl_i.drain`` and ``clr_i``, so neither comes
   from the unit's own flops alone.
@@ -208,7 +238,12 @@ the entries the command needs and inside their 64-byte or 128-byte group, that
 no more than two reads per walker are in flight and no more than 8 entries are
 read ahead of the walk, that each error has its status and is taken before its
 command's end mark, and that a cancelled walker emits at most two data
-segments after the cancel. The event channel is also held off for 10 to 100
+segments after the cancel. Directed phases run four walkers at once on short
+descriptors and long PRP lists with list data returned within 1 to 6 cycles
+(and check that a walker's rows were written and read in the same cycle), SGL
+Reads whose segments hold one data descriptor and a segment descriptor at odd
+16-byte offsets behind a ready chunk held back 3,000 cycles, and a drain and
+clear while walkers are inside their lists. The event channel is also held off for 10 to 100
 cycles at a time, and two phases stop every walker on a PRP error with the
 event channel held: one then lets the events go, and the other raises a drain
 and then a clear while the end marks still wait. It covers PRP1 only,
