@@ -1114,7 +1114,8 @@ segment register of each walker no longer holds a copy of the chunk header
      -
 
 ``make synth SYNTH_TOPS=kh_ptrwalk KH_BUILD=small NUM_CORES=1`` on that RTL
-(digest ``45a9bef73ca5``, ABC speed script, 999 s of synthesis on a machine
+(digest ``45a9bef73ca5``, which differs from the committed RTL only in two
+comments, ABC speed script, 999 s of synthesis on a machine
 with a load average of about 29 on 8 cores) gave the figures below, timed
 alone with the port budget.
 

@@ -109,7 +109,7 @@ module kh_ptrwalk_rows
 
   assign follow_o = link_follow;
 
-  // Write the beat into the walker's row as it came
+  // Row table ports
   logic re;
   logic [AddrW-1:0] raddr;
   logic [255:0] rdata;
@@ -144,6 +144,7 @@ module kh_ptrwalk_rows
   assign re = rd_take;
   assign raddr = AddrW'({rd_idx, rd_sel.rd_row});
 
+  // Write each beat into its walker's row as it came, and read one row per cycle
   kh_rf_1r1w #(
       .Width(256),
       .Depth(Depth)
