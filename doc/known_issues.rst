@@ -22,15 +22,21 @@ top_cmd_rate                     4 KiB Writes complete one command per 132.2 hos
                                  pass at one command per 47.4 cycles.
 top_cmd_rate_lean                4 KiB Writes at one command per 129.3 cycles, and 512-byte
                                  commands at one per 48.0.
-top_perf_seq                     Sequential Reads carry payload on 88.8% of open host W
-                                 cycles (16,840 beats over 18,969), against 90%
-                                 (``dv/run_tests.py``), and 10.4% of the open cycles wait
-                                 for a ready chunk from kh_media, because chunks prefetched
-                                 for commands without a walker hold the read slots at the
-                                 start of the window (see the missed target below).
-                                 Sequential Writes pass at 94.5%.
-top_perf_seq_lean                Reads at 88.8%, as in the default build. Writes pass at
-                                 94.8%.
+top_perf_seq                     Sequential Reads carry payload on 88.3% of open host W
+                                 cycles (16,781 beats over 19,001), against 90%
+                                 (``dv/run_tests.py``). Sequential Writes pass at 97.4%.
+                                 Before the list entries of kh_ptrwalk moved into a
+                                 register file the figures were 88.8% (16,840 beats over
+                                 18,969) and 94.5%, and 10.4% of the open Read cycles
+                                 waited for a ready chunk from kh_media, because chunks
+                                 prefetched for commands without a walker hold the read
+                                 slots at the start of the window (see the missed target
+                                 below). The cause of the 0.5-point loss on Reads has not
+                                 been found. The idle breakdown of the later runs is not
+                                 given, because kh_nvme's probes then read the walker
+                                 states by codes that had moved.
+top_perf_seq_lean                Reads at 88.3% and Writes at 97.4% (18,513 beats over
+                                 19,006). Before the same change, 88.8% and 94.8%.
 ===============================  ==========================================================
 
 Missed targets
@@ -49,8 +55,10 @@ Missed targets
        the candidate change of kh_media described below, which acts only on Reads of more than one chunk, and
        this test has none.
    * - 90% payload on 128 KiB sequential reads and writes
-     - Missed on Reads in ``top_perf_seq`` and ``top_perf_seq_lean`` (``dv/run_tests.py``): 88.8% of open host W
-       cycles in both builds, of which 10.4% wait for a ready chunk from kh_media. Writes reach 94.5% and 94.8%.
+     - Missed on Reads in ``top_perf_seq`` and ``top_perf_seq_lean`` (``dv/run_tests.py``): 88.3% of open host W
+       cycles in both builds, against 88.8% before the list entries of kh_ptrwalk moved into a register file, when
+       10.4% of them waited for a ready chunk from kh_media. Writes reach 97.4% in both builds (94.5% and 94.8%
+       before).
        In the lean build seeds 2 to 5 give Reads of 86.1%, 85.8%, 83.5% and 86.3% and Writes of 97.4%, 90.1%,
        96.2% and 97.2% (the binary of ``dv/run_tests.py`` with ``+verilator+seed+N``). The last ``make test`` gave
        84.9% on the RTL before the BAR0 W ready change of kh_regs. The best Read figure was 90.1%, with seed 1 on

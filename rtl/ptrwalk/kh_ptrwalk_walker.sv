@@ -65,7 +65,6 @@ module kh_ptrwalk_walker
     StSize,
     StPages,
     StSeed,
-    StSeed2,
     StLoad,
     StChunk,
     StCalc,
@@ -73,7 +72,9 @@ module kh_ptrwalk_walker
     StSettle,
     StDrop,
     StMark,
-    StWaitRel
+    StWaitRel,
+    // Kept last so that the codes of the other states stay as kh_nvme's probes read them
+    StSeed2
   } state_e;
 
   // --------------------------------------------------------------------------
