@@ -1115,9 +1115,11 @@ segment register of each walker no longer holds a copy of the chunk header
 
 ``make synth SYNTH_TOPS=kh_ptrwalk KH_BUILD=small NUM_CORES=1`` on that RTL
 (digest ``45a9bef73ca5``, which differs from the committed RTL only in two
-comments, ABC speed script, 999 s of synthesis on a machine
-with a load average of about 29 on 8 cores) gave the figures below, timed
-alone with the port budget.
+comments and in the code of one walker state, ABC speed script, 999 s of
+synthesis on a machine with a load average of about 29 on 8 cores) gave the
+layout-size row below, and ``make synth SYNTH_TOPS=kh_ptrwalk NUM_CORES=1`` on
+the same RTL (556 s) the full-size row, each timed alone with the port
+budget.
 
 ==============  ======  ======  ========================  ========  ========  =======  ============
 Unit, size      Cells   Flops   Macros                    WNS (ps)  TNS (ps)  Failing  Flop to flop
@@ -1125,11 +1127,14 @@ Unit, size      Cells   Flops   Macros                    WNS (ps)  TNS (ps)  Fa
 ==============  ======  ======  ========================  ========  ========  =======  ============
 ``kh_ptrwalk``  41,204  6,246   6 ``fakeregfile_32x46``   -147.9    -936.5    11       317.7
 layout
+``kh_ptrwalk``  44,938  6,246   6 ``fakeregfile_32x46``   -90.8     -600.2    11       276.6
+full
 ==============  ======  ======  ========================  ========  ========  =======  ============
 
-That is 60% fewer cells than the 103,739 of the layout size before, but still
-above the 30,000 of one layout (doc/known_issues.rst). The area is 6,178.2 um2,
-of which the macros take 494.5 um2. Of the ten worst of the eleven failing
+That is 60% fewer cells than the 103,739 of the layout size before, and 61% fewer
+than the 116,118 of the full size, but still above the 30,000 of one layout
+(doc/known_issues.rst). The area is 6,178.2 um2 at the layout size and 6,479.1
+um2 at the full size, of which the macros take 494.5 um2. Of the ten worst of the eleven failing
 ends, which the summary lists, eight run from ``pm_ctl_i`` (the drain) through
 the abort of a walker and the pop of its head entry to ``held_q``, and two
 from ``clr_i`` to ``rel_wr_ready_o`` and ``rel_rd_ready_o``, as before. The worst path between flops is the page frame
