@@ -550,8 +550,8 @@ plan and the note, before its RTL was written.
        most 4 when a group is issued, and a group takes at most 4 rows. The list unit asserts at every issue that
        the group fits in the 8 rows.
      - ``ptrwalk``, ``ptrwalk_seed2`` (phase with one descriptor per segment at odd 16-byte offsets behind a
-       ready chunk held back 3,000 cycles, default build, at most 6 rows in use), and the row assertion in both
-       builds
+       ready chunk held back 3,000 cycles, default build, which prints the most rows in use), and the row
+       assertion in both builds
    * - PW-2
      - The note estimated 30,000 to 35,000 cells at the layout size against about 30,000 for one layout, and
        planned nothing that closes the gap.
