@@ -22,15 +22,21 @@ top_cmd_rate                     4 KiB Writes complete one command per 132.2 hos
                                  pass at one command per 47.4 cycles.
 top_cmd_rate_lean                4 KiB Writes at one command per 129.3 cycles, and 512-byte
                                  commands at one per 48.0.
-top_perf_seq                     Sequential Reads carry payload on 88.8% of open host W
-                                 cycles (16,840 beats over 18,969), against 90%
-                                 (``dv/run_tests.py``), and 10.4% of the open cycles wait
-                                 for a ready chunk from kh_media, because chunks prefetched
-                                 for commands without a walker hold the read slots at the
-                                 start of the window (see the missed target below).
-                                 Sequential Writes pass at 94.5%.
-top_perf_seq_lean                Reads at 88.8%, as in the default build. Writes pass at
-                                 94.8%.
+top_perf_seq                     Sequential Reads carry payload on 88.3% of open host W
+                                 cycles (16,781 beats over 19,001), against 90%
+                                 (``dv/run_tests.py``). Sequential Writes pass at 97.4%.
+                                 Before the list entries of kh_ptrwalk moved into a
+                                 register file the figures were 88.8% (16,840 beats over
+                                 18,969) and 94.5%, and 10.4% of the open Read cycles
+                                 waited for a ready chunk from kh_media, because chunks
+                                 prefetched for commands without a walker hold the read
+                                 slots at the start of the window (see the missed target
+                                 below). The cause of the 0.5-point loss on Reads has not
+                                 been found. The idle breakdown of the later runs is not
+                                 given, because kh_nvme's probes then read the walker
+                                 states by codes that had moved.
+top_perf_seq_lean                Reads at 88.3% and Writes at 97.4% (18,513 beats over
+                                 19,006). Before the same change, 88.8% and 94.8%.
 ===============================  ==========================================================
 
 Missed targets
@@ -49,8 +55,10 @@ Missed targets
        the candidate change of kh_media described below, which acts only on Reads of more than one chunk, and
        this test has none.
    * - 90% payload on 128 KiB sequential reads and writes
-     - Missed on Reads in ``top_perf_seq`` and ``top_perf_seq_lean`` (``dv/run_tests.py``): 88.8% of open host W
-       cycles in both builds, of which 10.4% wait for a ready chunk from kh_media. Writes reach 94.5% and 94.8%.
+     - Missed on Reads in ``top_perf_seq`` and ``top_perf_seq_lean`` (``dv/run_tests.py``): 88.3% of open host W
+       cycles in both builds, against 88.8% before the list entries of kh_ptrwalk moved into a register file, when
+       10.4% of them waited for a ready chunk from kh_media. Writes reach 97.4% in both builds (94.5% and 94.8%
+       before).
        In the lean build seeds 2 to 5 give Reads of 86.1%, 85.8%, 83.5% and 86.3% and Writes of 97.4%, 90.1%,
        96.2% and 97.2% (the binary of ``dv/run_tests.py`` with ``+verilator+seed+N``). The last ``make test`` gave
        84.9% on the RTL before the BAR0 W ready change of kh_regs. The best Read figure was 90.1%, with seed 1 on
@@ -166,13 +174,22 @@ Missed targets
        13.0 ps in kh_regs, worst hold slack 9.7 ps in kh_sqarb, parasitics estimated), but none finished detailed
        routing: two were stopped after about 1 h 45 min in its first pass, and two were killed when the machine ran
        out of memory. So no unit has a layout of the RTL of this release, and the fast corner, the router DRC count
-       and the extracted timing are not known for any of these four. kh_buf, kh_ptrwalk, kh_dmard, kh_cmdctx,
-       kh_cpl and kh_media are each above 50,000 cells at the layout size and were not tried. ``make gates`` passed
+       and the extracted timing are not known for any of these four. kh_buf, kh_dmard, kh_cmdctx, kh_cpl and
+       kh_media are each above 50,000 cells at the layout size and were not tried, nor was kh_ptrwalk (41,204
+       cells at the layout size). ``make gates`` passed
        its reset check on the whole-design netlist at the layout size on older RTL. Its top-level test has never run
        on that netlist, because the Verilator build of a netlist of that size takes hours and was stopped twice in
        the conversion: after 910 s, and then, with the functional cell models written from Liberty (all 69 cell
        types of the 644,022-cell netlist matched the PDK's models in Icarus), when the machine's available memory
        fell to zero beside the layout runs.
+   * - About 30,000 cells per unit at the layout size, kh_ptrwalk
+     - Missed. ``make synth SYNTH_TOPS=kh_ptrwalk KH_BUILD=small NUM_CORES=1`` (ABC speed script) gives 41,204
+       cells, 6,246 flops and six ``fakeregfile_32x46`` macros, down from 103,739 cells. The list entries are now in
+       a register file. What is left is mostly per-walker state that is used every cycle: in a hierarchical Yosys
+       run (doc/synthesis.rst) the four walkers hold about 17,500 generic cells, their head queues 1,400, the four
+       list units 10,000 and the unit's own registers and arbiters 3,800. The AR register of each list unit, which
+       the unit's AR stage registers again, and the segment register of each walker, which the output stage
+       registers again, have not been removed.
    * - CI within about half an hour
      - Missed. One run of ``.ci/run`` on a clean clone on 8 cores took 3,970 s, of which ``make test`` took 3,543 s,
        with lint, elab and formal in its background (doc/build.rst). The top-level tests with the longest random

@@ -40,8 +40,14 @@ module kh_ptrwalk_walker
     output axi_ax_t ar_o,
     output logic    ar_valid_o,
     input  logic    ar_ready_i,
-    input  logic    r_valid_i,
     input  axi_r_t  r_i,
+
+    // List rows
+    output row_req_t             row_req_o,
+    input  row_rsp_t             row_rsp_i,
+    input  follow_t              follow_i,
+    input  logic     [HeldW-1:0] held_add_i,
+    input  ent_t                 push_ent_i,
 
     // Errors
     output logic       evt_valid_o,
@@ -66,7 +72,9 @@ module kh_ptrwalk_walker
     StSettle,
     StDrop,
     StMark,
-    StWaitRel
+    StWaitRel,
+    // Kept last so that the codes of the other states stay as kh_nvme's probes read them
+    StSeed2
   } state_e;
 
   // --------------------------------------------------------------------------
@@ -110,32 +118,46 @@ module kh_ptrwalk_walker
   end
 
   // --------------------------------------------------------------------------
-  // Entry queue
+  // Head queue
   // --------------------------------------------------------------------------
 
-  ent_t [Slots-1:0] ent_q;
-  logic [Slots-1:0] ent_valid_q;
-  logic [EntryIdxW-1:0] rd_ptr_q;
-  logic [EntryIdxW-1:0] alloc_ptr_q;
+  // The entries of the command and the list entries read from the rows enter a
+  // short queue, and the walk takes them at its head
   logic [UsedW-1:0] used_q;
   logic head_valid;
   ent_t head;
   logic pop;
   logic [CntW-1:0] alloc_count;
-  logic [Slots-1:0] ent_write;
-  ent_t [Slots-1:0] ent_wdata;
+  logic [1:0] seed_count;
+  ent_t [1:0] seed;
+  logic seed_push;
+  logic head_push;
+  ent_t head_in;
+  logic head_ready;
+  logic [HeadCntW-1:0] head_count;
+  logic job_start;
 
-  // Write entries from the command and from list reads
-  always_ff @(posedge clk_i) begin
-    for (int unsigned i = 0; i < Slots; i++) begin
-      if (ent_write[i]) begin
-        ent_q[i] <= ent_wdata[i];
-      end
-    end
-  end
+  assign job_start = job_valid_i & (state_q == StIdle);
+  assign seed_push = ((state_q == StSeed) & (seed_count != '0) |
+                      (state_q == StSeed2) & (seed_count == 2'd2)) & ~abort;
+  assign head_push = seed_push | row_rsp_i.push;
+  assign head_in = seed_push ? seed[(state_q==StSeed2)?1 : 0] : push_ent_i;
 
-  assign head_valid = (used_q != '0) & ent_valid_q[rd_ptr_q];
-  assign head = ent_q[rd_ptr_q];
+  kh_fifo #(
+      .T    (ent_t),
+      .Depth(HeadDepth)
+  ) u_head (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clr_i | job_start),
+      .in_valid_i (head_push),
+      .in_ready_o (head_ready),
+      .in_data_i  (head_in),
+      .out_valid_o(head_valid),
+      .out_ready_i(pop),
+      .out_data_o (head),
+      .count_o    (head_count)
+  );
 
   // --------------------------------------------------------------------------
   // Segment generator
@@ -147,6 +169,8 @@ module kh_ptrwalk_walker
   logic [31:0] ref_tag_q;
   logic in_chunk_q;
   kh_chunk_hdr_t hdr_q;
+  logic hdr_job_q;
+  kh_chunk_hdr_t hdr_view;
   ent_kind_e cur_kind_q;
   logic cur_sgl_end_q;
   logic [PfnW-1:0] cur_pfn_q;
@@ -215,8 +239,8 @@ module kh_ptrwalk_walker
   // Hold ready chunks from kh_media
   logic chunk_accept;
 
-  assign chunk_accept = read_chunks & (state_q inside {StSize, StPages, StSeed, StLoad, StChunk,
-                                                        StCalc, StEmit, StSettle, StDrop});
+  assign chunk_accept = read_chunks & (state_q inside {StSize, StPages, StSeed, StSeed2, StLoad,
+                                                        StChunk, StCalc, StEmit, StSettle, StDrop});
   assign chunk_ready_o = chunk_accept & hold_ready & (chunk_i.tag == job_q.tag);
   assign chunk_take = chunk_valid_i & chunk_ready_o;
 
@@ -238,14 +262,21 @@ module kh_ptrwalk_walker
 
   // Abort on cancel, drain or a list fetch error
   assign abort = (cancel_q | drain_i | fetch_err) &
-                 (state_q inside {StSize, StPages, StSeed, StLoad, StChunk, StCalc, StEmit});
+                 (state_q inside {StSize, StPages, StSeed, StSeed2, StLoad, StChunk, StCalc, StEmit});
 
   // Entries from the command and from list reads
   logic [31:0] first_len;
-  logic [HeldW-1:0] held_add;
+  logic [HeldW-1:0] held_seed;
   logic fetch_quiet;
 
   assign first_len = 32'(PageBytes) - 32'(job_q.dptr1[PageOffW-1:0]);
+
+  // Read entries only while walking. A list error stops the walk in the same
+  // cycle through the abort, so it is left out here to keep the read request
+  // off the row store's response.
+  logic rd_en;
+
+  assign rd_en = (state_q inside {StLoad, StChunk, StCalc, StEmit}) & ~cancel_q & ~drain_i;
 
   kh_ptrwalk_list #(
       .Cfg  (Cfg),
@@ -254,54 +285,41 @@ module kh_ptrwalk_walker
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clr_i        (clr_i),
-      .job_start_i  (job_valid_i && state_q == StIdle),
+      .job_start_i  (job_start),
       .job_i        (job_q),
       .sgl_mode_i   (sgl_mode),
       .only_first_i (only_first_q),
       .pages_i      (pages_q),
       .seed_i       ((state_q == StSeed) && !abort),
       .fetch_en_i   ((state_q inside {StLoad, StChunk, StCalc, StEmit}) && !abort),
-      .alloc_ptr_i  (alloc_ptr_q),
       .used_i       (used_q),
       .alloc_count_o(alloc_count),
-      .ent_write_o  (ent_write),
-      .ent_wdata_o  (ent_wdata),
-      .held_add_o   (held_add),
+      .seed_count_o (seed_count),
+      .seed_o       (seed),
+      .held_seed_o  (held_seed),
       .quiet_o      (fetch_quiet),
+      .rd_en_i      (rd_en),
+      .head_count_i (head_count),
+      .row_req_o    (row_req_o),
+      .row_rsp_i    (row_rsp_i),
+      .follow_i     (follow_i),
       .ar_o         (ar_o),
       .ar_valid_o   (ar_valid_o),
       .ar_ready_i   (ar_ready_i),
-      .r_valid_i    (r_valid_i),
       .r_i          (r_i),
-      .fetch_err_o  (fetch_err),
       .busy_o       (list_busy)
   );
 
-  // Queue pointers
+  assign fetch_err = row_rsp_i.fetch_err;
+
+  // Count the entries reserved and not yet taken
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ent_valid_q <= '0;
-      rd_ptr_q <= '0;
-      alloc_ptr_q <= '0;
       used_q <= '0;
-    end else if (clr_i || (job_valid_i && state_q == StIdle)) begin
-      ent_valid_q <= '0;
-      rd_ptr_q <= '0;
-      alloc_ptr_q <= '0;
+    end else if (clr_i || job_start) begin
       used_q <= '0;
     end else begin
-      for (int unsigned i = 0; i < Slots; i++) begin
-        if (ent_write[i]) begin
-          ent_valid_q[i] <= 1'b1;
-        end else if (pop && rd_ptr_q == EntryIdxW'(i)) begin
-          ent_valid_q[i] <= 1'b0;
-        end
-      end
-      alloc_ptr_q <= alloc_ptr_q + EntryIdxW'(alloc_count);
       used_q <= used_q + UsedW'(alloc_count) - UsedW'(pop);
-      if (pop) begin
-        rd_ptr_q <= rd_ptr_q + 1'b1;
-      end
     end
   end
 
@@ -314,10 +332,10 @@ module kh_ptrwalk_walker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= '0;
-    end else if (clr_i || (job_valid_i && state_q == StIdle)) begin
+    end else if (clr_i || job_start) begin
       held_q <= '0;
     end else begin
-      held_q <= held_q + held_add - held_sub;
+      held_q <= held_q + held_seed + held_add_i - held_sub;
     end
   end
 
@@ -338,7 +356,7 @@ module kh_ptrwalk_walker
   assign load_ok = (head.kind == EntData || head.kind == EntBucket) && !load_empty;
   assign load_rem = head.len;
   assign unsent_chunk = read_chunks & in_chunk_q & (chunk_rem_q == hdr_q.host_bytes);
-  assign hold_pop = (state_q == StChunk) & ~abort & read_chunks & hold_valid & chunk_go |
+  assign hold_pop = (state_q == StChunk) & ~abort & read_chunks & hold_valid & chunk_go & seg_free |
                     (state_q == StDrop) & seg_free & ~unsent_chunk & hold_valid;
 
   // Raise an error event
@@ -348,7 +366,8 @@ module kh_ptrwalk_walker
   always_comb begin
     err_raise = 1'b0;
     err_sc = ScDataXferError;
-    if (fetch_err && state_q inside {StSize, StPages, StSeed, StLoad, StChunk, StCalc, StEmit}) begin
+    if (fetch_err &&
+        state_q inside {StSize, StPages, StSeed, StSeed2, StLoad, StChunk, StCalc, StEmit}) begin
       err_raise = 1'b1;
     end else if (pop) begin
       if (head.kind == EntBad) begin
@@ -392,6 +411,7 @@ module kh_ptrwalk_walker
       seg_valid_q <= 1'b0;
       seg_q <= '0;
       hdr_q <= '0;
+      hdr_job_q <= 1'b0;
     end else if (clr_i) begin
       state_q <= StIdle;
       cancel_q <= 1'b0;
@@ -418,6 +438,7 @@ module kh_ptrwalk_walker
       seg_valid_q <= 1'b0;
       seg_q <= '0;
       hdr_q <= '0;
+      hdr_job_q <= 1'b0;
     end else begin
       cur_pfn_next_q <= cur_pfn_q + 1'b1;
       cancel_q <= (state_q != StIdle) & cancel_i[job_q.tag];
@@ -467,6 +488,9 @@ module kh_ptrwalk_walker
           state_q <= (cmd_rem_q == '0) ? StMark : StSeed;
         end
         StSeed: begin
+          state_q <= StSeed2;
+        end
+        StSeed2: begin
           state_q <= StLoad;
         end
         StLoad: begin
@@ -484,25 +508,19 @@ module kh_ptrwalk_walker
           end
         end
         StChunk: begin
-          if (!abort && (!read_chunks || hold_valid) && chunk_go) begin
+          // The header shows on the segment output, so it waits for the segment
+          // register to be free
+          if (!abort && (!read_chunks || hold_valid) && chunk_go && seg_free) begin
             in_chunk_q <= 1'b1;
             chunk_rem_q <= chunk_bytes;
+            hdr_job_q <= 1'b1;
             hdr_q <= '0;
-            hdr_q.tag <= job_q.tag;
-            hdr_q.walker <= WalkerW'(Index);
             hdr_q.chunk <= chunk_idx_q;
             hdr_q.last_chunk <= ~chunk_full | (cmd_rem_q == 32'(chunk_host));
             hdr_q.slot <= read_chunks ? hold.slot : job_q.fw_slot ? job_q.slot : '0;
-            hdr_q.fw_slot <= job_q.fw_slot;
-            hdr_q.to_host <= job_q.to_host;
             hdr_q.data_bytes <= chunk_data;
             hdr_q.host_bytes <= chunk_bytes;
-            hdr_q.fmt <= job_q.fmt;
-            hdr_q.pract <= job_q.pract;
-            hdr_q.prchk <= job_q.prchk;
             hdr_q.ref_tag <= ref_tag_q;
-            hdr_q.app_tag <= job_q.app_tag;
-            hdr_q.app_mask <= job_q.app_mask;
             state_q <= StCalc;
           end
         end
@@ -523,7 +541,6 @@ module kh_ptrwalk_walker
             seg_q.chunk_start <= (chunk_rem_q == hdr_q.host_bytes);
             seg_q.chunk_end <= emit_chunk_end;
             seg_q.last <= emit_last;
-            seg_q.hdr <= hdr_q;
             cmd_rem_q <= cmd_rem_q - 32'(len_q);
             cur_rem_q <= cur_rem_q - 32'(len_q);
             chunk_rem_q <= chunk_rem_q - len_q;
@@ -573,8 +590,7 @@ module kh_ptrwalk_walker
               seg_q.walker <= WalkerW'(Index);
               seg_q.chunk_start <= 1'b1;
               seg_q.chunk_end <= 1'b1;
-              seg_q.hdr <= hdr_q;
-              seg_q.hdr.drop <= 1'b1;
+              hdr_q.drop <= 1'b1;
             end else if (hold_valid) begin
               seg_valid_q <= 1'b1;
               seg_q <= '0;
@@ -582,13 +598,12 @@ module kh_ptrwalk_walker
               seg_q.walker <= WalkerW'(Index);
               seg_q.chunk_start <= 1'b1;
               seg_q.chunk_end <= 1'b1;
-              seg_q.hdr.tag <= job_q.tag;
-              seg_q.hdr.walker <= WalkerW'(Index);
-              seg_q.hdr.chunk <= hold.chunk;
-              seg_q.hdr.last_chunk <= hold.last_chunk;
-              seg_q.hdr.slot <= hold.slot;
-              seg_q.hdr.to_host <= 1'b1;
-              seg_q.hdr.drop <= 1'b1;
+              hdr_job_q <= 1'b0;
+              hdr_q <= '0;
+              hdr_q.chunk <= hold.chunk;
+              hdr_q.last_chunk <= hold.last_chunk;
+              hdr_q.slot <= hold.slot;
+              hdr_q.drop <= 1'b1;
             end else if (!chunk_take) begin
               // A chunk taken in this cycle is still dropped before the end mark
               state_q <= StMark;
@@ -604,10 +619,8 @@ module kh_ptrwalk_walker
             seg_q.tag <= job_q.tag;
             seg_q.walker <= WalkerW'(Index);
             seg_q.end_mark <= 1'b1;
-            seg_q.hdr.tag <= job_q.tag;
-            seg_q.hdr.walker <= WalkerW'(Index);
-            seg_q.hdr.to_host <= job_q.to_host;
-            seg_q.hdr.fw_slot <= job_q.fw_slot;
+            hdr_job_q <= 1'b0;
+            hdr_q <= '0;
             state_q <= StWaitRel;
           end
         end
@@ -640,7 +653,25 @@ module kh_ptrwalk_walker
   assign unused_fields = ^{job_q.ref_tag, job_q.num_chunks, hold.walker, hold.tag};
 
   assign free_o = (state_q == StIdle) & ~clr_i;
-  assign seg_o = seg_q;
+  // Show the header of the chunk with the segment. Tag, walker, direction and
+  // firmware slot are the job's in every header, drops and end marks included.
+  always_comb begin
+    hdr_view = hdr_q;
+    hdr_view.tag = job_q.tag;
+    hdr_view.walker = WalkerW'(Index);
+    hdr_view.fw_slot = job_q.fw_slot;
+    hdr_view.to_host = job_q.to_host;
+    hdr_view.fmt = hdr_job_q ? job_q.fmt : '0;
+    hdr_view.pract = hdr_job_q & job_q.pract;
+    hdr_view.prchk = hdr_job_q ? job_q.prchk : '0;
+    hdr_view.app_tag = hdr_job_q ? job_q.app_tag : '0;
+    hdr_view.app_mask = hdr_job_q ? job_q.app_mask : '0;
+  end
+
+  always_comb begin
+    seg_o = seg_q;
+    seg_o.hdr = hdr_view;
+  end
   assign seg_valid_o = seg_valid_q;
   assign bind_valid_o = bind_q;
   assign tag_o = job_q.tag;
@@ -655,8 +686,13 @@ module kh_ptrwalk_walker
       seg_o
   ));
 
-  // Reserved slots never overflow
+  // Reserved entries never overflow, and the head queue always has room
   assert property (@(posedge clk_i) disable iff (!rst_ni) used_q <= UsedW'(Slots));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i || job_start)
+    head_push |-> head_ready);
+
+  // Seeds never meet an entry read from the rows
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(seed_push && row_rsp_i.push));
 
   // A new job only lands on an idle walker
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_i |-> state_q == StIdle);
