@@ -719,9 +719,10 @@ the table gives the timings in cycles of those lanes.
      - SQ 4 is deleted while its fetch waits for host read data and is created again. The old fetch's head write
        then lands on the new queue, whose flag rises, and stale entries are fetched.
      - medium
-     - Not fixed. The flop pointer file had the same hazard. The suggested fix marks the in-flight fetch of a
-       re-created SQ stale in kh_sqarb, cancels it at issue and drops its head write. Listed in
-       doc/known_issues.rst.
+     - None in hardware. The case needs firmware to complete the delete while the fetch is in flight, which the
+       specification rules out: INFLIGHT of window 2 counts a fetch's entries from its issue, so it stays above
+       zero until those entries have completed, and the host cannot create the SQ again before its delete
+       completes. kh_sqarb does not guard against a firmware that breaks the rule (doc/known_issues.rst).
      - none
    * - RG-4
      - Register files read in every cycle, idle cycles included, cost read power in a unit that is never gated.

@@ -438,9 +438,10 @@ Weaknesses found by reasoning or by probes
        exceed its table at that size would not be reported.
    * - kh_sqarb
      - An SQ deleted while its fetch waits for host read data, and created again before that fetch ends, takes the
-       old fetch's head write. The new queue then shows entries from that head on, and they are fetched (design
-       review RG-3). kh_sqarb could mark the fetch stale at the create, cancel it at issue and drop its head write.
-       No test covers the case.
+       old fetch's head write, and the new queue then shows stale entries from that head on (design review RG-3).
+       Firmware that completes a Delete I/O Submission Queue only when INFLIGHT shows no entry of the SQ, as
+       doc/interface.rst requires, never meets the case, because INFLIGHT counts a fetch from its issue. kh_sqarb
+       itself does not refuse the create or drop the old head write, and no test makes firmware break the rule.
    * - kh_regs
      - The 14 register file copies behind ``sq_rd``, ``cq_free``, ``cq_rd``, ``sqhd`` and the firmware view are
        read in every cycle, idle cycles included, because the consumers give no read enable (design review RG-4).
