@@ -30,7 +30,6 @@ module kh_sqarb_arb
 );
 
   localparam int unsigned NumClass = 4;
-  localparam int unsigned CreditW = 9;
 
   typedef enum logic [1:0] {
     ClassUrgent = 2'd0,
@@ -44,9 +43,9 @@ module kh_sqarb_arb
   logic [NumClass-1:0][IdxW-1:0] class_idx;
   logic [NumClass-1:0] class_any;
   logic [NumClass-1:0] class_adv;
-  logic [NumClass-1:0][CreditW-1:0] credit_q;
-  logic [NumClass-1:0][CreditW-1:0] credit_d;
-  logic [NumClass-1:0] eligible;
+  logic [NumClass-1:1] eligible;
+  logic weighted_any;
+  logic [1:0] weighted_pick;
   logic admin_gnt;
   logic io_gnt;
   logic reload;
@@ -82,59 +81,36 @@ module kh_sqarb_arb
   // Admin is strictly first, then urgent. High, medium and low take turns by
   // credit, one credit per grant. When no class with requests has credit
   // left, every credit is reloaded from its weight and the cycle grants nothing.
-  always_comb begin
-    eligible = '0;
-    for (int unsigned c = 1; c < NumClass; c++) begin
-      eligible[c] = class_any[c] && (credit_q[c] != '0);
-    end
-  end
-
   assign admin_gnt = req_i[0] && admin_en_i;
-  assign reload = io_en_i && !admin_gnt && !class_any[ClassUrgent] &&
-      (|class_any[NumClass-1:1]) && !(|eligible);
 
-  always_comb begin
-    pick = ClassUrgent;
-    if (!class_any[ClassUrgent]) begin
-      if (eligible[ClassHigh]) begin
-        pick = ClassHigh;
-      end else if (eligible[ClassMedium]) begin
-        pick = ClassMedium;
-      end else begin
-        pick = ClassLow;
-      end
-    end
-  end
+  kh_wrr_credit #(
+      .WeightW(8)
+  ) u_credit (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clr_i),
+      .hpw_i      (hpw_i),
+      .mpw_i      (mpw_i),
+      .lpw_i      (lpw_i),
+      .ready_i    (class_any[NumClass-1:1]),
+      .pending_i  (class_any[NumClass-1:1]),
+      .reload_en_i(io_en_i && !admin_gnt),
+      .urgent_i   (class_any[ClassUrgent]),
+      .take_i     (io_gnt && !class_any[ClassUrgent]),
+      .eligible_o (eligible),
+      .any_o      (weighted_any),
+      .pick_o     (weighted_pick),
+      .reload_o   (reload)
+  );
 
-  assign io_gnt = io_en_i && !admin_gnt && (class_any[ClassUrgent] || (|eligible));
+  assign pick   = class_any[ClassUrgent] ? ClassUrgent : class_e'(weighted_pick);
+
+  assign io_gnt = io_en_i && !admin_gnt && (class_any[ClassUrgent] || weighted_any);
 
   // Advance the winning ring
   always_comb begin
     class_adv = '0;
     class_adv[pick] = io_gnt;
-  end
-
-  // Update credits
-  always_comb begin
-    credit_d = credit_q;
-    if (reload) begin
-      credit_d[ClassHigh]   = CreditW'(hpw_i) + 1'b1;
-      credit_d[ClassMedium] = CreditW'(mpw_i) + 1'b1;
-      credit_d[ClassLow]    = CreditW'(lpw_i) + 1'b1;
-    end else if (io_gnt && pick != ClassUrgent) begin
-      credit_d[pick] = credit_q[pick] - 1'b1;
-    end
-    credit_d[ClassUrgent] = '0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credit_q <= '0;
-    end else if (clr_i) begin
-      credit_q <= '0;
-    end else begin
-      credit_q <= credit_d;
-    end
   end
 
   // Grant
@@ -149,9 +125,9 @@ module kh_sqarb_arb
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     req_i[0] && admin_en_i |-> gnt_valid_o && gnt_qid_o == '0);
 
-  // Never grant a class without credit
+  // Never grant a class without credit, and never in a reload cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    io_gnt && pick != ClassUrgent |-> credit_q[pick] != '0);
+    io_gnt && pick != ClassUrgent |-> eligible[pick] && !reload);
 
   // Urgent ahead of weighted classes
   assert property (@(posedge clk_i) disable iff (!rst_ni)
