@@ -36,13 +36,15 @@ module kh_cmdctx_tagq #(
   logic              ram_read;
   logic [ Width-1:0] rdata;
 
-  // Route the push and pick the port
+  // Route the push
   // A push into an empty queue with no read in flight goes straight to the head.
-  // Otherwise the push owns the RAM port and the next read waits a cycle.
+  // Otherwise it is written to the register file, and the head is read from
+  // there when it is free. The file is read only while it holds an entry
+  // written in an earlier cycle, so a read never meets the write of its entry.
   assign head_free = !head_valid_q || pop_i;
   assign bypass = push_i && head_free && !rd_q && (ram_count_q == '0);
   assign ram_push = push_i && !bypass;
-  assign ram_read = !push_i && head_free && !rd_q && (ram_count_q != '0) && !clr_i;
+  assign ram_read = head_free && !rd_q && (ram_count_q != '0) && !clr_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -74,7 +76,7 @@ module kh_cmdctx_tagq #(
     end
   end
 
-  // Capture the head in the cycle after its read, before a write can disturb the port
+  // Capture the head in the cycle after its read
   always_ff @(posedge clk_i) begin
     if (rd_q) begin
       head_q <= T'(rdata);
@@ -83,16 +85,17 @@ module kh_cmdctx_tagq #(
     end
   end
 
-  kh_sram_sp #(
+  kh_rf_1r1w #(
       .Width(Width),
       .Depth(Depth)
   ) u_ram (
       .clk_i  (clk_i),
-      .en_i   (ram_push || ram_read),
+      .re_i   (ram_read),
+      .raddr_i(rd_ptr_q),
+      .rdata_o(rdata),
       .we_i   (ram_push),
-      .addr_i (ram_push ? wr_ptr_q : rd_ptr_q),
-      .wdata_i(push_data_i),
-      .rdata_o(rdata)
+      .waddr_i(wr_ptr_q),
+      .wdata_i(push_data_i)
   );
 
   assign head_valid_o = head_valid_q;
@@ -109,8 +112,30 @@ module kh_cmdctx_tagq #(
   // No push during a clear
   assert property (@(posedge clk_i) disable iff (!rst_ni) clr_i |-> !push_i);
 
+  // A read never addresses the entry written in the same cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_read && ram_push |-> rd_ptr_q != wr_ptr_q);
+
   // A read is in flight only into a free head
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_q |-> !head_valid_q);
+
+  // The head is the oldest entry
+  T shadow_q[$];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q.delete();
+    end else if (clr_i) begin
+      shadow_q.delete();
+    end else begin
+      if (pop_i) void'(shadow_q.pop_front());
+      if (push_i) shadow_q.push_back(push_data_i);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    head_valid_q |-> shadow_q.size() > 0 && head_q == shadow_q[0]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    empty_o == (shadow_q.size() == 0));
 
   // Head held until popped
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
