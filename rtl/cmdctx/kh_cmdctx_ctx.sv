@@ -66,19 +66,15 @@ module kh_cmdctx_ctx
   logic            cpl_rsp_q;
   logic            ab_rsp_q;
 
-  // Grant the port: write, then completion, then abort
-  assign cpl_gnt_o = cpl_req_i && !wr_i;
-  assign ab_gnt_o = ab_req_i && !wr_i && !cpl_req_i;
-  assign ram_en = wr_i || cpl_gnt_o || ab_gnt_o;
-
-  always_comb begin
-    ram_addr = ab_tag_i;
-    if (wr_i) begin
-      ram_addr = wr_tag_i;
-    end else if (cpl_req_i) begin
-      ram_addr = cpl_tag_i;
-    end
-  end
+  // Share the read port: completion, then abort
+  // The commit owns the write port. A read of the tag written in the same
+  // cycle returns the old context, which neither reader can want: a completed
+  // tag is not committed before it returns, and the abort treats a write of
+  // its tag as a reuse.
+  assign cpl_gnt_o = cpl_req_i;
+  assign ab_gnt_o = ab_req_i && !cpl_req_i;
+  assign ram_en = cpl_gnt_o || ab_gnt_o;
+  assign ram_addr = cpl_req_i ? cpl_tag_i : ab_tag_i;
 
   assign wdata = '{
           sqid: wr_sqid_i,
@@ -90,16 +86,17 @@ module kh_cmdctx_ctx
           way: wr_way_i
       };
 
-  kh_sram_sp #(
+  kh_rf_1r1w #(
       .Width(CtxW),
       .Depth(Depth)
   ) u_ram (
       .clk_i  (clk_i),
-      .en_i   (ram_en),
+      .re_i   (ram_en),
+      .raddr_i(ram_addr),
+      .rdata_o(rdata_raw),
       .we_i   (wr_i),
-      .addr_i (ram_addr),
-      .wdata_i(wdata),
-      .rdata_o(rdata_raw)
+      .waddr_i(wr_tag_i),
+      .wdata_i(wdata)
   );
 
   // Mark which reader owns the data
@@ -131,7 +128,7 @@ module kh_cmdctx_ctx
   // One reader per response
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(cpl_rsp_o && ab_rsp_o));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(cpl_gnt_o && ab_gnt_o));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_i |-> !cpl_gnt_o && !ab_gnt_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_i && cpl_gnt_o |-> wr_tag_i != cpl_tag_i);
 `endif
 
 endmodule
