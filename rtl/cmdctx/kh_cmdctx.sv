@@ -189,8 +189,13 @@ module kh_cmdctx
   // Retire and firmware
   logic                         ab_commit;
   logic         [     TagW-1:0] ab_commit_tag;
+  logic                         ab_gnt;
+  logic                         ab_ok;
+  logic                         ab_done;
   logic                         ab_live;
   logic                         ab_err;
+  logic                         mj_hold;
+  logic                         mj_full;
   logic                         xs_valid;
   logic         [     TagW-1:0] xs_tag;
   logic                         xd_valid;
@@ -503,6 +508,8 @@ module kh_cmdctx
       .mj_sent_tag_i  (mj_sent_tag),
       .mj_drop_i      (mj_drop),
       .mj_drop_tag_i  (mj_drop_tag),
+      .mj_hold_o      (mj_hold),
+      .mj_full_o      (mj_full),
       .c0_job_o       (wsrc_job[SrcStored]),
       .c0_valid_o     (wsrc_valid[SrcStored]),
       .c0_ready_i     (wsrc_ready[SrcStored]),
@@ -510,8 +517,11 @@ module kh_cmdctx
       .media_cancel_o (media_cancel_o),
       .dirty_o        (dirty),
       .dirty_tag_o    (dirty_tag),
-      .ab_commit_i    (ab_commit),
+      .ab_req_i       (ab_commit),
       .ab_tag_i       (ab_commit_tag),
+      .ab_gnt_o       (ab_gnt),
+      .ab_ok_i        (ab_ok),
+      .ab_done_o      (ab_done),
       .ab_live_o      (ab_live),
       .ab_err_o       (ab_err),
       .xs_valid_i     (xs_valid),
@@ -575,6 +585,9 @@ module kh_cmdctx
       .ctx_wr_tag_i(ctx_wr_tag),
       .commit_o    (ab_commit),
       .commit_tag_o(ab_commit_tag),
+      .commit_gnt_i(ab_gnt),
+      .ok_o        (ab_ok),
+      .done_i      (ab_done),
       .live_i      (ab_live),
       .err_i       (ab_err),
       .res_valid_o (ab_res_valid),
@@ -652,6 +665,8 @@ module kh_cmdctx
       .wr_job_i   (ent_media),
       .room_i     (media_room_i),
       .cancel_i   (cancel_o),
+      .hold_i     (mj_hold),
+      .full_i     (mj_full),
       .job_o      (media_job_o),
       .job_valid_o(media_job_valid_o),
       .job_ready_i(media_job_ready_i),

@@ -36,9 +36,12 @@ module kh_cmdctx_abort
     input logic            ctx_wr_i,
     input logic [TagW-1:0] ctx_wr_tag_i,
 
-    // Commit to the per-tag state
+    // Pass through the tag state pipeline, which sets the cancel bit at its S2
     output logic            commit_o,
     output logic [TagW-1:0] commit_tag_o,
+    input  logic            commit_gnt_i,
+    output logic            ok_o,
+    input  logic            done_i,
     input  logic            live_i,
     input  logic            err_i,
 
@@ -62,7 +65,8 @@ module kh_cmdctx_abort
     AbCidWait,
     AbCtx,
     AbCtxWait,
-    AbCommit
+    AbCommit,
+    AbPass
   } ab_state_e;
 
   ab_state_e            state_q;
@@ -73,6 +77,7 @@ module kh_cmdctx_abort
   logic                 match_q;
   logic                 stale_q;
   logic                 watch;
+  logic                 wr_hit;
 
   assign req_ready_o = (state_q == AbIdle) && !clr_i;
   assign cid_req_o = (state_q == AbLookup);
@@ -80,9 +85,14 @@ module kh_cmdctx_abort
   assign cid_cid_o = cid_q;
   assign ctx_req_o = (state_q == AbCtx);
   assign ctx_tag_o = tag_q;
-  assign commit_o = (state_q == AbCommit) && match_q && !stale_q &&
-      !(ctx_wr_i && ctx_wr_tag_i == tag_q);
+  assign wr_hit = ctx_wr_i && (ctx_wr_tag_i == tag_q);
+  assign commit_o = (state_q == AbCommit) && !clr_i;
   assign commit_tag_o = tag_q;
+
+  // Cancel only a command that is still the one compared
+  // A new command on the tag writes its context, so a context write to the
+  // tag from the context read up to the S2 cycle means the tag was reused.
+  assign ok_o = (state_q == AbPass) && match_q && !stale_q && !wr_hit;
 
   // Steps
   always_comb begin
@@ -113,13 +123,22 @@ module kh_cmdctx_abort
           state_d = AbCommit;
         end
       end
-      AbCommit: state_d = AbIdle;
-      default:  state_d = AbIdle;
+      AbCommit: begin
+        if (commit_gnt_i) begin
+          state_d = AbPass;
+        end
+      end
+      AbPass: begin
+        if (done_i) begin
+          state_d = AbIdle;
+        end
+      end
+      default: state_d = AbIdle;
     endcase
   end
 
   // A context write to the tag after its read means the tag was reused
-  assign watch = (state_q == AbCtxWait) || (state_q == AbCommit);
+  assign watch = (state_q == AbCtxWait) || (state_q == AbCommit) || (state_q == AbPass);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -138,8 +157,8 @@ module kh_cmdctx_abort
       state_q <= state_d;
       res_valid_o <= 1'b0;
       if (state_q == AbCtx) begin
-        stale_q <= 1'b0;
-      end else if (watch && ctx_wr_i && ctx_wr_tag_i == tag_q) begin
+        stale_q <= ctx_gnt_i && wr_hit;
+      end else if (watch && wr_hit) begin
         stale_q <= 1'b1;
       end
       if (state_q == AbCtxWait && ctx_rsp_i) begin
@@ -149,9 +168,9 @@ module kh_cmdctx_abort
         res_valid_o  <= 1'b1;
         res_reason_o <= ResMiss;
       end
-      if (state_q == AbCommit) begin
+      if (state_q == AbPass && done_i) begin
         res_valid_o <= 1'b1;
-        if (!match_q || stale_q || (ctx_wr_i && ctx_wr_tag_i == tag_q) || !live_i) begin
+        if (!ok_o || !live_i) begin
           res_reason_o <= ResMismatch;
         end else if (err_i) begin
           res_reason_o <= ResEarlierError;
@@ -191,6 +210,13 @@ module kh_cmdctx_abort
 
   // One result per request
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i) res_valid_o |=> !res_valid_o);
+
+  // The pass comes back from S2 two cycles after it is taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    commit_o && commit_gnt_i |-> ##2 done_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i) done_i |-> state_q == AbPass);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    commit_gnt_i |-> state_q == AbCommit);
 `endif
 
 endmodule

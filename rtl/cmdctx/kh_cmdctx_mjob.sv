@@ -26,6 +26,10 @@ module kh_cmdctx_mjob
 
     input logic [Cfg.num_tags-1:0] cancel_i,
 
+    // The tag state pipeline still holds a sent or dropped job, or is full
+    input logic hold_i,
+    input logic full_i,
+
     // Jobs toward kh_media
     output job_t job_o,
     output logic job_valid_o,
@@ -51,47 +55,44 @@ module kh_cmdctx_mjob
   localparam int unsigned ClassW = 2;
   localparam int unsigned ClassUrgent = 0;
   localparam int unsigned ClassHigh = 1;
-  localparam int unsigned ClassMedium = 2;
   localparam int unsigned ClassLow = 3;
-  localparam int unsigned CreditW = 9;
 
   typedef struct packed {
     logic            single;
     logic [TagW-1:0] tag;
   } entry_t;
 
-  entry_t [NumKind-1:0][NumClass-1:0]              head;
-  logic   [NumKind-1:0][NumClass-1:0]              head_valid;
-  logic   [NumKind-1:0][NumClass-1:0]              head_cancel;
-  logic   [NumKind-1:0][NumClass-1:0]              avail;
-  logic   [NumKind-1:0][NumClass-1:0]              eligible;
-  logic   [NumKind-1:0][NumClass-1:0]              held;
-  logic                                            wr_kind_empty;
-  logic                                            direct;
-  logic   [NumKind-1:0][NumClass-1:0]              push;
-  logic   [NumKind-1:0][NumClass-1:0]              pop;
-  logic   [NumKind-1:0][NumClass-1:0]              empty;
-  logic   [NumKind-1:0][NumClass-1:0][CreditW-1:0] credit_q;
-  logic   [NumKind-1:0][NumClass-1:0][CreditW-1:0] credit_d;
-  logic   [NumKind-1:0]                            reload;
-  logic   [NumKind-1:0]                            send_any;
-  logic   [NumKind-1:0][  ClassW-1:0]              send_class;
-  logic   [NumKind-1:0][  ClassW-1:0]              drop_class;
-  entry_t [NumKind-1:0]                            send_head;
-  logic   [NumKind-1:0]                            can_send;
-  logic   [NumKind-1:0]                            can_drop;
-  logic   [NumKind-1:0]                            cand;
-  logic                                            prio_q;
-  logic                                            kind;
-  logic                                            out_free;
-  logic                                            issue;
-  logic                                            drop;
-  logic   [   TagW-1:0]                            issue_tag;
-  logic                                            rd_q;
-  logic                                            valid_q;
-  job_t                                            job_q;
-  logic   [   JobW-1:0]                            rdata;
-  entry_t                                          wr_entry;
+  entry_t [NumKind-1:0][NumClass-1:0] head;
+  logic   [NumKind-1:0][NumClass-1:0] head_valid;
+  logic   [NumKind-1:0][NumClass-1:0] head_cancel;
+  logic   [NumKind-1:0][NumClass-1:0] avail;
+  logic   [NumKind-1:0][NumClass-1:1] eligible;
+  logic                               wr_kind_empty;
+  logic                               direct;
+  logic   [NumKind-1:0][NumClass-1:0] push;
+  logic   [NumKind-1:0][NumClass-1:0] pop;
+  logic   [NumKind-1:0][NumClass-1:0] empty;
+  logic   [NumKind-1:0]               reload;
+  logic   [NumKind-1:0]               weighted_any;
+  logic   [NumKind-1:0][  ClassW-1:0] weighted_pick;
+  logic   [NumKind-1:0]               send_any;
+  logic   [NumKind-1:0][  ClassW-1:0] send_class;
+  logic   [NumKind-1:0][  ClassW-1:0] drop_class;
+  entry_t [NumKind-1:0]               send_head;
+  logic   [NumKind-1:0]               can_send;
+  logic   [NumKind-1:0]               can_drop;
+  logic   [NumKind-1:0]               cand;
+  logic                               prio_q;
+  logic                               kind;
+  logic                               out_free;
+  logic                               issue;
+  logic                               drop;
+  logic   [   TagW-1:0]               issue_tag;
+  logic                               rd_q;
+  logic                               valid_q;
+  job_t                               job_q;
+  logic   [   JobW-1:0]               rdata;
+  entry_t                             wr_entry;
 
   // Send a committed job straight to the offer register
   // A job whose kind has nothing parked and that has room skips its queue and
@@ -99,7 +100,7 @@ module kh_cmdctx_mjob
   // did through a plain queue. It uses no class credit, because nothing waits
   // against it.
   assign wr_kind_empty = wr_read_i ? (&empty[KindRead]) : (&empty[KindOther]);
-  assign direct = wr_i && wr_kind_empty && !rd_q && !valid_q && !pm_ctl_i.drain && !clr_i &&
+  assign direct = wr_i && wr_kind_empty && !rd_q && !valid_q && !pm_ctl_i.drain && !clr_i && !full_i &&
       (wr_read_i ? room_i[0] : (room_i[1] && (!wr_single_i || room_i[2])));
 
   // Queue tags per kind and class in commit order
@@ -139,25 +140,32 @@ module kh_cmdctx_mjob
   // its credit, because its queue is not empty, so no credit is lost in the
   // two cycles in which a queue refills its head. A cancelled head of any
   // class is dropped first.
+  for (genvar k = 0; k < NumKind; k++) begin : g_credit
+    kh_wrr_credit #(
+        .WeightW(8)
+    ) u_credit (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clr_i      (clr_i),
+        .hpw_i      (arb_set_i.hpw),
+        .mpw_i      (arb_set_i.mpw),
+        .lpw_i      (arb_set_i.lpw),
+        .ready_i    (avail[k][NumClass-1:ClassHigh]),
+        .pending_i  (~empty[k][NumClass-1:ClassHigh]),
+        .reload_en_i(1'b1),
+        .urgent_i   (avail[k][ClassUrgent]),
+        .take_i     (issue && (kind == 1'(k)) && !avail[k][ClassUrgent]),
+        .eligible_o (eligible[k][NumClass-1:ClassHigh]),
+        .any_o      (weighted_any[k]),
+        .pick_o     (weighted_pick[k]),
+        .reload_o   (reload[k])
+    );
+  end
+
   always_comb begin
     for (int unsigned k = 0; k < NumKind; k++) begin
-      eligible[k] = '0;
-      held[k] = '0;
-      for (int unsigned c = ClassHigh; c < NumClass; c++) begin
-        eligible[k][c] = avail[k][c] && (credit_q[k][c] != '0);
-        held[k][c] = !empty[k][c] && (credit_q[k][c] != '0);
-      end
-      reload[k]   = !avail[k][ClassUrgent] && (|avail[k][NumClass-1:ClassHigh]) && !(|held[k]);
-      send_any[k] = avail[k][ClassUrgent] || (|eligible[k]);
-      if (avail[k][ClassUrgent]) begin
-        send_class[k] = ClassW'(ClassUrgent);
-      end else if (eligible[k][ClassHigh]) begin
-        send_class[k] = ClassW'(ClassHigh);
-      end else if (eligible[k][ClassMedium]) begin
-        send_class[k] = ClassW'(ClassMedium);
-      end else begin
-        send_class[k] = ClassW'(ClassLow);
-      end
+      send_any[k]   = avail[k][ClassUrgent] || weighted_any[k];
+      send_class[k] = avail[k][ClassUrgent] ? ClassW'(ClassUrgent) : weighted_pick[k];
       send_head[k]  = head[k][send_class[k]];
 
       can_drop[k]   = |(head_valid[k] & head_cancel[k]);
@@ -175,7 +183,7 @@ module kh_cmdctx_mjob
   assign can_send[KindRead] = send_any[KindRead] && room_i[0] && out_free;
   assign can_send[KindOther] = send_any[KindOther] && room_i[1] &&
       (!send_head[KindOther].single || room_i[2]) && out_free;
-  assign cand = (can_send | can_drop) & {NumKind{!pm_ctl_i.drain && !clr_i}};
+  assign cand = (can_send | can_drop) & {NumKind{!pm_ctl_i.drain && !clr_i && !hold_i}};
 
   // Alternate between the kinds
   assign kind = (cand == 2'b11) ? prio_q : cand[KindOther];
@@ -199,31 +207,6 @@ module kh_cmdctx_mjob
       prio_q <= 1'b0;
     end else if (|cand) begin
       prio_q <= !kind;
-    end
-  end
-
-  // Update credits
-  always_comb begin
-    credit_d = credit_q;
-    for (int unsigned k = 0; k < NumKind; k++) begin
-      if (reload[k]) begin
-        credit_d[k][ClassHigh]   = CreditW'(arb_set_i.hpw) + 1'b1;
-        credit_d[k][ClassMedium] = CreditW'(arb_set_i.mpw) + 1'b1;
-        credit_d[k][ClassLow]    = CreditW'(arb_set_i.lpw) + 1'b1;
-      end else if (issue && (kind == 1'(k)) && (send_class[k] != ClassW'(ClassUrgent))) begin
-        credit_d[k][send_class[k]] = credit_q[k][send_class[k]] - 1'b1;
-      end
-      credit_d[k][ClassUrgent] = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credit_q <= '0;
-    end else if (clr_i) begin
-      credit_q <= '0;
-    end else begin
-      credit_q <= credit_d;
     end
   end
 
@@ -277,7 +260,8 @@ module kh_cmdctx_mjob
   assign busy_o = rd_q || (!pm_ctl_i.drain && (valid_q || !(&empty)));
 
   logic unused_fields;
-  assign unused_fields = ^{pm_ctl_i.stop_fetch, pm_ctl_i.flr, pm_ctl_i.quiesced, arb_set_i.wrr};
+  assign unused_fields = ^{pm_ctl_i.stop_fetch, pm_ctl_i.flr, pm_ctl_i.quiesced, arb_set_i.wrr,
+                           reload};
 
 `ifndef SYNTHESIS
   // One job between the pick and kh_media
@@ -298,7 +282,11 @@ module kh_cmdctx_mjob
     issue && avail[kind][ClassUrgent] |-> send_class[kind] == ClassW'(ClassUrgent));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue && send_class[kind] != ClassW'(ClassUrgent) |->
-    credit_q[kind][send_class[kind]] != '0);
+    eligible[kind][send_class[kind]] && !reload[kind]);
+
+  // Nothing is sent or dropped while the last one waits for the tag state pipeline
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> !issue && !drop);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) full_i |-> !direct);
 
   // At most one pop per cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pop));

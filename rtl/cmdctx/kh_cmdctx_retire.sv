@@ -30,10 +30,12 @@ module kh_cmdctx_retire
     input kh_walk_job_t jram_job_i,
 
     // Media job of a command taken by kh_media, or dropped because it was cancelled
-    input logic            mj_sent_i,
-    input logic [TagW-1:0] mj_sent_tag_i,
-    input logic            mj_drop_i,
-    input logic [TagW-1:0] mj_drop_tag_i,
+    input  logic            mj_sent_i,
+    input  logic [TagW-1:0] mj_sent_tag_i,
+    input  logic            mj_drop_i,
+    input  logic [TagW-1:0] mj_drop_tag_i,
+    output logic            mj_hold_o,
+    output logic            mj_full_o,
 
     // Walk jobs: Reads on chunk 0, Writes and DSM once their media job is out
     output kh_walk_job_t c0_job_o,
@@ -47,9 +49,12 @@ module kh_cmdctx_retire
     output logic            dirty_o,
     output logic [TagW-1:0] dirty_tag_o,
 
-    // Abort commit
-    input  logic            ab_commit_i,
+    // Abort pass: taken at S0, decided at S2 with the abort's own check
+    input  logic            ab_req_i,
     input  logic [TagW-1:0] ab_tag_i,
+    output logic            ab_gnt_o,
+    input  logic            ab_ok_i,
+    output logic            ab_done_o,
     output logic            ab_live_o,
     output logic            ab_err_o,
 
@@ -125,24 +130,51 @@ module kh_cmdctx_retire
     logic            err;
   } ret_t;
 
-  // Per-tag state
+  // Tag state RAM entry
+  typedef struct packed {
+    logic host_done;
+    logic media_done;
+    logic walk_pend;
+    logic to_buf;
+    logic err_seen;
+    logic media_held;
+  } ent_t;
+
+  localparam int unsigned EntW = $bits(ent_t);
+  localparam int unsigned CountW = $clog2(NumTags + 1);
+
+  typedef enum logic [2:0] {
+    OpCommit,
+    OpMjSent,
+    OpMjDrop,
+    OpIssue,
+    OpEvent,
+    OpAbort
+  } op_e;
+
+  typedef struct packed {
+    op_e             kind;
+    logic [TagW-1:0] tag;
+    kh_evt_kind_e    ev_kind;
+    kh_status_t      status;
+    logic            read;
+    logic            no_host;
+    logic            check_only;
+  } op_t;
+
+  // Flops that stay per tag
   logic [NumTags-1:0] inflight_q, inflight_d;
-  logic [NumTags-1:0] host_done_q, host_done_d;
-  logic [NumTags-1:0] media_done_q, media_done_d;
-  logic [NumTags-1:0] walk_pend_q, walk_pend_d;
-  logic [NumTags-1:0] c0_pend_q, c0_pend_d;
-  logic [NumTags-1:0] queued_q, queued_d;
-  logic [NumTags-1:0] media_held_q, media_held_d;
-  logic [NumTags-1:0] err_seen_q, err_seen_d;
   logic [NumTags-1:0] cancel_q, cancel_d;
-  logic [NumTags-1:0] to_buf_q, to_buf_d;
-  logic [NumTags-1:0] retire_req_q;
-  logic [NumTags-1:0] imply;
+  logic [NumTags-1:0] rd_ready_q, rd_ready_d;
+  logic [NumTags-1:0] wr_ready_q, wr_ready_d;
+  logic [NumTags-1:0] queued_q, queued_d;
   logic [AdmTags-1:0] xbusy_q, xbusy_d;
   logic [AdmTags-1:0] xerr_seen_q, xerr_seen_d;
-  kh_status_t                   xerr_q         [AdmTags];
+  kh_status_t                   xerr_q          [AdmTags];
+  logic         [   CountW-1:0] mcan_q;
+  logic         [   CountW-1:0] mcan_d;
 
-  // Event stage
+  // Event register
   logic         [NumEvtSrc-1:0] ev_gnt;
   logic         [     SrcW-1:0] ev_gnt_idx;
   logic                         ev_load;
@@ -150,55 +182,97 @@ module kh_cmdctx_retire
   kh_evt_t                      ev_q;
   logic                         ev_done;
   logic                         ev_adm;
+  logic                         ev_io;
   logic         [  AdmIdxW-1:0] ev_aidx;
-  logic                         ev_err_wr;
-  logic                         ev_c0_mark;
   logic                         ev_xd_push;
+  logic                         ev_late_q;
 
-  // Ready walk jobs
-  logic                         sent_q;
+  // Media job holding registers
+  logic                         sent_hold_q;
   logic         [     TagW-1:0] sent_tag_q;
-  logic                         wr_mark;
+  logic                         sent_in_ready;
+  logic         [          1:0] sent_count;
+  logic                         drop_hold_q;
+  logic         [     TagW-1:0] drop_tag_q;
+
+  // Abort wait
+  logic         [          2:0] ab_wait_q;
+  logic                         ab_late;
+
+  // Walk job pick
   logic         [  NumTags-1:0] rd_cand;
   logic         [  NumTags-1:0] rd_gnt;
   logic         [     TagW-1:0] rd_idx;
-  logic                         issue_ok;
-  logic                         pick_write;
-  logic                         wr_turn_q;
-  logic                         wq_push;
   logic                         wq_head_valid;
   logic         [     TagW-1:0] wq_head;
-  logic                         wq_pop;
   logic                         wq_empty;
   logic                         wq_ok;
   logic                         wq_drop;
+  logic                         wq_pop;
+  logic                         wq_push;
+  logic                         wr_turn_q;
+  logic                         rd_any_q;
+  logic                         iss_busy;
+  logic                         iss_want;
+  logic                         check_want;
+  logic                         pick_write;
+  logic                         iss_write;
   logic         [     TagW-1:0] c0_idx;
-  logic                         c0_issue;
-  logic                         c0_rd_q;
-  logic         [     TagW-1:0] c0_tag_q;
   logic                         c0_valid_q;
   kh_walk_job_t                 c0_job_q;
   logic         [     JobW-1:0] jram_rdata;
   rd_job_t                      jram_wjob;
   rd_job_t                      jram_rjob;
 
-  // Error RAM
-  logic                         eram_en;
-  logic                         eram_we;
-  logic         [     TagW-1:0] eram_addr;
-  kh_status_t                   eram_wdata;
-  logic         [  StatusW-1:0] eram_rdata;
+  // S0 choice
+  logic                         take_commit;
+  logic                         take_ev_late;
+  logic                         take_drop;
+  logic                         take_sent;
+  logic                         take_ab_late;
+  logic                         take_issue;
+  logic                         take_ev;
+  logic                         take_ab;
+  logic                         s0_valid;
+  op_t                          s0_op;
 
-  // Retire
-  logic         [  NumTags-1:0] ret_gnt;
-  logic         [     TagW-1:0] ret_idx;
-  logic                         ret_grant;
-  logic                         ret_in_ready;
+  // Pipeline registers
+  logic                         s1_valid_q;
+  op_t                          s1_op_q;
+  logic                         s1_fwd_q;
+  ent_t                         s1_fwd_ent_q;
+  ent_t                         s1_ent;
+  logic                         s2_valid_q;
+  op_t                          s2_op_q;
+  ent_t                         s2_ent_q;
+  logic         [     EntW-1:0] st_rdata;
+
+  // S2 results
+  logic                         s2_live;
+  logic                         s2_cancel_old;
+  logic                         s2_cancel_new;
+  logic                         s2_set_cancel;
+  logic                         s2_we;
+  ent_t                         s2_ent_new;
+  logic                         s2_err_wr;
+  kh_status_t                   s2_err_status;
+  logic                         s2_rd_mark;
+  logic                         s2_wr_mark;
+  logic                         s2_send;
+  logic                         s2_retire;
+  logic                         s2_inflight_new;
+  logic                         s2_cond_old;
+  logic                         s2_cond_new;
+
+  // Retire queue
   ret_t                         ret_in;
   logic                         ret_out_valid;
   ret_t                         ret_out;
   logic                         ret_pop;
-  logic         [          1:0] ret_count;
+  logic                         ret_empty;
+
+  // Error RAM
+  logic         [  StatusW-1:0] eram_rdata;
 
   // Completion pipeline
   logic                         cp_sel_fw;
@@ -206,7 +280,6 @@ module kh_cmdctx_retire
   logic         [     TagW-1:0] cp_src_tag;
   logic                         cp_need_err;
   logic                         cp_can;
-  logic                         cp_err_ok;
   logic                         cp_issue;
   logic                         cp1_valid_q;
   logic                         cp1_fw_q;
@@ -234,6 +307,10 @@ module kh_cmdctx_retire
           sct: SctGeneric,
           sc: ScAbortRequested
       };
+
+  // --------------------------------------------------------------------------
+  // Event register
+  // --------------------------------------------------------------------------
 
   // Pick one event source per cycle
   kh_rr_arb #(
@@ -266,97 +343,78 @@ module kh_cmdctx_retire
     end
   end
 
-  // Decide what the held event needs
-  assign ev_adm  = (32'(ev_q.tag) < AdmTags);
+  // Serve admin events here, and send I/O events down the pipeline
+  assign ev_adm = (32'(ev_q.tag) < AdmTags);
   assign ev_aidx = AdmIdxW'(ev_q.tag);
+  assign ev_io = ev_valid_q && !ev_adm;
+  assign ev_xd_push = ev_valid_q && ev_adm && xbusy_q[ev_aidx] &&
+      (ev_q.kind == EvHostDone || ev_q.kind == EvFwXferDone);
 
   always_comb begin
-    ev_done    = 1'b1;
-    ev_err_wr  = 1'b0;
-    ev_c0_mark = 1'b0;
-    ev_xd_push = 1'b0;
-    if (ev_valid_q) begin
-      case (ev_q.kind)
-        EvHostDone, EvFwXferDone: begin
-          if (ev_adm && xbusy_q[ev_aidx]) begin
-            ev_xd_push = 1'b1;
-            ev_done    = xd_ready_i;
-          end
-        end
-        EvChunk0Ready: begin
-          ev_c0_mark = !ev_adm && walk_pend_q[ev_q.tag] && !cancel_q[ev_q.tag] && !pm_ctl_i.drain;
-        end
-        EvError: begin
-          if (!ev_adm && inflight_q[ev_q.tag] && !err_seen_q[ev_q.tag]) begin
-            ev_done   = !ab_commit_i;
-            ev_err_wr = ev_done;
-          end
-        end
-        default: ;
-      endcase
+    ev_done = 1'b1;
+    if (ev_io) begin
+      ev_done = take_ev_late || take_ev;
+    end else if (ev_xd_push) begin
+      ev_done = xd_ready_i;
     end
   end
 
-  // Retire commands whose two phases are done
-  kh_rr_arb #(
-      .N(NumTags)
-  ) u_ret_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (retire_req_q),
-      .gnt_o    (ret_gnt),
-      .gnt_idx_o(ret_idx),
-      .advance_i(ret_grant)
-  );
+  // --------------------------------------------------------------------------
+  // Media job holding registers
+  // --------------------------------------------------------------------------
 
-  assign ret_grant = (|retire_req_q) && ret_in_ready;
-  assign ret_in = '{tag: ret_idx, err: err_seen_q[ret_idx] || (ev_err_wr && ev_q.tag == ret_idx)};
-
+  // kh_cmdctx_mjob picks and drops nothing while one is held
+  // A committed job sent straight to kh_media can follow a job that is still
+  // held, so taken jobs wait in a queue of two, and mjob sends nothing
+  // straight while it is full.
   kh_fifo #(
-      .T    (ret_t),
+      .T    (logic [TagW-1:0]),
       .Depth(2)
-  ) u_ret_fifo (
+  ) u_sent_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clr_i      (clr_i),
-      .in_valid_i (ret_grant),
-      .in_ready_o (ret_in_ready),
-      .in_data_i  (ret_in),
-      .out_valid_o(ret_out_valid),
-      .out_ready_i(ret_pop),
-      .out_data_o (ret_out),
-      .count_o    (ret_count)
+      .in_valid_i (mj_sent_i),
+      .in_ready_o (sent_in_ready),
+      .in_data_i  (mj_sent_tag_i),
+      .out_valid_o(sent_hold_q),
+      .out_ready_i(take_sent),
+      .out_data_o (sent_tag_q),
+      .count_o    (sent_count)
   );
 
-  // Mark Write and DSM walk jobs ready
-  // A Write or DSM is ready once kh_media has taken its media job, so that its
-  // fills find a context, and its walk job then keeps the order of the media
-  // jobs. A Read is ready when its chunk 0 is in the buffer, and the chunk 0
-  // event only marks the tag, so that a Read waiting for a walker never holds
-  // the event stage.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sent_q <= 1'b0;
+      drop_hold_q <= 1'b0;
     end else if (clr_i) begin
-      sent_q <= 1'b0;
+      drop_hold_q <= 1'b0;
     end else begin
-      sent_q <= mj_sent_i;
+      if (mj_drop_i) begin
+        drop_hold_q <= 1'b1;
+      end else if (take_drop) begin
+        drop_hold_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (mj_sent_i) begin
-      sent_tag_q <= mj_sent_tag_i;
+    if (mj_drop_i) begin
+      drop_tag_q <= mj_drop_tag_i;
     end
   end
 
-  assign wr_mark = sent_q && walk_pend_q[sent_tag_q] && to_buf_q[sent_tag_q] &&
-      !cancel_q[sent_tag_q] && !pm_ctl_i.drain;
+  assign mj_hold_o = sent_hold_q || drop_hold_q;
+  assign mj_full_o = (sent_count == 2'd2);
+
+  // --------------------------------------------------------------------------
+  // Walk job pick
+  // --------------------------------------------------------------------------
 
   // Queue Write and DSM walk jobs in the order they were marked
   // A tag is queued at most once. A mark for a tag whose old entry is still
   // queued reuses that entry, which the head check below accepts.
-  assign wq_push = wr_mark && !clr_i && (!queued_q[sent_tag_q] || (wq_pop && wq_head == sent_tag_q));
+  assign wq_push = s2_wr_mark && !clr_i &&
+      (!queued_q[s2_op_q.tag] || (wq_pop && wq_head == s2_op_q.tag));
 
   kh_cmdctx_tagq #(
       .T    (logic [TagW-1:0]),
@@ -366,7 +424,7 @@ module kh_cmdctx_retire
       .rst_ni      (rst_ni),
       .clr_i       (clr_i),
       .push_i      (wq_push),
-      .push_data_i (sent_tag_q),
+      .push_data_i (s2_op_q.tag),
       .head_valid_o(wq_head_valid),
       .head_o      (wq_head),
       .pop_i       (wq_pop),
@@ -376,7 +434,7 @@ module kh_cmdctx_retire
   // Pick Reads round robin among those whose chunk 0 is ready
   // The oldest Reads tend to have the most chunks ready, which a round robin
   // by tag approximates, so they are not served in the order of chunk 0.
-  assign rd_cand = c0_pend_q & walk_pend_q & ~cancel_q & ~to_buf_q;
+  assign rd_cand = rd_ready_q & ~cancel_q;
 
   kh_rr_arb #(
       .N(NumTags)
@@ -386,135 +444,331 @@ module kh_cmdctx_retire
       .req_i    (rd_cand),
       .gnt_o    (rd_gnt),
       .gnt_idx_o(rd_idx),
-      .advance_i(c0_issue && !pick_write)
+      .advance_i(take_issue && !iss_write)
   );
 
   // Issue a walk job, Write queue and Reads in turn
-  // The queue head is dropped if its command no longer waits for it.
-  assign wq_ok = c0_pend_q[wq_head] && walk_pend_q[wq_head] && to_buf_q[wq_head] &&
-      !cancel_q[wq_head];
-  assign issue_ok = !c0_rd_q && !c0_valid_q && !jram_wr_i && !pm_ctl_i.drain && !clr_i;
+  // A queue head whose command no longer waits for it, because it was
+  // cancelled or its tag was reused, is dropped without a slot. In a drain no
+  // job is sent, and each ready Read is handed to the pipeline once so that
+  // the imply rule can end its host phase.
+  assign wq_ok = wr_ready_q[wq_head] && !cancel_q[wq_head];
+  assign iss_busy = (s1_valid_q && s1_op_q.kind == OpIssue) ||
+      (s2_valid_q && s2_op_q.kind == OpIssue);
+  assign iss_want = !iss_busy && !c0_valid_q && !pm_ctl_i.drain && !clr_i &&
+      ((wq_head_valid && wq_ok) || (|rd_cand));
+  assign check_want = !iss_busy && pm_ctl_i.drain && !clr_i && (|rd_cand);
   assign pick_write = wq_head_valid && wq_ok && (!(|rd_cand) || wr_turn_q);
-  assign c0_issue = issue_ok && ((wq_head_valid && wq_ok) || (|rd_cand));
-  assign c0_idx = pick_write ? wq_head : rd_idx;
+  assign iss_write = pick_write && !pm_ctl_i.drain;
+  assign c0_idx = iss_write ? wq_head : rd_idx;
   assign wq_drop = wq_head_valid && !wq_ok && !pm_ctl_i.drain && !clr_i;
-  assign wq_pop = (c0_issue && pick_write) || wq_drop;
+  assign wq_pop = (take_issue && iss_write) || wq_drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_turn_q <= 1'b0;
     end else if (clr_i) begin
       wr_turn_q <= 1'b0;
-    end else if (c0_issue) begin
+    end else if (take_issue && !pm_ctl_i.drain) begin
       wr_turn_q <= !pick_write;
     end
   end
 
-  // Update per-tag state
-  // A command that is cancelled or drained before its walk job was sent has no
-  // host phase, so its host phase is marked done once its media phase is.
-  assign imply = walk_pend_q & media_done_q & (cancel_q | {NumTags{pm_ctl_i.drain}});
+  // Keep the unit busy in a drain until every ready Read was handed over
+  // The flag is registered so that the drain input does not reach busy_o
+  // through the OR of all tags. It lags the vector by a cycle, which only
+  // holds busy_o for one more cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_any_q <= 1'b0;
+    end else if (clr_i) begin
+      rd_any_q <= 1'b0;
+    end else begin
+      rd_any_q <= |(rd_ready_d & ~cancel_d);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // S0: one op per cycle
+  // --------------------------------------------------------------------------
+
+  // An abort that waited four cycles goes ahead of fresh events and walk jobs
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ab_wait_q <= '0;
+      ev_late_q <= 1'b0;
+    end else if (clr_i) begin
+      ab_wait_q <= '0;
+      ev_late_q <= 1'b0;
+    end else begin
+      if (!ab_req_i || ab_gnt_o) begin
+        ab_wait_q <= '0;
+      end else if (!ab_late) begin
+        ab_wait_q <= ab_wait_q + 1'b1;
+      end
+      ev_late_q <= ev_io && !ev_done;
+    end
+  end
+
+  assign ab_late = (ab_wait_q == 3'd4);
+
+  // Commit, late event, drop, sent, late abort, walk job, event, abort
+  assign take_commit = st_commit_i && st_io_i && !clr_i;
+  assign take_ev_late = !take_commit && ev_io && ev_late_q && !clr_i;
+  assign take_drop = !take_commit && !take_ev_late && drop_hold_q && !clr_i;
+  assign take_sent = !take_commit && !take_ev_late && !drop_hold_q && sent_hold_q && !clr_i;
+  assign take_ab_late = !take_commit && !take_ev_late && !drop_hold_q && !sent_hold_q &&
+      ab_req_i && ab_late && !clr_i;
+  assign take_issue = !take_commit && !take_ev_late && !drop_hold_q && !sent_hold_q &&
+      !(ab_req_i && ab_late) && (iss_want || check_want);
+  assign take_ev = !take_commit && !take_ev_late && !drop_hold_q && !sent_hold_q &&
+      !(ab_req_i && ab_late) && !(iss_want || check_want) && ev_io && !clr_i;
+  assign take_ab = !take_commit && !take_ev_late && !drop_hold_q && !sent_hold_q &&
+      !(iss_want || check_want) && !ev_io && ab_req_i && !ab_late && !clr_i;
+  assign ab_gnt_o = take_ab_late || take_ab;
 
   always_comb begin
-    inflight_d   = inflight_q;
-    host_done_d  = host_done_q | imply;
-    media_done_d = media_done_q;
-    walk_pend_d  = walk_pend_q & ~imply;
-    c0_pend_d    = c0_pend_q & ~imply;
-    queued_d     = queued_q;
-    media_held_d = media_held_q;
-    err_seen_d   = err_seen_q;
-    cancel_d     = cancel_q;
-    to_buf_d     = to_buf_q;
-    xbusy_d      = xbusy_q;
-    xerr_seen_d  = xerr_seen_q;
-
-    // Dropped walk entry
-    if (wq_drop && to_buf_q[wq_head]) begin
-      c0_pend_d[wq_head] = 1'b0;
+    s0_op            = '0;
+    s0_op.kind       = OpEvent;
+    s0_op.tag        = ev_q.tag;
+    s0_op.ev_kind    = ev_q.kind;
+    s0_op.status     = ev_q.status;
+    s0_op.check_only = pm_ctl_i.drain;
+    if (take_commit) begin
+      s0_op.kind    = OpCommit;
+      s0_op.tag     = st_tag_i;
+      s0_op.read    = st_read_i;
+      s0_op.no_host = st_no_host_i;
+    end else if (take_drop) begin
+      s0_op.kind = OpMjDrop;
+      s0_op.tag  = drop_tag_q;
+    end else if (take_sent) begin
+      s0_op.kind = OpMjSent;
+      s0_op.tag  = sent_tag_q;
+    end else if (take_ab_late || take_ab) begin
+      s0_op.kind = OpAbort;
+      s0_op.tag  = ab_tag_i;
+    end else if (take_issue) begin
+      s0_op.kind = OpIssue;
+      s0_op.tag  = c0_idx;
     end
+  end
+
+  assign s0_valid = take_commit || take_ev_late || take_drop || take_sent || take_ab_late ||
+      take_issue || take_ev || take_ab;
+
+  // --------------------------------------------------------------------------
+  // Tag state RAM and its pipeline
+  // --------------------------------------------------------------------------
+
+  kh_rf_1r1w #(
+      .Width(EntW),
+      .Depth(NumTags)
+  ) u_state_ram (
+      .clk_i  (clk_i),
+      .re_i   (s0_valid),
+      .raddr_i(s0_op.tag),
+      .rdata_o(st_rdata),
+      .we_i   (s2_we),
+      .waddr_i(s2_op_q.tag),
+      .wdata_i(s2_ent_new)
+  );
+
+  // S0 to S1: keep the S2 write that the read misses
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+    end else if (clr_i) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= s0_valid;
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s0_valid) begin
+      s1_op_q      <= s0_op;
+      s1_fwd_q     <= s2_we && (s2_op_q.tag == s0_op.tag);
+      s1_fwd_ent_q <= s2_ent_new;
+    end
+    if (s1_valid_q) begin
+      s2_op_q  <= s1_op_q;
+      s2_ent_q <= s1_ent;
+    end
+  end
+
+  // S1: the newest write of the tag wins over the RAM data
+  always_comb begin
+    if (s2_we && (s2_op_q.tag == s1_op_q.tag)) begin
+      s1_ent = s2_ent_new;
+    end else if (s1_fwd_q) begin
+      s1_ent = s1_fwd_ent_q;
+    end else begin
+      s1_ent = ent_t'(st_rdata);
+    end
+  end
+
+  // S2: apply the op
+  // Every effect but the commit needs the tag in flight, which the commit's
+  // own S2 sets after writing the whole entry, so the RAM is never read
+  // before it was written for the current command.
+  assign s2_live = inflight_q[s2_op_q.tag];
+  assign s2_cancel_old = cancel_q[s2_op_q.tag];
+
+  always_comb begin
+    s2_ent_new    = s2_ent_q;
+    s2_set_cancel = 1'b0;
+    s2_err_wr     = 1'b0;
+    s2_err_status = s2_op_q.status;
+    s2_rd_mark    = 1'b0;
+    s2_wr_mark    = 1'b0;
+    s2_send       = 1'b0;
+    case (s2_op_q.kind)
+      OpCommit: begin
+        s2_ent_new = '{
+            host_done: s2_op_q.no_host,
+            media_done: 1'b0,
+            walk_pend: !s2_op_q.no_host,
+            to_buf: !s2_op_q.read && !s2_op_q.no_host,
+            err_seen: 1'b0,
+            media_held: 1'b0
+        };
+      end
+      OpMjSent: begin
+        s2_ent_new.media_held = 1'b1;
+        s2_wr_mark = s2_live && s2_ent_q.walk_pend && s2_ent_q.to_buf && !s2_cancel_old &&
+            !pm_ctl_i.drain;
+      end
+      OpMjDrop: begin
+        s2_ent_new.media_done = 1'b1;
+      end
+      OpIssue: begin
+        s2_send = s2_live && s2_ent_q.walk_pend && !s2_cancel_old && !pm_ctl_i.drain &&
+            !s2_op_q.check_only;
+        if (s2_send) begin
+          s2_ent_new.walk_pend = 1'b0;
+        end
+      end
+      OpEvent: begin
+        case (s2_op_q.ev_kind)
+          EvHostDone, EvFwXferDone: s2_ent_new.host_done = 1'b1;
+          EvMediaDone: s2_ent_new.media_done = 1'b1;
+          EvChunk0Ready: begin
+            if (s2_ent_q.walk_pend && !s2_ent_q.to_buf && !s2_cancel_old && !pm_ctl_i.drain) begin
+              s2_rd_mark = s2_live;
+            end else if (s2_ent_q.walk_pend && (s2_cancel_old || pm_ctl_i.drain)) begin
+              s2_ent_new.walk_pend = 1'b0;
+              s2_ent_new.host_done = 1'b1;
+            end
+          end
+          EvError: begin
+            s2_set_cancel = s2_live;
+            if (!s2_ent_q.err_seen) begin
+              s2_err_wr = s2_live;
+              s2_ent_new.err_seen = 1'b1;
+            end
+          end
+          default: ;
+        endcase
+      end
+      OpAbort: begin
+        s2_set_cancel = s2_live && ab_ok_i;
+        s2_err_status = abort_status;
+        if (!s2_ent_q.err_seen && ab_ok_i) begin
+          s2_err_wr = s2_live;
+          s2_ent_new.err_seen = 1'b1;
+        end
+      end
+      default: ;
+    endcase
+
+    // A command cancelled or drained before its walk job was sent has no host
+    // phase, so its host phase is done once its media phase is
+    s2_cancel_new = s2_cancel_old || s2_set_cancel;
+    if (s2_ent_new.walk_pend && s2_ent_new.media_done && (s2_cancel_new || pm_ctl_i.drain)) begin
+      s2_ent_new.walk_pend = 1'b0;
+      s2_ent_new.host_done = 1'b1;
+    end
+  end
+
+  assign s2_we = s2_valid_q && !clr_i && ((s2_op_q.kind == OpCommit) || s2_live);
+  assign s2_retire = s2_valid_q && !clr_i && (s2_op_q.kind != OpCommit) && s2_live &&
+      s2_ent_new.host_done && s2_ent_new.media_done;
+  assign s2_inflight_new = (s2_op_q.kind == OpCommit) || (s2_live && !s2_retire);
+
+  // Count cancelled commands in flight whose media job kh_media holds
+  assign s2_cond_old = s2_live && s2_cancel_old && s2_ent_q.media_held && !s2_ent_q.media_done &&
+      (s2_op_q.kind != OpCommit);
+  assign s2_cond_new = s2_inflight_new && s2_cancel_new && s2_ent_new.media_held &&
+      !s2_ent_new.media_done;
+
+  always_comb begin
+    mcan_d = mcan_q;
+    if (s2_valid_q && s2_cond_new && !s2_cond_old) begin
+      mcan_d = mcan_q + 1'b1;
+    end else if (s2_valid_q && !s2_cond_new && s2_cond_old) begin
+      mcan_d = mcan_q - 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Per-tag flops
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    inflight_d  = inflight_q;
+    cancel_d    = cancel_q;
+    rd_ready_d  = rd_ready_q;
+    wr_ready_d  = wr_ready_q;
+    queued_d    = queued_q;
+    xbusy_d     = xbusy_q;
+    xerr_seen_d = xerr_seen_q;
 
     // New command
     if (st_commit_i) begin
-      cancel_d[st_tag_i]     = 1'b0;
-      c0_pend_d[st_tag_i]    = 1'b0;
-      media_held_d[st_tag_i] = 1'b0;
-      if (st_io_i) begin
-        inflight_d[st_tag_i]  = 1'b1;
-        host_done_d[st_tag_i] = st_no_host_i;
-        walk_pend_d[st_tag_i] = !st_no_host_i;
-        to_buf_d[st_tag_i]    = !st_read_i && !st_no_host_i;
+      cancel_d[st_tag_i]   = 1'b0;
+      rd_ready_d[st_tag_i] = 1'b0;
+      wr_ready_d[st_tag_i] = 1'b0;
+    end
+
+    // Picked or dropped walk jobs
+    if (take_issue && !iss_write) begin
+      rd_ready_d[rd_idx] = 1'b0;
+    end
+    if (wq_pop) begin
+      wr_ready_d[wq_head] = 1'b0;
+      queued_d[wq_head]   = 1'b0;
+    end
+
+    // Admin events
+    if (ev_valid_q && ev_adm && ev_done && xbusy_q[ev_aidx]) begin
+      if (ev_q.kind == EvHostDone || ev_q.kind == EvFwXferDone) begin
+        xbusy_d[ev_aidx] = 1'b0;
+      end
+      if (ev_q.kind == EvError) begin
+        cancel_d[ev_q.tag]   = 1'b1;
+        xerr_seen_d[ev_aidx] = 1'b1;
       end
     end
 
-    // Event
-    if (ev_valid_q && ev_done) begin
-      case (ev_q.kind)
-        EvHostDone, EvFwXferDone: begin
-          if (ev_adm) begin
-            xbusy_d[ev_aidx] = 1'b0;
-          end else if (inflight_q[ev_q.tag]) begin
-            host_done_d[ev_q.tag] = 1'b1;
-          end
-        end
-        EvMediaDone: begin
-          if (!ev_adm && inflight_q[ev_q.tag]) begin
-            media_done_d[ev_q.tag] = 1'b1;
-          end
-        end
-        EvChunk0Ready: begin
-          if (ev_c0_mark) begin
-            c0_pend_d[ev_q.tag] = 1'b1;
-          end else if (!ev_adm && walk_pend_q[ev_q.tag]) begin
-            walk_pend_d[ev_q.tag] = 1'b0;
-            c0_pend_d[ev_q.tag]   = 1'b0;
-            host_done_d[ev_q.tag] = 1'b1;
-          end
-        end
-        EvError: begin
-          if (ev_adm) begin
-            if (xbusy_q[ev_aidx]) begin
-              cancel_d[ev_q.tag]   = 1'b1;
-              xerr_seen_d[ev_aidx] = 1'b1;
-            end
-          end else if (inflight_q[ev_q.tag]) begin
-            cancel_d[ev_q.tag]   = 1'b1;
-            err_seen_d[ev_q.tag] = 1'b1;
-          end
-        end
-        default: ;
-      endcase
-    end
-
-    // Media job taken or dropped
-    if (mj_sent_i) begin
-      media_held_d[mj_sent_tag_i] = 1'b1;
-    end
-    if (mj_drop_i && inflight_q[mj_drop_tag_i]) begin
-      media_done_d[mj_drop_tag_i] = 1'b1;
-    end
-
-    // Walk job ready, and its place in the queue
-    if (wr_mark) begin
-      c0_pend_d[sent_tag_q] = 1'b1;
-    end
-    if (wq_pop) begin
-      queued_d[wq_head] = 1'b0;
+    // S2 effects
+    if (s2_valid_q) begin
+      inflight_d[s2_op_q.tag] = s2_inflight_new;
+      if (s2_set_cancel) begin
+        cancel_d[s2_op_q.tag] = 1'b1;
+      end
+      if (s2_rd_mark) begin
+        rd_ready_d[s2_op_q.tag] = 1'b1;
+      end
+      if (s2_wr_mark) begin
+        wr_ready_d[s2_op_q.tag] = 1'b1;
+      end
     end
     if (wq_push) begin
-      queued_d[sent_tag_q] = 1'b1;
-    end
-
-    // Walk job issue
-    if (c0_issue) begin
-      walk_pend_d[c0_idx] = 1'b0;
-      c0_pend_d[c0_idx]   = 1'b0;
-    end
-
-    // Abort
-    if (ab_commit_i && ab_live_o) begin
-      cancel_d[ab_tag_i]   = 1'b1;
-      err_seen_d[ab_tag_i] = 1'b1;
+      queued_d[s2_op_q.tag] = 1'b1;
     end
 
     // Firmware transfer start
@@ -523,76 +777,42 @@ module kh_cmdctx_retire
       xerr_seen_d[AdmIdxW'(xs_tag_i)] = 1'b0;
       cancel_d[xs_tag_i]              = 1'b0;
     end
-
-    // Retire
-    if (ret_grant) begin
-      inflight_d[ret_idx]   = 1'b0;
-      host_done_d[ret_idx]  = 1'b0;
-      media_done_d[ret_idx] = 1'b0;
-      walk_pend_d[ret_idx]  = 1'b0;
-      c0_pend_d[ret_idx]    = 1'b0;
-      err_seen_d[ret_idx]   = 1'b0;
-      to_buf_d[ret_idx]     = 1'b0;
-    end
   end
-
-  // Chunks of a cancelled Write can still be on their way to kh_media when it retires
-  assign dirty_o = ret_grant && to_buf_q[ret_idx] && cancel_q[ret_idx];
-  assign dirty_tag_o = ret_idx;
-
-  assign ab_live_o = inflight_q[ab_tag_i] && !(ret_grant && ret_idx == ab_tag_i);
-  assign ab_err_o = err_seen_q[ab_tag_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      inflight_q   <= '0;
-      host_done_q  <= '0;
-      media_done_q <= '0;
-      walk_pend_q  <= '0;
-      c0_pend_q    <= '0;
-      queued_q     <= '0;
-      media_held_q <= '0;
-      err_seen_q   <= '0;
-      cancel_q     <= '0;
-      to_buf_q     <= '0;
-      retire_req_q <= '0;
-      xbusy_q      <= '0;
-      xerr_seen_q  <= '0;
+      inflight_q  <= '0;
+      cancel_q    <= '0;
+      rd_ready_q  <= '0;
+      wr_ready_q  <= '0;
+      queued_q    <= '0;
+      xbusy_q     <= '0;
+      xerr_seen_q <= '0;
+      mcan_q      <= '0;
     end else if (clr_i) begin
-      inflight_q   <= '0;
-      host_done_q  <= '0;
-      media_done_q <= '0;
-      walk_pend_q  <= '0;
-      c0_pend_q    <= '0;
-      queued_q     <= '0;
-      media_held_q <= '0;
-      err_seen_q   <= '0;
-      cancel_q     <= '0;
-      to_buf_q     <= '0;
-      retire_req_q <= '0;
-      xbusy_q      <= '0;
-      xerr_seen_q  <= '0;
+      inflight_q  <= '0;
+      cancel_q    <= '0;
+      rd_ready_q  <= '0;
+      wr_ready_q  <= '0;
+      queued_q    <= '0;
+      xbusy_q     <= '0;
+      xerr_seen_q <= '0;
+      mcan_q      <= '0;
     end else begin
-      inflight_q   <= inflight_d;
-      host_done_q  <= host_done_d;
-      media_done_q <= media_done_d;
-      walk_pend_q  <= walk_pend_d;
-      c0_pend_q    <= c0_pend_d;
-      queued_q     <= queued_d;
-      media_held_q <= media_held_d;
-      err_seen_q   <= err_seen_d;
-      cancel_q     <= cancel_d;
-      to_buf_q     <= to_buf_d;
-      retire_req_q <= inflight_d & host_done_d & media_done_d;
-      xbusy_q      <= xbusy_d;
-      xerr_seen_q  <= xerr_seen_d;
+      inflight_q  <= inflight_d;
+      cancel_q    <= cancel_d;
+      rd_ready_q  <= rd_ready_d;
+      wr_ready_q  <= wr_ready_d;
+      queued_q    <= queued_d;
+      xbusy_q     <= xbusy_d;
+      xerr_seen_q <= xerr_seen_d;
+      mcan_q      <= mcan_d;
     end
   end
 
   // First error of a firmware transfer
   always_ff @(posedge clk_i) begin
-    if (ev_valid_q && ev_done && ev_q.kind == EvError && ev_adm && xbusy_q[ev_aidx] &&
-        !xerr_seen_q[ev_aidx]) begin
+    if (ev_valid_q && ev_adm && ev_q.kind == EvError && xbusy_q[ev_aidx] && !xerr_seen_q[ev_aidx]) begin
       xerr_q[ev_aidx] <= ev_q.status;
     end
   end
@@ -612,48 +832,66 @@ module kh_cmdctx_retire
     end else if (clr_i) begin
       media_cancel_q <= 1'b0;
     end else begin
-      media_cancel_q <= |(cancel_q & inflight_q & ~media_done_q & media_held_q);
+      media_cancel_q <= (mcan_d != '0);
     end
   end
 
   assign media_cancel_o = media_cancel_q;
 
   // Report the end of a firmware transfer
-  assign xd_valid_o  = ev_valid_q && ev_xd_push;
+  assign xd_valid_o  = ev_xd_push;
   assign xd_tag_o    = ev_q.tag;
   assign xd_status_o = xerr_seen_q[ev_aidx] ? xerr_q[ev_aidx] : StatusOk;
 
-  // Error RAM: abort, then event, then completion read
-  always_comb begin
-    eram_en    = 1'b0;
-    eram_we    = 1'b0;
-    eram_addr  = cp_src_tag;
-    eram_wdata = ev_q.status;
-    if (ab_commit_i && ab_live_o && !err_seen_q[ab_tag_i]) begin
-      eram_en    = 1'b1;
-      eram_we    = 1'b1;
-      eram_addr  = ab_tag_i;
-      eram_wdata = abort_status;
-    end else if (ev_err_wr) begin
-      eram_en   = 1'b1;
-      eram_we   = 1'b1;
-      eram_addr = ev_q.tag;
-    end else if (cp_issue && cp_need_err) begin
-      eram_en = 1'b1;
-    end
-  end
+  // Abort result, in the S2 cycle that sets the cancel bit
+  assign ab_done_o = s2_valid_q && (s2_op_q.kind == OpAbort) && !clr_i;
+  assign ab_live_o = s2_live;
+  assign ab_err_o  = s2_ent_q.err_seen;
 
-  kh_sram_sp #(
+  // Chunks of a cancelled Write can still be on their way to kh_media when it retires
+  assign dirty_o = s2_retire && s2_ent_new.to_buf && s2_cancel_new;
+  assign dirty_tag_o = s2_op_q.tag;
+
+  // --------------------------------------------------------------------------
+  // Retire queue
+  // --------------------------------------------------------------------------
+
+  // Each retire is one S2 and clears the in-flight bit, so a tag is queued at
+  // most once and a queue of one entry per tag never fills
+  assign ret_in = '{tag: s2_op_q.tag, err: s2_ent_new.err_seen};
+
+  kh_cmdctx_tagq #(
+      .T    (ret_t),
+      .Depth(NumTags)
+  ) u_ret_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (clr_i),
+      .push_i      (s2_retire),
+      .push_data_i (ret_in),
+      .head_valid_o(ret_out_valid),
+      .head_o      (ret_out),
+      .pop_i       (ret_pop),
+      .empty_o     (ret_empty)
+  );
+
+  // First error of each I/O command
+  kh_rf_1r1w #(
       .Width(StatusW),
       .Depth(NumTags)
   ) u_err_ram (
       .clk_i  (clk_i),
-      .en_i   (eram_en),
-      .we_i   (eram_we),
-      .addr_i (eram_addr),
-      .wdata_i(eram_wdata),
-      .rdata_o(eram_rdata)
+      .re_i   (cp_issue && cp_need_err),
+      .raddr_i(cp_src_tag),
+      .rdata_o(eram_rdata),
+      .we_i   (s2_valid_q && s2_err_wr && !clr_i),
+      .waddr_i(s2_op_q.tag),
+      .wdata_i(s2_err_status)
   );
+
+  // --------------------------------------------------------------------------
+  // Walk job RAM
+  // --------------------------------------------------------------------------
 
   // Job RAM for walk jobs not yet sent
   assign jram_wjob = '{
@@ -671,12 +909,13 @@ module kh_cmdctx_retire
           num_chunks: jram_job_i.num_chunks
       };
 
+  // The entry commit owns S0 in its cycle, so a pick never meets the write
   kh_sram_sp #(
       .Width(JobW),
       .Depth(NumTags)
   ) u_job_ram (
       .clk_i  (clk_i),
-      .en_i   (jram_wr_i || c0_issue),
+      .en_i   (jram_wr_i || (take_issue && !pm_ctl_i.drain)),
       .we_i   (jram_wr_i),
       .addr_i (jram_wr_i ? jram_job_i.tag : c0_idx),
       .wdata_i(jram_wjob),
@@ -685,16 +924,14 @@ module kh_cmdctx_retire
 
   assign jram_rjob = rd_job_t'(jram_rdata);
 
+  // Take the job at S1 and offer it if S2 still finds it wanted
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      c0_rd_q    <= 1'b0;
       c0_valid_q <= 1'b0;
     end else if (clr_i) begin
-      c0_rd_q    <= 1'b0;
       c0_valid_q <= 1'b0;
     end else begin
-      c0_rd_q <= c0_issue;
-      if (c0_rd_q) begin
+      if (s2_valid_q && s2_send) begin
         c0_valid_q <= 1'b1;
       end else if (c0_ready_i) begin
         c0_valid_q <= 1'b0;
@@ -703,12 +940,9 @@ module kh_cmdctx_retire
   end
 
   always_ff @(posedge clk_i) begin
-    if (c0_issue) begin
-      c0_tag_q <= c0_idx;
-    end
-    if (c0_rd_q) begin
+    if (s1_valid_q && s1_op_q.kind == OpIssue && !s1_op_q.check_only) begin
       c0_job_q <= '{
-          tag: c0_tag_q,
+          tag: s1_op_q.tag,
           to_host: jram_rjob.to_host,
           sgl: jram_rjob.sgl,
           dptr1: jram_rjob.dptr1,
@@ -730,15 +964,17 @@ module kh_cmdctx_retire
   assign c0_valid_o = c0_valid_q;
   assign c0_job_o = c0_job_q;
 
+  // --------------------------------------------------------------------------
+  // Completions
+  // --------------------------------------------------------------------------
+
   // Choose the next completion to look up
   assign cp_sel_fw = fc_valid_i;
   assign cp_src_valid = fc_valid_i || ret_out_valid;
   assign cp_src_tag = cp_sel_fw ? fc_tag_i : ret_out.tag;
   assign cp_need_err = !cp_sel_fw && ret_out.err;
   assign cp_can = !cp1_valid_q && (!cp2_valid_q || cp2_push);
-  assign cp_err_ok = !cp_need_err ||
-      !(ev_err_wr || (ab_commit_i && ab_live_o && !err_seen_q[ab_tag_i]));
-  assign ctx_req_o = cp_src_valid && cp_can && cp_err_ok;
+  assign ctx_req_o = cp_src_valid && cp_can;
   assign ctx_tag_o = cp_src_tag;
   assign cp_issue = ctx_req_o && ctx_gnt_i;
   assign fc_ready_o = cp_issue && cp_sel_fw;
@@ -813,15 +1049,14 @@ module kh_cmdctx_retire
   // Sink fields that are fixed for I/O commands
   logic unused_fields;
   assign unused_fields = ^{pm_ctl_i.stop_fetch, pm_ctl_i.flr, pm_ctl_i.quiesced, jram_job_i.fw_slot,
-                           jram_job_i.slot, ret_gnt, ret_count, cfifo_count, rd_gnt};
+                           jram_job_i.slot, cfifo_count, rd_gnt, sent_in_ready};
 
   // During a drain kh_ptrwalk takes no walk job, and the phases of commands in
   // flight are the work of the units that hold them, so only work that moves
   // on by itself keeps the unit busy. The clear then drops the rest.
-  assign busy_o = (!pm_ctl_i.drain && ((|inflight_q) || (|xbusy_q) || c0_valid_q || sent_q ||
-                                        !wq_empty)) ||
-      (|retire_req_q) || ev_valid_q || c0_rd_q || ret_out_valid || cp1_valid_q || cp2_valid_q ||
-      cpl_req_valid_o;
+  assign busy_o = (!pm_ctl_i.drain && ((|inflight_q) || (|xbusy_q) || c0_valid_q || !wq_empty)) ||
+      (pm_ctl_i.drain && rd_any_q) || ev_valid_q || sent_hold_q || drop_hold_q || s1_valid_q ||
+      s2_valid_q || !ret_empty || cp1_valid_q || cp2_valid_q || cpl_req_valid_o;
 
 `ifndef SYNTHESIS
   // The context answers the completion read in the next cycle
@@ -849,50 +1084,77 @@ module kh_cmdctx_retire
     ));
   end
 
+  // One op per cycle at S0
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {take_commit, take_ev_late, take_drop, take_sent, take_ab_late, take_issue, take_ev, take_ab}
+  ));
+
+  // A held media job is never overwritten, and mjob waits while one is held
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i) mj_drop_i |-> !drop_hold_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i) mj_sent_i |-> !sent_hold_q);
+
+  // Waits are bounded: a late event goes in its next cycle without a commit
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    ev_io && ev_late_q && !take_commit |-> take_ev_late);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i) ab_req_i |-> ##[0:40] ab_gnt_o);
+
   // Retire only commands in flight with both phases done
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ret_grant |-> inflight_q[ret_idx] && host_done_q[ret_idx] && media_done_q[ret_idx]);
+    s2_retire |-> inflight_q[s2_op_q.tag] && s2_ent_new.host_done && s2_ent_new.media_done);
+
+  // A commit starts on a tag that is idle, and its S2 finds it idle too
+  assert property (@(posedge clk_i) disable iff (!rst_ni) st_commit_i |-> !inflight_q[st_tag_i]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s2_valid_q && s2_op_q.kind == OpCommit |-> !s2_live);
 
   // A command waiting for its walk job has no host phase done yet
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (walk_pend_q & host_done_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s2_we && s2_op_q.kind != OpCommit |-> !(s2_ent_new.walk_pend && s2_ent_new.host_done));
 
-  // Only a command waiting for its walk job is marked
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (c0_pend_q & ~walk_pend_q) == '0);
+  // Only a command waiting for its walk job is marked ready
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s2_rd_mark || s2_wr_mark |-> s2_ent_q.walk_pend);
 
   // The media job of a command in flight is taken once
+  // Its op can reach S2 after a done event that passed it at S0, so only a
+  // second take is an error.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mj_sent_i |-> inflight_q[mj_sent_tag_i] && !media_done_q[mj_sent_tag_i]);
+    s2_valid_q && s2_op_q.kind == OpMjSent && s2_live |-> !s2_ent_q.media_held);
 
   // Only a cancelled media job of a command in flight is dropped
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mj_drop_i |-> inflight_q[mj_drop_tag_i] && cancel_q[mj_drop_tag_i] &&
-    !media_done_q[mj_drop_tag_i] && !media_held_q[mj_drop_tag_i]);
+    s2_valid_q && s2_op_q.kind == OpMjDrop |-> s2_live && s2_cancel_old &&
+    !s2_ent_q.media_done && !s2_ent_q.media_held);
 
   // A marked Write or DSM walk job has its tag queued
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (c0_pend_q & to_buf_q & ~queued_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (wr_ready_q & ~queued_q) == '0);
 
-  // A Write mark never meets the mark of a chunk 0 event on the same tag
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(wr_mark && ev_valid_q && ev_c0_mark && ev_q.tag == sent_tag_q));
-
-  // A new command starts on a tag that is idle
-  assert property (@(posedge clk_i) disable iff (!rst_ni) st_commit_i |-> !inflight_q[st_tag_i]);
+  // Reads and Writes are marked on their own vectors
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rd_ready_q & wr_ready_q) == '0);
 
   // Firmware transfers only on admin tags, one at a time each
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     xs_valid_i |-> (32'(xs_tag_i) < AdmTags) && !xbusy_q[AdmIdxW'(xs_tag_i)]);
 
-  // An error reaches the intake before the last done event of its command. A
+  // An error reaches the pipeline before the last done event of its command. A
   // command that already has an error may take more, because only the first counts.
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
-    ev_valid_q && ev_q.kind == EvError && !ev_adm |->
-    cancel_q[ev_q.tag] ||
-    (inflight_q[ev_q.tag] && !(host_done_q[ev_q.tag] && media_done_q[ev_q.tag])));
+    s2_valid_q && s2_op_q.kind == OpEvent && s2_op_q.ev_kind == EvError |->
+    s2_cancel_old || (s2_live && !(s2_ent_q.host_done && s2_ent_q.media_done)));
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
     ev_valid_q && ev_q.kind == EvError && ev_adm |-> cancel_q[ev_q.tag] || xbusy_q[ev_aidx]);
 
   // The job RAM is never read and written in one cycle
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(jram_wr_i && c0_issue));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(jram_wr_i && take_issue && !pm_ctl_i.drain));
+
+  // The cancelled-media count matches the flops and the RAM
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(mcan_q) <= NumTags);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inflight_q == '0 |-> mcan_q == '0);
+
+  // A Write walk queue head that cannot go is dropped within a cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    wq_head_valid && !wq_ok && !pm_ctl_i.drain |-> wq_pop);
 `endif
 
 endmodule
