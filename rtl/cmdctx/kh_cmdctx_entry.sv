@@ -493,8 +493,11 @@ module kh_cmdctx_entry
 
   // The commit waits only for the failure and mailbox queues, so its enable does
   // not depend on the compares of this stage. Media and walk jobs are parked by
-  // tag and always have room.
-  assign s3_go = fail_ready_i && mbox_ready_i;
+  // tag and always have room. Only an admin entry waits for the mailbox: an I/O
+  // entry held by a full mailbox would hold the CID port for its lookup, and
+  // an abort that firmware waits for before it pops the mailbox would never
+  // get the port.
+  assign s3_go = fail_ready_i && (mbox_ready_i || !s3_q.adm);
 
   // Hold the CID port for an insert that the early checks allow
   assign s3_early_fail = s3_q.adm ? s3x_q.dup :
