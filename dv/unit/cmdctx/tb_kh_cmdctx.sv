@@ -150,6 +150,9 @@ module tb_kh_cmdctx;
     bit media_first;
     bit slow;
     bit hold;
+    bit sync_done;
+    bit host_at_done;
+    bit media_at_done;
     bit sent_c0;
     bit errors_sent;
     // Observed
@@ -233,6 +236,8 @@ module tb_kh_cmdctx;
   string test_name;
 
   int stat_cpl;
+  int stat_same_cycle_done;
+  int stat_cpl_peak_queue;
   int stat_fail;
   int stat_err;
   int stat_abort_hit;
@@ -831,6 +836,12 @@ module tb_kh_cmdctx;
     end
     if (c.err_where == 2) send_errors(c);
     if (tb_epoch != my_epoch) return;
+    // Meet the host done event in one cycle on another source
+    if (c.sync_done) begin
+      // A cancelled command may never start its host phase
+      c.media_at_done = 1'b1;
+      while (!c.host_at_done && !c.cancelled && tb_epoch == my_epoch) @(posedge clk_i);
+    end
     send_ev(c, EvSrcMedia, EvMediaDone, c.tag, StatusOk);
   endtask
 
@@ -848,6 +859,10 @@ module tb_kh_cmdctx;
     if (tb_epoch != my_epoch) return;
     if (c.err_where == 3) send_errors(c);
     if (tb_epoch != my_epoch) return;
+    if (c.sync_done && !c.media_first) begin
+      c.host_at_done = 1'b1;
+      while (!c.media_at_done && !c.cancelled && tb_epoch == my_epoch) @(posedge clk_i);
+    end
     send_ev(c, (c.cls == ClsRead) ? EvSrcDmawr : EvSrcDmard, EvHostDone, c.tag, StatusOk);
   endtask
 
@@ -1223,6 +1238,24 @@ module tb_kh_cmdctx;
   int rb_rvalid_count;
 
   task automatic on_clock();
+    // Track the depth of the retire queue
+    if (dut.u_retire.u_ret_queue.ram_count_q + dut.u_retire.u_ret_queue.head_valid_q >
+        stat_cpl_peak_queue) begin
+      stat_cpl_peak_queue = dut.u_retire.u_ret_queue.ram_count_q +
+          dut.u_retire.u_ret_queue.head_valid_q;
+    end
+
+    // Count host and media done events of one tag that meet at the port
+    for (int a = 0; a < NumEvtSrc; a++) begin
+      for (int b = 0; b < NumEvtSrc; b++) begin
+        if (a != b && evt_valid_i[a] && evt_valid_i[b] && evt_i[a].kind == EvHostDone &&
+            evt_i[b].kind == EvMediaDone && evt_i[a].tag == evt_i[b].tag &&
+            (evt_ready_o[a] || evt_ready_o[b])) begin
+          stat_same_cycle_done++;
+        end
+      end
+    end
+
     // Work keeps the unit busy
     if (strict_busy && !clr_i && !drain_m && io_outstanding > 0 && !busy_o) begin
       fail($sformatf("busy_o low with %0d I/O commands outstanding", io_outstanding));
@@ -1287,6 +1320,16 @@ module tb_kh_cmdctx;
            media_q.size() > 0 || walkw_q.size() > 0) begin
       @(posedge clk_i);
       if (cycle - t0 > limit) begin
+        // List the commands still open
+        foreach (m.all_cmds[i]) begin
+          Cmd o;
+          o = m.all_cmds[i];
+          if (!o.done && o.accepted && o.pass) begin
+            $display("open: command %0d class %0d tag %0d media %0b walk %0b c0 %0b md %0b hd %0b cancel %0b",
+                     o.id, o.cls, o.tag, o.media_seen, o.walk_seen, o.c0_acc, o.media_done_acc,
+                     o.host_done_acc, o.cancelled);
+          end
+        end
         fail($sformatf(
              "not idle: sq %0d io %0d fail %0d ret %0d media %0d walk %0d",
              sq_q.size(),
@@ -1507,7 +1550,12 @@ module tb_kh_cmdctx;
     t0 = cycle;
     do begin
       rb_read(RegAbortResult, rd);
-      if (cycle - t0 > 20000) fail("abort never ends");
+      if (cycle - t0 > 20000) begin
+        $display("abort state %0d, entry hold %0b, insert %0b, commit request %0b, fail ready %0b, mailbox ready %0b",
+                 dut.u_abort.state_q, dut.lk_hold, dut.ins_busy, dut.ab_commit,
+                 dut.u_entry.fail_ready_i, dut.u_entry.mbox_ready_i);
+        fail("abort never ends");
+      end
     end while (!rd[0]);
     if (rd[1]) fail("abort busy and done together");
     reason = int'(rd[5:4]);
@@ -2016,6 +2064,48 @@ module tb_kh_cmdctx;
     send(c);
     c = m.good_cmd(ClsZeroes, 2);
     send(c);
+    wait_idle();
+
+    $display("retire: host and media done of one tag in one cycle, with and without errors");
+    ev_gap_pct = 0;
+    for (int i = 0; i < 40; i++) begin
+      c = m.good_cmd((i % 2 == 0) ? ClsWrite : ClsRead, 3);
+      c.sync_done = 1'b1;
+      c.media_first = 1'b0;
+      c.slow = 1'b0;
+      c.hold = 1'b0;
+      if (i % 4 == 3) begin
+        c.err_where = 2;
+        c.err_count = 2;
+        c.err_a = m.st(SctMedia, ScWriteFault, 0);
+        c.err_b = m.st(SctGeneric, ScDataXferError, 0);
+      end
+      send(c);
+    end
+    wait_idle();
+    if (stat_same_cycle_done < 10) fail($sformatf("done events of one tag met in one cycle only %0d times", stat_same_cycle_done));
+
+    $display("retire: 300 commands finish while completions are held back");
+    begin
+      Cmd held[$];
+      for (int i = 0; i < 300 && i < IoTags - 8; i++) begin
+        c = m.good_cmd(ClsFlush, 1 + (i % 120));
+        c.err_where = 0;
+        c.hold = 1'b1;
+        held.push_back(c);
+        send(c);
+      end
+      wait_sent();
+      foreach (held[i]) while (!held[i].media_seen) @(posedge clk_i);
+      // Let every media phase end at once while no completion is taken
+      rdy_cpl_pct = 0;
+      foreach (held[i]) held[i].hold = 1'b0;
+      wait_cycles(2000);
+      if (stat_cpl_peak_queue < 100)
+        fail($sformatf("retire queue held only %0d commands", stat_cpl_peak_queue));
+      rdy_cpl_pct = 70;
+      wait_idle();
+    end
     c = m.good_cmd(ClsDsm, 2);
     c.err_where = 1;
     c.err_count = 1;
@@ -2086,6 +2176,31 @@ module tb_kh_cmdctx;
     if (reason != 3) fail($sformatf("abort after an error gave reason %0d", reason));
     c.hold = 1'b0;
     wait_idle();
+
+    $display("abort: a Write queued for its walk job, with Writes behind it");
+    begin
+      Cmd ws[$];
+      rdy_walk_pct = 0;
+      // The walk job output and its queue take the first Writes, the rest wait in the Write queue
+      for (int i = 0; i < 7; i++) begin
+        c = m.dcmd(ClsWrite, 14, 1, 64 * i, 3);
+        c.hold = 1'b1;
+        c.err_where = 0;
+        ws.push_back(c);
+        send(c);
+      end
+      wait_sent();
+      foreach (ws[i]) while (!ws[i].media_seen) @(posedge clk_i);
+      wait_cycles(20);
+      if (ws[4].walk_seen) fail("queued Write walk job left with the output held");
+      abort_cmd(ws[4]);
+      if (ws[4].abort_reason != 0) fail("abort of a queued Write missed");
+      rdy_walk_pct = 70;
+      foreach (ws[i]) ws[i].hold = 1'b0;
+      wait_idle();
+      if (ws[4].walk_seen) fail("walk job of the aborted queued Write was sent");
+      if (!ws[5].walk_seen || !ws[6].walk_seen) fail("Writes behind an aborted queue head never got their walk job");
+    end
 
     $display("abort: tag reuse race, swept over the retire time");
     rdy_cpl_pct   = 100;
@@ -2205,7 +2320,89 @@ module tb_kh_cmdctx;
       foreach (filler[i]) filler[i].hold = 1'b0;
       wait_idle();
     end
+    test_abort_pass_race();
     check_quiet();
+  endtask
+
+  // Hold an abort between its context compare and its pass through the tag
+  // state pipeline, and retire and reuse its tag at every offset around it
+  task automatic test_abort_pass_race();
+    int seen_aborted;
+    int seen_retired;
+    int seen_reused;
+    bit reused_at_release;
+    Cmd c;
+    Cmd d;
+    seen_aborted = 0;
+    seen_retired = 0;
+    seen_reused  = 0;
+    $display("abort: tag retired and reused while the abort waits for its pass, cycle %0d", cycle);
+    rdy_cpl_pct   = 100;
+    ret_delay_max = 0;
+    for (int k = 0; k < 48; k++) begin
+      Cmd filler[$];
+      int t_rel;
+      for (int i = 0; i < IoTags - 1; i++) begin
+        d = m.good_cmd(ClsFlush, 1 + (i % 120));
+        d.hold = 1'b1;
+        d.err_where = 0;
+        filler.push_back(d);
+        send(d);
+      end
+      wait_sent();
+      c = m.good_cmd(ClsFlush, 127);
+      while (m.set_count.exists(
+          m.cid_set(127, int'(c.f.cid))
+      ) && m.set_count[m.cid_set(
+          127, int'(c.f.cid)
+      )] >= 4) begin
+        c.f.cid = CidW'(m.fresh_cid(127));
+      end
+      m.finish_cmd(c);
+      c.hold = 1'b1;
+      c.err_where = 0;
+      send(c);
+      wait_sent();
+      while (!c.media_seen) @(posedge clk_i);
+      wait_cycles(20);
+      d = m.good_cmd(ClsFlush, 127);
+      d.err_where = 0;
+      d.hold = 1'b1;
+      send(d);
+      @(negedge clk_i);
+      force dut.ab_commit = 1'b0;
+      fork
+        abort_cmd(c);
+        begin
+          // Let the abort compare, then end the command and release the pass k cycles later
+          while (dut.u_abort.state_q != 3'd5) @(posedge clk_i);
+          wait_cycles(2);
+          c.hold = 1'b0;
+          t_rel = cycle;
+          while (cycle - t_rel < k) @(posedge clk_i);
+          @(negedge clk_i);
+          reused_at_release = (d.tag >= 0);
+          release dut.ab_commit;
+        end
+      join
+      while (!d.media_seen) @(posedge clk_i);
+      wait_cycles(20);
+      if (d.tag != c.tag) fail("pass race test did not reuse the tag");
+      if (cancel_o[d.tag]) fail($sformatf("abort cancelled the reused tag at offset %0d", k));
+      if (c.abort_reason == 0) seen_aborted++;
+      else if (c.abort_reason != 2)
+        fail($sformatf("abort of a retiring tag gave reason %0d at offset %0d", c.abort_reason, k));
+      else if (reused_at_release) seen_reused++;
+      else seen_retired++;
+      d.hold = 1'b0;
+      foreach (filler[i]) filler[i].hold = 1'b0;
+      wait_idle();
+    end
+    $display("abort: pass race over 48 offsets: %0d aborted, %0d refused after the retire, %0d after the reuse",
+             seen_aborted, seen_retired, seen_reused);
+    if (seen_aborted == 0) fail("pass race never aborted the command before its retire");
+    if (seen_retired == 0) fail("pass race never passed between the retire and the reuse");
+    if (seen_reused == 0) fail("pass race never passed after the reuse");
   endtask
 
   // Merge strobed bytes into the settings and read them back
@@ -2561,6 +2758,52 @@ module tb_kh_cmdctx;
     rdy_walk_pct = 70;
     wait_idle();
     check_quiet();
+
+    $display("drain: Reads with their media phase done that wait for a walker");
+    begin
+      Cmd rds[$];
+      int n_done;
+      rdy_walk_pct = 0;
+      // The walk job output and its queue hold a few jobs, so most of these Reads wait
+      for (int i = 0; i < 8; i++) begin
+        c = m.good_cmd(ClsRead, 45);
+        c.media_first = 1;
+        rds.push_back(c);
+        send(c);
+      end
+      wait_sent();
+      t0 = cycle;
+      foreach (rds[i]) begin
+        while (!(rds[i].c0_acc && rds[i].media_done_acc)) begin
+          @(posedge clk_i);
+          if (cycle - t0 > 20000) fail("Reads never reached chunk 0 and media done");
+        end
+      end
+      wait_cycles(10);
+      foreach (rds[i]) if (rds[i].done) fail("Read retired before its walk job was taken");
+      if (!walk_job_valid_o) fail("no Read walk job offered");
+      @(negedge clk_i);
+      pm_ctl_i.drain <= 1'b1;
+      pm_ctl_i.stop_fetch <= 1'b1;
+      drain_m = 1'b1;
+      foreach (m.all_cmds[i]) if (!m.all_cmds[i].done) m.all_cmds[i].drain_any = 1'b1;
+      t0 = cycle;
+      while (busy_o || cycle - t0 < 4) begin
+        @(posedge clk_i);
+        if (cycle - t0 > 20000) fail("busy_o stays high in the drain");
+      end
+      wait_cycles(50);
+      n_done = 0;
+      foreach (rds[i]) n_done += rds[i].done;
+      $display("drain: %0d of 8 waiting Reads retired in the drain", n_done);
+      if (n_done == 0) fail("no waiting Read retired in the drain");
+      if (n_done == 8) fail("a Read whose walk job was out retired in the drain");
+      clear_pulse();
+      rdy_walk_pct = 70;
+      wait_idle();
+      check_quiet();
+    end
+
     $display("drain: every tag is free after the clear");
     rdy_media_pct = 70;
     for (int i = 0; i < IoTags; i++) begin
