@@ -521,3 +521,80 @@ doc/known_issues.rst, and the row then stands on its unit test alone.
        kh_nvme wakes the unit while that level meets an open function. Pending bits under a mask still keep no clock
        on.
      - ``top_msix_unmask_gated``, ``top_msix_unmask_gated_lean``, ``irq``
+
+Storage of kh_cmdctx
+--------------------
+
+The per-tag state of kh_cmdctx_retire moved from flops into a register file behind a three-stage update pipeline,
+its retire arbiter became a retire queue, the order queues, the context RAM and the error RAM became register
+files, and the class credits of kh_sqarb and of the media job store became one module. The design was reviewed from
+its note by a reviewer who had only the requirements, the plan and the note, who found CX-1 to CX-4. CX-5 was
+found by a unit test on the first RTL and CX-6 by reasoning. SA-6 is the row of the storage review of the plan that
+this design answers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 8 26 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CX-1
+     - A queued Write is cancelled by an abort or an error while every walker is busy. Its tag stays at the head of
+       the Write walk queue with its ready bit set, and nothing pops a head that is cancelled, so every later Write
+       waits for ever.
+     - high
+     - A head whose command is cancelled or no longer holds a ready Write is dropped without a pipeline slot
+       outside a drain, and an assertion requires the drop in the same cycle.
+     - ``cmdctx_abort`` (abort of held Writes), ``cmdctx_random``, ``top_abort_storm``
+   * - CX-2
+     - A retire pushes tag 20 into an empty register-file queue, and the head is read from the entry written in
+       the same cycle, which returns old data, so an old or random tag is completed and tag 20 never is.
+     - high
+     - A push into an empty queue with no read in flight goes to the head register. The file is read only while it
+       holds an entry written in an earlier cycle, and the head is taken in the cycle after its read. A shadow
+       queue in simulation asserts that the head is always the oldest entry.
+     - every ``cmdctx_*`` test (shadow queue assertion), ``cmdctx_retire`` (300 commands finish while completions
+       are held back)
+   * - CX-3
+     - An error event and an abort of one command meet at the pipeline in one cycle. The note said that the error
+       went first, but the order it gave put a fresh abort ahead of a fresh event, so the abort would be the
+       first error and the completion status would not follow the stated rule.
+     - low
+     - A fresh event goes ahead of a fresh abort, and an abort goes ahead of events only after it has waited four
+       cycles. doc/units/kh_cmdctx.rst states the order.
+     - ``cmdctx_abort`` (earlier error wins). The same-cycle case is not forced by a directed test.
+   * - CX-4
+     - The round robin over ready Reads stays a 512-way arbiter, with no cost or reason given.
+     - low
+     - Kept, because a round robin by tag serves the older Reads, which have more chunks ready, better than the
+       order of chunk 0. Its cells are given in doc/synthesis.rst.
+     - ``top_perf_seq``
+   * - SA-6
+     - An abort compares SQID and CID several cycles before the pipeline sets the cancel bit. The tag retires, is
+       returned and is given to a new command in between, and the new command is cancelled.
+     - low
+     - The abort passes the tag state pipeline, and its S2 sets the cancel bit only if the compare matched, no
+       context write to the tag came from the context read up to and including that cycle, and the tag is in
+       flight there.
+     - ``cmdctx_abort`` (abort held between its compare and its pass while its tag retires and is reused, swept
+       over 48 offsets; each of aborted, refused after the retire and refused after the reuse is reached)
+   * - CX-5
+     - The admin mailbox holds eight entries and firmware waits for an abort result before it pops it. The full
+       mailbox stops the I/O entry in S3, the held entry in S1 keeps the CID port for its lookup, and the abort's
+       lookup never gets the port, so the abort never ends. Found by ``cmdctx_random_seed3`` on the first RTL of
+       this design, whose timing reached the case. The entry pipeline had the same wait before.
+     - high
+     - Only an admin entry waits for mailbox room in S3. An admin entry needs an admin tag, so it never meets a
+       mailbox that holds all eight.
+     - ``cmdctx_random_seed3``
+   * - CX-6
+     - A job is taken by kh_media while the one taken before it still waits for its pipeline slot behind a commit,
+       and a committed job sent straight to the offer register is taken in the next cycle. A one-entry holding
+       register would be overwritten. Found by reasoning while the straight path was kept open.
+     - medium
+     - Taken jobs wait in a queue of two. The job store picks and drops nothing while one is held and sends
+       nothing straight while two are held, and an assertion checks that a taken job always finds room.
+     - every ``cmdctx_*`` test and top-level test (assertion in kh_cmdctx_retire)

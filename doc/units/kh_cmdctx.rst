@@ -190,23 +190,25 @@ Storage
 Store               Size           Contents
 ==================  =============  =====================================================
 context RAM         512 x 52       SQID, CQID, CID, opcode, tracked flag, CID set and way
+tag state RAM       512 x 6        host done, media done, walk job pending, Write or
+                                   DSM, error seen, media job taken
 error RAM           512 x 15       first error status
+retire queue        512 x 10       tags with both phases done, with their error flag
 walk job RAM        512 x 251      walk job of a Read, Write or DSM until it is sent
 media job RAM       512 x job      media job of an I/O command until kh_media takes it
 order queues        9 x 512 x 10   media jobs by kind and SQ class, ready Write
                                    and DSM walk jobs (tags)
 admin entry store   8 x 512        the 64-byte admin entry, by admin tag
-per-tag flops       9 x 512        in flight, host done, media done, waiting for
-                                   the walk job, walk job ready, error seen, cancel,
-                                   Write or DSM, walk job queued, media job taken
+per-tag flops       5 x 512        in flight, cancel, Read ready, Write ready, queued
 fence flops         4 x 504        cancelled-Write mark and the three fence steps,
                                    per I/O tag
 ==================  =============  =====================================================
 
-The RAMs are ``kh_sram_sp`` with one port. The entry commit has the
-first claim on the context RAM, then completions, then aborts. Firmware
-transfer state (busy and the first transfer error) is kept per admin tag in
-flops.
+The context, tag state and error RAMs and the queues are ``kh_rf_1r1w``
+register files. The commit owns the write port of the context RAM, and
+completions and then aborts share its read port. The walk job, media job and
+admin entry stores are ``kh_sram_sp`` with one port. Firmware transfer state
+(busy and the first transfer error) is kept per admin tag in flops.
 
 Dispatch
 --------
@@ -258,12 +260,13 @@ sent and separate credits per kind. Commands that wait for a media context
 are therefore served in the order that kh_sqarb would give them if they were
 still in their SQs.
 
-An order queue (kh_cmdctx_tagq) keeps tags in a single-port RAM of 512
-entries with one head register. A push has the port, and the read of the
-next tag waits for a cycle without one. Its data is taken in the next cycle,
-before a later write can change the RAM output. A push into an empty queue
-goes straight to the head. Each queue holds at most one entry per tag, so a
-push never waits.
+An order queue (kh_cmdctx_tagq) keeps tags in a register file of 512
+entries with one head register. A push into an empty queue goes straight to
+the head. Otherwise the push is written to the file, and the next tag is read
+when the head is free and taken in the next cycle, so a queue pops at most
+every second cycle. The file is read only while it holds an entry written in
+an earlier cycle. Each queue holds at most one entry per tag, so a push never
+waits.
 
 The media store alternates between the two kinds. A head whose kind has room is read from the media job RAM and offered on
 ``media_job_o`` until kh_media takes it, and only one job is between the pick
@@ -273,7 +276,10 @@ A committed job whose kind has nothing parked and has room skips its queue
 and goes straight to the offer register, so it reaches kh_media in the cycle
 after its commit, and it uses no class credit.
 A head of any class whose tag is cancelled is dropped first, and its media
-phase is marked done as kh_media would mark it for a cancelled job.
+phase is marked done as kh_media would mark it for a cancelled job. The store
+picks and drops nothing while the tag state pipeline still holds a job taken
+by kh_media or dropped, which lasts a few cycles, and sends a committed job
+straight to the offer register unless two taken jobs are held.
 
 A Write or DSM walk job becomes ready one cycle after kh_media takes its
 media job, and is queued then, so it keeps the order of the media jobs. A
@@ -293,8 +299,47 @@ Events and retire
 -----------------
 
 Each of the six event channels is a valid/ready input, and a round-robin
-arbiter takes one event per cycle into a register, where it updates the
-per-tag flops in one cycle.
+arbiter takes one event per cycle into a register. Events of admin tags are
+served there. Every change to the state of an I/O tag is an operation (op) of
+a three-stage update pipeline on a tag state register file of one entry per
+tag (host done, media done, walk job pending, Write or DSM, error seen, media
+job taken):
+
+=====  ====================================================================
+Stage  Work
+=====  ====================================================================
+S0     take one op, read the entry of its tag, keep the S2 write of the
+       same tag that the read misses
+S1     register the entry, taking the S2 write of the same tag if there is
+       one, else the write kept at S0, else the read data
+S2     apply the op, write the entry back, and set the flops, the error
+       RAM, the retire queue and the walk job output
+=====  ====================================================================
+
+The ops and the order in which S0 takes them, one per cycle:
+
+=====  ===========================  =========================================
+Order  Op                           Source
+=====  ===========================  =========================================
+1      commit of an I/O entry       entry pipeline, never waits
+2      event that waited a cycle    event register
+3      media job dropped            one-entry register
+4      media job taken by kh_media  queue of two; kh_cmdctx_mjob picks and
+                                    drops nothing while a job is held
+5      abort that waited 4 cycles   kh_cmdctx_abort
+6      walk job pick                Write queue head or Read round robin
+7      event                        event register
+8      abort                        kh_cmdctx_abort
+=====  ===========================  =========================================
+
+Two ops of one tag in one cycle are therefore taken one after the other, and
+the later one sees the earlier one's result through the forwarding. An error
+event and an abort of one command that meet in one cycle are taken error
+first, so the error is the first error and the abort reports an earlier
+error. Every effect at S2 except the commit needs the tag's in-flight flop,
+which the commit's own S2 sets after it has written the whole entry. The
+register file is never reset, because no entry is read as valid before it was
+written for the command on its tag.
 
 * EvHostDone and EvMediaDone set the phase bits of a tag in flight.
 * EvError sets the cancel bit and, if the tag has no error yet, writes the
@@ -303,30 +348,56 @@ per-tag flops in one cycle.
   error can miss the completion, because the command may already have
   retired, and once the tag is reused it would be taken for the next
   command. kh_media, kh_dmawr, kh_dmard, kh_ptrwalk, kh_pi and port 1 of
-  kh_buf keep this order by construction (see their unit documents). An
-  assertion fails when an error arrives for an I/O tag that is not in
-  flight or has both phases done, or for an admin tag without a running
-  transfer, unless the command already has an error.
-* EvChunk0Ready of a Read marks the tag as ready for its walk job, unless the command is cancelled or a drain runs, in which case
-  its host phase is done at once. The event never waits for the walk job,
-  because the walkers that the job needs are freed by events that arrive
-  through the same register.
+  kh_buf keep this order by construction (see their unit documents). Errors
+  and done events of one source pass the event register and the pipeline in
+  the order they arrive. An assertion fails when an error arrives for an I/O
+  tag that is not in flight or has both phases done, or for an admin tag
+  without a running transfer, unless the command already has an error.
+* EvChunk0Ready of a Read marks the tag as ready for its walk job, unless the
+  command is cancelled or a drain runs, in which case its host phase is done
+  at once. The event never waits for the walk job, because the walkers that
+  the job needs are freed by events that arrive through the same register.
 * A Read, Write or DSM that is cancelled or drained before its walk job is
-  sent has no host phase, so its host phase is marked done once its media
-  phase is done.
+  sent has no host phase, so its host phase is marked done at the S2 that
+  finds its media phase done and the command cancelled or a drain running.
+  In a drain, the Read round robin hands each ready Read to the pipeline once
+  without sending its job, so a Read whose media phase was done before the
+  drain also ends.
 
-A registered vector of tags with both phases done feeds a round-robin
-arbiter over all 512 tags, which retires one command per cycle into a queue.
-The completion path reads the context and, when the command had an error,
-the error RAM, and sends ``cpl_req_o`` with the first error or success. The
-CID entry is freed as the completion is queued. ``cancel_o[tag]`` is a
-registered level that is cleared when the tag's next command commits.
+A walk job is picked at S0 from the flops below, read from the walk job RAM
+at S0, registered at S1 and offered at S2 only if the command still waits for
+it and is not cancelled. A Write queue head that is cancelled or whose tag no
+longer holds a ready Write is dropped without a slot.
+
+The S2 that finds both phases of a tag done pushes the tag and its error flag
+into the retire queue and clears the in-flight flop, so a tag is queued at
+most once and a queue of one entry per tag never fills. The completion path
+takes one entry every second cycle, reads the context and, when the command
+had an error, the error RAM, and sends ``cpl_req_o`` with the first error or
+success. The CID entry is freed as the completion is queued.
+``cancel_o[tag]`` is a registered level that is cleared when the tag's next
+command commits.
+
+=================  =========================================================
+Flops per tag      Why they are not in the register file
+=================  =========================================================
+in flight          validity of the entry and ``busy_o``
+cancel             ``cancel_o`` goes to kh_media, kh_buf and the job store
+Read ready         request vector of the Read round robin
+Write ready        read at the Write queue head and written at three places
+queued             the Write queue holds one entry per tag
+=================  =========================================================
+
+The round robin over ready Reads is kept instead of a queue, because a round
+robin by tag serves the older Reads, which have more chunks ready, better
+than the order of chunk 0 (``top_perf_seq``).
 
 ``media_cancel_o`` is high while any I/O command in flight whose media job
-kh_media has taken is cancelled and its media phase is not yet done. It is registered from the per-tag flops, so
-it follows them by one cycle. The top level adds it to the wake of kh_media,
-which reads the cancel bits of its contexts only while its clock runs (see
-Cancel drain in kh_media).
+kh_media has taken is cancelled and its media phase is not yet done. A count
+of such commands is updated at S2 from the old and new state of the op's tag,
+and the output is registered from the count. The top level adds it to the
+wake of kh_media, which reads the cancel bits of its contexts only while its
+clock runs (see Cancel drain in kh_media).
 
 For an admin tag, EvHostDone ends a firmware transfer and EvError sets the
 cancel bit and records the transfer's first error.
@@ -334,10 +405,13 @@ cancel bit and records the transfer's first error.
 Abort
 -----
 
-An abort from the window looks up the CID table, then reads the context of
-the tag it found and compares SQID and CID. It sets the cancel bit and the
-Command Abort Requested status only if they match, no context write to that
-tag came between the read and the commit, and the tag is still in flight.
+An abort from the window looks up the CID table, reads the context of the
+tag it found and compares SQID and CID. It then passes the tag state
+pipeline, and its S2 sets the cancel bit and the Command Abort Requested
+status only if they matched, no context write to that tag came from the
+context read up to and including that S2 cycle, and the tag is still in
+flight there. A new command on the tag always writes its context, so this is
+a generation check of the abort's tag in the same pass that sets the bit.
 Otherwise it reports "not aborted", so a tag that retired and was given to a
 new command in between is never cancelled by mistake. An aborted command
 completes with Command Abort Requested once its phases are done. If the
@@ -492,10 +566,14 @@ cmdctx_dispatch        800 valid commands of every opcode and format,
                        with the room inputs drawn at random; media jobs
                        of each kind leave in commit order
 cmdctx_retire          phase orders, errors from every source, first error
-                       wins, a Read cancelled before or after chunk 0
-cmdctx_abort           hit, miss, after completion, earlier error, and the
-                       tag reuse race swept over 40 timings with one tag
-                       free
+                       wins, a Read cancelled before or after chunk 0, host
+                       and media done of one tag in one cycle, 300 commands
+                       finishing while completions are held back
+cmdctx_abort           hit, miss, after completion, earlier error, a queued
+                       Write aborted with Writes behind it, the tag reuse
+                       race swept over 40 timings with one tag free, and an
+                       abort held between its compare and its pass while its
+                       tag retires and is reused, over 48 offsets
 cmdctx_mailbox         entries, all 16 words, transfers both ways with and
                        without errors, completions, every refusal, irq_o
 cmdctx_epoch           stale completion, transfer and abort refused after
@@ -505,7 +583,8 @@ cmdctx_epoch           stale completion, transfer and abort refused after
                        refused, a go with only part of its set-up refused
 cmdctx_drain           entries refused in a drain, an entry in the
                        pipeline, Reads without chunk 0, ``busy_o`` falling
-                       with Write jobs still parked, every tag free
+                       with Write jobs still parked, Reads with their media
+                       phase done that wait for a walker, every tag free
                        after the clear
 cmdctx_random(_seed3)  all of the above mixed, with aborts and admin
                        traffic, then a reset in mid traffic and an entry in
