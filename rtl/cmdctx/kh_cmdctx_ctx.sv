@@ -45,6 +45,7 @@ module kh_cmdctx_ctx
 );
 
   localparam int unsigned Depth = Cfg.num_tags;
+  localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1;
 
   typedef struct packed {
     logic [QidW-1:0] sqid;
@@ -92,10 +93,10 @@ module kh_cmdctx_ctx
   ) u_ram (
       .clk_i  (clk_i),
       .re_i   (ram_en),
-      .raddr_i(ram_addr),
+      .raddr_i(AddrW'(ram_addr)),
       .rdata_o(rdata_raw),
       .we_i   (wr_i),
-      .waddr_i(wr_tag_i),
+      .waddr_i(AddrW'(wr_tag_i)),
       .wdata_i(wdata)
   );
 

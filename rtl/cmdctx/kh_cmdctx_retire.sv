@@ -142,6 +142,7 @@ module kh_cmdctx_retire
 
   localparam int unsigned EntW = $bits(ent_t);
   localparam int unsigned CountW = $clog2(NumTags + 1);
+  localparam int unsigned TagAddrW = (NumTags > 1) ? $clog2(NumTags) : 1;
 
   typedef enum logic [2:0] {
     OpCommit,
@@ -567,10 +568,10 @@ module kh_cmdctx_retire
   ) u_state_ram (
       .clk_i  (clk_i),
       .re_i   (s0_valid),
-      .raddr_i(s0_op.tag),
+      .raddr_i(TagAddrW'(s0_op.tag)),
       .rdata_o(st_rdata),
       .we_i   (s2_we),
-      .waddr_i(s2_op_q.tag),
+      .waddr_i(TagAddrW'(s2_op_q.tag)),
       .wdata_i(s2_ent_new)
   );
 
@@ -882,10 +883,10 @@ module kh_cmdctx_retire
   ) u_err_ram (
       .clk_i  (clk_i),
       .re_i   (cp_issue && cp_need_err),
-      .raddr_i(cp_src_tag),
+      .raddr_i(TagAddrW'(cp_src_tag)),
       .rdata_o(eram_rdata),
       .we_i   (s2_valid_q && s2_err_wr && !clr_i),
-      .waddr_i(s2_op_q.tag),
+      .waddr_i(TagAddrW'(s2_op_q.tag)),
       .wdata_i(s2_err_status)
   );
 
