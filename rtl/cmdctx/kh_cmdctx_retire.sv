@@ -1092,7 +1092,7 @@ module kh_cmdctx_retire
 
   // A held media job is never overwritten, and mjob waits while one is held
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i) mj_drop_i |-> !drop_hold_q);
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i) mj_sent_i |-> !sent_hold_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i) mj_sent_i |-> sent_in_ready);
 
   // Waits are bounded: a late event goes in its next cycle without a commit
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
