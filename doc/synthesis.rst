@@ -808,15 +808,156 @@ wide selects, and where they should go:
 * ``kh_buf_xbar``: the bank stage needs its own data register only for the
   write data. A shared register per port, steered by the grant, would save
   most of the 8,192 data flops, but changes the crossbar's stages.
-* ``kh_cmdctx_retire`` (not owned here): the per-tag done, error and pending
-  bits change for one or two tags per cycle and can move to a 512-entry
-  register file with a read-modify-write pipeline on the event's tag. Only
-  ``cancel_o``, ``inflight`` and the retire request vector need every tag.
+* ``kh_cmdctx_retire``: the per-tag done, error and pending bits are now in
+  a register file behind a read-modify-write pipeline, and the retire
+  request vector became a retire queue (see kh_cmdctx by module below).
 * ``kh_rr_arb`` (common): the mask after a grant can be built by a prefix OR
   of the one-hot grant instead of a compare per requester.
 * ``kh_dmard_reorder`` (not owned here): the per-burst state compared every
   cycle should be reduced to what the drain needs at once (the next tag of
   each stream), and the rest moved to a 64-entry register file.
+
+kh_cmdctx by module
+~~~~~~~~~~~~~~~~~~~
+
+The table below comes from a hierarchical Yosys run of kh_cmdctx
+(``syn/hier_stat.tcl``: ``read_slang --keep-hierarchy``, ``synth`` with the
+hierarchy kept, then ``stat``, summed per submodule by ``syn/hier_stat.py``),
+at the full size and at the layout size (``KH_DEFINES="-D KH_SMALL_BUILD"``). Cells
+are Yosys generic gates and flops, so they are smaller than the ASAP7 cell
+counts of ``make synth`` but show where the logic is. Flops are flop bits,
+including RAM contents that the wrappers keep in flops. Each module's figure
+includes its own submodules (queues, RAM wrappers, arbiters). "Before" is the
+RTL of release 1.0, "after" the RTL with the tag state register file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 10 10 10 42
+
+   * - Module
+     - Full, before (cells / flops)
+     - Full, after
+     - Layout, before
+     - Layout, after
+     - What it holds
+   * - ``kh_cmdctx`` (own logic)
+     - 1,432 / 721
+     - 1,432 / 721
+     - 1,081 / 721
+     - 1,081 / 721
+     - input gating, port registers, walk job merge
+   * - ``kh_cmdctx_abort``
+     - 195 / 41
+     - 209 / 41
+     - 195 / 41
+     - 209 / 41
+     - abort steps and the reuse watch
+   * - ``kh_cmdctx_cid``
+     - 13,136 / 1,418
+     - 13,136 / 1,418
+     - 13,136 / 1,418
+     - 13,136 / 1,418
+     - CID table: 4 ways of 256 x 33 in macros, 1,024 valid flops, insert history
+   * - ``kh_cmdctx_ctx``
+     - 112 / 3
+     - 186 / 4
+     - 5,391 / 1,685
+     - 13 / 2
+     - context RAM and its read port arbiter
+   * - ``kh_cmdctx_entry``
+     - 4,719 / 1,840
+     - 4,719 / 1,840
+     - 3,568 / 1,836
+     - 3,584 / 1,836
+     - park register, entry pipeline and checks
+   * - ``kh_cmdctx_fw``
+     - 18,394 / 5,982
+     - 18,392 / 5,982
+     - 16,520 / 5,562
+     - 16,572 / 5,562
+     - firmware window, mailbox, admin entry store (4,096 bits in flops)
+   * - ``kh_cmdctx_mjob``
+     - 12,109 / 581
+     - 12,181 / 589
+     - 11,596 / 3,116
+     - 2,813 / 476
+     - media job RAM, 8 order queues, class credits
+   * - ``kh_cmdctx_retire``
+     - 80,530 / 7,517
+     - 33,281 / 4,050
+     - 9,451 / 2,054
+     - 4,374 / 1,133
+     - event intake, tag state, walk job issue, retire, completions
+   * - ``kh_cmdctx_tags``
+     - 23,572 / 3,054
+     - 23,572 / 3,054
+     - 1,299 / 171
+     - 1,296 / 171
+     - tag pool, prefetch and the fence
+   * - ``kh_fifo`` (walk jobs)
+     - 830 / 540
+     - 830 / 540
+     - 830 / 540
+     - 830 / 540
+     - walk job output queue
+   * - total
+     - 155,037 / 21,699
+     - 107,946 / 18,241
+     - 63,075 / 17,146
+     - 43,916 / 11,902
+     -
+
+``make synth SYNTH_TOPS=kh_cmdctx KH_BUILD=small NUM_CORES=1`` (speed
+script) gives these figures at the layout size:
+
+====================  ==================  ==========================
+Figure                Release 1.0         Tag state register file
+====================  ==================  ==========================
+cells                 73,234              62,869
+flops                 not recorded        11,855
+macros                6                   20 (14 fakeregfile_32x46,
+                                          4 fakeram7_256x34,
+                                          2 fakeram7_64x256)
+setup WNS at WC       163.0 ps            152.9 ps (``pm_ctl_i`` to
+                                          ``busy_o``), no failing end
+flop to flop          not recorded        970.3 ps of slack
+====================  ==================  ==========================
+
+The target of about 30,000 cells at the layout size is not met. The release
+1.0 macro count is that of the hierarchical run, because the earlier
+``make synth`` figures for the layout size give only cells and slack. The
+full size was not synthesized with ``make synth`` for this change.
+
+At the layout size the wrappers keep every array of 4,096 bits or less in
+flops, so the order queues, the context RAM and the error RAM were flops there
+before they became ``kh_rf_1r1w`` register files. The two largest modules
+left at the layout size hold tables that are read and written at one or two
+entries per cycle but stay in flops:
+
+* ``kh_cmdctx_cid``: the valid bits of 256 sets of four ways (1,024 flops)
+  and the set decode for lookup, insert and free. They stay in flops because
+  the clear must empty every set in one cycle. A register file would need a
+  sweep or an epoch per entry.
+* ``kh_cmdctx_fw``: the admin entry store of 8 x 512 bits is exactly 4,096
+  bits, so ``kh_sram_sp`` keeps it in flops. A 64 x 64 register file would
+  need the entry written in 8 steps and the transfer fields read in 3.
+
+Other per-tag tables that stay in flops, and why:
+
+* ``kh_cmdctx_tags``: the free vectors and the three fence steps free any
+  number of tags in one cycle. The cancelled-Write mark (504 bits) is written
+  at one retire and read at one tag return per cycle and qualifies for a
+  register file, but the return would then be decided a cycle later. It was
+  left in flops.
+* ``kh_cmdctx_retire``: the in-flight, cancel, Read ready, Write ready and
+  queued vectors (see doc/units/kh_cmdctx.rst for the reason of each).
+* ``kh_cmdctx_mjob``: the head of each order queue reads ``cancel_i`` of its
+  tag, a 512-way select per queue.
+
+The 512-way round robin over ready Reads in ``kh_cmdctx_retire`` is
+5,491 generic cells at the full size (the same figure as each of the three
+512-way arbiters before). It is kept, because a round robin by tag serves the
+older Reads better than the order of chunk 0 (``top_perf_seq``).
 
 Run time of the speed script
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
