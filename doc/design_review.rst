@@ -528,8 +528,8 @@ Storage of kh_cmdctx
 The per-tag state of kh_cmdctx_retire moved from flops into a register file behind a three-stage update pipeline,
 its retire arbiter became a retire queue, the order queues, the context RAM and the error RAM became register
 files, and the class credits of kh_sqarb and of the media job store became one module. The design was reviewed from
-its note by a reviewer who had only the requirements, the plan and the note, who found CX-1 to CX-4. CX-5 was
-found by a unit test on the first RTL and CX-6 by reasoning. SA-6 is the row of the storage review of the plan that
+its note by a reviewer who had only the requirements, the plan and the note, who found CX-1 to CX-4. CX-5 and CX-7
+were found by unit tests on the first RTL and CX-6 by reasoning. SA-6 is the row of the storage review of the plan that
 this design answers.
 
 .. list-table::
@@ -598,3 +598,12 @@ this design answers.
      - Taken jobs wait in a queue of two. The job store picks and drops nothing while one is held and sends
        nothing straight while two are held, and an assertion checks that a taken job always finds room.
      - every ``cmdctx_*`` test and top-level test (assertion in kh_cmdctx_retire)
+   * - CX-7
+     - Two error events of one command come from two sources four cycles apart. The first waits in its port
+       register while the pipeline slot goes to a commit and walk jobs, the second arrives, and the round robin
+       over the sources takes the second first, so the later error is recorded as the first. Found by
+       ``cmdctx_random`` in the lean build.
+     - medium
+     - The event intake takes the oldest waiting port register, with an age order of the six sources, so events
+       keep the order in which the ports took them.
+     - ``cmdctx_random`` (lean), ``cmdctx_retire``

@@ -298,9 +298,11 @@ round robin into a two-entry queue.
 Events and retire
 -----------------
 
-Each of the six event channels is a valid/ready input, and a round-robin
-arbiter takes one event per cycle into a register. Events of admin tags are
-served there. Every change to the state of an I/O tag is an operation (op) of
+Each of the six event channels is a valid/ready input, and the oldest event
+waiting in the port registers is taken into a register, one per cycle, so
+events of one command from different sources keep the order in which the
+ports took them. Events taken in one cycle go in source order. Events of
+admin tags are served in that register. Every change to the state of an I/O tag is an operation (op) of
 a three-stage update pipeline on a tag state register file of one entry per
 tag (host done, media done, walk job pending, Write or DSM, error seen, media
 job taken):
