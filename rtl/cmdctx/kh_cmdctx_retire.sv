@@ -546,7 +546,7 @@ module kh_cmdctx_retire
   // S0: one op per cycle
   // --------------------------------------------------------------------------
 
-  // An abort that waited four cycles goes ahead of fresh events and walk jobs
+  // An abort that waited four cycles goes ahead of everything but a commit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ab_wait_q <= '0;
@@ -566,19 +566,19 @@ module kh_cmdctx_retire
 
   assign ab_late = (ab_wait_q == 3'd4);
 
-  // Commit, late event, drop, sent, late abort, walk job, event, abort
+  // Commit, late abort, late event, drop, sent, walk job, event, abort
   assign take_commit = st_commit_i && st_io_i && !clr_i;
-  assign take_ev_late = !take_commit && ev_io && ev_late_q && !clr_i;
-  assign take_drop = !take_commit && !take_ev_late && drop_hold_q && !clr_i;
-  assign take_sent = !take_commit && !take_ev_late && !drop_hold_q && sent_hold_q && !clr_i;
-  assign take_ab_late = !take_commit && !take_ev_late && !drop_hold_q && !sent_hold_q &&
-      ab_req_i && ab_late && !clr_i;
-  assign take_issue = !take_commit && !take_ev_late && !drop_hold_q && !sent_hold_q &&
-      !(ab_req_i && ab_late) && (iss_want || check_want);
-  assign take_ev = !take_commit && !take_ev_late && !drop_hold_q && !sent_hold_q &&
-      !(ab_req_i && ab_late) && !(iss_want || check_want) && ev_io && !clr_i;
-  assign take_ab = !take_commit && !take_ev_late && !drop_hold_q && !sent_hold_q &&
-      !(iss_want || check_want) && !ev_io && ab_req_i && !ab_late && !clr_i;
+  assign take_ab_late = !take_commit && ab_req_i && ab_late && !clr_i;
+  assign take_ev_late = !take_commit && !take_ab_late && ev_io && ev_late_q && !clr_i;
+  assign take_drop = !take_commit && !take_ab_late && !take_ev_late && drop_hold_q && !clr_i;
+  assign take_sent = !take_commit && !take_ab_late && !take_ev_late && !drop_hold_q &&
+      sent_hold_q && !clr_i;
+  assign take_issue = !take_commit && !take_ab_late && !take_ev_late && !drop_hold_q &&
+      !sent_hold_q && (iss_want || check_want);
+  assign take_ev = !take_commit && !take_ab_late && !take_ev_late && !drop_hold_q &&
+      !sent_hold_q && !(iss_want || check_want) && ev_io && !clr_i;
+  assign take_ab = !take_commit && !take_ab_late && !take_ev_late && !drop_hold_q &&
+      !sent_hold_q && !(iss_want || check_want) && !ev_io && ab_req_i && !ab_late && !clr_i;
   assign ab_gnt_o = take_ab_late || take_ab;
 
   always_comb begin
@@ -1153,7 +1153,7 @@ module kh_cmdctx_retire
 
   // Waits are bounded: a late event goes in its next cycle without a commit
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
-    ev_io && ev_late_q && !take_commit |-> take_ev_late);
+    ev_io && ev_late_q && !take_commit && !take_ab_late |-> take_ev_late);
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i) ab_req_i |-> ##[0:40] ab_gnt_o);
 
   // Retire only commands in flight with both phases done

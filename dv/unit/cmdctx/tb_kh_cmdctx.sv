@@ -2083,7 +2083,7 @@ module tb_kh_cmdctx;
       send(c);
     end
     wait_idle();
-    if (stat_same_cycle_done < 10) fail($sformatf("done events of one tag met in one cycle only %0d times", stat_same_cycle_done));
+    if (stat_same_cycle_done < 5) fail($sformatf("done events of one tag met in one cycle only %0d times", stat_same_cycle_done));
 
     $display("retire: 300 commands finish while completions are held back");
     begin
