@@ -563,8 +563,8 @@ this design answers.
        went first, but the order it gave put a fresh abort ahead of a fresh event, so the abort would be the
        first error and the completion status would not follow the stated rule.
      - low
-     - A fresh event goes ahead of a fresh abort, and an abort goes ahead of events only after it has waited four
-       cycles. doc/units/kh_cmdctx.rst states the order.
+     - A fresh event goes ahead of a fresh abort, and an abort goes ahead of events and media jobs only after it
+       has waited four cycles, so its wait is bounded. doc/units/kh_cmdctx.rst states the order.
      - ``cmdctx_abort`` (earlier error wins). The same-cycle case is not forced by a directed test.
    * - CX-4
      - The round robin over ready Reads stays a 512-way arbiter, with no cost or reason given.

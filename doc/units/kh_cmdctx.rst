@@ -324,11 +324,11 @@ The ops and the order in which S0 takes them, one per cycle:
 Order  Op                           Source
 =====  ===========================  =========================================
 1      commit of an I/O entry       entry pipeline, never waits
-2      event that waited a cycle    event register
-3      media job dropped            one-entry register
-4      media job taken by kh_media  queue of two; kh_cmdctx_mjob picks and
+2      abort that waited 4 cycles   kh_cmdctx_abort
+3      event that waited a cycle    event register
+4      media job dropped            one-entry register
+5      media job taken by kh_media  queue of two; kh_cmdctx_mjob picks and
                                     drops nothing while a job is held
-5      abort that waited 4 cycles   kh_cmdctx_abort
 6      walk job pick                Write queue head or Read round robin
 7      event                        event register
 8      abort                        kh_cmdctx_abort
