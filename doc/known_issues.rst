@@ -19,12 +19,16 @@ top_cmd_rate                     4 KiB Writes complete one command per 132.2 hos
                                  channel as well as its 128 payload beats, so the bus
                                  allows one command per 130 cycles at best. The rest of the
                                  gap has not been broken down. 512-byte Reads and Writes
-                                 pass at one command per 47.4 cycles.
+                                 pass at one command per 47.5 cycles (47.4 before the tag
+                                 state register file of kh_cmdctx). 4 KiB Writes take
+                                 131.3 cycles on that RTL.
 top_cmd_rate_lean                4 KiB Writes at one command per 129.3 cycles, and 512-byte
                                  commands at one per 48.0.
-top_perf_seq                     Sequential Reads carry payload on 88.8% of open host W
-                                 cycles (16,840 beats over 18,969), against 90%
-                                 (``dv/run_tests.py``), and 10.4% of the open cycles wait
+top_perf_seq                     Sequential Reads carry payload on 86.1% of open host W
+                                 cycles (16,381 beats over 19,035), against 90%
+                                 (``dv/run_tests.py``). They reached 88.8% before the tag
+                                 state register file of kh_cmdctx, and the cause of the
+                                 drop has not been found. Before it, 10.4% of the open cycles wait
                                  for a ready chunk from kh_media, because chunks prefetched
                                  for commands without a walker hold the read slots at the
                                  start of the window (see the missed target below).
