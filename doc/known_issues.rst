@@ -19,7 +19,9 @@ top_cmd_rate                     4 KiB Writes complete one command per 132.2 hos
                                  channel as well as its 128 payload beats, so the bus
                                  allows one command per 130 cycles at best. The rest of the
                                  gap has not been broken down. 512-byte Reads and Writes
-                                 pass at one command per 47.4 cycles.
+                                 pass at one command per 47.5 cycles (47.4 before the tag
+                                 state register file of kh_cmdctx). 4 KiB Writes take
+                                 131.3 cycles on that RTL.
 top_cmd_rate_lean                4 KiB Writes at one command per 129.3 cycles, and 512-byte
                                  commands at one per 48.0.
 top_perf_seq                     Sequential Reads carry payload on 88.3% of open host W
