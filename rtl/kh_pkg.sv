@@ -86,7 +86,21 @@ package kh_pkg;
     bit sgl_en;
   } kh_cfg_t;
 
-  localparam kh_cfg_t KhCfgDefault = '{
+  // Size the buffer from its banks and rows. The slot caps and the walker
+  // reserve follow the slot count, so that commands without a walker can
+  // never hold every slot. The rule holds from 16 slots with 4 walkers up.
+  function automatic kh_cfg_t kh_buffer_cfg(kh_cfg_t cfg);
+    kh_cfg_t c;
+    c = cfg;
+    c.slots = cfg.banks * cfg.bank_rows / BeatsPerSlot;
+    c.rd_slot_cap = c.slots - c.slots / 4;
+    c.wr_slot_cap = c.slots - c.slots / 4;
+    c.fw_slot_cap = (c.slots / 32 > 2) ? c.slots / 32 : 2;
+    c.walker_reserve = (c.slots / 16 > cfg.walkers) ? c.slots / 16 : cfg.walkers;
+    return c;
+  endfunction
+
+  localparam kh_cfg_t KhCfgDefaultBase = '{
       num_queues: 129,
       num_tags: 512,
       admin_tags: 8,
@@ -98,11 +112,6 @@ package kh_pkg;
       wr_bursts: 64,
       banks: 32,
       bank_rows: 512,
-      slots: 128,
-      rd_slot_cap: 96,
-      wr_slot_cap: 96,
-      fw_slot_cap: 4,
-      walker_reserve: 8,
       rd_lookahead: 8,
       vectors: 129,
       namespaces: 8,
@@ -110,10 +119,12 @@ package kh_pkg;
       cpl_merge: 8,
       port_queue: 4,
       pi_en: 1'b1,
-      sgl_en: 1'b1
+      sgl_en: 1'b1,
+      default: 0
   };
+  localparam kh_cfg_t KhCfgDefault = kh_buffer_cfg(KhCfgDefaultBase);
 
-  localparam kh_cfg_t KhCfgLean = '{
+  localparam kh_cfg_t KhCfgLeanBase = '{
       num_queues: 129,
       num_tags: 512,
       admin_tags: 8,
@@ -125,11 +136,6 @@ package kh_pkg;
       wr_bursts: 64,
       banks: 32,
       bank_rows: 512,
-      slots: 128,
-      rd_slot_cap: 96,
-      wr_slot_cap: 96,
-      fw_slot_cap: 4,
-      walker_reserve: 8,
       rd_lookahead: 8,
       vectors: 129,
       namespaces: 8,
@@ -137,15 +143,16 @@ package kh_pkg;
       cpl_merge: 8,
       port_queue: 4,
       pi_en: 1'b0,
-      sgl_en: 1'b0
+      sgl_en: 1'b0,
+      default: 0
   };
+  localparam kh_cfg_t KhCfgLean = kh_buffer_cfg(KhCfgLeanBase);
 
   // Layout size only: the same logic with few queues, tags, slots and
-  // vectors, so that the whole design can be placed and routed in one run.
-  // kh_buf takes the bank from beat address bits 4:0 and sizes the metadata
-  // rows for 128 slots, so the bank count stays 32 and each bank keeps 256
-  // rows, of which 16 slots use 64. PI and SGL follow the build.
-  localparam kh_cfg_t KhCfgSmall = '{
+  // vectors, so that each unit can be placed and routed in one run. The
+  // buffer is 8 banks of 256 rows, one fakeram7_256x256 per bank, for 16
+  // slots. PI and SGL follow the build.
+  localparam kh_cfg_t KhCfgSmallBase = '{
       num_queues: 5,
       num_tags: 32,
       admin_tags: 8,
@@ -155,13 +162,8 @@ package kh_pkg;
       rd_tags: 8,
       rd_tags_per_walker: 2,
       wr_bursts: 8,
-      banks: 32,
+      banks: 8,
       bank_rows: 256,
-      slots: 16,
-      rd_slot_cap: 12,
-      wr_slot_cap: 12,
-      fw_slot_cap: 2,
-      walker_reserve: 2,
       rd_lookahead: 2,
       vectors: 5,
       namespaces: 2,
@@ -170,12 +172,14 @@ package kh_pkg;
       port_queue: 4,
 `ifdef KH_LEAN_BUILD
       pi_en: 1'b0,
-      sgl_en: 1'b0
+      sgl_en: 1'b0,
 `else
       pi_en: 1'b1,
-      sgl_en: 1'b1
+      sgl_en: 1'b1,
 `endif
+      default: 0
   };
+  localparam kh_cfg_t KhCfgSmall = kh_buffer_cfg(KhCfgSmallBase);
 
 `ifdef KH_SMALL_BUILD
   localparam kh_cfg_t KhCfg = KhCfgSmall;

@@ -65,8 +65,7 @@ module kh_buf
   localparam int unsigned SideW = 16;
   localparam int unsigned RetDepth = 8;
   localparam int unsigned NumTgt = Cfg.banks + 1;
-  localparam int unsigned TgtW = $clog2(NumTgt);
-  localparam int unsigned RowW = $clog2(Cfg.bank_rows);
+  localparam int unsigned BeatIdxW = $clog2(BeatsPerSlot);
   localparam int unsigned CountW = $clog2(NumTgt + 1);
   localparam int unsigned NumClients = 5;
   localparam int unsigned ClassCntW = $clog2(Cfg.slots + 1);
@@ -93,8 +92,9 @@ module kh_buf
   logic [1:0] xw_valid;
   logic [1:0] xw_ready;
   logic [1:0] xw_null;
-  logic [1:0][TgtW-1:0] xw_tgt;
-  logic [1:0][RowW-1:0] xw_row;
+  logic [1:0] xw_meta;
+  logic [1:0][SlotW-1:0] xw_slot;
+  logic [1:0][BeatIdxW-1:0] xw_beat;
   logic [1:0][BeatW-1:0] xw_data;
   logic [1:0] xw_evt;
   logic [1:0][SideW-1:0] xw_side;
@@ -103,8 +103,9 @@ module kh_buf
   logic [1:0] xr_valid;
   logic [1:0] xr_ready;
   logic [1:0] xr_null;
-  logic [1:0][TgtW-1:0] xr_tgt;
-  logic [1:0][RowW-1:0] xr_row;
+  logic [1:0] xr_meta;
+  logic [1:0][SlotW-1:0] xr_slot;
+  logic [1:0][BeatIdxW-1:0] xr_beat;
   logic [1:0] xr_evt;
   logic [1:0][SideW-1:0] xr_side;
   logic [1:0] xr_gnt_evt;
@@ -128,8 +129,9 @@ module kh_buf
       .wr_valid_i   (xw_valid),
       .wr_ready_o   (xw_ready),
       .wr_null_i    (xw_null),
-      .wr_tgt_i     (xw_tgt),
-      .wr_row_i     (xw_row),
+      .wr_meta_i    (xw_meta),
+      .wr_slot_i    (xw_slot),
+      .wr_beat_i    (xw_beat),
       .wr_data_i    (xw_data),
       .wr_evt_i     (xw_evt),
       .wr_side_i    (xw_side),
@@ -138,8 +140,9 @@ module kh_buf
       .rd_valid_i   (xr_valid),
       .rd_ready_o   (xr_ready),
       .rd_null_i    (xr_null),
-      .rd_tgt_i     (xr_tgt),
-      .rd_row_i     (xr_row),
+      .rd_meta_i    (xr_meta),
+      .rd_slot_i    (xr_slot),
+      .rd_beat_i    (xr_beat),
       .rd_evt_i     (xr_evt),
       .rd_side_i    (xr_side),
       .rd_gnt_evt_o (xr_gnt_evt),
@@ -167,8 +170,10 @@ module kh_buf
   logic [NumClients-1:0][SlotW-1:0] op_slot;
   logic [NumClients-1:0][TagW-1:0] op_tag;
   logic [NumClients-1:0] op_flag;
-  logic op_ok;
-  logic [SlotW-1:0] op_slot_rsp;
+  logic [NumClients-1:0] rsp_valid;
+  logic rsp_ok;
+  logic [SlotW-1:0] rsp_slot;
+  logic rsp_retry;
   logic resv_valid;
   logic [SlotW-1:0] resv_slot;
   logic claim;
@@ -177,7 +182,9 @@ module kh_buf
   logic [Cfg.slots-1:0] be_read_ok;
   logic [Cfg.slots-1:0][2:0] slot_state;
   logic [Cfg.slots-1:0][1:0] slot_class;
-  logic [Cfg.slots-1:0][TagW-1:0] slot_owner;
+  logic owner_re;
+  logic [SlotW-1:0] owner_slot;
+  logic [TagW-1:0] slot_owner;
   logic [ClassCntW-1:0] rd_count;
   logic [ClassCntW-1:0] wr_count;
   logic [ClassCntW-1:0] fw_count;
@@ -186,29 +193,33 @@ module kh_buf
       .Cfg       (Cfg),
       .NumClients(NumClients)
   ) u_alloc (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clr_i        (clr_i),
-      .op_valid_i   (op_valid),
-      .op_ready_o   (op_ready),
-      .op_code_i    (op_code),
-      .op_slot_i    (op_slot),
-      .op_tag_i     (op_tag),
-      .op_flag_i    (op_flag),
-      .op_ok_o      (op_ok),
-      .op_slot_o    (op_slot_rsp),
-      .resv_valid_o (resv_valid),
-      .resv_slot_o  (resv_slot),
-      .claim_i      (claim),
-      .claim_tag_i  (claim_tag),
-      .be_write_ok_o(be_write_ok),
-      .be_read_ok_o (be_read_ok),
-      .state_o      (slot_state),
-      .class_o      (slot_class),
-      .owner_o      (slot_owner),
-      .rd_count_o   (rd_count),
-      .wr_count_o   (wr_count),
-      .fw_count_o   (fw_count)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clr_i          (clr_i),
+      .op_valid_i     (op_valid),
+      .op_ready_o     (op_ready),
+      .op_code_i      (op_code),
+      .op_slot_i      (op_slot),
+      .op_tag_i       (op_tag),
+      .op_flag_i      (op_flag),
+      .rsp_valid_o    (rsp_valid),
+      .rsp_ok_o       (rsp_ok),
+      .rsp_slot_o     (rsp_slot),
+      .rsp_retry_o    (rsp_retry),
+      .resv_valid_o   (resv_valid),
+      .resv_slot_o    (resv_slot),
+      .claim_i        (claim),
+      .claim_tag_i    (claim_tag),
+      .be_write_ok_o  (be_write_ok),
+      .be_read_ok_o   (be_read_ok),
+      .state_o        (slot_state),
+      .class_o        (slot_class),
+      .rd_count_o     (rd_count),
+      .wr_count_o     (wr_count),
+      .fw_count_o     (fw_count),
+      .fw_owner_re_i  (owner_re),
+      .fw_owner_slot_i(owner_slot),
+      .fw_owner_o     (slot_owner)
   );
 
   // --------------------------------------------------------------------------
@@ -240,8 +251,9 @@ module kh_buf
       .req_valid_o (xw_valid[0]),
       .req_ready_i (xw_ready[0]),
       .req_null_o  (xw_null[0]),
-      .req_tgt_o   (xw_tgt[0]),
-      .req_row_o   (xw_row[0]),
+      .req_meta_o  (xw_meta[0]),
+      .req_slot_o  (xw_slot[0]),
+      .req_beat_o  (xw_beat[0]),
       .req_data_o  (xw_data[0]),
       .req_evt_o   (xw_evt[0]),
       .req_side_o  (xw_side[0]),
@@ -251,7 +263,8 @@ module kh_buf
       .op_code_o   (op_code[ClientHostWr]),
       .op_slot_o   (op_slot[ClientHostWr]),
       .op_tag_o    (op_tag[ClientHostWr]),
-      .op_ok_i     (op_ok),
+      .rsp_valid_i (rsp_valid[ClientHostWr]),
+      .rsp_ok_i    (rsp_ok),
       .resv_valid_i(resv_valid),
       .resv_slot_i (resv_slot),
       .claim_o     (claim),
@@ -312,8 +325,9 @@ module kh_buf
       .beat_ready_i    (rd_beat_ready_i),
       .req_valid_o     (xr_valid[0]),
       .req_ready_i     (xr_ready[0]),
-      .req_tgt_o       (xr_tgt[0]),
-      .req_row_o       (xr_row[0]),
+      .req_meta_o      (xr_meta[0]),
+      .req_slot_o      (xr_slot[0]),
+      .req_beat_o      (xr_beat[0]),
       .req_evt_o       (xr_evt[0]),
       .req_side_o      (xr_side[0]),
       .gnt_evt_i       (xr_gnt_evt[0]),
@@ -326,7 +340,8 @@ module kh_buf
       .op_code_o       (op_code[ClientHostRd]),
       .op_slot_o       (op_slot[ClientHostRd]),
       .op_tag_o        (op_tag[ClientHostRd]),
-      .op_ok_i         (op_ok),
+      .rsp_valid_i     (rsp_valid[ClientHostRd]),
+      .rsp_ok_i        (rsp_ok),
       .err_valid_o     (p1_err_valid),
       .err_ready_i     (p1_err_ready),
       .err_tag_o       (p1_err_tag),
@@ -346,8 +361,9 @@ module kh_buf
   logic fw_wr_ready;
   logic fw_rd_valid;
   logic fw_rd_ready;
-  logic [TgtW-1:0] fw_tgt;
-  logic [RowW-1:0] fw_row;
+  logic fw_meta;
+  logic [SlotW-1:0] fw_slot;
+  logic [BeatIdxW-1:0] fw_beat;
   logic [BeatW-1:0] fw_data;
   logic fw_wr_done;
   logic fw_rd_done;
@@ -371,8 +387,9 @@ module kh_buf
       .wr_valid_o   (xw_valid[1]),
       .wr_ready_i   (xw_ready[1]),
       .wr_null_o    (xw_null[1]),
-      .wr_tgt_o     (xw_tgt[1]),
-      .wr_row_o     (xw_row[1]),
+      .wr_meta_o    (xw_meta[1]),
+      .wr_slot_o    (xw_slot[1]),
+      .wr_beat_o    (xw_beat[1]),
       .wr_data_o    (xw_data[1]),
       .wr_evt_o     (xw_evt[1]),
       .wr_side_o    (xw_side[1]),
@@ -381,8 +398,9 @@ module kh_buf
       .rd_valid_o   (xr_valid[1]),
       .rd_ready_i   (xr_ready[1]),
       .rd_null_o    (xr_null[1]),
-      .rd_tgt_o     (xr_tgt[1]),
-      .rd_row_o     (xr_row[1]),
+      .rd_meta_o    (xr_meta[1]),
+      .rd_slot_o    (xr_slot[1]),
+      .rd_beat_o    (xr_beat[1]),
       .rd_evt_o     (xr_evt[1]),
       .rd_side_o    (xr_side[1]),
       .ret_valid_i  (ret_valid[1]),
@@ -391,8 +409,9 @@ module kh_buf
       .ret_side_i   (ret_side[1]),
       .fw_wr_valid_i(fw_wr_valid),
       .fw_wr_ready_o(fw_wr_ready),
-      .fw_tgt_i     (fw_tgt),
-      .fw_row_i     (fw_row),
+      .fw_meta_i    (fw_meta),
+      .fw_slot_i    (fw_slot),
+      .fw_beat_i    (fw_beat),
       .fw_data_i    (fw_data),
       .fw_wr_done_o (fw_wr_done),
       .fw_rd_valid_i(fw_rd_valid),
@@ -416,15 +435,20 @@ module kh_buf
   logic [SlotW-1:0] rsp_slot_q;
   logic media_err_q;
   logic [TagW-1:0] media_err_tag_q;
+  logic media_wait_q;
   logic req_is_alloc;
   logic req_op;
   logic alloc_take;
   logic alloc_done;
+  logic media_refused;
   logic media_err_ack;
 
+  // A set-ready or free is taken at its grant and carried out in the next
+  // cycle. The next one waits for that answer, so a refusal is never lost.
   assign req_is_alloc = (slot_req_i.op == SlotAllocRead);
   assign alloc_take = slot_req_valid_i && req_is_alloc && !alloc_pend_q && !clr_i;
-  assign req_op = slot_req_valid_i && !req_is_alloc && !media_err_q;
+  assign req_op = slot_req_valid_i && !req_is_alloc && !media_err_q && !media_wait_q;
+  assign media_refused = rsp_valid[ClientMedia] && !rsp_ok;
 
   assign op_valid[ClientMedia] = req_op;
   assign op_code[ClientMedia] = (slot_req_i.op == SlotSetReady) ? OpSetReady : OpFree;
@@ -432,12 +456,15 @@ module kh_buf
   assign op_tag[ClientMedia] = slot_req_i.tag;
   assign op_flag[ClientMedia] = 1'b0;
 
-  assign op_valid[ClientMediaAlloc] = alloc_pend_q && !rsp_valid_q;
+  // Offer the allocation in every cycle until one is granted, as a free that
+  // opens a slot must reach it before port 0 holds that slot. The offer of
+  // the cycle in which an answer arrives is withdrawn.
+  assign op_valid[ClientMediaAlloc] = alloc_pend_q && !rsp_valid_q && !alloc_done;
   assign op_code[ClientMediaAlloc] = OpAllocRd;
   assign op_slot[ClientMediaAlloc] = '0;
   assign op_tag[ClientMediaAlloc] = alloc_tag_q;
   assign op_flag[ClientMediaAlloc] = alloc_walker_q;
-  assign alloc_done = op_ready[ClientMediaAlloc] && op_ok;
+  assign alloc_done = rsp_valid[ClientMediaAlloc] && rsp_ok;
 
   assign slot_req_ready_o = alloc_take || (req_op && op_ready[ClientMedia]);
 
@@ -446,11 +473,14 @@ module kh_buf
       alloc_pend_q <= 1'b0;
       rsp_valid_q  <= 1'b0;
       media_err_q  <= 1'b0;
+      media_wait_q <= 1'b0;
     end else if (clr_i) begin
       alloc_pend_q <= 1'b0;
       rsp_valid_q  <= 1'b0;
       media_err_q  <= 1'b0;
+      media_wait_q <= 1'b0;
     end else begin
+      media_wait_q <= req_op && op_ready[ClientMedia];
       if (alloc_take) begin
         alloc_pend_q <= 1'b1;
       end else if (alloc_done) begin
@@ -461,7 +491,7 @@ module kh_buf
       end else if (slot_rsp_ready_i) begin
         rsp_valid_q <= 1'b0;
       end
-      if (req_op && op_ready[ClientMedia] && !op_ok) begin
+      if (media_refused) begin
         media_err_q <= 1'b1;
       end else if (media_err_ack) begin
         media_err_q <= 1'b0;
@@ -475,9 +505,9 @@ module kh_buf
       alloc_walker_q <= slot_req_i.has_walker;
     end
     if (alloc_done) begin
-      rsp_slot_q <= op_slot_rsp;
+      rsp_slot_q <= rsp_slot;
     end
-    if (req_op && op_ready[ClientMedia] && !op_ok) begin
+    if (req_op && op_ready[ClientMedia]) begin
       media_err_tag_q <= slot_req_i.tag;
     end
   end
@@ -510,10 +540,14 @@ module kh_buf
       .op_code_o    (op_code[ClientFw]),
       .op_slot_o    (op_slot[ClientFw]),
       .op_tag_o     (op_tag[ClientFw]),
-      .op_ok_i      (op_ok),
-      .op_slot_i    (op_slot_rsp),
+      .rsp_valid_i  (rsp_valid[ClientFw]),
+      .rsp_ok_i     (rsp_ok),
+      .rsp_retry_i  (rsp_retry),
+      .rsp_slot_i   (rsp_slot),
       .state_i      (slot_state),
       .class_i      (slot_class),
+      .owner_re_o   (owner_re),
+      .owner_slot_o (owner_slot),
       .owner_i      (slot_owner),
       .rd_count_i   (rd_count),
       .wr_count_i   (wr_count),
@@ -522,8 +556,9 @@ module kh_buf
       .fw_wr_ready_i(fw_wr_ready),
       .fw_rd_valid_o(fw_rd_valid),
       .fw_rd_ready_i(fw_rd_ready),
-      .fw_tgt_o     (fw_tgt),
-      .fw_row_o     (fw_row),
+      .fw_meta_o    (fw_meta),
+      .fw_slot_o    (fw_slot),
+      .fw_beat_o    (fw_beat),
       .fw_data_o    (fw_data),
       .fw_wr_done_i (fw_wr_done),
       .fw_rd_done_i (fw_rd_done),
@@ -588,7 +623,7 @@ module kh_buf
   assign evt_valid_o = evt_valid_q;
 
   assign busy_o = xbar_busy || p0_busy || p1_busy || axi_busy || regs_busy || alloc_pend_q || chunk_rd_valid ||
-      rsp_valid_q || media_err_q || evt_valid_q;
+      rsp_valid_q || media_err_q || media_wait_q || evt_valid_q;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -613,6 +648,8 @@ module kh_buf
 
   // A new allocation waits for the previous answer
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_done |-> !rsp_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    rsp_valid[ClientMedia] |-> media_wait_q);
   // A port 1 chunk that failed its check reads nothing until its event has been taken
   logic sva_p1_open_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin

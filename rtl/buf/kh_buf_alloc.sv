@@ -7,21 +7,24 @@ module kh_buf_alloc
     parameter int unsigned NumClients = 5,
     localparam int unsigned Slots = Cfg.slots,
     localparam int unsigned ClassCntW = $clog2(Slots + 1),
-    localparam int unsigned ClientW = $clog2(NumClients)
+    localparam int unsigned ClientW = $clog2(NumClients),
+    localparam int unsigned SlotIdxW = $clog2(Slots)
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic clr_i,
 
-    // Operations, one granted per cycle, result with the grant
+    // Operations, one granted per cycle, answered in the next cycle
     input  logic [NumClients-1:0]            op_valid_i,
     output logic [NumClients-1:0]            op_ready_o,
     input  logic [NumClients-1:0][      3:0] op_code_i,
     input  logic [NumClients-1:0][SlotW-1:0] op_slot_i,
     input  logic [NumClients-1:0][ TagW-1:0] op_tag_i,
     input  logic [NumClients-1:0]            op_flag_i,
-    output logic                             op_ok_o,
-    output logic [     SlotW-1:0]            op_slot_o,
+    output logic [NumClients-1:0]            rsp_valid_o,
+    output logic                             rsp_ok_o,
+    output logic                             rsp_retry_o,
+    output logic [     SlotW-1:0]            rsp_slot_o,
 
     // Write slot held for the next host chunk, claimed by port 0
     output logic             resv_valid_o,
@@ -30,14 +33,18 @@ module kh_buf_alloc
     input  logic [ TagW-1:0] claim_tag_i,
 
     // Slot state for the back-end checks and readback
-    output logic [    Slots-1:0]           be_write_ok_o,
-    output logic [    Slots-1:0]           be_read_ok_o,
-    output logic [    Slots-1:0][     2:0] state_o,
-    output logic [    Slots-1:0][     1:0] class_o,
-    output logic [    Slots-1:0][TagW-1:0] owner_o,
-    output logic [ClassCntW-1:0]           rd_count_o,
-    output logic [ClassCntW-1:0]           wr_count_o,
-    output logic [ClassCntW-1:0]           fw_count_o
+    output logic [    Slots-1:0]      be_write_ok_o,
+    output logic [    Slots-1:0]      be_read_ok_o,
+    output logic [    Slots-1:0][2:0] state_o,
+    output logic [    Slots-1:0][1:0] class_o,
+    output logic [ClassCntW-1:0]      rd_count_o,
+    output logic [ClassCntW-1:0]      wr_count_o,
+    output logic [ClassCntW-1:0]      fw_count_o,
+
+    // Owner readback, data in the next cycle
+    input  logic             fw_owner_re_i,
+    input  logic [SlotW-1:0] fw_owner_slot_i,
+    output logic [ TagW-1:0] fw_owner_o
 );
 
   // Operation codes, 0 is unused since port 0 claims its held slot
@@ -56,14 +63,16 @@ module kh_buf_alloc
   localparam int unsigned ClientFw = 3;
   localparam int unsigned ClientMediaAlloc = 4;
 
-  // Slot states
+  // Slot states. MEDIA is split by class, so the class of a slot in use
+  // follows from its state and needs no storage.
   typedef enum logic [2:0] {
     SlotFreeSt = 3'd0,
     SlotHostFill = 3'd1,
-    SlotMedia = 3'd2,
+    SlotMediaWr = 3'd2,
     SlotReady = 3'd3,
     SlotHostDrain = 3'd4,
-    SlotFwOwned = 3'd5
+    SlotFwOwned = 3'd5,
+    SlotMediaRd = 3'd6
   } slot_state_e;
 
   // Slot classes
@@ -71,11 +80,17 @@ module kh_buf_alloc
   localparam logic [1:0] ClassWr = 2'd1;
   localparam logic [1:0] ClassFw = 2'd2;
 
-  localparam int unsigned RdOpenCap = Cfg.rd_slot_cap - Cfg.walker_reserve;
+  localparam int RdOpenCap = int'(Cfg.rd_slot_cap) - int'(Cfg.walker_reserve);
+
+  function automatic logic [1:0] class_of(slot_state_e st);
+    unique case (st)
+      SlotHostFill, SlotMediaWr: return ClassWr;
+      SlotFwOwned: return ClassFw;
+      default: return ClassRd;
+    endcase
+  endfunction
 
   slot_state_e [Slots-1:0] state_q;
-  logic [Slots-1:0][1:0] class_q;
-  logic [Slots-1:0][TagW-1:0] owner_q;
   logic [Slots-1:0] free_q;
   logic [SlotW-1:0] cand_q;
   logic cand_valid_q;
@@ -86,19 +101,13 @@ module kh_buf_alloc
   logic [SlotW-1:0] resv_slot_q;
 
   // --------------------------------------------------------------------------
-  // Client arbitration
+  // Grant stage
   // --------------------------------------------------------------------------
 
   logic [NumClients-1:0] gnt;
   logic [ClientW-1:0] gnt_idx;
-  logic op_valid;
-  logic [3:0] code;
-  logic [SlotW-1:0] slot;
-  logic [TagW-1:0] tag;
-  logic flag;
-  slot_state_e cur_state;
-  logic [1:0] cur_class;
-  logic [TagW-1:0] cur_owner;
+  logic gnt_valid;
+  logic [SlotW-1:0] gnt_slot;
 
   kh_rr_arb #(
       .N(NumClients)
@@ -112,100 +121,206 @@ module kh_buf_alloc
   );
 
   assign op_ready_o = gnt & {NumClients{!clr_i}};
-  assign op_valid = (|op_valid_i) && !clr_i;
-  assign code = op_code_i[gnt_idx];
-  assign slot = op_slot_i[gnt_idx];
-  assign tag = op_tag_i[gnt_idx];
-  assign flag = op_flag_i[gnt_idx];
-  assign cur_state = state_q[slot];
-  assign cur_class = class_q[slot];
-  assign cur_owner = owner_q[slot];
+  assign gnt_valid  = (|op_valid_i) && !clr_i;
+  assign gnt_slot   = op_slot_i[gnt_idx];
+
+  // Register the granted operation for the execute stage
+  logic e_valid_q;
+  logic [ClientW-1:0] e_client_q;
+  logic [3:0] e_code_q;
+  logic [SlotW-1:0] e_slot_q;
+  logic [TagW-1:0] e_tag_q;
+  logic e_flag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e_valid_q <= 1'b0;
+    end else if (clr_i) begin
+      e_valid_q <= 1'b0;
+    end else begin
+      e_valid_q <= gnt_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (gnt_valid) begin
+      e_client_q <= gnt_idx;
+      e_code_q   <= op_code_i[gnt_idx];
+      e_slot_q   <= gnt_slot;
+      e_tag_q    <= op_tag_i[gnt_idx];
+      e_flag_q   <= op_flag_i[gnt_idx];
+    end
+  end
 
   // --------------------------------------------------------------------------
-  // Operation decode
+  // Owner table
   // --------------------------------------------------------------------------
+
+  logic owner_we;
+  logic [SlotIdxW-1:0] owner_waddr;
+  logic [TagW-1:0] owner_wdata;
+  logic [TagW-1:0] owner_rdata;
+  logic owner_we_q;
+  logic [SlotIdxW-1:0] owner_waddr_q;
+  logic [TagW-1:0] owner_wdata_q;
+  logic do_alloc;
+
+  // Copy for the operations, read at the grant
+  kh_rf_1r1w #(
+      .Width(TagW),
+      .Depth(Slots)
+  ) u_owner_op (
+      .clk_i  (clk_i),
+      .re_i   (gnt_valid),
+      .raddr_i(gnt_slot[SlotIdxW-1:0]),
+      .rdata_o(owner_rdata),
+      .we_i   (owner_we),
+      .waddr_i(owner_waddr),
+      .wdata_i(owner_wdata)
+  );
+
+  // Copy for the firmware window
+  kh_rf_1r1w #(
+      .Width(TagW),
+      .Depth(Slots)
+  ) u_owner_fw (
+      .clk_i  (clk_i),
+      .re_i   (fw_owner_re_i),
+      .raddr_i(fw_owner_slot_i[SlotIdxW-1:0]),
+      .rdata_o(fw_owner_o),
+      .we_i   (owner_we),
+      .waddr_i(owner_waddr),
+      .wdata_i(owner_wdata)
+  );
+
+  // One write per cycle: an allocation in the execute stage or the claim of
+  // port 0. The claim wins, and the allocation is answered with a retry.
+  assign owner_we = (do_alloc || claim_i) && !clr_i;
+  assign owner_waddr = claim_i ? resv_slot_q[SlotIdxW-1:0] : cand_q[SlotIdxW-1:0];
+  assign owner_wdata = claim_i ? claim_tag_i : e_tag_q;
+
+  // Keep the write of the grant cycle, which the table read did not see
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_we_q <= 1'b0;
+    end else begin
+      owner_we_q <= owner_we;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (owner_we) begin
+      owner_waddr_q <= owner_waddr;
+      owner_wdata_q <= owner_wdata;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Execute stage
+  // --------------------------------------------------------------------------
+
+  logic [SlotIdxW-1:0] e_idx;
+  logic e_in_range;
+  slot_state_e cur_state;
+  logic [1:0] cur_class;
+  logic [TagW-1:0] cur_owner;
+  logic e_op;
+
+  assign e_idx = e_slot_q[SlotIdxW-1:0];
+  assign e_in_range = (32'(e_slot_q) < Slots);
+  assign e_op = e_valid_q && !clr_i;
+  assign cur_state = state_q[e_idx];
+  assign cur_class = class_of(cur_state);
+  assign cur_owner = (owner_we_q && owner_waddr_q == e_idx) ? owner_wdata_q : owner_rdata;
 
   logic cand_ok;
-  logic do_alloc;
+  logic alloc_ok;
   logic do_free;
   logic do_move;
   logic ok;
   slot_state_e alloc_state;
-  logic [1:0] alloc_class;
   slot_state_e move_state;
   logic free_legal;
 
   // The candidate is the lowest free slot seen a cycle ago, so it is checked
   // against the current free map to avoid handing out a slot twice.
-  assign cand_ok = cand_valid_q && free_q[cand_q];
+  assign cand_ok = cand_valid_q && free_q[cand_q[SlotIdxW-1:0]];
 
   // Free is legal only from the states the freeing path owns
   always_comb begin
     free_legal = 1'b0;
-    unique case (gnt_idx)
+    unique case (e_client_q)
       ClientW'(ClientHostWr): free_legal = (cur_state == SlotHostFill);
       ClientW'(ClientHostRd): free_legal = (cur_state == SlotHostDrain) || (cur_state == SlotReady);
-      ClientW'(ClientMedia): free_legal = (cur_state == SlotMedia) || (cur_state == SlotReady);
+      ClientW'(ClientMedia):
+      free_legal = (cur_state == SlotMediaWr) || (cur_state == SlotMediaRd) ||
+          (cur_state == SlotReady);
       ClientW'(ClientFw): free_legal = (cur_state == SlotFwOwned);
       default: free_legal = 1'b0;
     endcase
   end
 
   always_comb begin
+    alloc_ok = 1'b0;
     do_alloc = 1'b0;
     do_free = 1'b0;
     do_move = 1'b0;
     ok = 1'b0;
-    alloc_state = SlotHostFill;
-    alloc_class = ClassWr;
+    alloc_state = SlotMediaRd;
     move_state = cur_state;
-    unique case (code)
+    unique case (e_code_q)
       OpAllocRd: begin
-        ok = cand_ok && (flag ? (32'(rd_count_q) < Cfg.rd_slot_cap) :
-                                (32'(rd_count_q) < RdOpenCap));
-        alloc_state = SlotMedia;
-        alloc_class = ClassRd;
+        alloc_ok = cand_ok && (e_flag_q ? (int'(rd_count_q) < int'(Cfg.rd_slot_cap)) :
+                                          (int'(rd_count_q) < RdOpenCap));
+        alloc_state = SlotMediaRd;
+        ok = alloc_ok && !claim_i;
         do_alloc = ok;
       end
       OpAllocFw: begin
-        ok = cand_ok && (32'(fw_count_q) < Cfg.fw_slot_cap);
+        alloc_ok = cand_ok && (32'(fw_count_q) < Cfg.fw_slot_cap);
         alloc_state = SlotFwOwned;
-        alloc_class = ClassFw;
+        ok = alloc_ok && !claim_i;
         do_alloc = ok;
       end
       OpHandoff: begin
-        ok = (cur_state == SlotHostFill) && (cur_owner == tag);
-        move_state = SlotMedia;
+        ok = e_in_range && (cur_state == SlotHostFill) && (cur_owner == e_tag_q);
+        move_state = SlotMediaWr;
         do_move = ok;
       end
       OpSetReady: begin
-        ok = (cur_state == SlotMedia) && (cur_class == ClassRd);
+        ok = e_in_range && (cur_state == SlotMediaRd);
         move_state = SlotReady;
         do_move = ok;
       end
       OpDrain: begin
-        ok = (cur_state == SlotReady) && (cur_owner == tag);
+        ok = e_in_range && (cur_state == SlotReady) && (cur_owner == e_tag_q);
         move_state = SlotHostDrain;
         do_move = ok;
       end
       OpCheckFw: begin
-        ok = (cur_state == SlotFwOwned) && (cur_owner == tag);
+        ok = e_in_range && (cur_state == SlotFwOwned) && (cur_owner == e_tag_q);
       end
       OpFree: begin
-        ok = free_legal && (cur_owner == tag);
+        ok = e_in_range && free_legal && (cur_owner == e_tag_q);
         do_free = ok;
       end
       default: ok = 1'b0;
     endcase
-    if (!op_valid) begin
+    if (!e_op) begin
       do_alloc = 1'b0;
       do_free  = 1'b0;
       do_move  = 1'b0;
     end
   end
 
-  assign op_ok_o   = ok;
-  assign op_slot_o = ((code == OpAllocRd) || (code == OpAllocFw)) ? cand_q : slot;
+  // Answer the client granted in the previous cycle
+  for (genvar c = 0; c < NumClients; c++) begin : g_rsp
+    assign rsp_valid_o[c] = e_op && (e_client_q == ClientW'(c));
+  end
+
+  assign rsp_ok_o = ok;
+  assign rsp_retry_o = alloc_ok && claim_i;
+  assign rsp_slot_o = ((e_code_q == OpAllocRd) || (e_code_q == OpAllocFw)) ? cand_q : e_slot_q;
 
   // --------------------------------------------------------------------------
   // Held write slot
@@ -238,48 +353,34 @@ module kh_buf_alloc
   assign resv_slot_o  = resv_slot_q;
 
   // --------------------------------------------------------------------------
-  // Slot table
+  // Slot states and free map
   // --------------------------------------------------------------------------
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= '{default: SlotFreeSt};
-      class_q <= '0;
       free_q  <= '1;
     end else if (clr_i) begin
       state_q <= '{default: SlotFreeSt};
-      class_q <= '0;
       free_q  <= '1;
     end else begin
       if (do_alloc) begin
-        state_q[cand_q] <= alloc_state;
-        class_q[cand_q] <= alloc_class;
-        free_q[cand_q]  <= 1'b0;
+        state_q[cand_q[SlotIdxW-1:0]] <= alloc_state;
+        free_q[cand_q[SlotIdxW-1:0]]  <= 1'b0;
       end
       if (resv_take) begin
-        free_q[cand_q] <= 1'b0;
+        free_q[cand_q[SlotIdxW-1:0]] <= 1'b0;
       end
       if (claim_i) begin
-        state_q[resv_slot_q] <= SlotHostFill;
-        class_q[resv_slot_q] <= ClassWr;
+        state_q[resv_slot_q[SlotIdxW-1:0]] <= SlotHostFill;
       end
       if (do_move) begin
-        state_q[slot] <= move_state;
+        state_q[e_idx] <= move_state;
       end
       if (do_free) begin
-        state_q[slot] <= SlotFreeSt;
-        free_q[slot]  <= 1'b1;
+        state_q[e_idx] <= SlotFreeSt;
+        free_q[e_idx]  <= 1'b1;
       end
-    end
-  end
-
-  // Record the owner
-  always_ff @(posedge clk_i) begin
-    if (do_alloc) begin
-      owner_q[cand_q] <= tag;
-    end
-    if (claim_i) begin
-      owner_q[resv_slot_q] <= claim_tag_i;
     end
   end
 
@@ -294,11 +395,11 @@ module kh_buf_alloc
       wr_count_q <= '0;
       fw_count_q <= '0;
     end else begin
-      if (do_alloc) begin
-        unique case (alloc_class)
-          ClassRd: rd_count_q <= rd_count_q + 1'b1;
-          default: fw_count_q <= fw_count_q + 1'b1;
-        endcase
+      if (do_alloc && e_code_q == OpAllocRd) begin
+        rd_count_q <= rd_count_q + 1'b1;
+      end
+      if (do_alloc && e_code_q == OpAllocFw) begin
+        fw_count_q <= fw_count_q + 1'b1;
       end
       if (do_free && cur_class == ClassRd) begin
         rd_count_q <= rd_count_q - 1'b1;
@@ -343,14 +444,14 @@ module kh_buf_alloc
   // Outputs
   // --------------------------------------------------------------------------
 
+  // Report both MEDIA states as MEDIA, and a FREE slot as the read class
   for (genvar s = 0; s < Slots; s++) begin : g_out
-    assign be_write_ok_o[s] = (state_q[s] == SlotMedia) && (class_q[s] == ClassRd);
-    assign be_read_ok_o[s] = (state_q[s] == SlotMedia) && (class_q[s] == ClassWr);
-    assign state_o[s] = state_q[s];
+    assign be_write_ok_o[s] = (state_q[s] == SlotMediaRd);
+    assign be_read_ok_o[s] = (state_q[s] == SlotMediaWr);
+    assign state_o[s] = (state_q[s] == SlotMediaRd) ? 3'(SlotMediaWr) : state_q[s];
+    assign class_o[s] = class_of(state_q[s]);
   end
 
-  assign class_o = class_q;
-  assign owner_o = owner_q;
   assign rd_count_o = rd_count_q;
   assign wr_count_o = wr_count_q;
   assign fw_count_o = fw_count_q;
@@ -359,9 +460,33 @@ module kh_buf_alloc
   // Assertions
   // --------------------------------------------------------------------------
 
+  // Caps and reserve leave slots for commands that hold a walker: open reads,
+  // firmware slots and the held write slot never take every slot
+  if (RdOpenCap < 1 || Cfg.walker_reserve < Cfg.walkers) begin : g_reserve_check
+    $error(
+        "kh_buf_alloc: read cap %0d must exceed the walker reserve %0d, which covers %0d walkers",
+        Cfg.rd_slot_cap,
+        Cfg.walker_reserve,
+        Cfg.walkers
+    );
+  end
+  if (RdOpenCap + int'(Cfg.fw_slot_cap) + 1 + int'(Cfg.walkers) > int'(Slots)) begin : g_cap_check
+    $error(
+        "kh_buf_alloc: %0d open read, %0d firmware and 1 held slot leave fewer than %0d of %0d slots",
+        RdOpenCap,
+        Cfg.fw_slot_cap,
+        Cfg.walkers,
+        Slots
+    );
+  end
+  if (Cfg.rd_slot_cap > Slots || Cfg.wr_slot_cap > Slots) begin : g_class_check
+    $error("kh_buf_alloc: a class cap is above the %0d slots", Slots);
+  end
+
 `ifndef SYNTHESIS
   // Only free slots are allocated, so no slot has two owners
-  assert property (@(posedge clk_i) disable iff (!rst_ni) do_alloc |-> state_q[cand_q] == SlotFreeSt)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    do_alloc |-> state_q[cand_q[SlotIdxW-1:0]] == SlotFreeSt)
   else $error("slot %0d allocated while held", cand_q);
 
   // The free map matches the states, apart from the held slot
@@ -372,13 +497,17 @@ module kh_buf_alloc
 
   // Every allocation and the held slot take a slot that is in the free map
   // in that cycle, so a candidate one cycle old is never taken twice
-  assert property (@(posedge clk_i) disable iff (!rst_ni) do_alloc |-> free_q[cand_q]);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) resv_take |-> free_q[cand_q]);
-
-  // A claim takes the held slot, which stays free of other operations
-  assert property (@(posedge clk_i) disable iff (!rst_ni) claim_i |-> resv_valid_q && !clr_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    resv_valid_q && (do_move || do_free) |-> slot != resv_slot_q);
+    do_alloc |-> free_q[cand_q[SlotIdxW-1:0]]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    resv_take |-> free_q[cand_q[SlotIdxW-1:0]]);
+
+  // A claim takes the held slot, which stays free of other operations, and
+  // never meets an allocation at the single owner write port
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim_i |-> resv_valid_q && !clr_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim_i |-> !do_alloc);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    resv_valid_q && (do_move || do_free) |-> e_slot_q != resv_slot_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     resv_valid_q |-> 32'(wr_count_q) < Cfg.wr_slot_cap);
 
@@ -391,9 +520,11 @@ module kh_buf_alloc
       free_q
   )) == Slots);
 
-  // The media allocation client only allocates read slots
+  // Granted slots name the table, and the media allocation client only allocates read slots
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     op_valid_i[ClientMediaAlloc] |-> op_code_i[ClientMediaAlloc] == OpAllocRd);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fw_owner_re_i |-> 32'(fw_owner_slot_i) < Slots);
 `endif
 
   // --------------------------------------------------------------------------
@@ -401,21 +532,30 @@ module kh_buf_alloc
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // A held slot keeps its owner until it is freed
+  // Both owner copies hold the owner of every slot in use, which it keeps until it is freed
+  logic [Slots-1:0][TagW-1:0] sva_owner_op;
+  logic [Slots-1:0][TagW-1:0] sva_owner_fw;
+
   for (genvar s = 0; s < Slots; s++) begin : g_owner_asrt
+    assign sva_owner_op[s] = u_owner_op.g_flops.mem_q[s];
+    assign sva_owner_fw[s] = u_owner_fw.g_flops.mem_q[s];
+
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q[s] != SlotFreeSt && !clr_i |=> state_q[s] == SlotFreeSt || owner_q[s] == $past(
-        owner_q[s]
+      state_q[s] != SlotFreeSt |-> sva_owner_op[s] == sva_owner_fw[s]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q[s] != SlotFreeSt && !clr_i |=> state_q[s] == SlotFreeSt ||
+        sva_owner_op[s] == $past(
+        sva_owner_op[s]
     ));
   end
 
-  // Only the owner tag frees a slot
-  assert property (@(posedge clk_i) disable iff (!rst_ni) do_free |-> tag == owner_q[slot])
-  else $error("slot %0d freed by tag %0d, owner %0d", slot, tag, owner_q[slot]);
+  // Only the owner tag frees a slot, as the table holds it
+  assert property (@(posedge clk_i) disable iff (!rst_ni) do_free |-> e_tag_q == sva_owner_op[e_idx])
+  else $error("slot %0d freed by tag %0d, owner %0d", e_idx, e_tag_q, sva_owner_op[e_idx]);
 
   // The slot held for port 0 stays FREE and is never allocated
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    resv_valid_q |-> state_q[resv_slot_q] == SlotFreeSt);
+    resv_valid_q |-> state_q[resv_slot_q[SlotIdxW-1:0]] == SlotFreeSt);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     do_alloc |-> !(resv_valid_q && cand_q == resv_slot_q));
 `endif
@@ -425,12 +565,12 @@ module kh_buf_alloc
   logic [ClassCntW-1:0] formal_free_count;
   logic [Slots-1:0] formal_free_map;
   logic [Slots-1:0] formal_resv_map;
-  logic [Slots-1:0] formal_class_ok;
+  logic [Slots-1:0] formal_state_ok;
 
   for (genvar s = 0; s < Slots; s++) begin : g_formal_map
     assign formal_free_map[s] = (state_q[s] == SlotFreeSt);
     assign formal_resv_map[s] = resv_valid_q && (resv_slot_q == SlotW'(s));
-    assign formal_class_ok[s] = (class_q[s] != 2'd3);
+    assign formal_state_ok[s] = (state_q[s] != 3'd7);
   end
 
   always_comb begin
@@ -450,7 +590,16 @@ module kh_buf_alloc
                          32'(formal_free_count) == Slots);
       cand_range : assert (32'(cand_q) < Slots);
       resv_range : assert (32'(resv_slot_q) < Slots);
-      class_range : assert (&formal_class_ok);
+      state_range : assert (&formal_state_ok);
+    end
+  end
+
+  // Keep both owner copies equal for every slot in use
+  for (genvar s = 0; s < Slots; s++) begin : g_formal_owner
+    always_comb begin
+      if (rst_ni && state_q[s] != SlotFreeSt) begin
+        owner_copies : assert (u_owner_op.g_flops.mem_q[s] == u_owner_fw.g_flops.mem_q[s]);
+      end
     end
   end
 `endif

@@ -7,8 +7,7 @@ module kh_buf_axi
     parameter type bs_req_t = kh_pkg::bs_req_t,
     parameter type bs_rsp_t = kh_pkg::bs_rsp_t,
     parameter int unsigned SideW = 16,
-    localparam int unsigned TgtW = $clog2(Cfg.banks + 1),
-    localparam int unsigned RowW = $clog2(Cfg.bank_rows)
+    localparam int unsigned BeatIdxW = $clog2(kh_pkg::BeatsPerSlot)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -22,47 +21,50 @@ module kh_buf_axi
     input logic [Cfg.slots-1:0] be_read_ok_i,
 
     // Crossbar write port
-    output logic             wr_valid_o,
-    input  logic             wr_ready_i,
-    output logic             wr_null_o,
-    output logic [ TgtW-1:0] wr_tgt_o,
-    output logic [ RowW-1:0] wr_row_o,
-    output logic [BeatW-1:0] wr_data_o,
-    output logic             wr_evt_o,
-    output logic [SideW-1:0] wr_side_o,
-    input  logic             wr_gnt_evt_i,
-    input  logic [SideW-1:0] wr_gnt_side_i,
+    output logic                wr_valid_o,
+    input  logic                wr_ready_i,
+    output logic                wr_null_o,
+    output logic                wr_meta_o,
+    output logic [   SlotW-1:0] wr_slot_o,
+    output logic [BeatIdxW-1:0] wr_beat_o,
+    output logic [   BeatW-1:0] wr_data_o,
+    output logic                wr_evt_o,
+    output logic [   SideW-1:0] wr_side_o,
+    input  logic                wr_gnt_evt_i,
+    input  logic [   SideW-1:0] wr_gnt_side_i,
 
     // Crossbar read port
-    output logic             rd_valid_o,
-    input  logic             rd_ready_i,
-    output logic             rd_null_o,
-    output logic [ TgtW-1:0] rd_tgt_o,
-    output logic [ RowW-1:0] rd_row_o,
-    output logic             rd_evt_o,
-    output logic [SideW-1:0] rd_side_o,
-    input  logic             ret_valid_i,
-    output logic             ret_ready_o,
-    input  logic [BeatW-1:0] ret_data_i,
-    input  logic [SideW-1:0] ret_side_i,
+    output logic                rd_valid_o,
+    input  logic                rd_ready_i,
+    output logic                rd_null_o,
+    output logic                rd_meta_o,
+    output logic [   SlotW-1:0] rd_slot_o,
+    output logic [BeatIdxW-1:0] rd_beat_o,
+    output logic                rd_evt_o,
+    output logic [   SideW-1:0] rd_side_o,
+    input  logic                ret_valid_i,
+    output logic                ret_ready_o,
+    input  logic [   BeatW-1:0] ret_data_i,
+    input  logic [   SideW-1:0] ret_side_i,
 
     // Firmware beats at low priority
-    input  logic             fw_wr_valid_i,
-    output logic             fw_wr_ready_o,
-    input  logic [ TgtW-1:0] fw_tgt_i,
-    input  logic [ RowW-1:0] fw_row_i,
-    input  logic [BeatW-1:0] fw_data_i,
-    output logic             fw_wr_done_o,
-    input  logic             fw_rd_valid_i,
-    output logic             fw_rd_ready_o,
-    output logic             fw_rd_done_o,
-    output logic [BeatW-1:0] fw_rd_data_o,
+    input  logic                fw_wr_valid_i,
+    output logic                fw_wr_ready_o,
+    input  logic                fw_meta_i,
+    input  logic [   SlotW-1:0] fw_slot_i,
+    input  logic [BeatIdxW-1:0] fw_beat_i,
+    input  logic [   BeatW-1:0] fw_data_i,
+    output logic                fw_wr_done_o,
+    input  logic                fw_rd_valid_i,
+    output logic                fw_rd_ready_o,
+    output logic                fw_rd_done_o,
+    output logic [   BeatW-1:0] fw_rd_data_o,
 
     output logic slverr_o,
     output logic busy_o
 );
 
-  localparam int unsigned MetaTgt = Cfg.banks;
+  localparam int unsigned SlotIdxW = $clog2(Cfg.slots);
   localparam int unsigned BDepth = 4;
   localparam int unsigned BCntW = $clog2(BDepth + 1);
   localparam logic [2:0] BeatSize = 3'd5;
@@ -152,7 +154,8 @@ module kh_buf_axi
   assign w_off = aw_head.beat + w_beat_q[6:0];
   assign w_slot = aw_head.meta ? {aw_head.meta_half, w_off[6:1]} : aw_head.slot;
   assign w_last = (w_beat_q == aw_head.len);
-  assign w_good = !aw_head.bad && be_write_ok_i[w_slot] && (&bs_req_i.w.strb);
+  assign w_good = !aw_head.bad && (32'(w_slot) < Cfg.slots) && be_write_ok_i[w_slot[SlotIdxW-1:0]] &&
+      (&bs_req_i.w.strb);
   assign b_credit = (b_out_q != BCntW'(BDepth));
   assign w_want = aw_valid && bs_req_i.w_valid && (b_credit || !w_last);
   assign w_push = w_want && !w_use_fw && wr_ready_i;
@@ -215,9 +218,9 @@ module kh_buf_axi
 
   assign wr_valid_o = w_want || fw_wr_valid_i;
   assign wr_null_o = !w_use_fw && !w_use_good;
-  assign wr_tgt_o = w_use_fw ? fw_tgt_i : (aw_head.meta ? TgtW'(MetaTgt) : TgtW'(w_off[4:0]));
-  assign wr_row_o = w_use_fw ? fw_row_i :
-      (aw_head.meta ? RowW'({aw_head.meta_half, w_off}) : RowW'({aw_head.slot, w_off[6:5]}));
+  assign wr_meta_o = w_use_fw ? fw_meta_i : aw_head.meta;
+  assign wr_slot_o = w_use_fw ? fw_slot_i : w_slot;
+  assign wr_beat_o = w_use_fw ? fw_beat_i : (aw_head.meta ? BeatIdxW'(w_off[0]) : w_off);
   assign wr_data_o = w_use_fw ? fw_data_i : bs_req_i.w.data;
   assign wr_evt_o = w_use_fw || w_last;
   assign wr_side_o = w_side;
@@ -302,7 +305,7 @@ module kh_buf_axi
   assign r_off  = ar_head.beat + r_beat_q[6:0];
   assign r_slot = ar_head.meta ? {ar_head.meta_half, r_off[6:1]} : ar_head.slot;
   assign r_last = (r_beat_q == ar_head.len);
-  assign r_good = !ar_head.bad && be_read_ok_i[r_slot];
+  assign r_good = !ar_head.bad && (32'(r_slot) < Cfg.slots) && be_read_ok_i[r_slot[SlotIdxW-1:0]];
   assign r_push = ar_valid && !r_use_fw && rd_ready_i;
   assign ar_pop = r_push && r_last;
 
@@ -356,9 +359,9 @@ module kh_buf_axi
 
   assign rd_valid_o = ar_valid || fw_rd_valid_i;
   assign rd_null_o = !r_use_fw && !r_use_good;
-  assign rd_tgt_o = r_use_fw ? fw_tgt_i : (ar_head.meta ? TgtW'(MetaTgt) : TgtW'(r_off[4:0]));
-  assign rd_row_o = r_use_fw ? fw_row_i :
-      (ar_head.meta ? RowW'({ar_head.meta_half, r_off}) : RowW'({ar_head.slot, r_off[6:5]}));
+  assign rd_meta_o = r_use_fw ? fw_meta_i : ar_head.meta;
+  assign rd_slot_o = r_use_fw ? fw_slot_i : r_slot;
+  assign rd_beat_o = r_use_fw ? fw_beat_i : (ar_head.meta ? BeatIdxW'(r_off[0]) : r_off);
   assign rd_evt_o = 1'b0;
   assign rd_side_o = r_side;
   assign fw_rd_ready_o = r_use_fw && rd_ready_i;

@@ -7,8 +7,7 @@ module kh_buf_regs
     parameter type rb_req_t = kh_pkg::kh_rb_req_t,
     parameter type rb_rsp_t = kh_pkg::kh_rb_rsp_t,
     localparam int unsigned Slots = Cfg.slots,
-    localparam int unsigned TgtW = $clog2(Cfg.banks + 1),
-    localparam int unsigned RowW = $clog2(Cfg.bank_rows),
+    localparam int unsigned BeatIdxW = $clog2(kh_pkg::BeatsPerSlot),
     localparam int unsigned CountW = $clog2(Cfg.banks + 2),
     localparam int unsigned ClassCntW = $clog2(Slots + 1)
 ) (
@@ -26,28 +25,33 @@ module kh_buf_regs
     output logic [      3:0] op_code_o,
     output logic [SlotW-1:0] op_slot_o,
     output logic [ TagW-1:0] op_tag_o,
-    input  logic             op_ok_i,
-    input  logic [SlotW-1:0] op_slot_i,
+    input  logic             rsp_valid_i,
+    input  logic             rsp_ok_i,
+    input  logic             rsp_retry_i,
+    input  logic [SlotW-1:0] rsp_slot_i,
 
-    // Slot table
-    input logic [    Slots-1:0][     2:0] state_i,
-    input logic [    Slots-1:0][     1:0] class_i,
-    input logic [    Slots-1:0][TagW-1:0] owner_i,
-    input logic [ClassCntW-1:0]           rd_count_i,
-    input logic [ClassCntW-1:0]           wr_count_i,
-    input logic [ClassCntW-1:0]           fw_count_i,
+    // Slot table, owner read a cycle after its request
+    input  logic [    Slots-1:0][2:0] state_i,
+    input  logic [    Slots-1:0][1:0] class_i,
+    output logic                      owner_re_o,
+    output logic [    SlotW-1:0]      owner_slot_o,
+    input  logic [     TagW-1:0]      owner_i,
+    input  logic [ClassCntW-1:0]      rd_count_i,
+    input  logic [ClassCntW-1:0]      wr_count_i,
+    input  logic [ClassCntW-1:0]      fw_count_i,
 
     // Staging beats through the back-end ports
-    output logic             fw_wr_valid_o,
-    input  logic             fw_wr_ready_i,
-    output logic             fw_rd_valid_o,
-    input  logic             fw_rd_ready_i,
-    output logic [ TgtW-1:0] fw_tgt_o,
-    output logic [ RowW-1:0] fw_row_o,
-    output logic [BeatW-1:0] fw_data_o,
-    input  logic             fw_wr_done_i,
-    input  logic             fw_rd_done_i,
-    input  logic [BeatW-1:0] fw_rd_data_i,
+    output logic                fw_wr_valid_o,
+    input  logic                fw_wr_ready_i,
+    output logic                fw_rd_valid_o,
+    input  logic                fw_rd_ready_i,
+    output logic                fw_meta_o,
+    output logic [   SlotW-1:0] fw_slot_o,
+    output logic [BeatIdxW-1:0] fw_beat_o,
+    output logic [   BeatW-1:0] fw_data_o,
+    input  logic                fw_wr_done_i,
+    input  logic                fw_rd_done_i,
+    input  logic [   BeatW-1:0] fw_rd_data_i,
 
     // Activity and errors
     input logic [CountW-1:0] bank_sel_i,
@@ -79,8 +83,9 @@ module kh_buf_regs
 
   localparam logic [3:0] OpAllocFw = 4'd2;
   localparam logic [3:0] OpFree = 4'd6;
+  localparam logic [2:0] SlotFreeSt = 3'd0;
   localparam logic [2:0] SlotFwOwned = 3'd5;
-  localparam int unsigned MetaTgt = Cfg.banks;
+  localparam int unsigned SlotIdxW = $clog2(Slots);
   localparam int unsigned StageWords = BeatW / 32;
 
   // Firmware operation in progress
@@ -91,7 +96,8 @@ module kh_buf_regs
     FwRdIssue = 3'd3,
     FwRdWait = 3'd4,
     FwWrIssue = 3'd5,
-    FwWrWait = 3'd6
+    FwWrWait = 3'd6,
+    FwOpWait = 3'd7
   } fw_state_e;
 
   fw_state_e fw_state_q;
@@ -100,8 +106,8 @@ module kh_buf_regs
   logic [TagW-1:0] op_tag_q;
   logic refused_q;
   logic stale_q;
-  logic [TgtW-1:0] fw_tgt_q;
-  logic [RowW-1:0] fw_row_q;
+  logic fw_meta_q;
+  logic [BeatIdxW-1:0] fw_beat_q;
   logic [StageWords-1:0][31:0] stage_q;
   logic [2:0] err_status_q;
   logic [2:0] err_enable_q;
@@ -140,6 +146,7 @@ module kh_buf_regs
   logic cmd_write;
   logic beat_legal;
   logic slot_legal;
+  logic cmd_in_range;
 
   assign slot_cmd = wr_take && (addr == RegSlotOp);
   assign beat_cmd = wr_take && (addr == RegBeatOp);
@@ -149,8 +156,9 @@ module kh_buf_regs
   assign cmd_beat = wdata[6:0];
   assign cmd_meta = wdata[19];
   assign cmd_write = wdata[20];
-  assign slot_legal = (slot_cmd_op == 2'd1) || (slot_cmd_op == 2'd2);
-  assign beat_legal = (state_i[cmd_slot] == SlotFwOwned) &&
+  assign cmd_in_range = (32'(cmd_slot) < Slots);
+  assign slot_legal = (slot_cmd_op == 2'd1) || ((slot_cmd_op == 2'd2) && cmd_in_range);
+  assign beat_legal = cmd_in_range && (state_i[cmd_slot[SlotIdxW-1:0]] == SlotFwOwned) &&
       (!cmd_meta || (Cfg.pi_en && (cmd_beat < 7'(MetaBytesPerSlot / BeatBytes))));
 
   // --------------------------------------------------------------------------
@@ -186,15 +194,22 @@ module kh_buf_regs
         end
         FwAlloc, FwFree: begin
           if (op_ready_i) begin
+            fw_state_q <= FwOpWait;
+          end
+        end
+        // An allocation that met port 0's claim is tried again
+        FwOpWait: begin
+          if (rsp_valid_i && rsp_retry_i) begin
+            fw_state_q <= FwAlloc;
+          end else if (rsp_valid_i) begin
             fw_state_q <= FwIdle;
-            refused_q  <= !op_ok_i;
+            refused_q  <= !rsp_ok_i;
           end
         end
         FwRdIssue: if (fw_rd_ready_i) fw_state_q <= FwRdWait;
         FwRdWait:  if (fw_rd_done_i) fw_state_q <= FwIdle;
         FwWrIssue: if (fw_wr_ready_i) fw_state_q <= FwWrWait;
         FwWrWait:  if (fw_wr_done_i) fw_state_q <= FwIdle;
-        default:   fw_state_q <= FwIdle;
       endcase
     end
   end
@@ -204,22 +219,32 @@ module kh_buf_regs
     if (start_ok) begin
       op_slot_q <= cmd_slot;
       op_tag_q  <= wdata[18:10];
-      fw_tgt_q  <= cmd_meta ? TgtW'(MetaTgt) : TgtW'(cmd_beat[4:0]);
-      fw_row_q  <= cmd_meta ? RowW'({cmd_slot, cmd_beat[0]}) : RowW'({cmd_slot, cmd_beat[6:5]});
-    end else if ((fw_state_q == FwAlloc) && op_ready_i && op_ok_i) begin
-      op_slot_q <= op_slot_i;
+      fw_meta_q <= cmd_meta;
+      fw_beat_q <= cmd_meta ? BeatIdxW'(cmd_beat[0]) : cmd_beat;
+    end else if ((fw_state_q == FwOpWait) && rsp_valid_i && rsp_ok_i && (op_code_o == OpAllocFw)) begin
+      op_slot_q <= rsp_slot_i;
+    end
+  end
+
+  logic alloc_cmd_q;
+
+  // Remember which operation waits for its answer
+  always_ff @(posedge clk_i) begin
+    if (start_ok && slot_cmd) begin
+      alloc_cmd_q <= (slot_cmd_op == 2'd1);
     end
   end
 
   assign op_valid_o = (fw_state_q == FwAlloc) || (fw_state_q == FwFree);
-  assign op_code_o = (fw_state_q == FwAlloc) ? OpAllocFw : OpFree;
+  assign op_code_o = alloc_cmd_q ? OpAllocFw : OpFree;
   assign op_slot_o = op_slot_q;
   assign op_tag_o = op_tag_q;
 
   assign fw_wr_valid_o = (fw_state_q == FwWrIssue);
   assign fw_rd_valid_o = (fw_state_q == FwRdIssue);
-  assign fw_tgt_o = fw_tgt_q;
-  assign fw_row_o = fw_row_q;
+  assign fw_meta_o = fw_meta_q;
+  assign fw_slot_o = op_slot_q;
+  assign fw_beat_o = fw_beat_q;
   assign fw_data_o = stage_q;
 
   // Epoch counts clears and survives them
@@ -321,19 +346,26 @@ module kh_buf_regs
   logic [31:0] rdata;
   logic rerr;
   logic [SlotW-1:0] state_slot;
+  logic state_rd;
   logic [31:0] rdata_q;
   logic rerr_q;
   logic rvalid_q;
+  logic owner_shown_q;
 
+  // A slot number past the table reads as a FREE slot
   assign state_slot = addr[SlotW+1:2];
+  assign state_rd = (addr[11:9] == RegSlotStateBase[11:9]) && (32'(state_slot) < Slots);
+  assign owner_re_o = req_take && !rb_req_i.write && state_rd;
+  assign owner_slot_o = state_slot;
 
   always_comb begin
     rdata = '0;
     rerr  = 1'b0;
     if (addr[11:9] == RegSlotStateBase[11:9]) begin
-      rdata[2:0]   = state_i[state_slot];
-      rdata[5:4]   = class_i[state_slot];
-      rdata[24:16] = owner_i[state_slot];
+      if (state_rd) begin
+        rdata[2:0] = state_i[state_slot[SlotIdxW-1:0]];
+        rdata[5:4] = class_i[state_slot[SlotIdxW-1:0]];
+      end
     end else if (addr[11:5] == RegStageBase[11:5]) begin
       rdata = stage_q[addr[4:2]];
     end else begin
@@ -365,19 +397,23 @@ module kh_buf_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rvalid_q <= 1'b0;
-      rdata_q  <= '0;
-      rerr_q   <= 1'b0;
+      rdata_q <= '0;
+      rerr_q <= 1'b0;
+      owner_shown_q <= 1'b0;
     end else begin
       rvalid_q <= req_take;
       if (req_take) begin
         rdata_q <= rb_req_i.write ? '0 : rdata;
-        rerr_q  <= rerr;
+        rerr_q <= rerr;
+        owner_shown_q <= owner_re_o && (state_i[state_slot[SlotIdxW-1:0]] != SlotFreeSt);
       end
     end
   end
 
+  // Add the owner from the register file, which answers in this cycle. A
+  // FREE slot shows owner 0, because its entry may never have been written.
   assign rb_rsp_o.rvalid = rvalid_q;
-  assign rb_rsp_o.rdata = rdata_q;
+  assign rb_rsp_o.rdata = owner_shown_q ? (rdata_q | {7'd0, owner_i, 16'd0}) : rdata_q;
   assign rb_rsp_o.err = rerr_q;
 
   assign busy_o = (fw_state_q != FwIdle) || rvalid_q;
@@ -389,15 +425,17 @@ module kh_buf_regs
 `ifndef SYNTHESIS
   // Beats touch firmware slots only
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fw_wr_valid_o || fw_rd_valid_o |-> state_i[op_slot_q] == SlotFwOwned)
+    fw_wr_valid_o || fw_rd_valid_o |-> state_i[op_slot_q[SlotIdxW-1:0]] == SlotFwOwned)
   else $error("firmware beat on slot %0d not owned by firmware", op_slot_q);
 
   // Completions arrive only for a waiting operation
   assert property (@(posedge clk_i) disable iff (!rst_ni) fw_wr_done_i |-> fw_state_q == FwWrWait);
   assert property (@(posedge clk_i) disable iff (!rst_ni) fw_rd_done_i |-> fw_state_q == FwRdWait);
 
-  // One answer per request
+  // One answer per request, and allocator answers only for a waiting operation
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_take |=> rb_rsp_o.rvalid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    rsp_valid_i |-> fw_state_q == FwOpWait);
 `endif
 
 endmodule

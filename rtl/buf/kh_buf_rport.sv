@@ -7,8 +7,7 @@ module kh_buf_rport
     parameter type beat_t = kh_pkg::kh_beat_t,
     parameter type chunk_rd_t = kh_pkg::kh_chunk_rd_t,
     parameter int unsigned SideW = 16,
-    localparam int unsigned TgtW = $clog2(Cfg.banks + 1),
-    localparam int unsigned RowW = $clog2(Cfg.bank_rows)
+    localparam int unsigned BeatIdxW = $clog2(kh_pkg::BeatsPerSlot)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -25,17 +24,18 @@ module kh_buf_rport
     input  logic  beat_ready_i,
 
     // Crossbar read port
-    output logic             req_valid_o,
-    input  logic             req_ready_i,
-    output logic [ TgtW-1:0] req_tgt_o,
-    output logic [ RowW-1:0] req_row_o,
-    output logic             req_evt_o,
-    output logic [SideW-1:0] req_side_o,
-    input  logic             gnt_evt_i,
-    input  logic             ret_valid_i,
-    output logic             ret_ready_o,
-    input  logic [BeatW-1:0] ret_data_i,
-    input  logic [SideW-1:0] ret_side_i,
+    output logic                req_valid_o,
+    input  logic                req_ready_i,
+    output logic                req_meta_o,
+    output logic [   SlotW-1:0] req_slot_o,
+    output logic [BeatIdxW-1:0] req_beat_o,
+    output logic                req_evt_o,
+    output logic [   SideW-1:0] req_side_o,
+    input  logic                gnt_evt_i,
+    input  logic                ret_valid_i,
+    output logic                ret_ready_o,
+    input  logic [   BeatW-1:0] ret_data_i,
+    input  logic [   SideW-1:0] ret_side_i,
 
     // Allocator client
     output logic             op_valid_o,
@@ -43,7 +43,8 @@ module kh_buf_rport
     output logic [      3:0] op_code_o,
     output logic [SlotW-1:0] op_slot_o,
     output logic [ TagW-1:0] op_tag_o,
-    input  logic             op_ok_i,
+    input  logic             rsp_valid_i,
+    input  logic             rsp_ok_i,
 
     // Check failures and activity
     output logic            err_valid_o,
@@ -57,7 +58,6 @@ module kh_buf_rport
   localparam logic [3:0] OpDrain = 4'd5;
   localparam logic [3:0] OpFree = 4'd6;
   localparam logic [3:0] OpCheckFw = 4'd7;
-  localparam int unsigned MetaTgt = Cfg.banks;
   localparam int unsigned HdrDepth = 2;
   localparam int unsigned EndDepth = 2;
 
@@ -120,23 +120,36 @@ module kh_buf_rport
   logic [BeatBytesW-1:0] meta_tail_q;
   logic [7:0] data_idx_q;
   logic [1:0] meta_idx_q;
+  logic next_valid_q;
+  logic [SlotW-1:0] next_slot_q;
+  logic [TagW-1:0] next_tag_q;
+  logic next_release_q;
+  logic [7:0] next_data_beats_q;
+  logic [BeatBytesW-1:0] next_data_tail_q;
+  logic [1:0] next_meta_beats_q;
+  logic [BeatBytesW-1:0] next_meta_tail_q;
   logic hdr_ready;
   logic err_valid_q;
   logic [TagW-1:0] err_tag_q;
+  logic op_wait_q;
+  logic wait_start_q;
   logic start_op;
+  logic start_done;
   logic start_take;
   logic start_drop;
   logic start_read;
-  logic start_granted;
+  logic launch;
   logic end_op;
 
-  // A dropped chunk only frees its slot, a read chunk claims it first
-  assign start_op = chunk_rd_valid_i && !issuing_q && !err_valid_q &&
-      (hdr.drop || hdr_ready) && !(hdr.drop && hdr.fw_slot);
-  assign start_drop = chunk_rd_valid_i && !issuing_q && hdr.drop && hdr.fw_slot;
-  assign start_granted = start_op && op_ready_i && !end_op;
-  assign start_take = start_granted || start_drop;
-  assign start_read = start_take && !hdr.drop;
+  // A dropped chunk only frees its slot, a read chunk claims it first. The
+  // next chunk's claim runs while the current chunk is still read, and waits
+  // in the next registers, so chunks follow each other without a gap.
+  assign start_op = chunk_rd_valid_i && !op_wait_q && !next_valid_q && !err_valid_q &&
+      (hdr.drop || hdr_ready) && !(hdr.drop && hdr.fw_slot) && !end_op;
+  assign start_drop = chunk_rd_valid_i && !op_wait_q && !next_valid_q && hdr.drop && hdr.fw_slot;
+  assign start_done = rsp_valid_i && wait_start_q;
+  assign start_take = start_done || start_drop;
+  assign start_read = start_done && !hdr.drop;
   assign chunk_rd_ready_o = start_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -144,7 +157,7 @@ module kh_buf_rport
       err_valid_q <= 1'b0;
     end else if (clr_i) begin
       err_valid_q <= 1'b0;
-    end else if (start_granted && !op_ok_i) begin
+    end else if (start_done && !rsp_ok_i) begin
       err_valid_q <= 1'b1;
     end else if (err_ready_i) begin
       err_valid_q <= 1'b0;
@@ -152,13 +165,30 @@ module kh_buf_rport
   end
 
   always_ff @(posedge clk_i) begin
-    if (start_granted && !op_ok_i) begin
+    if (start_done && !rsp_ok_i) begin
       err_tag_q <= hdr.tag;
     end
   end
 
   assign err_valid_o = err_valid_q;
   assign err_tag_o   = err_tag_q;
+
+  // Track the one operation in the execute stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_wait_q <= 1'b0;
+      wait_start_q <= 1'b0;
+    end else if (clr_i) begin
+      op_wait_q <= 1'b0;
+      wait_start_q <= 1'b0;
+    end else if (op_valid_o && op_ready_i) begin
+      op_wait_q <= 1'b1;
+      wait_start_q <= !end_op;
+    end else if (rsp_valid_i) begin
+      op_wait_q <= 1'b0;
+      wait_start_q <= 1'b0;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Read requests
@@ -177,8 +207,9 @@ module kh_buf_rport
   // chunk's data leads to
   assign req_valid_o = issuing_q && !err_valid_q && !err_held_i && (end_ready || !req_last);
   assign req_take = req_valid_o && req_ready_i;
-  assign req_tgt_o = in_meta ? TgtW'(MetaTgt) : TgtW'(data_idx_q[4:0]);
-  assign req_row_o = in_meta ? RowW'({slot_q, meta_idx_q[0]}) : RowW'({slot_q, data_idx_q[6:5]});
+  assign req_meta_o = in_meta;
+  assign req_slot_o = slot_q;
+  assign req_beat_o = in_meta ? BeatIdxW'(meta_idx_q[0]) : data_idx_q[BeatIdxW-1:0];
   assign req_evt_o = req_last;
 
   always_comb begin
@@ -195,6 +226,9 @@ module kh_buf_rport
 
   assign req_side_o = side;
 
+  // Start the waiting chunk when the current one has issued its last read
+  assign launch = next_valid_q && (!issuing_q || (req_take && req_last));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issuing_q  <= 1'b0;
@@ -204,7 +238,7 @@ module kh_buf_rport
       issuing_q  <= 1'b0;
       data_idx_q <= '0;
       meta_idx_q <= '0;
-    end else if (start_read) begin
+    end else if (launch) begin
       issuing_q  <= 1'b1;
       data_idx_q <= '0;
       meta_idx_q <= '0;
@@ -218,16 +252,40 @@ module kh_buf_rport
     end
   end
 
-  // Latch the chunk
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_valid_q <= 1'b0;
+    end else if (clr_i) begin
+      next_valid_q <= 1'b0;
+    end else if (start_read) begin
+      next_valid_q <= 1'b1;
+    end else if (launch) begin
+      next_valid_q <= 1'b0;
+    end
+  end
+
+  // Latch the accepted chunk, then move it on at its launch
   always_ff @(posedge clk_i) begin
     if (start_read) begin
-      slot_q       <= hdr.slot;
-      tag_q        <= hdr.tag;
-      release_q    <= op_ok_i && !hdr.fw_slot;
-      data_beats_q <= data_beats;
-      data_tail_q  <= data_tail;
-      meta_beats_q <= meta_beats;
-      meta_tail_q  <= meta_tail;
+      next_slot_q       <= hdr.slot;
+      next_tag_q        <= hdr.tag;
+      next_release_q    <= rsp_ok_i && !hdr.fw_slot;
+      next_data_beats_q <= data_beats;
+      next_data_tail_q  <= data_tail;
+      next_meta_beats_q <= meta_beats;
+      next_meta_tail_q  <= meta_tail;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (launch) begin
+      slot_q       <= next_slot_q;
+      tag_q        <= next_tag_q;
+      release_q    <= next_release_q;
+      data_beats_q <= next_data_beats_q;
+      data_tail_q  <= next_data_tail_q;
+      meta_beats_q <= next_meta_beats_q;
+      meta_tail_q  <= next_meta_tail_q;
     end
   end
 
@@ -336,8 +394,8 @@ module kh_buf_rport
   end
 
   // Free the slot once its last bank read is granted
-  assign end_op  = end_valid && (granted_q != '0) && end_head.release_slot;
-  assign end_pop = end_valid && (granted_q != '0) && (!end_head.release_slot || op_ready_i);
+  assign end_op = end_valid && (granted_q != '0) && end_head.release_slot && !op_wait_q;
+  assign end_pop = end_valid && (granted_q != '0) && (!end_head.release_slot || (end_op && op_ready_i));
 
   // --------------------------------------------------------------------------
   // Allocator requests
@@ -358,7 +416,8 @@ module kh_buf_rport
     end
   end
 
-  assign busy_o = issuing_q || hdr_valid || end_valid || err_valid_q || ret_valid_i;
+  assign busy_o = issuing_q || next_valid_q || op_wait_q || hdr_valid || end_valid || err_valid_q ||
+      ret_valid_i;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -373,9 +432,13 @@ module kh_buf_rport
   assert property (@(posedge clk_i) disable iff (!rst_ni) send_hdr |-> hdr_valid)
   else $error("port 1 data returned before its header");
 
-  // Final frees are never refused
-  assert property (@(posedge clk_i) disable iff (!rst_ni) end_op && op_ready_i |-> op_ok_i)
-  else $error("port 1 free refused for slot %0d", end_head.slot);
+  // Final frees are never refused, and answers come only for the operation in flight
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rsp_valid_i && op_wait_q && !wait_start_q |-> rsp_ok_i)
+  else $error("port 1 free refused");
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i) rsp_valid_i |-> op_wait_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) op_wait_q |-> !op_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_read |-> hdr_ready);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) granted_q <= 2'(EndDepth));
 

@@ -7,8 +7,7 @@ module kh_buf_wport
     parameter type beat_t = kh_pkg::kh_beat_t,
     parameter type fill_t = kh_pkg::kh_slot_fill_t,
     parameter int unsigned SideW = 16,
-    localparam int unsigned TgtW = $clog2(Cfg.banks + 1),
-    localparam int unsigned RowW = $clog2(Cfg.bank_rows)
+    localparam int unsigned BeatIdxW = $clog2(kh_pkg::BeatsPerSlot)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -27,15 +26,16 @@ module kh_buf_wport
     input  logic  fill_ready_i,
 
     // Crossbar write port
-    output logic             req_valid_o,
-    input  logic             req_ready_i,
-    output logic             req_null_o,
-    output logic [ TgtW-1:0] req_tgt_o,
-    output logic [ RowW-1:0] req_row_o,
-    output logic [BeatW-1:0] req_data_o,
-    output logic             req_evt_o,
-    output logic [SideW-1:0] req_side_o,
-    input  logic             gnt_evt_i,
+    output logic                req_valid_o,
+    input  logic                req_ready_i,
+    output logic                req_null_o,
+    output logic                req_meta_o,
+    output logic [   SlotW-1:0] req_slot_o,
+    output logic [BeatIdxW-1:0] req_beat_o,
+    output logic [   BeatW-1:0] req_data_o,
+    output logic                req_evt_o,
+    output logic [   SideW-1:0] req_side_o,
+    input  logic                gnt_evt_i,
 
     // Allocator client
     output logic             op_valid_o,
@@ -43,7 +43,8 @@ module kh_buf_wport
     output logic [      3:0] op_code_o,
     output logic [SlotW-1:0] op_slot_o,
     output logic [ TagW-1:0] op_tag_o,
-    input  logic             op_ok_i,
+    input  logic             rsp_valid_i,
+    input  logic             rsp_ok_i,
 
     // Write slot held by the allocator
     input  logic             resv_valid_i,
@@ -62,7 +63,6 @@ module kh_buf_wport
   localparam logic [3:0] OpHandoff = 4'd3;
   localparam logic [3:0] OpFree = 4'd6;
   localparam logic [3:0] OpCheckFw = 4'd7;
-  localparam int unsigned MetaTgt = Cfg.banks;
   localparam int unsigned EndDepth = 2;
   localparam int unsigned MetaBeatsPerSlot = MetaBytesPerSlot / BeatBytes;
 
@@ -107,6 +107,9 @@ module kh_buf_wport
   logic check_done;
   logic check_fail;
   logic end_op;
+  logic op_wait_q;
+  logic wait_check_q;
+  logic wait_handoff_q;
 
   // Take a header only with a write slot in hand, so the ready waits for no
   // allocator operation. A firmware chunk also needs one, and then checks its
@@ -116,10 +119,11 @@ module kh_buf_wport
   assign claim_o = hdr_take && !hdr_in.fw_slot;
   assign claim_tag_o = hdr_in.tag;
 
-  // Check a firmware slot when no chunk end needs the allocator
-  assign check_op = check_q && !end_op;
-  assign check_done = check_op && op_ready_i;
-  assign check_fail = check_done && !op_ok_i;
+  // Check a firmware slot when no chunk end needs the allocator, and open the
+  // chunk only with the answer
+  assign check_op = check_q && !end_op && !op_wait_q;
+  assign check_done = rsp_valid_i && wait_check_q;
+  assign check_fail = check_done && !rsp_ok_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -183,8 +187,9 @@ module kh_buf_wport
   assign req_valid_o = is_body && end_ready;
   // A beat without bytes (the end of a chunk cut short) writes no bank
   assign req_null_o = discard_q || !in_range || (beat_i.kind == BeatHdr) || (beat_i.bytes == '0);
-  assign req_tgt_o = is_meta ? TgtW'(MetaTgt) : TgtW'(data_idx_q[4:0]);
-  assign req_row_o = is_meta ? RowW'({slot_q, meta_idx_q[0]}) : RowW'({slot_q, data_idx_q[6:5]});
+  assign req_meta_o = is_meta;
+  assign req_slot_o = slot_q;
+  assign req_beat_o = is_meta ? BeatIdxW'(meta_idx_q[0]) : data_idx_q[BeatIdxW-1:0];
   assign req_data_o = beat_i.data;
   assign req_evt_o = beat_i.last;
   assign req_side_o = '0;
@@ -307,15 +312,49 @@ module kh_buf_wport
 
   assign end_granted = end_valid && end_fresh_q && (granted_q != '0);
 
-  // Hand the slot on, or free it after an error or a cancel
-  logic end_free;
-  logic end_cancel;
+  // Hand the slot on, or free it after an error or a cancel. The fill goes to
+  // kh_media with the answer, once the slot is MEDIA.
+  logic  end_free;
+  logic  end_cancel;
+  fill_t fill_q;
 
   assign end_cancel = end_cancel_q;
   assign end_free = end_head.err || end_head.discard || end_cancel;
-  assign end_op = end_granted && !end_head.fw_slot && (end_free || fill_in_ready);
-  assign fill_push = end_op && !end_free && op_ready_i && op_ok_i;
+  assign end_op = end_granted && !end_head.fw_slot && !op_wait_q && (end_free || fill_in_ready);
+  assign fill_push = rsp_valid_i && wait_handoff_q;
   assign end_pop = end_granted && (end_head.fw_slot || (end_op && op_ready_i));
+
+  always_ff @(posedge clk_i) begin
+    if (end_op && op_ready_i) begin
+      fill_q <= '{
+          tag: end_head.tag,
+          chunk: end_head.chunk,
+          slot: end_head.slot,
+          last_chunk: end_head.last_chunk
+      };
+    end
+  end
+
+  // Track the one operation in the execute stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_wait_q <= 1'b0;
+      wait_check_q <= 1'b0;
+      wait_handoff_q <= 1'b0;
+    end else if (clr_i) begin
+      op_wait_q <= 1'b0;
+      wait_check_q <= 1'b0;
+      wait_handoff_q <= 1'b0;
+    end else if (op_valid_o && op_ready_i) begin
+      op_wait_q <= 1'b1;
+      wait_check_q <= !end_op;
+      wait_handoff_q <= end_op && !end_free;
+    end else if (rsp_valid_i) begin
+      op_wait_q <= 1'b0;
+      wait_check_q <= 1'b0;
+      wait_handoff_q <= 1'b0;
+    end
+  end
 
   kh_fifo #(
       .T    (fill_t),
@@ -326,14 +365,7 @@ module kh_buf_wport
       .clr_i(clr_i),
       .in_valid_i(fill_push),
       .in_ready_o(fill_in_ready),
-      .in_data_i(
-      '{
-          tag: end_head.tag,
-          chunk: end_head.chunk,
-          slot: end_head.slot,
-          last_chunk: end_head.last_chunk
-      }
-      ),
+      .in_data_i(fill_q),
       .out_valid_o(fill_valid_o),
       .out_ready_i(fill_ready_i),
       .out_data_o(fill_o),
@@ -360,7 +392,7 @@ module kh_buf_wport
     end
   end
 
-  assign busy_o = in_chunk_q || check_q || end_valid || fill_valid_o || err_valid_q;
+  assign busy_o = in_chunk_q || check_q || end_valid || fill_valid_o || err_valid_q || op_wait_q;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -383,9 +415,14 @@ module kh_buf_wport
   // A claim names a held slot and never meets a clear
   assert property (@(posedge clk_i) disable iff (!rst_ni) claim_o |-> resv_valid_i && !clr_i);
 
-  // Chunk ends are never refused by the allocator
-  assert property (@(posedge clk_i) disable iff (!rst_ni) end_op && op_ready_i |-> op_ok_i)
-  else $error("port 0 chunk end refused for slot %0d", end_head.slot);
+  // Chunk ends are never refused by the allocator, and an answer comes only
+  // for the operation in flight
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rsp_valid_i && op_wait_q && !wait_check_q |-> rsp_ok_i)
+  else $error("port 0 chunk end refused for slot %0d", fill_q.slot);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i) rsp_valid_i |-> op_wait_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) op_wait_q |-> !op_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_push |-> fill_in_ready);
 
   // Stream and fill handshakes
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)

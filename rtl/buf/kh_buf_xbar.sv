@@ -7,8 +7,7 @@ module kh_buf_xbar
     parameter int unsigned SideW = 16,
     parameter int unsigned RetDepth = 8,
     localparam int unsigned NumTgt = Cfg.banks + 1,
-    localparam int unsigned TgtW = $clog2(NumTgt),
-    localparam int unsigned RowW = $clog2(Cfg.bank_rows),
+    localparam int unsigned BeatIdxW = $clog2(kh_pkg::BeatsPerSlot),
     localparam int unsigned CountW = $clog2(NumTgt + 1)
 ) (
     input logic clk_i,
@@ -16,27 +15,29 @@ module kh_buf_xbar
     input logic clr_i,
 
     // Write ports, index 0 host side and 1 back end
-    input  logic [1:0]            wr_valid_i,
-    output logic [1:0]            wr_ready_o,
-    input  logic [1:0]            wr_null_i,
-    input  logic [1:0][ TgtW-1:0] wr_tgt_i,
-    input  logic [1:0][ RowW-1:0] wr_row_i,
-    input  logic [1:0][BeatW-1:0] wr_data_i,
-    input  logic [1:0]            wr_evt_i,
-    input  logic [1:0][SideW-1:0] wr_side_i,
-    output logic [1:0]            wr_gnt_evt_o,
-    output logic [1:0][SideW-1:0] wr_gnt_side_o,
+    input  logic [1:0]               wr_valid_i,
+    output logic [1:0]               wr_ready_o,
+    input  logic [1:0]               wr_null_i,
+    input  logic [1:0]               wr_meta_i,
+    input  logic [1:0][   SlotW-1:0] wr_slot_i,
+    input  logic [1:0][BeatIdxW-1:0] wr_beat_i,
+    input  logic [1:0][   BeatW-1:0] wr_data_i,
+    input  logic [1:0]               wr_evt_i,
+    input  logic [1:0][   SideW-1:0] wr_side_i,
+    output logic [1:0]               wr_gnt_evt_o,
+    output logic [1:0][   SideW-1:0] wr_gnt_side_o,
 
     // Read ports, index 0 host side and 1 back end
-    input  logic [1:0]            rd_valid_i,
-    output logic [1:0]            rd_ready_o,
-    input  logic [1:0]            rd_null_i,
-    input  logic [1:0][ TgtW-1:0] rd_tgt_i,
-    input  logic [1:0][ RowW-1:0] rd_row_i,
-    input  logic [1:0]            rd_evt_i,
-    input  logic [1:0][SideW-1:0] rd_side_i,
-    output logic [1:0]            rd_gnt_evt_o,
-    output logic [1:0][SideW-1:0] rd_gnt_side_o,
+    input  logic [1:0]               rd_valid_i,
+    output logic [1:0]               rd_ready_o,
+    input  logic [1:0]               rd_null_i,
+    input  logic [1:0]               rd_meta_i,
+    input  logic [1:0][   SlotW-1:0] rd_slot_i,
+    input  logic [1:0][BeatIdxW-1:0] rd_beat_i,
+    input  logic [1:0]               rd_evt_i,
+    input  logic [1:0][   SideW-1:0] rd_side_i,
+    output logic [1:0]               rd_gnt_evt_o,
+    output logic [1:0][   SideW-1:0] rd_gnt_side_o,
 
     // Read returns
     output logic [1:0]            ret_valid_o,
@@ -52,8 +53,12 @@ module kh_buf_xbar
 
   localparam int unsigned NumPorts = 4;
   localparam int unsigned MetaTgt = Cfg.banks;
-  localparam int unsigned MetaRows = MaxSlots * MetaBytesPerSlot / BeatBytes;
+  localparam int unsigned TgtW = $clog2(NumTgt);
+  localparam int unsigned BankW = $clog2(Cfg.banks);
+  localparam int unsigned RowW = $clog2(Cfg.bank_rows);
+  localparam int unsigned MetaRows = Cfg.slots * MetaBytesPerSlot / BeatBytes;
   localparam int unsigned MetaRowW = $clog2(MetaRows);
+  localparam int unsigned AddrRowW = (RowW > MetaRowW) ? RowW : MetaRowW;
   localparam int unsigned CreditW = $clog2(RetDepth + 1);
   localparam int unsigned PortW = 2;
 
@@ -64,21 +69,39 @@ module kh_buf_xbar
   localparam int unsigned PortBackRd = 3;
 
   typedef struct packed {
-    logic             null_req;
-    logic [TgtW-1:0]  tgt;
-    logic [RowW-1:0]  row;
-    logic             evt;
-    logic [SideW-1:0] side;
-    logic [BeatW-1:0] data;
+    logic                null_req;
+    logic                meta;
+    logic [SlotW-1:0]    slot;
+    logic [BeatIdxW-1:0] beat;
+    logic                evt;
+    logic [SideW-1:0]    side;
+    logic [BeatW-1:0]    data;
   } wreq_t;
 
   typedef struct packed {
-    logic             null_req;
-    logic [TgtW-1:0]  tgt;
-    logic [RowW-1:0]  row;
-    logic             evt;
-    logic [SideW-1:0] side;
+    logic                null_req;
+    logic                meta;
+    logic [SlotW-1:0]    slot;
+    logic [BeatIdxW-1:0] beat;
+    logic                evt;
+    logic [SideW-1:0]    side;
   } rreq_t;
+
+  // Beat b of slot s is in bank b mod banks at row s * 128 / banks + b / banks.
+  // Metadata half h of slot s is at row {s, h} of the metadata target.
+  function automatic logic [TgtW-1:0] target_of(logic meta, logic [BeatIdxW-1:0] beat);
+    return meta ? TgtW'(MetaTgt) : TgtW'(beat & BeatIdxW'(Cfg.banks - 1));
+  endfunction
+
+  function automatic logic [AddrRowW-1:0] row_of(logic meta, logic [SlotW-1:0] slot,
+                                                 logic [BeatIdxW-1:0] beat);
+    logic [AddrRowW-1:0] slot_part;
+    slot_part = AddrRowW'(slot & SlotW'(Cfg.slots - 1));
+    if (meta) begin
+      return (slot_part << 1) | AddrRowW'(beat[0]);
+    end
+    return (slot_part << (BeatIdxW - BankW)) | AddrRowW'(beat >> BankW);
+  endfunction
 
   typedef struct packed {
     logic [BeatW-1:0] data;
@@ -107,16 +130,18 @@ module kh_buf_xbar
   for (genvar i = 0; i < 2; i++) begin : g_queue
     assign wr_in[i] = '{
             null_req: wr_null_i[i],
-            tgt: wr_tgt_i[i],
-            row: wr_row_i[i],
+            meta: wr_meta_i[i],
+            slot: wr_slot_i[i],
+            beat: wr_beat_i[i],
             evt: wr_evt_i[i],
             side: wr_side_i[i],
             data: wr_data_i[i]
         };
     assign rd_in[i] = '{
             null_req: rd_null_i[i],
-            tgt: rd_tgt_i[i],
-            row: rd_row_i[i],
+            meta: rd_meta_i[i],
+            slot: rd_slot_i[i],
+            beat: rd_beat_i[i],
             evt: rd_evt_i[i],
             side: rd_side_i[i]
         };
@@ -176,6 +201,7 @@ module kh_buf_xbar
   logic [NumPorts-1:0] head_valid;
   logic [NumPorts-1:0] head_null;
   logic [NumPorts-1:0][TgtW-1:0] head_tgt;
+  logic [NumPorts-1:0][AddrRowW-1:0] head_row;
   logic [NumTgt-1:0][NumPorts-1:0] tgt_req;
   logic [NumTgt-1:0][NumPorts-1:0] tgt_gnt;
   logic [NumTgt-1:0][PortW-1:0] tgt_gnt_idx;
@@ -185,7 +211,18 @@ module kh_buf_xbar
   assign head_null = {
     rd_head[1].null_req, wr_head[1].null_req, rd_head[0].null_req, wr_head[0].null_req
   };
-  assign head_tgt = {rd_head[1].tgt, wr_head[1].tgt, rd_head[0].tgt, wr_head[0].tgt};
+  assign head_tgt = {
+    target_of(rd_head[1].meta, rd_head[1].beat),
+    target_of(wr_head[1].meta, wr_head[1].beat),
+    target_of(rd_head[0].meta, rd_head[0].beat),
+    target_of(wr_head[0].meta, wr_head[0].beat)
+  };
+  assign head_row = {
+    row_of(rd_head[1].meta, rd_head[1].slot, rd_head[1].beat),
+    row_of(wr_head[1].meta, wr_head[1].slot, wr_head[1].beat),
+    row_of(rd_head[0].meta, rd_head[0].slot, rd_head[0].beat),
+    row_of(wr_head[0].meta, wr_head[0].slot, wr_head[0].beat)
+  };
 
   for (genvar t = 0; t < NumTgt; t++) begin : g_arb
     for (genvar p = 0; p < NumPorts; p++) begin : g_req
@@ -229,28 +266,38 @@ module kh_buf_xbar
   // Bank stage
   // --------------------------------------------------------------------------
 
+  // A port wins at most one bank per cycle, so its row and write data are
+  // registered once per port and each bank only records which port it took.
+  logic [NumPorts-1:0][AddrRowW-1:0] port_row_q;
+  logic [1:0][BeatW-1:0] port_data_q;
   logic [NumTgt-1:0] bank_en_q;
-  logic [NumTgt-1:0] bank_we_q;
-  logic [NumTgt-1:0][RowW-1:0] bank_row_q;
-  logic [NumTgt-1:0][BeatW-1:0] bank_data_q;
+  logic [NumTgt-1:0][PortW-1:0] bank_port_q;
   logic [NumTgt-1:0][BeatW-1:0] bank_rdata;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port_reg
+    always_ff @(posedge clk_i) begin
+      if (port_gnt[p]) begin
+        port_row_q[p] <= head_row[p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (port_gnt[PortHostWr]) begin
+      port_data_q[0] <= wr_head[0].data;
+    end
+    if (port_gnt[PortBackWr]) begin
+      port_data_q[1] <= wr_head[1].data;
+    end
+  end
 
   for (genvar t = 0; t < NumTgt; t++) begin : g_bank
     logic granted;
-    logic [PortW-1:0] gnt_port;
-    logic [RowW-1:0] gnt_row;
+    logic bank_we;
+    logic [AddrRowW-1:0] bank_row;
+    logic [BeatW-1:0] bank_wdata;
 
-    assign granted  = |tgt_req[t];
-    assign gnt_port = tgt_gnt_idx[t];
-
-    always_comb begin
-      unique case (gnt_port)
-        2'd0: gnt_row = wr_head[0].row;
-        2'd1: gnt_row = rd_head[0].row;
-        2'd2: gnt_row = wr_head[1].row;
-        default: gnt_row = rd_head[1].row;
-      endcase
-    end
+    assign granted = |tgt_req[t];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -262,19 +309,17 @@ module kh_buf_xbar
       end
     end
 
-    // Latch the granted request
+    // Record the granted port
     always_ff @(posedge clk_i) begin
       if (granted) begin
-        bank_we_q[t]  <= !gnt_port[0];
-        bank_row_q[t] <= gnt_row;
+        bank_port_q[t] <= tgt_gnt_idx[t];
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (granted && !gnt_port[0]) begin
-        bank_data_q[t] <= gnt_port[1] ? wr_head[1].data : wr_head[0].data;
-      end
-    end
+    // Steer the port registers to the RAM
+    assign bank_we = !bank_port_q[t][0];
+    assign bank_row = port_row_q[bank_port_q[t]];
+    assign bank_wdata = bank_port_q[t][1] ? port_data_q[1] : port_data_q[0];
 
     if (t == MetaTgt && Cfg.pi_en) begin : g_meta_ram
       kh_sram_sp #(
@@ -283,23 +328,23 @@ module kh_buf_xbar
       ) u_ram (
           .clk_i  (clk_i),
           .en_i   (bank_en_q[t]),
-          .we_i   (bank_we_q[t]),
-          .addr_i (bank_row_q[t][MetaRowW-1:0]),
-          .wdata_i(bank_data_q[t]),
+          .we_i   (bank_we),
+          .addr_i (bank_row[MetaRowW-1:0]),
+          .wdata_i(bank_wdata),
           .rdata_o(bank_rdata[t])
       );
 
-      // Leave the upper row bits of a deeper bank unused
-      if (RowW > MetaRowW) begin : g_unused_row
+      // Leave the upper row bits of a deeper data bank unused
+      if (AddrRowW > MetaRowW) begin : g_unused_row
         logic unused_row;
-        assign unused_row = ^bank_row_q[t][RowW-1:MetaRowW];
+        assign unused_row = ^bank_row[AddrRowW-1:MetaRowW];
       end
     end else if (t == MetaTgt) begin : g_no_meta_ram
       // Without PI no port addresses the metadata target
       assign bank_rdata[t] = '0;
 
       logic unused_meta;
-      assign unused_meta = ^{bank_we_q[t], bank_row_q[t], bank_data_q[t]};
+      assign unused_meta = ^{bank_we, bank_row, bank_wdata};
     end else begin : g_data_ram
       kh_sram_sp #(
           .Width(BeatW),
@@ -307,11 +352,17 @@ module kh_buf_xbar
       ) u_ram (
           .clk_i  (clk_i),
           .en_i   (bank_en_q[t]),
-          .we_i   (bank_we_q[t]),
-          .addr_i (bank_row_q[t]),
-          .wdata_i(bank_data_q[t]),
+          .we_i   (bank_we),
+          .addr_i (bank_row[RowW-1:0]),
+          .wdata_i(bank_wdata),
           .rdata_o(bank_rdata[t])
       );
+
+      // Leave the upper row bits of a deeper metadata target unused
+      if (AddrRowW > RowW) begin : g_unused_row
+        logic unused_row;
+        assign unused_row = ^bank_row[AddrRowW-1:RowW];
+      end
     end
   end
 
@@ -351,7 +402,7 @@ module kh_buf_xbar
     always_ff @(posedge clk_i) begin
       if (rd_pop[i]) begin
         stage1_null_q[i] <= rd_head[i].null_req;
-        stage1_tgt_q[i]  <= rd_head[i].tgt;
+        stage1_tgt_q[i]  <= target_of(rd_head[i].meta, rd_head[i].beat);
         stage1_side_q[i] <= rd_head[i].side;
       end
     end
@@ -426,30 +477,22 @@ module kh_buf_xbar
     end
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_valid_i[i] && !rd_null_i[i] |-> 32'(rd_tgt_i[i]) < NumTgt);
+      rd_valid_i[i] && !rd_null_i[i] |-> 32'(rd_slot_i[i]) < Cfg.slots);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_valid_i[i] && !wr_null_i[i] |-> 32'(wr_tgt_i[i]) < NumTgt);
+      wr_valid_i[i] && !wr_null_i[i] |-> 32'(wr_slot_i[i]) < Cfg.slots);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_valid_i[i] && !rd_null_i[i] && rd_tgt_i[i] == TgtW'(MetaTgt)
-      |-> 32'(rd_row_i[i]) < MetaRows);
+      rd_valid_i[i] && !rd_null_i[i] && rd_meta_i[i] |-> rd_beat_i[i] < BeatIdxW'(2));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_valid_i[i] && !wr_null_i[i] && wr_tgt_i[i] == TgtW'(MetaTgt)
-      |-> 32'(wr_row_i[i]) < MetaRows);
+      wr_valid_i[i] && !wr_null_i[i] && wr_meta_i[i] |-> wr_beat_i[i] < BeatIdxW'(2));
 
     // Input handshakes
     assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
       wr_valid_i[i] && !wr_ready_o[i] |=> wr_valid_i[i] && $stable(
-        wr_tgt_i[i]
-    ) && $stable(
-        wr_row_i[i]
-    ) && $stable(
-        wr_data_i[i]
+        wr_in[i]
     ));
     assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
       rd_valid_i[i] && !rd_ready_o[i] |=> rd_valid_i[i] && $stable(
-        rd_tgt_i[i]
-    ) && $stable(
-        rd_row_i[i]
+        rd_in[i]
     ));
   end
 
@@ -467,5 +510,21 @@ module kh_buf_xbar
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(won));
   end
 `endif
+
+  // Bank count and rows follow the configuration
+  if (Cfg.banks < 4 || Cfg.banks > 128 || (Cfg.banks & (Cfg.banks - 1)) != 0) begin : g_banks_check
+    $error("kh_buf_xbar: banks must be a power of two from 4 to 128, not %0d", Cfg.banks);
+  end
+  if (Cfg.banks * Cfg.bank_rows != Cfg.slots * BeatsPerSlot) begin : g_rows_check
+    $error(
+        "kh_buf_xbar: %0d banks of %0d rows do not hold %0d slots",
+        Cfg.banks,
+        Cfg.bank_rows,
+        Cfg.slots
+    );
+  end
+  if ((Cfg.slots & (Cfg.slots - 1)) != 0 || Cfg.slots > MaxSlots) begin : g_slots_check
+    $error("kh_buf_xbar: slots must be a power of two up to %0d, not %0d", MaxSlots, Cfg.slots);
+  end
 
 endmodule

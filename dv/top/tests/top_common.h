@@ -138,6 +138,7 @@ void test_dft_test_en(Bench& b);
 void test_sq_fetch_error(Bench& b);
 void test_buf_slverr(Bench& b);
 void test_delete_sq_parked(Bench& b);
+void test_mixed_full(Bench& b);
 void test_arb_wrr(Bench& b);
 void test_cmd_rate(Bench& b);
 void test_tag_fill_mixed(Bench& b);

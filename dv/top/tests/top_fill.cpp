@@ -135,4 +135,90 @@ void test_tag_fill_mixed(Bench& b) {
   finish(b);
 }
 
+namespace {
+
+#ifdef KH_SMALL_BUILD
+constexpr unsigned MixedIoTags = 24;
+constexpr unsigned MixedSlots = 16;
+#else
+constexpr unsigned MixedIoTags = 504;
+constexpr unsigned MixedSlots = 128;
+#endif
+constexpr uint16_t MixedQueues = 4;
+constexpr uint64_t MixedSample = 1000;
+
+}  // namespace
+
+// Mixed Reads and Writes on four queues with every I/O tag held and the buffer full, for each block size. The
+// driver checks every completion and every data byte against the model; the sampled tag and slot peaks show
+// that the run reached full depth.
+void test_mixed_full(Bench& b) {
+  Setup s;
+  s.queues.clear();
+  for (uint16_t q = 1; q <= MixedQueues; ++q) s.queues.push_back({q, 64, 64, q, 2});
+  if (!bring_up(b, s)) return;
+  set_perf_host(b);
+  Checker& check = Checker::get();
+  uint64_t lba = 0;
+  for (uint32_t ns = 1; ns <= 2 && b.ok(); ++ns) {
+    b.phase(ns == 1 ? "Reads and Writes of 1 to 64 blocks of 512 B, 16 per queue"
+                    : "Reads and Writes of 1 to 16 blocks of 4 KiB, 16 per queue");
+    Traffic t;
+    t.queues.clear();
+    for (uint16_t q = 1; q <= MixedQueues; ++q) t.queues.push_back(q);
+    t.depth = 16;
+    t.commands = 240;
+    t.read = 50;
+    t.write = 50;
+    t.nsid = ns;
+    t.max_blocks = ns == 1 ? 64 : 16;
+    t.lba_base = lba;
+    t.lba_span = 1u << 16;
+    lba += t.lba_span;
+    Pump pump(b, t);
+    size_t peak_tags = 0;
+    unsigned peak_slots = 0;
+    unsigned peak_reads = 0;
+    unsigned peak_writes = 0;
+    uint64_t next_sample = b.cycle + MixedSample;
+    const uint64_t completed = b.driver.stats.completed;
+    const uint64_t end = b.cycle + 4000000;
+    while (b.ok() && (pump.submitted() < t.commands || b.driver.outstanding() != 0)) {
+      if (b.cycle >= end) {
+        check.fail(b.cycle, "watchdog: mixed traffic did not complete");
+        return;
+      }
+      pump.step();
+      peak_tags = std::max(peak_tags, std::min<size_t>(b.driver.fetched_outstanding(), MixedIoTags));
+      if (b.cycle >= next_sample) {
+        const uint32_t classes = apb_read(b, BufClassCount);
+        const unsigned reads = classes & 0xFF;
+        const unsigned writes = (classes >> 8) & 0xFF;
+        const unsigned fw = (classes >> 16) & 0xFF;
+        peak_slots = std::max(peak_slots, reads + writes + fw);
+        peak_reads = std::max(peak_reads, reads);
+        peak_writes = std::max(peak_writes, writes);
+        next_sample = b.cycle + MixedSample;
+      }
+    }
+    if (!b.ok()) return;
+    std::printf("[%10llu] %llu commands completed; peaks: %zu of %u I/O tags fetched, %u of %u slots in use (%u read, "
+                "%u write)\n",
+                (unsigned long long)b.cycle, (unsigned long long)(b.driver.stats.completed - completed), peak_tags,
+                MixedIoTags, peak_slots, MixedSlots, peak_reads, peak_writes);
+    if (b.driver.stats.completed - completed != t.commands)
+      check.fail(b.cycle, format("%llu commands completed of %llu submitted",
+                                 (unsigned long long)(b.driver.stats.completed - completed),
+                                 (unsigned long long)t.commands));
+    if (peak_tags < MixedIoTags)
+      check.fail(b.cycle, format("at most %zu I/O entries outstanding, so the %u I/O tags were never all held",
+                                 peak_tags, MixedIoTags));
+    // The held slot of port 0 is not counted, so a full buffer shows one slot less
+    if (peak_slots + 1 < MixedSlots)
+      check.fail(b.cycle, format("at most %u slots in use, so the buffer of %u slots never filled", peak_slots,
+                                 MixedSlots));
+  }
+  finish(b);
+}
+
 }  // namespace kh

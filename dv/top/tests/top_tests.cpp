@@ -2415,6 +2415,7 @@ const TopTest tests[] = {
     {"arb_wrr", test_arb_wrr},
     {"cmd_rate", test_cmd_rate},
     {"tag_fill_mixed", test_tag_fill_mixed},
+    {"mixed_full", test_mixed_full},
     {"reset_storm", test_reset_storm},
     {"reset_reads", test_reset_reads},
     {"abort_storm", test_abort_storm},

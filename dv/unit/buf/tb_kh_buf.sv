@@ -343,7 +343,8 @@ module tb_kh_buf;
 
   // Slot answers and events
   always @(posedge clk_i) begin
-    if (rst_ni && !clr_i && slot_rsp_valid && slot_rsp_ready) rsp_slots.push_back(int'(slot_rsp.slot));
+    if (rst_ni && !clr_i && slot_rsp_valid && slot_rsp_ready)
+      rsp_slots.push_back(int'(slot_rsp.slot));
     if (rst_ni && !clr_i && evt_valid && evt_ready) evt_seen.push_back(evt);
   end
 
@@ -359,67 +360,36 @@ module tb_kh_buf;
     end
   end
 
-  // Bank mapping: beat b of slot s sits in bank b[4:0], row {s, b[6:5]}
+  // Bank mapping: beat b of slot s sits in bank b mod banks, row s * 128 / banks + b / banks
+  localparam int unsigned Banks = Cfg.banks;
+  localparam int unsigned RowsPerSlot = BeatsPerSlot / Banks;
+
+  int peek_row;
+  logic [BeatW-1:0] peek_word[Banks];
+
+  for (genvar t = 0; t < Banks; t++) begin : g_peek
+    assign peek_word[t] = dut.u_xbar.g_bank[t].g_data_ram.u_ram.g_flops.mem_q[peek_row];
+  end
+
+  // The row is set and read back 1 ps later, well inside a clock phase, so
+  // every check of a slot sees the banks of one cycle
   task automatic check_slot_banks(int slot, int beats);
     fork
       begin
         repeat (4) @(posedge clk_i);
         for (int b = 0; b < beats; b++) begin
-          logic [BeatW-1:0] v;
-          v = peek_bank(b % 32, slot * 4 + b / 32);
-          if (v !== m_data[slot*128+b])
-            $fatal(
-                1,
-                "bank map: slot %0d beat %0d not in bank %0d row %0d",
-                slot,
-                b,
-                b % 32,
-                slot * 4 + b / 32
-            );
+          int bank;
+          int row;
+          bank = b % Banks;
+          row = slot * RowsPerSlot + b / Banks;
+          peek_row = row;
+          #0.001;
+          if (peek_word[bank] !== m_data[slot*128+b])
+            $fatal(1, "bank map: slot %0d beat %0d not in bank %0d row %0d", slot, b, bank, row);
         end
       end
     join_none
   endtask
-
-  function automatic logic [BeatW-1:0] peek_bank(int bank, int row);
-    logic [BeatW-1:0] v;
-    v = 'x;
-    case (bank)
-      0: v = dut.u_xbar.g_bank[0].g_data_ram.u_ram.g_flops.mem_q[row];
-      1: v = dut.u_xbar.g_bank[1].g_data_ram.u_ram.g_flops.mem_q[row];
-      2: v = dut.u_xbar.g_bank[2].g_data_ram.u_ram.g_flops.mem_q[row];
-      3: v = dut.u_xbar.g_bank[3].g_data_ram.u_ram.g_flops.mem_q[row];
-      4: v = dut.u_xbar.g_bank[4].g_data_ram.u_ram.g_flops.mem_q[row];
-      5: v = dut.u_xbar.g_bank[5].g_data_ram.u_ram.g_flops.mem_q[row];
-      6: v = dut.u_xbar.g_bank[6].g_data_ram.u_ram.g_flops.mem_q[row];
-      7: v = dut.u_xbar.g_bank[7].g_data_ram.u_ram.g_flops.mem_q[row];
-      8: v = dut.u_xbar.g_bank[8].g_data_ram.u_ram.g_flops.mem_q[row];
-      9: v = dut.u_xbar.g_bank[9].g_data_ram.u_ram.g_flops.mem_q[row];
-      10: v = dut.u_xbar.g_bank[10].g_data_ram.u_ram.g_flops.mem_q[row];
-      11: v = dut.u_xbar.g_bank[11].g_data_ram.u_ram.g_flops.mem_q[row];
-      12: v = dut.u_xbar.g_bank[12].g_data_ram.u_ram.g_flops.mem_q[row];
-      13: v = dut.u_xbar.g_bank[13].g_data_ram.u_ram.g_flops.mem_q[row];
-      14: v = dut.u_xbar.g_bank[14].g_data_ram.u_ram.g_flops.mem_q[row];
-      15: v = dut.u_xbar.g_bank[15].g_data_ram.u_ram.g_flops.mem_q[row];
-      16: v = dut.u_xbar.g_bank[16].g_data_ram.u_ram.g_flops.mem_q[row];
-      17: v = dut.u_xbar.g_bank[17].g_data_ram.u_ram.g_flops.mem_q[row];
-      18: v = dut.u_xbar.g_bank[18].g_data_ram.u_ram.g_flops.mem_q[row];
-      19: v = dut.u_xbar.g_bank[19].g_data_ram.u_ram.g_flops.mem_q[row];
-      20: v = dut.u_xbar.g_bank[20].g_data_ram.u_ram.g_flops.mem_q[row];
-      21: v = dut.u_xbar.g_bank[21].g_data_ram.u_ram.g_flops.mem_q[row];
-      22: v = dut.u_xbar.g_bank[22].g_data_ram.u_ram.g_flops.mem_q[row];
-      23: v = dut.u_xbar.g_bank[23].g_data_ram.u_ram.g_flops.mem_q[row];
-      24: v = dut.u_xbar.g_bank[24].g_data_ram.u_ram.g_flops.mem_q[row];
-      25: v = dut.u_xbar.g_bank[25].g_data_ram.u_ram.g_flops.mem_q[row];
-      26: v = dut.u_xbar.g_bank[26].g_data_ram.u_ram.g_flops.mem_q[row];
-      27: v = dut.u_xbar.g_bank[27].g_data_ram.u_ram.g_flops.mem_q[row];
-      28: v = dut.u_xbar.g_bank[28].g_data_ram.u_ram.g_flops.mem_q[row];
-      29: v = dut.u_xbar.g_bank[29].g_data_ram.u_ram.g_flops.mem_q[row];
-      30: v = dut.u_xbar.g_bank[30].g_data_ram.u_ram.g_flops.mem_q[row];
-      default: v = dut.u_xbar.g_bank[31].g_data_ram.u_ram.g_flops.mem_q[row];
-    endcase
-    return v;
-  endfunction
 
   // --------------------------------------------------------------------------
   // Drivers
@@ -989,7 +959,9 @@ module tb_kh_buf;
     m_data[rslot*128+0] = d[0];
     m_data[rslot*128+2] = d[2];
     wait_quiet();
-    if (peek_bank(1, rslot * 4) != keep) $fatal(1, "partial-strobe beat was written");
+    peek_row = rslot * RowsPerSlot;
+    #0.001;
+    if (peek_word[1] != keep) $fatal(1, "partial-strobe beat was written");
 
     // Wrong class and wrong state
     be_write(6'd4, BsAddrW'(wslot * 4096), 0, 5, {rand_beat()}, 1'b0, 0, AxiRespSlvErr);
