@@ -10,7 +10,7 @@ module fv_buf_alloc
         admin_tags: 2,
         fetch_slots: 2,
         fetch_max: 2,
-        walkers: 2,
+        walkers: 1,
         rd_tags: 4,
         rd_tags_per_walker: 1,
         wr_bursts: 4,
@@ -20,7 +20,7 @@ module fv_buf_alloc
         rd_slot_cap: 3,
         wr_slot_cap: 3,
         fw_slot_cap: 1,
-        walker_reserve: 1,
+        walker_reserve: 2,
         rd_lookahead: 2,
         vectors: 2,
         namespaces: 1,
@@ -42,7 +42,9 @@ module fv_buf_alloc
     input logic [NumClients-1:0][ TagW-1:0] op_tag_i,
     input logic [NumClients-1:0]            op_flag_i,
     input logic                             claim_i,
-    input logic [      TagW-1:0]            claim_tag_i
+    input logic [      TagW-1:0]            claim_tag_i,
+    input logic                             fw_owner_re_i,
+    input logic [     SlotW-1:0]            fw_owner_slot_i
 );
 
   localparam logic [3:0] OpAllocRd = 4'd1;
@@ -52,11 +54,13 @@ module fv_buf_alloc
   localparam int unsigned ClientMediaAlloc = 4;
 
   logic [NumClients-1:0] op_ready;
-  logic op_ok;
-  logic [SlotW-1:0] op_slot;
+  logic [NumClients-1:0] rsp_valid;
+  logic rsp_ok;
+  logic rsp_retry;
+  logic [SlotW-1:0] rsp_slot;
   logic [Slots-1:0][2:0] state;
   logic [Slots-1:0][1:0] class_id;
-  logic [Slots-1:0][TagW-1:0] owner;
+  logic [TagW-1:0] fw_owner;
   logic [ClassCntW-1:0] rd_count;
   logic [ClassCntW-1:0] wr_count;
   logic [ClassCntW-1:0] fw_count;
@@ -69,29 +73,33 @@ module fv_buf_alloc
       .Cfg       (Cfg),
       .NumClients(NumClients)
   ) u_dut (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clr_i        (clr_i),
-      .op_valid_i   (op_valid_i),
-      .op_ready_o   (op_ready),
-      .op_code_i    (op_code_i),
-      .op_slot_i    (op_slot_i),
-      .op_tag_i     (op_tag_i),
-      .op_flag_i    (op_flag_i),
-      .op_ok_o      (op_ok),
-      .op_slot_o    (op_slot),
-      .resv_valid_o (resv_valid),
-      .resv_slot_o  (resv_slot),
-      .claim_i      (claim_i),
-      .claim_tag_i  (claim_tag_i),
-      .be_write_ok_o(be_write_ok),
-      .be_read_ok_o (be_read_ok),
-      .state_o      (state),
-      .class_o      (class_id),
-      .owner_o      (owner),
-      .rd_count_o   (rd_count),
-      .wr_count_o   (wr_count),
-      .fw_count_o   (fw_count)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clr_i          (clr_i),
+      .op_valid_i     (op_valid_i),
+      .op_ready_o     (op_ready),
+      .op_code_i      (op_code_i),
+      .op_slot_i      (op_slot_i),
+      .op_tag_i       (op_tag_i),
+      .op_flag_i      (op_flag_i),
+      .rsp_valid_o    (rsp_valid),
+      .rsp_ok_o       (rsp_ok),
+      .rsp_retry_o    (rsp_retry),
+      .rsp_slot_o     (rsp_slot),
+      .resv_valid_o   (resv_valid),
+      .resv_slot_o    (resv_slot),
+      .claim_i        (claim_i),
+      .claim_tag_i    (claim_tag_i),
+      .be_write_ok_o  (be_write_ok),
+      .be_read_ok_o   (be_read_ok),
+      .state_o        (state),
+      .class_o        (class_id),
+      .rd_count_o     (rd_count),
+      .wr_count_o     (wr_count),
+      .fw_count_o     (fw_count),
+      .fw_owner_re_i  (fw_owner_re_i),
+      .fw_owner_slot_i(fw_owner_slot_i),
+      .fw_owner_o     (fw_owner)
   );
 
   logic init_q = 1'b1;
@@ -110,6 +118,7 @@ module fv_buf_alloc
     for (int c = 0; c < NumClients; c++) begin
       assume (32'(op_slot_i[c]) < Slots);
     end
+    assume (32'(fw_owner_slot_i) < Slots);
     if (op_valid_i[ClientMediaAlloc]) assume (op_code_i[ClientMediaAlloc] == OpAllocRd);
   end
 
@@ -118,10 +127,13 @@ module fv_buf_alloc
     if (claim_i) assume (resv_valid && !clr_i);
   end
 
-  // Decode the granted operation at the ports
+  // Record the granted operation, which is answered in the next cycle
   logic [TagW-1:0] gnt_tag;
   logic [3:0] gnt_code;
   logic [SlotW-1:0] gnt_slot;
+  logic [TagW-1:0] exe_tag_q;
+  logic [3:0] exe_code_q;
+  logic [SlotW-1:0] exe_slot_q;
   logic alloc;
   logic free;
 
@@ -138,20 +150,36 @@ module fv_buf_alloc
     end
   end
 
-  assign alloc = (|(op_ready & op_valid_i)) && op_ok &&
-      (gnt_code == OpAllocRd || gnt_code == OpAllocFw);
-  assign free = (|(op_ready & op_valid_i)) && op_ok && (gnt_code == OpFree);
+  always_ff @(posedge clk_i) begin
+    exe_tag_q  <= gnt_tag;
+    exe_code_q <= gnt_code;
+    exe_slot_q <= gnt_slot;
+  end
+
+  assign alloc = (|rsp_valid) && rsp_ok && (exe_code_q == OpAllocRd || exe_code_q == OpAllocFw);
+  assign free  = (|rsp_valid) && rsp_ok && (exe_code_q == OpFree);
 
   // Record the owner of each slot at its allocation or claim
   logic [Slots-1:0][TagW-1:0] owner_q;
 
   always_ff @(posedge clk_i) begin
     if (alloc) begin
-      owner_q[op_slot] <= gnt_tag;
+      owner_q[rsp_slot] <= exe_tag_q;
     end
     if (claim_i) begin
       owner_q[resv_slot] <= claim_tag_i;
     end
+  end
+
+  // Keep a firmware owner read with the state it was issued in
+  logic fw_read_q;
+  logic fw_read_used_q;
+  logic [SlotW-1:0] fw_read_slot_q;
+
+  always_ff @(posedge clk_i) begin
+    fw_read_q <= fw_owner_re_i && rst_ni;
+    fw_read_slot_q <= fw_owner_slot_i;
+    fw_read_used_q <= (state[fw_owner_slot_i] != SlotFreeSt);
   end
 
   // Count the held slots of each class from the state table
@@ -172,18 +200,21 @@ module fv_buf_alloc
     end
   end
 
+  // Both owner copies of the unit hold the recorded owner of every slot in use
   logic [Slots-1:0] owner_kept;
 
   for (genvar s = 0; s < Slots; s++) begin : g_owner
-    assign owner_kept[s] = (state[s] == SlotFreeSt) || (owner[s] == owner_q[s]);
+    assign owner_kept[s] = (state[s] == SlotFreeSt) ||
+        (u_dut.u_owner_op.g_flops.mem_q[s] == owner_q[s] &&
+         u_dut.u_owner_fw.g_flops.mem_q[s] == owner_q[s]);
   end
 
   always_comb begin
     if (rst_ni) begin
       // Allocate only a free slot that is not held for port 0
       alloc_free :
-      assert (!alloc || (32'(op_slot) < Slots && state[op_slot] == SlotFreeSt &&
-                                        !(resv_valid && op_slot == resv_slot)));
+      assert (!alloc || (32'(rsp_slot) < Slots && state[rsp_slot] == SlotFreeSt &&
+                                        !(resv_valid && rsp_slot == resv_slot)));
 
       // The held slot is a real slot that no command owns
       resv_free :
@@ -192,9 +223,12 @@ module fv_buf_alloc
       // A held slot keeps the owner it was allocated to
       owner_held : assert (&owner_kept);
 
+      // The firmware readback of a slot in use shows its owner
+      owner_read : assert (!(fw_read_q && fw_read_used_q) || fw_owner == owner_q[fw_read_slot_q]);
+
       // A free is carried out only for the tag the slot was allocated to
       free_owner :
-      assert (!free || (state[gnt_slot] != SlotFreeSt && gnt_tag == owner_q[gnt_slot]));
+      assert (!free || (state[exe_slot_q] != SlotFreeSt && exe_tag_q == owner_q[exe_slot_q]));
 
       // Class counts match the owned slots and stay under the caps, the slot
       // held for port 0 included in the write cap
@@ -207,6 +241,6 @@ module fv_buf_alloc
   end
 
   logic unused;
-  assign unused = ^{be_write_ok, be_read_ok};
+  assign unused = ^{be_write_ok, be_read_ok, rsp_retry};
 
 endmodule

@@ -456,10 +456,10 @@ module kh_buf
   assign op_tag[ClientMedia] = slot_req_i.tag;
   assign op_flag[ClientMedia] = 1'b0;
 
-  // Offer the allocation in every cycle until one is granted, as a free that
-  // opens a slot must reach it before port 0 holds that slot. The offer of
-  // the cycle in which an answer arrives is withdrawn.
-  assign op_valid[ClientMediaAlloc] = alloc_pend_q && !rsp_valid_q && !alloc_done;
+  // Offer the allocation in every cycle until it is answered, so that a slot
+  // that a free opens reaches it before port 0 holds that slot. The
+  // allocator drops the offer granted in the cycle of the answer.
+  assign op_valid[ClientMediaAlloc] = alloc_pend_q && !rsp_valid_q;
   assign op_code[ClientMediaAlloc] = OpAllocRd;
   assign op_slot[ClientMediaAlloc] = '0;
   assign op_tag[ClientMediaAlloc] = alloc_tag_q;
@@ -650,6 +650,8 @@ module kh_buf
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_done |-> !rsp_valid_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
     rsp_valid[ClientMedia] |-> media_wait_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    rsp_valid[ClientMediaAlloc] |-> alloc_pend_q);
   // A port 1 chunk that failed its check reads nothing until its event has been taken
   logic sva_p1_open_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin

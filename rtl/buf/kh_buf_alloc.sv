@@ -226,9 +226,19 @@ module kh_buf_alloc
   logic [TagW-1:0] cur_owner;
   logic e_op;
 
+  // A client keeps offering its allocation until it is answered, so the
+  // offer granted in the cycle of a successful answer is dropped here
+  logic last_alloc_q;
+  logic [ClientW-1:0] last_client_q;
+  logic e_is_alloc;
+  logic e_drop;
+
+  assign e_is_alloc = (e_code_q == OpAllocRd) || (e_code_q == OpAllocFw);
+  assign e_drop = e_is_alloc && last_alloc_q && (last_client_q == e_client_q);
+
   assign e_idx = e_slot_q[SlotIdxW-1:0];
   assign e_in_range = (32'(e_slot_q) < Slots);
-  assign e_op = e_valid_q && !clr_i;
+  assign e_op = e_valid_q && !clr_i && !e_drop;
   assign cur_state = state_q[e_idx];
   assign cur_class = class_of(cur_state);
   assign cur_owner = (owner_we_q && owner_waddr_q == e_idx) ? owner_wdata_q : owner_rdata;
@@ -313,6 +323,20 @@ module kh_buf_alloc
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_alloc_q <= 1'b0;
+    end else begin
+      last_alloc_q <= do_alloc;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (do_alloc) begin
+      last_client_q <= e_client_q;
+    end
+  end
+
   // Answer the client granted in the previous cycle
   for (genvar c = 0; c < NumClients; c++) begin : g_rsp
     assign rsp_valid_o[c] = e_op && (e_client_q == ClientW'(c));
@@ -320,7 +344,7 @@ module kh_buf_alloc
 
   assign rsp_ok_o = ok;
   assign rsp_retry_o = alloc_ok && claim_i;
-  assign rsp_slot_o = ((e_code_q == OpAllocRd) || (e_code_q == OpAllocFw)) ? cand_q : e_slot_q;
+  assign rsp_slot_o = e_is_alloc ? cand_q : e_slot_q;
 
   // --------------------------------------------------------------------------
   // Held write slot

@@ -781,6 +781,15 @@ module tb_kh_buf;
       );
   endtask
 
+  // Every slot reads FREE with class and owner 0, whatever its owner entry holds
+  task automatic check_all_free(string where);
+    logic [31:0] v;
+    for (int s = 0; s < Slots; s++) begin
+      rb_read(RegSlotStateBase + 12'(4 * s), v);
+      if (v != '0) $fatal(1, "%s: SLOT_STATE of slot %0d reads %08h", where, s, v);
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Directed tests
   // --------------------------------------------------------------------------
@@ -794,6 +803,7 @@ module tb_kh_buf;
     rb_read(RegEpoch, v);
     if (v[7:0] != epoch_now()) $fatal(1, "epoch readback");
     check_counts("after reset");
+    check_all_free("after reset");
     wait_quiet();
     $display("[%0d] first-cycle access after reset: ok", cycle);
   endtask
@@ -1736,6 +1746,7 @@ module tb_kh_buf;
       fw_wait(st);
       if (!st[2]) $fatal(1, "stale allocation after clear not refused");
       check_counts("after clear");
+      check_all_free("after clear");
       fills_seen = 0;
       random_run(40, 90);
       $display("[%0d] clear in mid-traffic: ok", cycle);
