@@ -521,3 +521,79 @@ doc/known_issues.rst, and the row then stands on its unit test alone.
        kh_nvme wakes the unit while that level meets an open function. Pending bits under a mask still keep no clock
        on.
      - ``top_msix_unmask_gated``, ``top_msix_unmask_gated_lean``, ``irq``
+
+Storage design of kh_buf
+------------------------
+
+The move of kh_buf to sizes that follow ``kh_cfg_t``, with the slot owners in
+register files, a two-stage slot allocator and one request register per
+crossbar port, was written up as a design note and read by an independent
+reviewer, who had the requirements, the plan and the note and no RTL. The
+reviewer found BF-1 to BF-3. BF-4 was found by the unit test on the first RTL.
+SA-4 and SA-7 are the two rows of the storage review of the plan that this
+design answers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 10 25 15
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - BF-1
+     - Firmware reads SLOT_STATE of a FREE slot that was never allocated since reset. Its owner entry was never
+       written, so the register file returns random data (unknown at gate level), and a model started from random
+       initial state disagrees.
+     - low
+     - A FREE slot, and a slot number at or above ``Cfg.slots``, reads 0 in every field. The owner is ANDed with
+       "not FREE" as registered with the read.
+     - ``buf``, ``buf_small`` (every SLOT_STATE after reset, after a reset in mid-traffic and after a clear)
+   * - BF-2
+     - The derivation of caps and reserve breaks its own bound below 16 slots: at 8 slots with 4 walkers the
+       open reads, firmware slots, held slot and walkers need 9 slots, and at 4 slots the read cap is below the
+       reserve, which wraps an unsigned difference. The formal configuration was typed in, not derived.
+     - low
+     - The rule is stated to hold from 16 slots with 4 walkers up. kh_buf_alloc checks at elaboration, in signed
+       arithmetic and with a message, that the read cap exceeds the reserve, that the reserve covers the walkers
+       and that open reads, firmware slots, the held slot and one slot per walker fit in the slots. The formal
+       configuration sets its own caps, which meet the same checks.
+     - ``make lint``, ``make lint KH_BUILD=small``, ``make elab``, ``make formal PROOFS=buf_alloc``
+   * - BF-3
+     - Port 1 takes a chunk read only with the allocator's answer, so a chunk start costs the grant and the
+       execute cycle plus up to four cycles of round robin. If the next chunk cannot start while the current one
+       is read, every 4 KiB chunk loses up to 5 of 128 cycles of port 1, which the host-side payload targets
+       cannot afford.
+     - low
+     - The next chunk's drain operation runs while the current chunk is read, and its answer waits in a
+       one-entry register. The next chunk starts in the cycle after the current chunk's last read.
+     - ``buf`` (four ports at once: port 1 at 0.988 beats per cycle, as before), ``top_perf_rand``,
+       ``top_perf_seq``
+   * - BF-4
+     - The buffer is full with 32 read and 96 write slots. A free of a write slot opens one slot while kh_media
+       waits with a read allocation that was offered only every other cycle. In a cycle without it, port 0 takes
+       the slot as its held slot, and the allocation waits for good.
+     - high
+     - kh_media offers its allocation in every cycle until it is answered, so the allocation is in the execute
+       stage whenever the slot opens and the held slot is taken only in a cycle without a successful
+       allocation. The allocator drops the offer granted in the cycle of the answer. An allocation that meets
+       port 0's claim at the owner table's write port gets a retry, not a refusal.
+     - ``buf`` (caps part: a read allocation waits at a full buffer and gets the freed slot)
+   * - SA-4
+     - A Write chunk with a bad guard on its last block. If the slot's fate waited for the cancel bit, port 0
+       could hand the slot to kh_media before the cancel arrives.
+     - medium-high
+     - Already in the design, now stated and tested: kh_pi sets ``err`` on the last metadata beat of a chunk in
+       which any check failed, and port 0 frees the slot instead of handing it on. The fill goes out only with
+       the answer to a hand-off, never for a free. The cancel bit only stops the chunks that follow.
+     - ``pi_buf`` (kh_pi into kh_buf with ``cancel_i`` low: 512+8 and 4096+8 formats, bad guard on the last
+       block, no fill, slot free, next chunk handed on)
+   * - SA-7
+     - At 8 banks of 256 rows there are 16 slots, and full-size caps never bind, so commands without a walker take
+       every slot and the walkers wait for good.
+     - low
+     - The bank count is a power of two from 4 to 128, and the slot count, the caps and the walker reserve are
+       derived (``kh_buffer_cfg``) and checked at elaboration. The layout size is 8 banks of 256 rows with caps
+       12, 12 and 2 and a reserve of 4.
+     - ``top_mixed_small`` (every I/O tag held, all 16 slots in use, every completion and data byte checked)

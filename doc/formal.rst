@@ -52,7 +52,10 @@ Proof              Property            Statement
 ``buf_alloc``      ``resv_free``       The slot held for port 0 is a real slot in the FREE state, so no command owns
                                        it until port 0 claims it.
 ``buf_alloc``      ``owner_held``      A slot keeps the tag it was allocated or claimed with until it is freed, so no
-                                       slot is owned by two commands.
+                                       slot is owned by two commands. Both owner register files hold that tag for
+                                       every slot in use.
+``buf_alloc``      ``owner_read``      The firmware readback of a slot that was in use when it was read returns the
+                                       tag the slot was allocated or claimed with.
 ``buf_alloc``      ``class_count``     The read, write and firmware counts equal the owned slots of each class and stay
                                        within their caps, with the held slot counted against the write cap.
 ``buf_alloc``      ``free_owner``      A free is carried out only on a slot in use and only for the tag that the slot
@@ -60,8 +63,9 @@ Proof              Property            Statement
 ``buf_alloc``      ``free_map``,       Helpers in kh_buf_alloc: the free map and the held slot are disjoint and
                    ``slot_sum``,       together match the FREE states, the counts, the held slot and the free slots
                    ``cand_range``,     add up to the slot count, the candidate and the held slot are real slots, and
-                   ``resv_range``,     no slot has the unused class code 3.
-                   ``class_range``
+                   ``resv_range``,     no slot has the unused state code 7, and the two owner copies agree on every
+                   ``state_range``,    slot in use.
+                   ``owner_copies``
 ``cmdctx_tags``    ``tag_place``       Every tag of kh_cmdctx_tags is in exactly one place: the free vector, the offer
                                        register, one of the three fence steps, or a command.
 ``cmdctx_tags``    ``offer_free``      An offered tag is of its kind (admin or I/O), held by no command and not fenced.
@@ -103,9 +107,10 @@ SVA twins
 ======================  =================================================================================
 Unit                    Twin
 ======================  =================================================================================
-kh_buf_alloc            A slot in use keeps ``owner_q`` until it is freed, only the owner tag frees it,
-                        the slot held for port 0 stays FREE, and no allocation takes it. ``alloc_free``,
-                        the free map and the counts with the held slot were already asserted there.
+kh_buf_alloc            A slot in use keeps its owner entry until it is freed, the two owner copies agree
+                        on every slot in use, only the owner tag in the table frees a slot, the slot
+                        held for port 0 stays FREE, and no allocation takes it. ``alloc_free``, the free
+                        map and the counts with the held slot were already asserted there.
 kh_cmdctx_tags          The offered tag is not also in the free vector, a free tag is offered in the
                         next cycle, the fence steps are disjoint and each waits for its idle input, a
                         marked return enters the first step, and a fenced tag leaves after three
@@ -133,10 +138,13 @@ assumptions describe what the unit's neighbours guarantee. Each one is the subje
 neighbour's own assertions.
 
 ``buf_alloc``
-    Four slots, caps of 3, 3 and 1 with a walker reserve of 1, five clients. Clients name slots below four,
-    because the slot field is wider than the table. The media allocation client only allocates read slots, as in
-    kh_buf. Port 0 raises ``claim_i`` only while a slot is held for it and not during a clear, with any tag.
-    Every other input, including ``clr_i`` and the reset, is free.
+    Four slots and one walker, caps of 3, 3 and 1 with a walker reserve of 2, five clients. These caps are set
+    in the proof's own configuration, because ``kh_buffer_cfg`` covers 16 slots and more, and they meet the
+    checks of kh_buf_alloc at elaboration. Clients name slots below four, because the slot field is wider than the
+    table, and the firmware readback names a slot below four. The media allocation client only allocates read
+    slots, as in kh_buf. Port 0 raises ``claim_i`` only while a slot is held for it and not during a clear, with
+    any tag. Every other input, including ``clr_i`` and the reset, is free. The proof reads the owner register
+    files of the unit through hierarchical names, which exist because the four-entry files are flops.
 
 ``cmdctx_tags``
     Six tags, two of them for admin. A tag is taken only while it is offered, nothing is taken during a clear,
@@ -197,6 +205,9 @@ Proof            Engine            Result                  Time
                  yices             the table lists
 whole target                                               193 s
 ===============  ================  ======================  ========
+
+``buf_alloc`` was run again alone on the RTL with the owner register files (``make formal PROOFS=buf_alloc``). It
+proved every property by k-induction at depth 6 in 21 s, with other builds running on the machine.
 
 The eqy check is the longest. In a run of ``bash dv/mutants/eqy_row.sh M013`` alone, the sby preparation of the
 grouped partition took 60 s, each solver step about 11 s, and the counterexample came at step 2, in 132 s in

@@ -929,7 +929,7 @@ Window 3: data buffer
      - BANK_SEL
      - RO
      - 0
-     - Data bank selects, summed over the 32 banks.
+     - Data bank selects, summed over all banks.
    * - 024h
      - META_SEL
      - RO
@@ -954,8 +954,9 @@ Window 3: data buffer
      - SLOT_STATE(s)
      - RO
      - 0
-     - Slot s (0 to 127): 2:0 state (0 FREE, 1 HOST_FILL, 2 MEDIA, 3 READY, 4 HOST_DRAIN, 5 FW_OWNED),
-       5:4 class (0 read, 1 write, 2 firmware), 24:16 owner tag.
+     - Slot s (0 to 127, 0 to 15 at the layout size): 2:0 state (0 FREE, 1 HOST_FILL, 2 MEDIA, 3 READY,
+       4 HOST_DRAIN, 5 FW_OWNED), 5:4 class (0 read, 1 write, 2 firmware), 24:16 owner tag. A FREE slot, and a
+       slot number past the last slot, reads 0.
 
 Writes to read-only registers are ignored without an error. STAGE is written per strobed byte, and every other
 write ignores the strobes. A STAGE write is ignored while OP_STATUS.busy is set, and a slot-to-staging beat command
@@ -963,8 +964,9 @@ replaces all eight words when it ends.
 
 A slot or beat command runs while OP_STATUS.busy is set, and a command written during that time is refused. A
 command is also refused when its epoch is stale, for an unknown operation, for a beat command on a slot that is not
-FW_OWNED, for a metadata row in the build without PI, for an allocation beyond the 4 firmware slots, and for a free
-of a slot that is not FW_OWNED by the tag in bits 18:10. Poll OP_STATUS until busy is clear, and then check bits 1
+FW_OWNED, for a metadata row in the build without PI, for an allocation beyond the firmware slots (4, and 2 at the
+layout size), and for a free of a slot that is not FW_OWNED by the tag in bits 18:10 or that is past the last slot.
+Poll OP_STATUS until busy is clear, and then check bits 1
 and 2. A successful allocation gives its slot in bits 14:8.
 
 Beat commands share the bank ports of the back-end slave with back-end traffic. A beat command ends, and

@@ -158,24 +158,24 @@ tags (``num_tags``)                  512         32
 fetch slots (``fetch_slots``)        16          4
 read tags (``rd_tags``)              64          8
 write bursts (``wr_bursts``)         64          8
+banks (``banks``)                    32          8
+rows per bank (``bank_rows``)        512         256
 buffer slots (``slots``)             128         16
 read and write slot caps             96 and 96   12 and 12
-firmware slots, walker reserve       4 and 8     2 and 2
+firmware slots, walker reserve       4 and 8     2 and 4
 read look-ahead (``rd_lookahead``)   8           2
 MSI-X vectors (``vectors``)          129         5
 namespaces (``namespaces``)          8           2
-banks (``banks``)                    32          32
-rows per bank (``bank_rows``)        512         256
 walkers, admin tags, ``fetch_max``   4, 8, 8     4, 8, 8
 ===================================  ==========  ==========
 
-Two fields stay near full size because kh_buf does not follow them. It
-takes the bank of a beat from address bits 4:0, so the bank count stays 32,
-and it sizes the metadata rows for 128 slots, so every bank keeps at least
-256 rows. A bank of 256 rows is one ``fakeram7_256x256`` macro, so the
-layout has 33 macros against 65 at full size. The walker count, the admin
-tags and ``fetch_max`` keep their full values, and kh_ptrwalk holds 16 list
-entries per walker at any size.
+The slot count follows from the banks and rows, and the slot caps and the
+walker reserve from the slot count (``kh_buffer_cfg``, see
+doc/units/kh_buf.rst). The layout-size buffer is 8 banks of one
+``fakeram7_256x256`` each and a 32-row metadata RAM (one
+``fakeram7_64x256``), 9 macros against 65 at the full size. The walker count,
+the admin tags and ``fetch_max`` keep their full values, and kh_ptrwalk holds
+16 list entries per walker at any size.
 
 The layout size is linted with ``make lint KH_BUILD=small``. The package's
 field widths (``QidW``, ``TagW``, ``SlotW``) still cover the full size, so
@@ -203,6 +203,9 @@ Test                            What it adds at the layout size
                                 and 1, and a bad guard on a Write
 ``top_sgl_small``               SGL data blocks, bit buckets and chained
                                 segments
+``top_mixed_small``             Reads and Writes of 512-byte and 4 KiB
+                                blocks on four queues at depth 16, with
+                                every I/O tag held and all 16 slots in use
 ==============================  ============================================
 
 Gate-level checks

@@ -3,7 +3,9 @@ kh_buf
 
 kh_buf holds the 512 KiB data buffer between the host side and the flash back
 end. The buffer is 32 single-port banks of 512 rows of 256 bits, and every
-transfer moves whole 32-byte beats. Four ports share the banks: port 0 takes
+transfer moves whole 32-byte beats. The bank count, the rows and the slot
+count follow ``kh_cfg_t``, and the layout size uses 8 banks of 256 rows for
+16 slots (one ``fakeram7_256x256`` per bank). Four ports share the banks: port 0 takes
 the host write stream from kh_pi, port 1 streams chunks back to kh_pi for
 kh_dmawr, and ports 2 and 3 serve writes and reads of the back-end AXI4
 slave. The unit also owns the 8 KiB metadata RAM, the slot allocator with its
@@ -26,10 +28,17 @@ kh_buf_regs       firmware window, staging register and counters
 Banks and ports
 ---------------
 
-A slot is 4 KiB, 128 beats. Beat ``b`` of slot ``s`` is placed in bank
-``b[4:0]`` at row ``{s, b[6:5]}``, so a stream visits the banks in turn. The
-metadata RAM is a 33rd target of 256 rows: row ``{s, h}`` holds bytes
-``32h`` to ``32h + 31`` of the 64 bytes of PI of slot ``s``.
+A slot is 4 KiB, 128 beats. With ``B`` banks, beat ``b`` of slot ``s`` is
+placed in bank ``b mod B`` at row ``s * 128 / B + b / B``, so a stream visits
+the banks in turn. At the full size that is bank ``b[4:0]``, row
+``{s, b[6:5]}``. The metadata RAM is one more target with two rows per slot:
+row ``{s, h}`` holds bytes ``32h`` to ``32h + 31`` of the 64 bytes of PI of
+slot ``s``. The ports hand the crossbar a slot, a beat and a metadata flag,
+and only the crossbar turns them into a target and a row.
+
+``B`` must be a power of two from 4 to 128, and ``B`` times
+``Cfg.bank_rows`` must hold ``Cfg.slots`` slots of 128 beats. kh_buf_xbar
+checks both at elaboration.
 
 Each port has a request queue of ``Cfg.port_queue`` (4) entries. Every cycle
 each bank looks at the head request of every queue and grants one of them
@@ -43,11 +52,18 @@ The crossbar has three stages:
 Stage    Work
 =======  ==================================================================
 request  queue heads (registered), arbitration per bank, pop of the winners
-bank     the granted request is registered at its bank and the RAM is
-         selected
+bank     each port that won a bank registers its row and, on a write port,
+         its data once; each bank registers only the index of the port it
+         granted, which steers that port's registers to the RAM, and the
+         RAM is selected
 return   the RAM output of each read port's bank is selected and written
          into the port's return FIFO
 =======  ==================================================================
+
+A port wins at most one bank per cycle, so one row register per port and one
+256-bit data register per write port are enough. At the full size the bank
+stage holds 647 flop bits instead of a 256-bit data register and a row for
+each of the 33 targets.
 
 Read data therefore reaches the return FIFO exactly two cycles after its
 grant. Each read port has an 8-entry return FIFO, and a read request enters
@@ -66,16 +82,31 @@ SLVERR.
 Slot allocator
 --------------
 
-The 128 slots are counted in three classes with caps:
+The slots are counted in three classes with caps. The caps and the walker
+reserve are not set by hand: ``kh_buffer_cfg`` in ``rtl/kh_pkg.sv`` derives
+them from the slot count.
 
-=========  ===  ===========================================================
-Class      Cap  Allocated by
-=========  ===  ===========================================================
-read       96   kh_media (``SlotAllocRead``), as state MEDIA
-write      96   port 0 at each chunk header, as state HOST_FILL (from its
-                held slot)
-firmware   4    firmware through the window, as state FW_OWNED
-=========  ===  ===========================================================
+=========  ================  ==========  =========  =============================
+Class      Cap               128 slots   16 slots   Allocated by
+=========  ================  ==========  =========  =============================
+read       slots - slots/4   96          12         kh_media (``SlotAllocRead``),
+                                                    as state MEDIA
+write      slots - slots/4   96          12         port 0 at each chunk header,
+                                                    as state HOST_FILL (from its
+                                                    held slot)
+firmware   max(2, slots/32)  4           2          firmware through the window,
+                                                    as state FW_OWNED
+=========  ================  ==========  =========  =============================
+
+The walker reserve is ``max(walkers, slots/16)``, 8 at 128 slots and 4 at 16.
+Open reads (the read cap minus the reserve), the firmware slots and the slot
+held for port 0 must leave at least one slot per walker, so that commands
+without a walker can never take every slot while write slots drain through
+their media status. kh_buf_alloc checks at elaboration that the read cap is
+above the reserve, that the reserve covers the walkers, and that
+``(read cap - reserve) + firmware cap + 1 + walkers`` is at most the slot
+count (97 of 128 and 15 of 16). The rule holds from 16 slots with 4 walkers
+up.
 
 An allocation takes the lowest free slot. Port 0 does not allocate through
 the operation port. While it holds no slot and the write class is below its
@@ -91,8 +122,8 @@ held, about two cycles.
 
 A read allocation with
 ``has_walker`` low is granted only while the read class holds fewer than 88
-slots (cap minus ``Cfg.walker_reserve``), so a command that holds a walker can
-always get a slot. Only a FREE slot is allocated, and the owner table records
+slots (cap minus ``Cfg.walker_reserve``, 8 at the layout size), so a command
+that holds a walker can always get a slot. Only a FREE slot is allocated, and the owner table records
 the tag of every allocated slot, so a slot never has two owners. An
 assertion in kh_buf_alloc checks that every allocation takes a FREE slot.
 
@@ -110,6 +141,37 @@ READY        ``SlotSetReady``                port 1 chunk read (HOST_DRAIN),
 HOST_DRAIN   port 1 chunk read               free by port 1
 FW_OWNED     firmware allocation             free by firmware
 ===========  ==============================  ===================================
+
+The state of every slot and the free map stay in flops, because the
+back-end checks and the search for the lowest free slot need every slot in
+each cycle. MEDIA is held as two codes, one per class, so the class of a slot
+in use follows from its state and is not stored. The owner tag of each slot
+is kept in two ``kh_rf_1r1w`` register files of ``Cfg.slots`` entries of 9
+bits (one ``fakeregfile_128x64`` each at the full size, flops at the layout
+size): one is read by the operations and one by the firmware window, and
+both take the same write.
+
+Operations run in two stages:
+
+=========  ==================================================================
+Stage      Work
+=========  ==================================================================
+grant      round robin over the five clients (port 0, port 1, kh_media
+           set-ready and free, firmware, kh_media allocation); the operation
+           is registered and the owner table is read
+execute    the check against the state, the owner and the caps, the update
+           of state, free map, counts and owner, and the answer to the
+           client
+=========  ==================================================================
+
+The owner written in the grant cycle is forwarded to the execute stage by one
+compare, because the register file returns the old entry. An allocation and
+the claim of port 0 share the single write port of the owner table. The
+claim wins, and the allocation is answered with a retry: kh_media offers its
+allocation again, and the firmware window retries it without reporting a
+refusal. kh_media offers an allocation in every cycle until it is answered,
+so a slot that a free opens goes to a waiting allocation before port 0 can
+hold it. The offer granted in the cycle of a successful answer is dropped.
 
 A free from any other state, from a path that does not own the state, or
 with a tag other than the slot's owner, is refused. A refused operation from
@@ -134,10 +196,14 @@ metadata row ``{s, m}``. kh_pi packs four PI records into each metadata beat,
 so PI is always written as whole rows and never read, modified and written.
 
 The final beat carries a chunk-end mark through the crossbar. Once that beat
-is granted at its bank, port 0 hands the slot to kh_media on ``fill_o`` (the
-slot is then MEDIA). It frees the slot instead, and hands nothing on, when
-the final beat has ``err`` set or when ``cancel_i`` of the tag was set one
-cycle before the decision. The cancel bit of the tag at the head of the
+is granted at its bank, port 0 asks the allocator to hand the slot on, and
+offers it to kh_media on ``fill_o`` with the answer, when the slot is MEDIA.
+It frees the slot instead, and hands nothing on, when the final beat has
+``err`` set or when ``cancel_i`` of the tag was set one cycle before the
+decision. kh_pi sets ``err`` on the last metadata beat of a Write chunk in
+which any guard, application or reference tag check failed, so a failing
+chunk never reaches kh_media, whatever the latency of the cancel bit. The
+cancel bit only stops the chunks that follow. The cancel bit of the tag at the head of the
 chunk-end FIFO is registered, so a new head waits one cycle before it can
 end. A cancel that rises in that cycle is treated like one that rises just
 after the hand-off, which kh_media handles for any slot it holds. A cancel in
@@ -146,7 +212,7 @@ back.
 
 A header with ``fw_slot`` set names its slot. Port 0 takes the header, then
 checks through the operation port that the slot is FW_OWNED by the same tag
-before it takes the first body beat. It writes the slot and neither claims
+and takes the first body beat only after the answer. It writes the slot and neither claims
 its held slot nor hands off. If the check fails the chunk is written nowhere
 and an internal-error event is raised for the tag. A firmware header also
 waits for a held slot, so that the ready does not depend on the header's
@@ -158,7 +224,9 @@ Port 1: host reads
 A ``chunk_rd`` request is taken into a two-entry skid buffer, so
 ``chunk_rd_ready_o`` comes from flops, and port 1 works from the buffer's
 head. The request names the slot in ``hdr.slot``. Port 1 moves the slot
-from READY to HOST_DRAIN (the owner must match the tag), then streams the
+from READY to HOST_DRAIN (the owner must match the tag) while the chunk
+before it is still read, and keeps the answer until that chunk has issued
+its last read, so chunks follow each other without a gap. It then streams the
 header beat, the metadata beats when ``fmt.ms8`` is set (8 bytes per block,
 the last beat carrying the rest), and ``data_bytes / 32`` data beats with
 ``last`` on the final one. The slot is freed once its last bank read is
@@ -191,6 +259,9 @@ Address                       Content
 ``0x00000`` to ``0x7FFFF``    slot ``s`` at ``s * 4096``
 ``0x80000`` to ``0x81FFF``    PI of slot ``s`` at ``0x80000 + s * 64``
 ============================  ==============================================
+
+A slot number at or above ``Cfg.slots`` is outside the map, at the layout
+size every address from slot 16 (``0x10000``) and from ``0x80400`` on.
 
 Each burst is checked when its address arrives and each beat when it is
 issued to the banks. A write beat is written only if the whole burst is legal,
@@ -284,12 +355,15 @@ Offset  Name           Access  Reset    Fields
                                         state (0 FREE, 1 HOST_FILL, 2 MEDIA,
                                         3 READY, 4 HOST_DRAIN, 5 FW_OWNED),
                                         [5:4] class (0 read, 1 write, 2
-                                        firmware), [24:16] owner tag
+                                        firmware), [24:16] owner tag; a FREE
+                                        slot, or a slot at or above
+                                        ``Cfg.slots``, reads 0
 ======  =============  ======  =======  =====================================
 
 A command written while OP_STATUS.busy is set is refused. A beat command on a
 slot that is not FW_OWNED, or on a metadata row in the lean build, is refused,
-and so is a free whose tag does not own the slot.
+and so is a free whose tag does not own the slot or that names a slot at or
+above ``Cfg.slots``.
 An allocation over the firmware cap is refused, and firmware tries again.
 The counters are 32 bits and wrap. The buffer-activity target compares
 ``BANK_SEL + META_SEL`` with two accesses (one write, one read) per payload
@@ -326,7 +400,8 @@ Tests
 -----
 
 The unit testbench ``dv/unit/buf/tb_kh_buf.sv`` runs in both builds
-(``buf`` and ``buf_seed3`` in the test table). A reference model of the
+(``buf`` and ``buf_seed3`` in the test table), and at the layout size
+(``buf_small``, 8 banks and 16 slots). A reference model of the
 buffer keeps the expected contents of every beat and metadata row, the state
 and owner of every slot and the class counts, and every transfer is checked
 against it.
@@ -335,7 +410,8 @@ against it.
 Part                           What it checks
 =============================  =============================================
 first cycle after reset        a back-end read in the first cycle after reset
-                               is refused, window reads work, counts are 0
+                               is refused, window reads work, counts are 0,
+                               every SLOT_STATE reads 0 (also after a clear)
 write path                     port 0 chunks with and without PI, fill
                                contents, bank and row of every beat read from
                                the bank RAMs, back-end read in random bursts
@@ -351,7 +427,8 @@ SLVERR                         partial strobe (beat not written), wrong
                                crossing, wrong size, unaligned, metadata in
                                the lean build, data unchanged afterwards
 caps                           write cap stalls the header, full buffer,
-                               open reads stop at 88, walker reads at 96
+                               open reads stop at the cap minus the reserve,
+                               walker reads at the cap
 err, cancel, drop              slot freed and nothing handed on
 foreign chunk read             Internal Error event for the tag
 free by another tag            kh_media frees of a MEDIA write slot, a MEDIA
@@ -380,6 +457,10 @@ reset and clear                reset and clear in mid-traffic, stale epoch
 =============================  =============================================
 
 The testbench also checks the fixed read latency on both read ports in every
-cycle. The measured activity is 2.02 accesses per payload beat for full
+cycle. A second testbench, ``dv/unit/pi_buf/tb_kh_pi_buf.sv`` (``pi_buf``),
+feeds Write chunks in the extended host format through kh_pi into port 0,
+with 512+8 and 4096+8 formats and ``cancel_i`` held low. A chunk with a bad
+guard on its last block gives a Guard Check event from kh_pi and no fill, its
+slot is free again, and the next chunk of the command is handed on. The measured activity is 2.02 accesses per payload beat for full
 chunks of 512-byte blocks with PI (``make test``, test ``buf``). A cycle
 watchdog stops every run.
