@@ -177,6 +177,26 @@ doc/units/kh_buf.rst). The layout-size buffer is 8 banks of one
 the admin tags and ``fetch_max`` keep their full values, and kh_ptrwalk holds
 16 list entries per walker at any size.
 
+``make synth SYNTH_TOPS=kh_buf KH_BUILD=small NUM_CORES=1`` (ABC speed
+script, RTL digest ``3a3b295a3571``) gives kh_buf at the layout size:
+
+==================  ================  ================
+Figure              Before            This RTL
+==================  ================  ================
+cells               130,598           63,574
+flops               not recorded      9,283
+macros              33                9
+worst setup slack   -150.1 ps         -47.2 ps
+==================  ================  ================
+
+The worst path in both runs is ``clr_i`` to ``slot_req_ready_o``, the one
+ready that depends on the allocator's arbitration. kh_buf stays above about
+30,000 cells because of its 256-bit data path: the request queues of the two
+write ports (2 x 4 entries of 289 bits), the return FIFOs of the two read ports
+(2 x 8 entries of 272 bits), the two port data registers and the staging
+register hold about 7,400 of the 9,283 flops, each with its load enable and
+the FIFO read selects. The full size has not been synthesized on this RTL.
+
 The layout size is linted with ``make lint KH_BUILD=small``. The package's
 field widths (``QidW``, ``TagW``, ``SlotW``) still cover the full size, so
 at the layout size a field indexes a smaller table with its upper bits

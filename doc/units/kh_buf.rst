@@ -444,7 +444,8 @@ buffer activity                streaming traffic on all four ports: bank and
                                payload counters equal the testbench's own
                                counts, and the accesses per payload beat stay
                                at or below 2 x 1.05
-four ports at once             16 slots through each port at the same time
+four ports at once             16 slots (3 at the layout size) through each
+                               port at the same time
                                with no gaps on the inputs: every port keeps
                                at least 0.9 beats per cycle (0.94 to 0.99
                                measured) while the streams meet at the banks

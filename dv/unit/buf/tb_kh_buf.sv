@@ -8,6 +8,9 @@ module tb_kh_buf;
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned RdOpenCap = Cfg.rd_slot_cap - Cfg.walker_reserve;
   localparam int unsigned FwBeatCycles = 32;
+  // Slots per group in the streaming parts, sized to fit the layout size too
+  localparam int BoundSlots = (Slots >= 32) ? 8 : (int'(Slots) - 2) / 2;
+  localparam int RateSlots = (Slots >= 80) ? 16 : (int'(Slots) - 4) / 4;
 
   // Window registers
   localparam logic [11:0] RegEpoch = 12'h000;
@@ -1249,13 +1252,13 @@ module tb_kh_buf;
     if (st[1]) $fatal(1, "firmware allocation refused");
     fs = int'(st[14:8]);
     model_take(fs, MFw, "firmware alloc");
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < BoundSlots; i++) begin
       p0_chunk(180 + i, 0, 128, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0, 0, c);
       fill_exp.push_back(c);
     end
     wait_quiet();
     while (wmedia_q.size() != 0) ws.push_back(wmedia_q.pop_front());
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < BoundSlots; i++) begin
       int s;
       alloc_read(190 + i, 1'b1, s);
       rs.push_back(s);
@@ -1270,7 +1273,7 @@ module tb_kh_buf;
         int i;
         i = 0;
         while (!fw_stream_stop) begin
-          be_read_slot(ws[i%8], 128, 0);
+          be_read_slot(ws[i%BoundSlots], 128, 0);
           i++;
         end
       end
@@ -1278,7 +1281,7 @@ module tb_kh_buf;
         int i;
         i = 0;
         while (!fw_stream_stop) begin
-          be_write_slot(rs[i%8], 128, 0);
+          be_write_slot(rs[i%BoundSlots], 128, 0);
           i++;
         end
       end
@@ -1538,19 +1541,19 @@ module tb_kh_buf;
     longint done[4];
     int beats;
     wr_chunk_t c;
-    beats = 16 * 128;
+    beats = RateSlots * 128;
 
     // Set up filled write slots and ready read slots
-    for (int i = 0; i < 16; i++) begin
+    for (int i = 0; i < RateSlots; i++) begin
       p0_chunk(120 + i, 0, 128, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0, 0, c);
       fill_exp.push_back(c);
     end
     wait_quiet();
     while (wmedia_q.size() != 0) wr_slots.push_back(wmedia_q.pop_front());
-    for (int i = 0; i < 32; i++) begin
+    for (int i = 0; i < 2 * RateSlots; i++) begin
       int s;
       alloc_read(140 + i, 1'b1, s);
-      if (i < 16) rd_ready_slots.push_back(s);
+      if (i < RateSlots) rd_ready_slots.push_back(s);
       else rd_fill_slots.push_back(s);
     end
     foreach (rd_ready_slots[i]) be_write_slot(rd_ready_slots[i], 128, 0);
@@ -1566,7 +1569,7 @@ module tb_kh_buf;
     start = cycle;
     fork
       begin
-        for (int i = 0; i < 16; i++) begin
+        for (int i = 0; i < RateSlots; i++) begin
           p0_chunk(160 + i, 0, 128, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0, 0, c);
           fill_exp.push_back(c);
         end
