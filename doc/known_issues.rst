@@ -22,13 +22,17 @@ top_cmd_rate                     4 KiB Writes complete one command per 132.2 hos
                                  pass at one command per 47.4 cycles.
 top_cmd_rate_lean                4 KiB Writes at one command per 129.3 cycles, and 512-byte
                                  commands at one per 48.0.
-top_perf_seq                     Sequential Reads carry payload on 88.8% of open host W
-                                 cycles (16,840 beats over 18,969), against 90%
-                                 (``dv/run_tests.py``), and 10.4% of the open cycles wait
+top_perf_seq                     Sequential Reads carry payload on 85.4% of open host W
+                                 cycles (16,261 beats over 19,033), against 90%
+                                 (``dv/run_tests.py``), and 13.7% of the open cycles wait
                                  for a ready chunk from kh_media, because chunks prefetched
                                  for commands without a walker hold the read slots at the
-                                 start of the window (see the missed target below).
-                                 Sequential Writes pass at 94.5%.
+                                 start of the window (see the missed target below). The
+                                 RTL before the two-stage slot allocator of kh_buf gave
+                                 88.8% and 10.4% with the same seed, so the allocator's
+                                 extra cycle per slot operation costs 3.4 points here. Why
+                                 has not been broken down. Sequential Writes pass at 95.3%
+                                 (94.5% before).
 top_perf_seq_lean                Reads at 88.8%, as in the default build. Writes pass at
                                  94.8%.
 ===============================  ==========================================================
@@ -49,8 +53,10 @@ Missed targets
        the candidate change of kh_media described below, which acts only on Reads of more than one chunk, and
        this test has none.
    * - 90% payload on 128 KiB sequential reads and writes
-     - Missed on Reads in ``top_perf_seq`` and ``top_perf_seq_lean`` (``dv/run_tests.py``): 88.8% of open host W
-       cycles in both builds, of which 10.4% wait for a ready chunk from kh_media. Writes reach 94.5% and 94.8%.
+     - Missed on Reads in ``top_perf_seq`` and ``top_perf_seq_lean`` (``dv/run_tests.py``): 85.4% of open host W
+       cycles in the default build with the two-stage slot allocator of kh_buf, of which 13.7% wait for a ready
+       chunk from kh_media (88.8% and 10.4% before it, in both builds; the lean build has not been run on the new
+       allocator). Writes reach 95.3% (94.5% before) and 94.8% in the lean build.
        In the lean build seeds 2 to 5 give Reads of 86.1%, 85.8%, 83.5% and 86.3% and Writes of 97.4%, 90.1%,
        96.2% and 97.2% (the binary of ``dv/run_tests.py`` with ``+verilator+seed+N``). The last ``make test`` gave
        84.9% on the RTL before the BAR0 W ready change of kh_regs. The best Read figure was 90.1%, with seed 1 on
