@@ -568,8 +568,8 @@ design answers.
      - low
      - The next chunk's drain operation runs while the current chunk is read, and its answer waits in a
        one-entry register. The next chunk starts in the cycle after the current chunk's last read.
-     - ``buf`` (four ports at once: port 1 at 0.988 beats per cycle, as before), ``top_perf_rand``,
-       ``top_perf_seq``
+     - ``buf`` (four ports at once: port 1 at 0.988 beats per cycle, as before), ``top_perf_rand`` (99.3%, as
+       before). ``top_perf_seq`` Reads fell from 88.8% to 85.4% on this allocator (doc/known_issues.rst)
    * - BF-4
      - The buffer is full with 32 read and 96 write slots. A free of a write slot opens one slot while kh_media
        waits with a read allocation that was offered only every other cycle. In a cycle without it, port 0 takes
