@@ -8,6 +8,9 @@ module tb_kh_buf;
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned RdOpenCap = Cfg.rd_slot_cap - Cfg.walker_reserve;
   localparam int unsigned FwBeatCycles = 32;
+  // Slots per group in the streaming parts, sized to fit the layout size too
+  localparam int BoundSlots = (Slots >= 32) ? 8 : (int'(Slots) - 2) / 2;
+  localparam int RateSlots = (Slots >= 80) ? 16 : (int'(Slots) - 4) / 4;
 
   // Window registers
   localparam logic [11:0] RegEpoch = 12'h000;
@@ -343,7 +346,8 @@ module tb_kh_buf;
 
   // Slot answers and events
   always @(posedge clk_i) begin
-    if (rst_ni && !clr_i && slot_rsp_valid && slot_rsp_ready) rsp_slots.push_back(int'(slot_rsp.slot));
+    if (rst_ni && !clr_i && slot_rsp_valid && slot_rsp_ready)
+      rsp_slots.push_back(int'(slot_rsp.slot));
     if (rst_ni && !clr_i && evt_valid && evt_ready) evt_seen.push_back(evt);
   end
 
@@ -359,67 +363,36 @@ module tb_kh_buf;
     end
   end
 
-  // Bank mapping: beat b of slot s sits in bank b[4:0], row {s, b[6:5]}
+  // Bank mapping: beat b of slot s sits in bank b mod banks, row s * 128 / banks + b / banks
+  localparam int unsigned Banks = Cfg.banks;
+  localparam int unsigned RowsPerSlot = BeatsPerSlot / Banks;
+
+  int peek_row;
+  logic [BeatW-1:0] peek_word[Banks];
+
+  for (genvar t = 0; t < Banks; t++) begin : g_peek
+    assign peek_word[t] = dut.u_xbar.g_bank[t].g_data_ram.u_ram.g_flops.mem_q[peek_row];
+  end
+
+  // The row is set and read back 1 ps later, well inside a clock phase, so
+  // every check of a slot sees the banks of one cycle
   task automatic check_slot_banks(int slot, int beats);
     fork
       begin
         repeat (4) @(posedge clk_i);
         for (int b = 0; b < beats; b++) begin
-          logic [BeatW-1:0] v;
-          v = peek_bank(b % 32, slot * 4 + b / 32);
-          if (v !== m_data[slot*128+b])
-            $fatal(
-                1,
-                "bank map: slot %0d beat %0d not in bank %0d row %0d",
-                slot,
-                b,
-                b % 32,
-                slot * 4 + b / 32
-            );
+          int bank;
+          int row;
+          bank = b % Banks;
+          row = slot * RowsPerSlot + b / Banks;
+          peek_row = row;
+          #0.001;
+          if (peek_word[bank] !== m_data[slot*128+b])
+            $fatal(1, "bank map: slot %0d beat %0d not in bank %0d row %0d", slot, b, bank, row);
         end
       end
     join_none
   endtask
-
-  function automatic logic [BeatW-1:0] peek_bank(int bank, int row);
-    logic [BeatW-1:0] v;
-    v = 'x;
-    case (bank)
-      0: v = dut.u_xbar.g_bank[0].g_data_ram.u_ram.g_flops.mem_q[row];
-      1: v = dut.u_xbar.g_bank[1].g_data_ram.u_ram.g_flops.mem_q[row];
-      2: v = dut.u_xbar.g_bank[2].g_data_ram.u_ram.g_flops.mem_q[row];
-      3: v = dut.u_xbar.g_bank[3].g_data_ram.u_ram.g_flops.mem_q[row];
-      4: v = dut.u_xbar.g_bank[4].g_data_ram.u_ram.g_flops.mem_q[row];
-      5: v = dut.u_xbar.g_bank[5].g_data_ram.u_ram.g_flops.mem_q[row];
-      6: v = dut.u_xbar.g_bank[6].g_data_ram.u_ram.g_flops.mem_q[row];
-      7: v = dut.u_xbar.g_bank[7].g_data_ram.u_ram.g_flops.mem_q[row];
-      8: v = dut.u_xbar.g_bank[8].g_data_ram.u_ram.g_flops.mem_q[row];
-      9: v = dut.u_xbar.g_bank[9].g_data_ram.u_ram.g_flops.mem_q[row];
-      10: v = dut.u_xbar.g_bank[10].g_data_ram.u_ram.g_flops.mem_q[row];
-      11: v = dut.u_xbar.g_bank[11].g_data_ram.u_ram.g_flops.mem_q[row];
-      12: v = dut.u_xbar.g_bank[12].g_data_ram.u_ram.g_flops.mem_q[row];
-      13: v = dut.u_xbar.g_bank[13].g_data_ram.u_ram.g_flops.mem_q[row];
-      14: v = dut.u_xbar.g_bank[14].g_data_ram.u_ram.g_flops.mem_q[row];
-      15: v = dut.u_xbar.g_bank[15].g_data_ram.u_ram.g_flops.mem_q[row];
-      16: v = dut.u_xbar.g_bank[16].g_data_ram.u_ram.g_flops.mem_q[row];
-      17: v = dut.u_xbar.g_bank[17].g_data_ram.u_ram.g_flops.mem_q[row];
-      18: v = dut.u_xbar.g_bank[18].g_data_ram.u_ram.g_flops.mem_q[row];
-      19: v = dut.u_xbar.g_bank[19].g_data_ram.u_ram.g_flops.mem_q[row];
-      20: v = dut.u_xbar.g_bank[20].g_data_ram.u_ram.g_flops.mem_q[row];
-      21: v = dut.u_xbar.g_bank[21].g_data_ram.u_ram.g_flops.mem_q[row];
-      22: v = dut.u_xbar.g_bank[22].g_data_ram.u_ram.g_flops.mem_q[row];
-      23: v = dut.u_xbar.g_bank[23].g_data_ram.u_ram.g_flops.mem_q[row];
-      24: v = dut.u_xbar.g_bank[24].g_data_ram.u_ram.g_flops.mem_q[row];
-      25: v = dut.u_xbar.g_bank[25].g_data_ram.u_ram.g_flops.mem_q[row];
-      26: v = dut.u_xbar.g_bank[26].g_data_ram.u_ram.g_flops.mem_q[row];
-      27: v = dut.u_xbar.g_bank[27].g_data_ram.u_ram.g_flops.mem_q[row];
-      28: v = dut.u_xbar.g_bank[28].g_data_ram.u_ram.g_flops.mem_q[row];
-      29: v = dut.u_xbar.g_bank[29].g_data_ram.u_ram.g_flops.mem_q[row];
-      30: v = dut.u_xbar.g_bank[30].g_data_ram.u_ram.g_flops.mem_q[row];
-      default: v = dut.u_xbar.g_bank[31].g_data_ram.u_ram.g_flops.mem_q[row];
-    endcase
-    return v;
-  endfunction
 
   // --------------------------------------------------------------------------
   // Drivers
@@ -811,6 +784,15 @@ module tb_kh_buf;
       );
   endtask
 
+  // Every slot reads FREE with class and owner 0, whatever its owner entry holds
+  task automatic check_all_free(string where);
+    logic [31:0] v;
+    for (int s = 0; s < Slots; s++) begin
+      rb_read(RegSlotStateBase + 12'(4 * s), v);
+      if (v != '0) $fatal(1, "%s: SLOT_STATE of slot %0d reads %08h", where, s, v);
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Directed tests
   // --------------------------------------------------------------------------
@@ -824,6 +806,7 @@ module tb_kh_buf;
     rb_read(RegEpoch, v);
     if (v[7:0] != epoch_now()) $fatal(1, "epoch readback");
     check_counts("after reset");
+    check_all_free("after reset");
     wait_quiet();
     $display("[%0d] first-cycle access after reset: ok", cycle);
   endtask
@@ -989,7 +972,9 @@ module tb_kh_buf;
     m_data[rslot*128+0] = d[0];
     m_data[rslot*128+2] = d[2];
     wait_quiet();
-    if (peek_bank(1, rslot * 4) != keep) $fatal(1, "partial-strobe beat was written");
+    peek_row = rslot * RowsPerSlot;
+    #0.001;
+    if (peek_word[1] != keep) $fatal(1, "partial-strobe beat was written");
 
     // Wrong class and wrong state
     be_write(6'd4, BsAddrW'(wslot * 4096), 0, 5, {rand_beat()}, 1'b0, 0, AxiRespSlvErr);
@@ -1267,13 +1252,13 @@ module tb_kh_buf;
     if (st[1]) $fatal(1, "firmware allocation refused");
     fs = int'(st[14:8]);
     model_take(fs, MFw, "firmware alloc");
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < BoundSlots; i++) begin
       p0_chunk(180 + i, 0, 128, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0, 0, c);
       fill_exp.push_back(c);
     end
     wait_quiet();
     while (wmedia_q.size() != 0) ws.push_back(wmedia_q.pop_front());
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < BoundSlots; i++) begin
       int s;
       alloc_read(190 + i, 1'b1, s);
       rs.push_back(s);
@@ -1288,7 +1273,7 @@ module tb_kh_buf;
         int i;
         i = 0;
         while (!fw_stream_stop) begin
-          be_read_slot(ws[i%8], 128, 0);
+          be_read_slot(ws[i%BoundSlots], 128, 0);
           i++;
         end
       end
@@ -1296,7 +1281,7 @@ module tb_kh_buf;
         int i;
         i = 0;
         while (!fw_stream_stop) begin
-          be_write_slot(rs[i%8], 128, 0);
+          be_write_slot(rs[i%BoundSlots], 128, 0);
           i++;
         end
       end
@@ -1556,19 +1541,19 @@ module tb_kh_buf;
     longint done[4];
     int beats;
     wr_chunk_t c;
-    beats = 16 * 128;
+    beats = RateSlots * 128;
 
     // Set up filled write slots and ready read slots
-    for (int i = 0; i < 16; i++) begin
+    for (int i = 0; i < RateSlots; i++) begin
       p0_chunk(120 + i, 0, 128, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0, 0, c);
       fill_exp.push_back(c);
     end
     wait_quiet();
     while (wmedia_q.size() != 0) wr_slots.push_back(wmedia_q.pop_front());
-    for (int i = 0; i < 32; i++) begin
+    for (int i = 0; i < 2 * RateSlots; i++) begin
       int s;
       alloc_read(140 + i, 1'b1, s);
-      if (i < 16) rd_ready_slots.push_back(s);
+      if (i < RateSlots) rd_ready_slots.push_back(s);
       else rd_fill_slots.push_back(s);
     end
     foreach (rd_ready_slots[i]) be_write_slot(rd_ready_slots[i], 128, 0);
@@ -1584,7 +1569,7 @@ module tb_kh_buf;
     start = cycle;
     fork
       begin
-        for (int i = 0; i < 16; i++) begin
+        for (int i = 0; i < RateSlots; i++) begin
           p0_chunk(160 + i, 0, 128, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0, 0, c);
           fill_exp.push_back(c);
         end
@@ -1764,6 +1749,7 @@ module tb_kh_buf;
       fw_wait(st);
       if (!st[2]) $fatal(1, "stale allocation after clear not refused");
       check_counts("after clear");
+      check_all_free("after clear");
       fills_seen = 0;
       random_run(40, 90);
       $display("[%0d] clear in mid-traffic: ok", cycle);
