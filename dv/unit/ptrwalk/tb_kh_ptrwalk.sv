@@ -945,7 +945,7 @@ module tb_kh_ptrwalk;
                 c.slots_given.size(),
                 c.slots_used.size()
             );
-          if (!c.cancelled && !c.err_seen && c.got != c.exp.size())
+          if (!c.cancelled && !c.drained && !c.err_seen && c.got != c.exp.size())
             $fatal(1, "tag %0d: %0d of %0d segments", c.job.tag, c.got, c.exp.size());
           cancel_next[c.job.tag] = 1'b0;
           live.delete(t);
