@@ -976,10 +976,12 @@ module tb_kh_dmard;
     for (int k = 0; k < 8; k++) begin
       longint unsigned seen;
       set_knobs(10, 80, 0, 100, 100, 100, 100, 0);
-      random_specs(6, 0, 0);
       repeat (200 + 37 * k) @(posedge clk);
-      seen = r_last_cycle;
-      while (r_last_cycle == seen) @(posedge clk);
+      random_specs(6, 0, 0);
+      for (int j = 0; j <= k % 3; j++) begin
+        seen = r_last_cycle;
+        while (r_last_cycle == seen) @(posedge clk);
+      end
       repeat (k % 4) @(posedge clk);
       @(negedge clk);
       tb_reset = 1'b1;
