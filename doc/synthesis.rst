@@ -420,6 +420,55 @@ at the top (``kh_nvme``) only   at once and is released through it, and in
 Results
 -------
 
+Tables in RAMs
+~~~~~~~~~~~~~~
+
+The pointer file of kh_regs, the per-tag state of kh_cmdctx, the slot owners and
+crossbar of kh_buf, the per-burst state of kh_dmard, the list rows of
+kh_ptrwalk and the staging and lists of kh_cpl now sit in ``kh_rf_1r1w`` and
+``kh_sram_sp``, and kh_buf takes its banks and slots from ``kh_cfg_t``. Each
+unit was synthesized alone with ``make synth SYNTH_TOPS=<unit> KH_BUILD=small
+NUM_CORES=1`` (ABC speed script) on its own branch of the change, before the
+branches were merged, so the figures below are per unit and the merged RTL
+was not synthesized again. The figures before come from the runs described
+under "Place and route" and "Units of the stitched run", on the RTL of the
+previous landing. The sections further down give each unit by block.
+
+==============  ============  ===========  ======  ======  ============
+Unit            Cells before  Cells after  Flops   Macros  WNS (ps)
+==============  ============  ===========  ======  ======  ============
+``kh_regs``     13,895        17,142       2,684   0       37.7
+``kh_cmdctx``   73,234        62,869       11,855  20      152.9
+``kh_buf``      130,598       63,574       9,283   9       -47.2
+``kh_dmard``    103,691       60,532       9,961   11      20.6
+``kh_ptrwalk``  103,739       41,204       6,246   6       -147.9
+``kh_cpl``      61,793        25,202       4,705   4       98.6
+==============  ============  ===========  ======  ======  ============
+
+kh_regs grew at the layout size, because its 22 register files of 5 entries
+are flops there, and shrank from 163,139 to 34,003 cells at the full size.
+kh_cpl and kh_regs are now below the 30,000 cells that the flow places and
+routes in about an hour. kh_cmdctx, kh_buf, kh_dmard and kh_ptrwalk are not.
+In kh_buf about 7,400 of the flops are the 256-bit data path (port queues,
+return FIFOs, port data and staging registers), and in kh_dmard the bank
+write queues and the output queue hold 6,376 flops in queues of 8 entries or
+fewer. kh_cmdctx keeps the valid bits of its CID table in flops, because a
+clear empties every set at once, and an admin entry store of exactly 4,096
+bits. kh_media (56,995), kh_dmawr (28,420), kh_pi (24,681) and kh_sqarb
+(21,569) were not changed by this work, except the read ports and fetch
+rules of kh_sqarb, and were not synthesized again. No unit above 30,000
+cells has been split into submodules for layout. The failing ends of
+kh_buf and kh_ptrwalk are ``clr_i`` to ``slot_req_ready_o`` and
+``pm_ctl_i`` to the walkers' held entries, paths that start at flops of
+kh_pm at the top.
+
+At the full size, kh_regs gives 34,003 cells (WNS -11.9 ps on two
+port-to-port ends, ``clr_i`` to the doorbell wakes), kh_dmard 70,490 cells
+(47.4 ps), kh_ptrwalk 44,938 cells (-90.8 ps) and kh_cpl 52,552 cells (40.7
+ps, area script), against 163,139, 130,471, 116,118 and 89,632 before. The
+full size of kh_cmdctx and kh_buf, the stitched whole design at either size
+and the lean build were not synthesized on this RTL.
+
 Whole design
 ~~~~~~~~~~~~
 
@@ -1722,7 +1771,31 @@ Not run
 Place and route
 ~~~~~~~~~~~~~~~
 
-Two units have been placed and routed with the checks of ``syn/pnr.sh`` as
+``make pnr PNR_TOP=kh_pm NUM_CORES=2`` passes every check on the RTL of this
+release, whose kh_pm is unchanged by the storage work. Its first run, with
+the port delays referenced to the clock pin, routed without a DRC violation
+but ended with hold slack of -2.2 ps at WC and -3.1 ps at BC, because the
+routed wires took back what the repair had gained on estimated parasitics.
+``syn/config.mk`` now sets ``HOLD_SLACK_MARGIN`` to 20 ps, and the second run
+passed:
+
+===============================  ==============
+Figure                           kh_pm
+===============================  ==============
+standard cells                   1,027
+core area                        231.9 um2
+utilization                      49.0%
+router DRC violations            0
+setup slack, WC                  747.9 ps
+hold slack, WC                   39.6 ps
+setup slack, BC                  1,026.5 ps
+hold slack, BC                   17.1 ps
+signal ports, all with minimum   146
+and maximum delay
+run time                         285 s
+===============================  ==============
+
+The figures below, for kh_pm and kh_irq, are older. Two units have been placed and routed with the checks of ``syn/pnr.sh`` as
 they are now, each on a copy of the RTL of the previous landing (digest
 ``1c4f37a34221``), with ``NUM_CORES=2`` on a machine with a load average of
 10 to 40 on 8 cores. Both pass every check.
