@@ -1247,6 +1247,9 @@ MSI-X table write or read in flight at a CC.EN clear            write kept, read
 MSI-X table write or read in flight at an FLR clear             table cleared, a waiting read returns zero
 SQ tail doorbell while that SQ is being fetched                 the new tail is used by the next fetch
 CQ head doorbell while entries of that CQ are being posted      room is judged against the reserved tail
+doorbell and a firmware read of PTR_SQ or PTR_CQ of its queue   the read shows the doorbell's pointer from the
+                                                                fourth cycle after its W handshake, and the
+                                                                pointer before it in earlier cycles
 two commands writing one host address                           order free
 two commands reading one host address                           both read it, order free
 a command's data and its completion entry                       the entry is written after the data's B

@@ -329,8 +329,8 @@ and the runner reports it apart.
    * - ``top_pointer_view``
      - PTR_SQ and PTR_CQ of SQ 1 read back to back from the firmware window while one-block commands arrive at
        random and the host rings head doorbells 0 to 39 cycles after consuming. A tail or head must be the value in
-       effect when the APB transfer starts or one that takes effect before it ends (a doorbell takes effect in the
-       cycle after its W handshake), the SQ head moves forward and never passes the tail, and the reserved CQ tail
+       effect when the APB transfer starts or one that takes effect before it ends (a doorbell shows in the pointer
+       view from the fourth cycle after its W handshake), the SQ head moves forward and never passes the tail, and the reserved CQ tail
        is at or ahead of the entries written by no more than the commands in flight
      - pointer view ordering
    * - ``top_tag_reuse``
@@ -973,10 +973,9 @@ The model and the harness make these choices. Each is a question for the specifi
   a read whose data is presented from that handshake on and whose AR came before ``flr_done_o`` may return zero.
 * The back end writes Write Zeroes blocks as zeros, with the guard of the zeros, the application tag and the seeded
   reference tag when the request carries the PI flag.
-* The order of a firmware read of PTR_SQ or PTR_CQ and a doorbell of the same queue is not in the table of requests
-  that meet. ``top_pointer_view`` takes the BAR0 rule that a doorbell takes effect in the cycle after its W
-  handshake, and allows any value in effect from the cycle in which the APB transfer is first presented to the
-  cycle in which it ends.
+* ``top_pointer_view`` takes a doorbell's pointer as shown in PTR_SQ and PTR_CQ from the fourth cycle after its W
+  handshake (the table of requests that meet in doc/interface.rst), and allows any value shown from the cycle in
+  which the APB transfer is first presented to the cycle in which it ends.
 * An abort whose ABORT_GO comes after the target's completion entry has been written, but before the B response
   that retires its tag, may report either result. ``top_abort_reuse`` then checks only that a tag in ABORT_RESULT
   is the target's and that the target completes once with its own status or Command Abort Requested.

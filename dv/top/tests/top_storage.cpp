@@ -1067,13 +1067,14 @@ void test_pointer_view(Bench& b) {
   if (size != ((63u << 16) | 63u)) check.fail(b.cycle, format("PTR_SIZE %08x, expected 003F003F", size));
   if (enabled != 3) check.fail(b.cycle, format("PTR_EN %x, expected 3", enabled));
 
-  // Doorbell values with the cycle they take effect in, the cycle after the W handshake
+  // Doorbell values with the cycle the pointer view shows them from, the fourth after the W handshake
+  constexpr uint64_t ViewLag = 4;
   std::vector<std::pair<uint64_t, uint16_t>> sq_tails{{0, 0}}, cq_heads{{0, 0}};
   auto previous_w = b.bar.on_w;
   b.bar.on_w = [&, previous_w](uint64_t c, uint16_t address, uint32_t value) {
     previous_w(c, address, value);
-    if (address == sq_doorbell(1)) sq_tails.push_back({c + 1, uint16_t(value)});
-    if (address == cq_doorbell(1)) cq_heads.push_back({c + 1, uint16_t(value)});
+    if (address == sq_doorbell(1)) sq_tails.push_back({c + ViewLag, uint16_t(value)});
+    if (address == cq_doorbell(1)) cq_heads.push_back({c + ViewLag, uint16_t(value)});
   };
   // Values a read may return: the one in effect when it starts, or one that takes effect before it ends
   auto allowed = [](const std::vector<std::pair<uint64_t, uint16_t>>& log, uint64_t start, uint64_t end,
