@@ -207,9 +207,17 @@ module fv_cpl
     return sum[PosW:0];
   endfunction
 
-  // Read the pointers of the queue in G1
-  assign cq_rd_head = QptrW'(head_q[cq_rd_qid[0]]);
-  assign cq_rd_tail = QptrW'(tail_q[cq_rd_qid[0]]);
+  // Read the pointers of the named queue one cycle later, as kh_regs does
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cq_rd_head <= '0;
+      cq_rd_tail <= '0;
+    end else begin
+      cq_rd_head <= QptrW'(head_q[cq_rd_qid[0]]);
+      cq_rd_tail <= QptrW'(tail_q[cq_rd_qid[0]]);
+    end
+  end
+
   assign cq_room = room_q;
 
   // Queues are created once per clear with at most four entries in page 0.
