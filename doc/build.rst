@@ -85,28 +85,38 @@ reads, so no kind can be left out. The following keep the total down:
 * the baseline of ``make mutants`` runs all its tests in one call of the
   runner, in the build folder of ``make test``, so it reuses those builds.
 
-The figures below come from one run of ``.ci/run`` on a clean clone of this release's RTL and tests, on an 8-core
-machine with 24 GiB of memory (``KH_TEST_JOBS=8``, ``KH_BUILD_JOBS=4``), with a stitched timing run of the
-layout size beside it for its first 30 minutes. Lint, elab and formal ran in the background of ``make test`` at a
-lower priority, so their times overlap it.
+The figures below come from one run of ``.ci/run`` on a clean clone of this release's RTL, on an 8-core machine
+with 24 GiB of memory (``KH_TEST_JOBS=8``, ``KH_BUILD_JOBS=4``), with ``make regress`` (two jobs at ``nice`` 19) and
+a layout run beside it. Lint, elab and formal ran in the background of ``make test`` at a lower priority, so their
+times overlap it. In that run three tests failed that were corrected after it: ``dv_selftest`` did not build,
+because the probe module then sat in ``dv/top/bench``, which the self-test reads whole, and ``top_pointer_view``
+failed in both builds on a pointer view rule that the specification did not yet state. ``make coverage`` failed
+on the missing self-test coverage and on three media error cover points, which the seeds of ``top_media_errors``
+moved back from ``dv/regress.txt`` now hit, and ``make formal`` failed in its ``cpl`` proof, whose model of the
+pointer file then answered reads in the same cycle. Each of these was run again alone after its correction and
+passed. The whole run was not repeated.
 
 =================  ===========  =============================================
 Target             Time         Note
 =================  ===========  =============================================
-``make lint``      551 s        in the background
-``make test``      3,543 s      257 tests: 253 passed and 4 listed failures
-``make coverage``  15 s         reused the runs of ``make test``
-``make elab``      655 s        in the background
-``make formal``    520 s        in the background, 8 proofs
-``make mutants``   407 s        30 rows, all killed
-whole run          3,970 s      including the package install
+``make lint``      2,138 s      in the background
+``make test``      2,135 s      257 tests: 250 passed, 4 listed failures
+                                and the 3 failures above
+``make coverage``  17 s         reused the runs of ``make test``
+``make elab``      2,145 s      in the background
+``make formal``    1,536 s      in the background, 8 proofs
+``make mutants``   454 s        30 rows, 29 killed and 1 waived
+whole run          2,612 s      including the package install
 =================  ===========  =============================================
 
-The whole run took about 66 minutes, so CI misses its aim of half an hour (listed in doc/known_issues.rst),
-mainly in ``make test``, and stays inside the two-hour limit. A clean clone has no times of earlier runs, so the
-runner starts its tests in the order of their time-outs. The random top-level tests run for about a million cycles
-each at about 6,000 cycles per CPU second with coverage at ``-O1``, and with the two top-level builds and the reset
-storms they set the time of ``make test``. ``-O2`` has not been measured.
+The whole run took about 44 minutes, so CI misses its aim of half an hour (listed in doc/known_issues.rst). Its
+processes used 208 minutes of user time and 12 minutes of system time, so on a 2-core machine the same work would
+take about 110 minutes, above the 100 minutes that such a machine allows. That is an estimate from the CPU time,
+not a run with ``taskset -c 0,1``, which has not been made. The four seeds of ``top_media_errors`` that moved back
+add about 600 s of CPU time. A clean clone has no times of earlier runs, so the runner starts its tests in the
+order of their time-outs. The random top-level tests run at about 6,000 cycles per CPU second with coverage at
+``-O1``, and with the two top-level builds and the reset storms they set the time of ``make test``. ``-O2`` has not
+been measured.
 
 The two builds
 --------------

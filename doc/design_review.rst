@@ -22,7 +22,10 @@ MSI-X table write RV-3 and the specification slip RV-2. A later reading of the s
 accepted before a clear that act after it. The case IM-1 was found by a reset storm at the top level, and its fix,
 which gates MSI-X offers by the masks, was then read in its RTL by an independent reviewer, who recorded MX-1 to
 MX-3 as failing tests of kh_irq and of the top level. Their fixes made a message carry the table entry as it is
-when its offer starts and added a wake source to the clock gating rule. Each row gives the failing case, its
+when its offer starts and added a wake source to the clock gating rule. The move of the tables into RAMs was reviewed
+twice: the plan's storage rules by a reviewer with the requirements and the plan (SA-1 to SA-7), and the detailed
+storage design of each changed unit from its design note by one reviewer with the requirements, the plan and the
+notes (the last six sections, with the cases that the unit tests found on the first RTL). Each row gives the failing case, its
 severity, the fix now in the design, and the test or run that covers it. A test that fails today is listed in
 doc/known_issues.rst, and the row then stands on its unit test alone.
 

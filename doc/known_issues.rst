@@ -12,33 +12,30 @@ Failing tests
 ===============================  ==========================================================
 Test                             Reason
 ===============================  ==========================================================
-top_cmd_rate                     4 KiB Writes complete one command per 132.2 host R cycles
-                                 not held back, against one per 128 (``dv/run_tests.py``).
-                                 The R channel carries 18,610 beats in those 19,031 cycles
-                                 (97.8%). Each command needs its 64-byte SQ entry on that
+top_cmd_rate                     4 KiB Writes complete one command per 130.4 host R cycles
+                                 not held back, against one per 128 (``make test``). The R
+                                 channel carries 18,972 beats in those 19,034 cycles
+                                 (99.7%). Each command needs its 64-byte SQ entry on that
                                  channel as well as its 128 payload beats, so the bus
-                                 allows one command per 130 cycles at best. The rest of the
-                                 gap has not been broken down. 512-byte Reads and Writes
-                                 pass at one command per 47.5 cycles (47.4 before the tag
-                                 state register file of kh_cmdctx). 4 KiB Writes take
-                                 131.3 cycles on that RTL.
-top_cmd_rate_lean                4 KiB Writes at one command per 129.3 cycles, and 512-byte
-                                 commands at one per 48.0.
-top_perf_seq                     Sequential Reads carry payload on 88.3% of open host W
-                                 cycles (16,781 beats over 19,001), against 90%
-                                 (``dv/run_tests.py``). Sequential Writes pass at 97.4%.
-                                 Before the list entries of kh_ptrwalk moved into a
-                                 register file the figures were 88.8% (16,840 beats over
-                                 18,969) and 94.5%, and 10.4% of the open Read cycles
-                                 waited for a ready chunk from kh_media, because chunks
-                                 prefetched for commands without a walker hold the read
-                                 slots at the start of the window (see the missed target
-                                 below). The cause of the 0.5-point loss on Reads has not
-                                 been found. The idle breakdown of the later runs is not
-                                 given, because kh_nvme's probes then read the walker
-                                 states by codes that had moved.
-top_perf_seq_lean                Reads at 88.3% and Writes at 97.4% (18,513 beats over
-                                 19,006). Before the same change, 88.8% and 94.8%.
+                                 allows one command per 130 cycles at best. 512-byte Reads
+                                 and Writes pass at one command per 47.4 cycles.
+top_cmd_rate_lean                The same figures as the default build, 130.4 and 47.4
+                                 cycles.
+top_perf_seq                     Sequential Reads carry payload on 86.3% of open host W
+                                 cycles (16,385 beats over 18,995), against 90% (``make
+                                 test``), and 12.9% of the open cycles wait for a ready
+                                 chunk from kh_media, because chunks prefetched for commands
+                                 without a walker hold the read slots at the start of the
+                                 window (see the missed target below). Sequential Writes
+                                 pass at 98.1%. Before the tables of kh_buf, kh_cmdctx and
+                                 kh_ptrwalk moved into RAMs the Reads gave 88.8% with 10.4%
+                                 of chunk wait. Runs of each change alone on seed 1 gave
+                                 85.4% with the two-stage slot allocator of kh_buf, 86.1%
+                                 with the tag state pipeline of kh_cmdctx and 88.3% with the
+                                 list rows of kh_ptrwalk. Why each of them adds chunk wait
+                                 has not been broken down.
+top_perf_seq_lean                Reads at 86.3%, as in the default build, and Writes at
+                                 91.0% (17,342 beats over 19,056).
 ===============================  ==========================================================
 
 Missed targets
@@ -51,16 +48,13 @@ Missed targets
    * - Target
      - Status
    * - One command per 128 cycles on 4 KiB Writes
-     - Missed in ``top_cmd_rate`` (``dv/run_tests.py``): one per 132.2 cycles, and 129.3 in the lean build, mainly
-       because the SQ entries share the host R channel with the payload. The command path itself sustains one
-       command per 47.4 cycles on 512-byte commands (48.0 in the lean build). The lean figures were measured with
-       the candidate change of kh_media described below, which acts only on Reads of more than one chunk, and
-       this test has none.
+     - Missed in ``top_cmd_rate`` (``make test``): one per 130.4 cycles in both builds, because the SQ entries
+       share the host R channel with the payload, which bounds the rate at one per 130 cycles. The command path
+       itself sustains one command per 47.4 cycles on 512-byte commands.
    * - 90% payload on 128 KiB sequential reads and writes
-     - Missed on Reads in ``top_perf_seq`` and ``top_perf_seq_lean`` (``dv/run_tests.py``): 88.3% of open host W
-       cycles in both builds, against 88.8% before the list entries of kh_ptrwalk moved into a register file, when
-       10.4% of them waited for a ready chunk from kh_media. Writes reach 97.4% in both builds (94.5% and 94.8%
-       before).
+     - Missed on Reads in ``top_perf_seq`` and ``top_perf_seq_lean`` (``make test``): 86.3% of open host W cycles in
+       both builds, of which 12.9% wait for a ready chunk from kh_media. Writes reach 98.1% and 91.0%. The Reads
+       gave 88.8% on the RTL before the tables moved into RAMs (first table). The figures below are older.
        In the lean build seeds 2 to 5 give Reads of 86.1%, 85.8%, 83.5% and 86.3% and Writes of 97.4%, 90.1%,
        96.2% and 97.2% (the binary of ``dv/run_tests.py`` with ``+verilator+seed+N``). The last ``make test`` gave
        84.9% on the RTL before the BAR0 W ready change of kh_regs. The best Read figure was 90.1%, with seed 1 on
@@ -150,9 +144,13 @@ Missed targets
        a single large Read at QD 1 wait one more back-end latency, because a Read that gets a walker would have
        only its chunk 0 in the buffer. Not every top-level test has been run with it.
    * - 480 MHz at the ASAP7 slow corner
-     - Not shown at the full size. At the layout size the whole design on the RTL of this release meets the clock
-       before placement, with 81.8 ps of setup slack and no failing end (``make synth KH_BUILD=small``, see
-       doc/synthesis.rst). The full size was last timed on older RTL and missed by 114.8 ps before placement, the
+     - Not shown on the RTL of this release, whose units were synthesized one by one after their tables moved into
+       RAMs and never stitched (doc/synthesis.rst, "Tables in RAMs"). Alone, with the port budget, kh_buf misses by
+       47.2 ps (``clr_i`` to ``slot_req_ready_o``) and kh_ptrwalk by 147.9 ps (``pm_ctl_i`` to the walkers' held
+       entries) at the layout size, and kh_regs by 11.9 ps at the full size (``clr_i`` to the doorbell wakes). Each
+       of these paths starts at a flop of kh_pm at the top. The lean build has never been synthesized. Before the
+       tables moved, the whole design at the layout size met the clock before placement, with 81.8 ps of setup
+       slack and no failing end (``make synth KH_BUILD=small``). The full size was last timed on older RTL and missed by 114.8 ps before placement, the
        best full-size figure after two rounds of changes, and it has not been synthesized since. That first whole-design timing
        (``make synth SYNTH_JOBS=4 NUM_CORES=1 ABC_AREA=1``, the units synthesized apart and the stitched netlist timed
        in one OpenSTA run, on the RTL of the previous release) gave WNS -114.8 ps and TNS -150.0 ps on 2 endpoints,
@@ -168,9 +166,12 @@ Missed targets
        port budget: kh_ptrwalk -72.4 ps after its list read register (``make synth SYNTH_TOPS=kh_ptrwalk ABC_AREA=1
        NUM_CORES=1``), both failing ends from ``clr_i``; kh_cmdctx's registered ports have not been measured.
    * - Place and route, and the gate-level checks of a release
-     - Missed after two rounds of layout runs. Layouts are made unit by unit, because the whole design is 631,742
-       cells even at the layout size. ``make pnr PNR_TOP=kh_pm`` and ``make pnr PNR_TOP=kh_irq KH_BUILD=small``
-       passed every check of ``syn/pnr.sh`` on older RTL (doc/synthesis.rst), and kh_irq has changed since. In the
+     - Missed after three rounds of layout runs. Layouts are made unit by unit. ``make pnr PNR_TOP=kh_pm`` passes
+       every check of ``syn/pnr.sh`` on the RTL of this release, and ``make pnr PNR_TOP=kh_irq KH_BUILD=small``
+       passed on older RTL (doc/synthesis.rst), and kh_irq has changed since. A third run of kh_pi at the layout
+       size, with ``CORE_UTILIZATION=25`` and ``PLACE_DENSITY=0.45`` given on the command line, was still in detailed
+       routing after about 2 h 40 min (2,129 violations in its second pass), on a machine shared with eight test
+       builds, and has no result. In the
        second round, with the port delays referenced to a clock pin of the design, kh_sqarb, kh_pi, kh_dmawr and
        kh_regs at the layout size met setup and hold at the slow corner after global routing (worst setup slack
        13.0 ps in kh_regs, worst hold slack 9.7 ps in kh_sqarb, parasitics estimated), but none finished detailed
@@ -193,9 +194,10 @@ Missed targets
        the unit's AR stage registers again, and the segment register of each walker, which the output stage
        registers again, have not been removed.
    * - CI within about half an hour
-     - Missed. One run of ``.ci/run`` on a clean clone on 8 cores took 3,970 s, of which ``make test`` took 3,543 s,
-       with lint, elab and formal in its background (doc/build.rst). The top-level tests with the longest random
-       traffic, the reset storms and their extra seeds set the time.
+     - Missed. One run of ``.ci/run`` on a clean clone on 8 cores took 2,612 s, of which ``make test`` took 2,135 s,
+       with lint, elab and formal in its background (doc/build.rst). From its CPU time the same run would take about
+       110 minutes on 2 cores, above the 100 minutes allowed there; no run on 2 cores has been made. The further
+       seeds of the random tests now run in ``make regress``, outside CI, except those of ``top_media_errors``.
 
 Features not built
 ------------------
@@ -207,13 +209,18 @@ Features not built
    * - Feature
      - Status
    * - Module size
-     - kh_media (about 690 lines of logic) is not split at about 600 lines.
+     - kh_media (about 690 lines of logic) and kh_cmdctx_retire (about 880) are not split at about 600 lines, and
+       kh_regs_ptr is about 816 lines with its assertions.
    * - Tables in RAM
-     - The pointer file of kh_regs (129 queues of six 16-bit pointers, 12,384 flops) and the per-tag and per-queue
-       tables of kh_cmdctx and kh_buf that are read one entry per cycle are still held in flops behind wide
-       selects. doc/synthesis.rst lists them by submodule. kh_dmard keeps its tables in register files, but at the
-       layout size it is still 60,532 cells (``make synth SYNTH_TOPS=kh_dmard KH_BUILD=small``), above the 30,000
-       that one layout takes, mostly for its queues of 256-bit beats and the burst cutting of 8 contexts.
+     - The main tables of kh_regs, kh_cmdctx, kh_buf, kh_dmard, kh_ptrwalk and kh_cpl are in register files
+       (doc/synthesis.rst, "Tables in RAMs"), but kh_cmdctx (62,869 cells), kh_buf (63,574), kh_dmard (60,532)
+       and kh_ptrwalk (41,204) are still above the 30,000 cells that one layout takes at the layout size
+       (``make synth SYNTH_TOPS=<unit> KH_BUILD=small``), and none of them is split into submodules for layout.
+       kh_media (56,995, older RTL) was not changed. In kh_cmdctx the valid bits of the CID table, the
+       cancelled-Write marks and the 512-way round robin over Reads waiting for a walker are still flops, and
+       in kh_cpl the per-CQ pending counts at the full size. The 14 register-file copies that kh_regs keeps for
+       kh_sqarb, kh_cpl and the firmware view are read in every cycle, because those readers give no read
+       enable.
 
 Thin margins
 ------------
@@ -419,7 +426,7 @@ Weaknesses found by reasoning or by probes
        bursts in kh_dmawr_trk, is not excluded by proof. The drain bound is proved only for kh_cpl_post, to depth
        26, with a host and consumers that never stall.
    * - Idle cause probes
-     - The probes of ``dv/top/bench/kh_nvme_probes.sv``, bound into kh_nvme, read internal signals of kh_ptrwalk,
+     - The probes of ``dv/top/tests/kh_nvme_probes.sv``, bound into kh_nvme, read internal signals of kh_ptrwalk,
        kh_dmard, kh_dmawr, kh_regs and kh_sqarb by name, and compare the walker state with its encoding (4 for the list load, 5 for the chunk
        wait). A renamed signal stops the top-level build, but a new encoding would move cycles between causes
        without an error. The R mapping needs a fixed host read latency, and puts every idle R cycle in
