@@ -22,7 +22,10 @@ MSI-X table write RV-3 and the specification slip RV-2. A later reading of the s
 accepted before a clear that act after it. The case IM-1 was found by a reset storm at the top level, and its fix,
 which gates MSI-X offers by the masks, was then read in its RTL by an independent reviewer, who recorded MX-1 to
 MX-3 as failing tests of kh_irq and of the top level. Their fixes made a message carry the table entry as it is
-when its offer starts and added a wake source to the clock gating rule. Each row gives the failing case, its
+when its offer starts and added a wake source to the clock gating rule. The move of the tables into RAMs was reviewed
+twice: the plan's storage rules by a reviewer with the requirements and the plan (SA-1 to SA-7), and the detailed
+storage design of each changed unit from its design note by one reviewer with the requirements, the plan and the
+notes (the last six sections, with the cases that the unit tests found on the first RTL). Each row gives the failing case, its
 severity, the fix now in the design, and the test or run that covers it. A test that fails today is listed in
 doc/known_issues.rst, and the row then stands on its unit test alone.
 
@@ -521,3 +524,426 @@ doc/known_issues.rst, and the row then stands on its unit test alone.
        kh_nvme wakes the unit while that level meets an open function. Pending bits under a mask still keep no clock
        on.
      - ``top_msix_unmask_gated``, ``top_msix_unmask_gated_lean``, ``irq``
+
+Storage of kh_dmard
+-------------------
+
+The move of the kh_dmard per-burst state, segment queues and header queues into register files was reviewed from
+its design note by a reviewer who had only the requirements, the plan and the note, and who found RO-1 to RO-3. The
+RTL had been written against the note before the review came back, and each finding was checked against it. RO-4
+and RO-5 were found by the unit test on that RTL, and RO-6 by reading the issue logic at the layout size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 8 26 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RO-1
+     - Stream 3 is dropped while its head burst T has 3 of 8 beats in. If the throw-away of a dropped stream's head
+       needs only the list refill to be in place, T is freed and issued again to stream 5, whose cleared beat
+       count then takes the old beats as its own, and the old RLAST marks the new burst complete before its data
+       has come.
+     - high
+     - None needed: the throw-away of a dropped stream's head waits for ``done`` of the head, like the drain step.
+       An assertion checks that every pop takes a finished burst.
+     - ``dmard`` (cancels inside a burst, 81 of them with seed 1, and the assertion)
+   * - RO-2
+     - The chunk header is valid at the header file's output only in the cycle after its read. A realigner stage
+       that held would lose it and send scrambled slot and chunk fields.
+     - medium if a stage could hold
+     - None needed: no realigner stage holds, because an operation enters only with space reserved in the output
+       queue. The header is held from stage 1 in the stage-2 data register.
+     - ``dmard`` (every header checked), ``top_sgl``, ``top_pi``
+   * - RO-3
+     - A reserve cut to 8 tags / 8 streams = 1 at the layout size leaves one burst in flight per stream.
+     - low
+     - Not taken (see RO-6): with one tag per stream the unit test's latency-bound phases at the layout size ran
+       past their limit.
+     - ``dmard_small``
+   * - RO-4
+     - The issue arbiter is held off for one cycle while the held stream's head segment is refilled from the file,
+       but the issue strobe came from the unmasked request vector, so another stream's request issued the held
+       stream's stale head a second time (AR 0x10000004 twice).
+     - high
+     - The issue strobe is the OR of the masked request vector.
+     - ``dmard`` (directed burst cuts)
+   * - RO-5
+     - The unit testbench never pulsed ``clr_i``. A clear in the cycle after an R beat, with the beat in the intake
+       stage, the bank queues and the done queue, was not tested, and the handshake-hold assertions fired on the
+       drop of every valid that a clear causes by design.
+     - medium
+     - The testbench pulses a clear 8 times, 0 to 3 cycles after a burst's last beat, and offers a new command in
+       the first cycle after it. The hold assertions are disabled during a clear.
+     - ``dmard`` (clear in mid-update), ``dmard_small``
+   * - RO-6
+     - At the layout size 8 tags are fewer than the 16 that a reserve of 2 for each of the 8 streams needs. The
+       shared-pool limit wrapped as an unsigned number, so no reserve was kept, and the DR-3 deadlock is possible
+       there: with the drain stalled the walkers can take all 8 tags, and the stream the drain then waits on has
+       none to issue its next burst.
+     - medium (layout size only)
+     - None yet. The limit is now stated instead of wrapping (no shared limit where the reserves do not fit), and
+       the case is listed in doc/known_issues.rst. A reserve for every stream leaves one tag per stream, which is
+       too slow for the layout-size tests.
+     - none (``dmard_small`` reports its reserve check as not run)
+
+Storage of kh_cpl
+-----------------
+
+The move of the kh_cpl tables into register files was reviewed from its design note by a reviewer who had only the
+requirements, the plan and the note, and who worked the cases CP-1 to CP-5 by hand. The row SA-1 is the case of the
+storage review of the plan that kh_cpl owns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 8 26 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - SA-1
+     - CQ 1 (16 entries, head 8, reserved tail 15) holds five staged completions. It is granted in c0, and its tail
+       write lands only at the end of c3, so grants in c1 to c3 reserve slot 15 again.
+     - high
+     - A granted CQ is masked from the grant until two cycles after its list walk ends, which is at least four
+       cycles after its tail write. kh_cpl holds the phase of each CQ in its own register file, written at the
+       reservation. The pointer file must show a tail write in ``cq_room_i`` within four cycles, and kh_regs does in
+       one. A pointer file that is four or more cycles slower than kh_regs fails the assertions on the reserved tail
+       and the burst limit, so the margin is real and finite.
+     - ``cpl_room_by_one``, ``cpl_room_by_one_lag3``, ``cpl_ptr_lag3``
+   * - CP-1
+     - The pointer-file read ports become registered register-file reads, with the data in the cycle after the queue
+       ID. If kh_cpl still presents the ID in G1, a grant of CQ 5 registers the head and tail of the CQ granted a
+       cycle before and reserves from the wrong tail. The same holds for SQHD in I1.
+     - high
+     - The queue ID moves to the grant cycle, and the SQ ID of ``sqhd_qid_o`` to the intake cycle, together with the
+       register files of kh_regs. The contract is in doc/units/kh_cpl.rst: data in the cycle after the ID, and a tail
+       write in T shown by T+4.
+     - ``cpl_room_by_one_lag3``, ``cpl_ptr_lag3``; the pointer-file change of kh_regs is not in this design
+   * - CP-2
+     - A B cleared only the oldest flag of its burst, which stayed the youngest of its AWID. The next burst of the CQ
+       was linked behind it, and its own B found no oldest burst, so its tags and SQ counts were never returned.
+     - high
+     - A B takes its burst out of the AWID order (live, oldest and youngest flags cleared), and an append searches
+       only live bursts. Assertions check one match per B, at most one tail per append and one oldest burst per
+       AWID.
+     - ``cpl_return_overlap``, ``cpl``
+   * - CP-3
+     - An intake of CQ c fires while c's grant is in G3. If the grant decided at G3 that no entries remain, the walk
+       end would not move the list head, and the next grant would post an entry already posted.
+     - medium
+     - Whether entries remain is decided at G4 from the pending count, which includes the intake of G3, and the
+       intake still waits while G4 holds its CQ. An assertion checks that a walk end moves the head exactly when
+       entries remain.
+     - ``cpl_intake_in_grant``
+   * - CP-4
+     - kh_sqarb's CQ credit assumes that a posting reaches it no earlier than the tail write of the same burst.
+     - low
+     - The posting is queued at G4 and leaves the queue's output register at G4+1 at the earliest, the cycle of the
+       tail write. An assertion checks the tail write after each issue.
+     - assertion in ``cpl`` and the top-level tests
+   * - CP-5
+     - A CQ deleted with staged entries and created again would find its list non-empty and link new entries behind
+       tags that have been reused.
+     - low
+     - No change. A CQ is deleted only after its SQs, and an SQ delete completes only when its staged completions
+       have been returned, so a CQ is created with no staged entries. An assertion at create checks it.
+     - assertion in ``cpl`` and ``top_delete_cq_bound``
+
+Storage of the pointer file
+---------------------------
+
+The move of the kh_regs pointer file into register files, with the fetch-in-flight rule of kh_sqarb that depends on
+it, was reviewed from its design note by a reviewer who had only the requirements, the plan and the note, and who
+worked the cases by hand (RG-1 to RG-6). The rows SA-2, SA-3 and SA-5 are the plan's own cases for this change. The
+doorbell and the unit writes each have a two-stage lane with one register file copy of each field per reader, so
+the table gives the timings in cycles of those lanes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 8 26 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SA-2
+     - SQ 2 has head 0 and tail 8. The last beat of its fetch clears fetch-in-flight, the stale non-empty flag
+       grants SQ 2 again two cycles later, and the copy read in stage B still has head 0, so entries 0 to 7 are
+       fetched twice.
+     - high
+     - kh_regs shows a head write in the flag and in every copy two cycles after it. kh_sqarb keeps
+       fetch-in-flight set until three cycles after its head write, one cycle of margin, and asserts that every
+       fetch starts at the last head written.
+     - refill case in ``sqarb``, ``sqarb_lag`` and ``sqarb_grant_masks_stale_ready`` (one SQ refilled by exactly one
+       fetch after each of 12 head writes, every fetch range checked)
+   * - SA-3
+     - The register files come up with head 23 and tail 9 for the admin SQ, so its first doorbell is refused. A
+       doorbell taken in the cycle before a CC.EN clear lands after it and leaves a stale tail.
+     - high
+     - A written bit per field and queue, zeroed by ``rst_ni``, the clear and a create, makes an unwritten entry
+       read as zero. The clear zeroes both lane stages and their forward registers, and an assertion checks that
+       no lane is valid after a clear.
+     - ``regs_first_doorbell`` (random register file contents, admin SQ rung as soon as it is created),
+       ``regs_db_before_clear`` and the end of ``regs`` (doorbell taken in the cycle before the clear, PTR_SQ zero
+       after it)
+   * - SA-5
+     - A doorbell meets kh_sqarb's head write at one pointer pipeline read port and waits a cycle, so the request
+       rises in cycle 5.
+     - medium
+     - The doorbell and the head write have lanes of their own and never wait. On one SQ in the same stage the two
+       flag writes are merged, each with the other's new pointer. The wake is raised at decode and the tail is
+       checked at the register file output, so the flag is high 3 cycles and the request 4 cycles after the W
+       handshake.
+     - doorbell collision phase of ``regs`` and ``regs_seed3`` (same SQ and another SQ, in stage 0 and stage 1,
+       and a CQ head doorbell with a tail write), ``top_bar_doorbell_busy``, ``top_doorbell_read_beside``,
+       ``top_idle_power``
+   * - RG-1
+     - kh_cpl keeps presenting ``cq_rd_qid`` in G1 while the register file needs it a cycle earlier. CQ 2 granted in
+       c0 and CQ 5 in c1, so CQ 5 reserves entries from CQ 2's tail. ``sqhd`` takes the head of the previous
+       entry's SQ.
+     - high
+     - kh_cpl names the CQ with its grant and the SQ with its request take, and names the SQ again in every cycle
+       that I1 waits. kh_cpl and kh_sqarb assert that each read belongs to the queue of the stage that takes it.
+     - ``cpl``, ``cpl_merge_reserved_tail``, ``sqarb``
+   * - RG-2
+     - The ``cq_free`` qid comes from the record RAM output in stage C. If a stage of kh_sqarb held, the count
+       that reaches stage E would belong to another CQ and the credit could be too high.
+     - medium
+     - Stages B to E never hold, which is stated and asserted (the CQ named two cycles before stage E is its CQ).
+     - ``sqarb``, ``sqarb_lag``
+   * - RG-3
+     - SQ 4 is deleted while its fetch waits for host read data and is created again. The old fetch's head write
+       then lands on the new queue, whose flag rises, and stale entries are fetched.
+     - medium
+     - None in hardware. The case needs firmware to complete the delete while the fetch is in flight, which the
+       specification rules out: INFLIGHT of window 2 counts a fetch's entries from its issue, so it stays above
+       zero until those entries have completed, and the host cannot create the SQ again before its delete
+       completes. kh_sqarb does not guard against a firmware that breaks the rule (doc/known_issues.rst).
+     - none
+   * - RG-4
+     - Register files read in every cycle, idle cycles included, cost read power in a unit that is never gated.
+     - low
+     - The lane copies are read only with their operation. The 14 copies behind kh_sqarb, kh_cpl and the firmware
+       view are still read in every cycle, because no read enable port was added.
+     - ``regs`` (the simulation model scrambles data read without an enable)
+   * - RG-5
+     - If kh_cpl offered a posting before its tail write, the two-cycle delay of postings in kh_sqarb would let the
+       credit be too high for one cycle.
+     - low
+     - kh_cpl's posting queue is pushed at G4 and has a registered output, so a posting comes no earlier than its
+       tail write. The testbench of kh_sqarb offers both in the same cycle.
+     - ``sqarb``
+   * - RG-6
+     - Firmware writes PTR_QID and reads PTR_SQ in the next transfer, and could see the previous queue.
+     - low
+     - PRDATA is registered at the end of the access cycle, at least two cycles after PTR_QID changes, and the
+       register file data is valid one cycle after it. No change.
+     - ``regs``
+
+Storage of kh_ptrwalk
+---------------------
+
+The move of the walkers' list entries from flops into one register file of list beats, with a head queue per walker
+(doc/units/kh_ptrwalk.rst), was reviewed from its design note by a reviewer who had only the requirements, the
+plan and the note, before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 8 26 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PW-1
+     - An SGL Read whose segments each hold one data descriptor in lane 1 of a beat and the Segment descriptor in
+       lane 0 of the next beat, while the walker waits at its chunk gate for a ready chunk and keeps fetching. If a
+       link entry left its row when its beat arrived, each segment would add 2 rows but only 1 held entry, so the
+       fifth group would need 10 of the 8 rows of the walker, and rows of the first group would be written again
+       before they are read, giving wrong host addresses.
+     - medium
+     - A link entry stays in its row, is read into the head queue and is skipped by the walker, and it counts as an
+       entry in hand, as it did in the entry queue. Rows in use therefore never exceed the entries in hand, at
+       most 4 when a group is issued, and a group takes at most 4 rows. The list unit asserts at every issue that
+       the group fits in the 8 rows.
+     - ``ptrwalk``, ``ptrwalk_seed2`` (phase with one descriptor per segment at odd 16-byte offsets behind a
+       ready chunk held back 3,000 cycles, default build, which prints the most rows in use), and the row
+       assertion in both builds
+   * - PW-2
+     - The note estimated 30,000 to 35,000 cells at the layout size against about 30,000 for one layout, and
+       planned nothing that closes the gap.
+     - low
+     - The segment register of each walker no longer holds its own copy of the chunk header. The header on the
+       walker's output comes from its header register and the job, and a chunk is opened only when the segment
+       register is free. The measured size is given in doc/synthesis.rst ("Cells of kh_ptrwalk by module").
+     - ``make synth SYNTH_TOPS=kh_ptrwalk KH_BUILD=small NUM_CORES=1``, ``ptrwalk``, ``ptrwalk_seed2``
+
+Storage of kh_cmdctx
+--------------------
+
+The per-tag state of kh_cmdctx_retire moved from flops into a register file behind a three-stage update pipeline,
+its retire arbiter became a retire queue, the order queues, the context RAM and the error RAM became register
+files, and the class credits of kh_sqarb and of the media job store became one module. The design was reviewed from
+its note by a reviewer who had only the requirements, the plan and the note, who found CX-1 to CX-4. CX-5 and CX-7
+were found by unit tests on the first RTL and CX-6 by reasoning. SA-6 is the row of the storage review of the plan that
+this design answers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 8 26 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CX-1
+     - A queued Write is cancelled by an abort or an error while every walker is busy. Its tag stays at the head of
+       the Write walk queue with its ready bit set, and nothing pops a head that is cancelled, so every later Write
+       waits for ever.
+     - high
+     - A head whose command is cancelled or no longer holds a ready Write is dropped without a pipeline slot
+       outside a drain, and an assertion requires the drop in the same cycle.
+     - ``cmdctx_abort`` (abort of held Writes), ``cmdctx_random``, ``top_abort_storm``
+   * - CX-2
+     - A retire pushes tag 20 into an empty register-file queue, and the head is read from the entry written in
+       the same cycle, which returns old data, so an old or random tag is completed and tag 20 never is.
+     - high
+     - A push into an empty queue with no read in flight goes to the head register. The file is read only while it
+       holds an entry written in an earlier cycle, and the head is taken in the cycle after its read. A shadow
+       queue in simulation asserts that the head is always the oldest entry.
+     - every ``cmdctx_*`` test (shadow queue assertion), ``cmdctx_retire`` (300 commands finish while completions
+       are held back)
+   * - CX-3
+     - An error event and an abort of one command meet at the pipeline in one cycle. The note said that the error
+       went first, but the order it gave put a fresh abort ahead of a fresh event, so the abort would be the
+       first error and the completion status would not follow the stated rule.
+     - low
+     - A fresh event goes ahead of a fresh abort, and an abort goes ahead of events and media jobs only after it
+       has waited four cycles, so its wait is bounded. doc/units/kh_cmdctx.rst states the order.
+     - ``cmdctx_abort`` (earlier error wins). The same-cycle case is not forced by a directed test.
+   * - CX-4
+     - The round robin over ready Reads stays a 512-way arbiter, with no cost or reason given.
+     - low
+     - Kept, because a round robin by tag serves the older Reads, which have more chunks ready, better than the
+       order of chunk 0. Its cells are given in doc/synthesis.rst.
+     - ``top_perf_seq``
+   * - SA-6
+     - An abort compares SQID and CID several cycles before the pipeline sets the cancel bit. The tag retires, is
+       returned and is given to a new command in between, and the new command is cancelled.
+     - low
+     - The abort passes the tag state pipeline, and its S2 sets the cancel bit only if the compare matched, no
+       context write to the tag came from the context read up to and including that cycle, and the tag is in
+       flight there.
+     - ``cmdctx_abort`` (abort held between its compare and its pass while its tag retires and is reused, swept
+       over 48 offsets; each of aborted, refused after the retire and refused after the reuse is reached)
+   * - CX-5
+     - The admin mailbox holds eight entries and firmware waits for an abort result before it pops it. The full
+       mailbox stops the I/O entry in S3, the held entry in S1 keeps the CID port for its lookup, and the abort's
+       lookup never gets the port, so the abort never ends. Found by ``cmdctx_random_seed3`` on the first RTL of
+       this design, whose timing reached the case. The entry pipeline had the same wait before.
+     - high
+     - Only an admin entry waits for mailbox room in S3. An admin entry needs an admin tag, so it never meets a
+       mailbox that holds all eight.
+     - ``cmdctx_random_seed3``
+   * - CX-6
+     - A job is taken by kh_media while the one taken before it still waits for its pipeline slot behind a commit,
+       and a committed job sent straight to the offer register is taken in the next cycle. A one-entry holding
+       register would be overwritten. Found by reasoning while the straight path was kept open.
+     - medium
+     - Taken jobs wait in a queue of two. The job store picks and drops nothing while one is held and sends
+       nothing straight while two are held, and an assertion checks that a taken job always finds room.
+     - every ``cmdctx_*`` test and top-level test (assertion in kh_cmdctx_retire)
+   * - CX-7
+     - Two error events of one command come from two sources four cycles apart. The first waits in its port
+       register while the pipeline slot goes to a commit and walk jobs, the second arrives, and the round robin
+       over the sources takes the second first, so the later error is recorded as the first. Found by
+       ``cmdctx_random`` in the lean build.
+     - medium
+     - The event intake takes the oldest waiting port register, with an age order of the six sources, so events
+       keep the order in which the ports took them.
+     - ``cmdctx_random`` (lean), ``cmdctx_retire``
+
+Storage design of kh_buf
+------------------------
+
+The move of kh_buf to sizes that follow ``kh_cfg_t``, with the slot owners in
+register files, a two-stage slot allocator and one request register per
+crossbar port, was written up as a design note and read by an independent
+reviewer, who had the requirements, the plan and the note and no RTL. The
+reviewer found BF-1 to BF-3. BF-4 was found by the unit test on the first RTL.
+SA-4 and SA-7 are the two rows of the storage review of the plan that this
+design answers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 10 25 15
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - BF-1
+     - Firmware reads SLOT_STATE of a FREE slot that was never allocated since reset. Its owner entry was never
+       written, so the register file returns random data (unknown at gate level), and a model started from random
+       initial state disagrees.
+     - low
+     - A FREE slot, and a slot number at or above ``Cfg.slots``, reads 0 in every field. The owner is ANDed with
+       "not FREE" as registered with the read.
+     - ``buf``, ``buf_small`` (every SLOT_STATE after reset, after a reset in mid-traffic and after a clear)
+   * - BF-2
+     - The derivation of caps and reserve breaks its own bound below 16 slots: at 8 slots with 4 walkers the
+       open reads, firmware slots, held slot and walkers need 9 slots, and at 4 slots the read cap is below the
+       reserve, which wraps an unsigned difference. The formal configuration was typed in, not derived.
+     - low
+     - The rule is stated to hold from 16 slots with 4 walkers up. kh_buf_alloc checks at elaboration, in signed
+       arithmetic and with a message, that the read cap exceeds the reserve, that the reserve covers the walkers
+       and that open reads, firmware slots, the held slot and one slot per walker fit in the slots. The formal
+       configuration sets its own caps, which meet the same checks.
+     - ``make lint``, ``make lint KH_BUILD=small``, ``make elab``, ``make formal PROOFS=buf_alloc``
+   * - BF-3
+     - Port 1 takes a chunk read only with the allocator's answer, so a chunk start costs the grant and the
+       execute cycle plus up to four cycles of round robin. If the next chunk cannot start while the current one
+       is read, every 4 KiB chunk loses up to 5 of 128 cycles of port 1, which the host-side payload targets
+       cannot afford.
+     - low
+     - The next chunk's drain operation runs while the current chunk is read, and its answer waits in a
+       one-entry register. The next chunk starts in the cycle after the current chunk's last read.
+     - ``buf`` (four ports at once: port 1 at 0.988 beats per cycle, as before), ``top_perf_rand`` (99.3%, as
+       before). ``top_perf_seq`` Reads fell from 88.8% to 85.4% on this allocator (doc/known_issues.rst)
+   * - BF-4
+     - The buffer is full with 32 read and 96 write slots. A free of a write slot opens one slot while kh_media
+       waits with a read allocation that was offered only every other cycle. In a cycle without it, port 0 takes
+       the slot as its held slot, and the allocation waits for good.
+     - high
+     - kh_media offers its allocation in every cycle until it is answered, so the allocation is in the execute
+       stage whenever the slot opens and the held slot is taken only in a cycle without a successful
+       allocation. The allocator drops the offer granted in the cycle of the answer. An allocation that meets
+       port 0's claim at the owner table's write port gets a retry, not a refusal.
+     - ``buf`` (caps part: a read allocation waits at a full buffer and gets the freed slot)
+   * - SA-4
+     - A Write chunk with a bad guard on its last block. If the slot's fate waited for the cancel bit, port 0
+       could hand the slot to kh_media before the cancel arrives.
+     - medium-high
+     - Already in the design, now stated and tested: kh_pi sets ``err`` on the last metadata beat of a chunk in
+       which any check failed, and port 0 frees the slot instead of handing it on. The fill goes out only with
+       the answer to a hand-off, never for a free. The cancel bit only stops the chunks that follow.
+     - ``pi_buf`` (kh_pi into kh_buf with ``cancel_i`` low: 512+8 and 4096+8 formats, bad guard on the last
+       block, no fill, slot free, next chunk handed on)
+   * - SA-7
+     - At 8 banks of 256 rows there are 16 slots, and full-size caps never bind, so commands without a walker take
+       every slot and the walkers wait for good.
+     - low
+     - The bank count is a power of two from 4 to 128, and the slot count, the caps and the walker reserve are
+       derived (``kh_buffer_cfg``) and checked at elaboration. The layout size is 8 banks of 256 rows with caps
+       12, 12 and 2 and a reserve of 4.
+     - ``top_mixed_small`` (every I/O tag held, all 16 slots in use, every completion and data byte checked)

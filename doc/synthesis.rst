@@ -158,24 +158,44 @@ tags (``num_tags``)                  512         32
 fetch slots (``fetch_slots``)        16          4
 read tags (``rd_tags``)              64          8
 write bursts (``wr_bursts``)         64          8
+banks (``banks``)                    32          8
+rows per bank (``bank_rows``)        512         256
 buffer slots (``slots``)             128         16
 read and write slot caps             96 and 96   12 and 12
-firmware slots, walker reserve       4 and 8     2 and 2
+firmware slots, walker reserve       4 and 8     2 and 4
 read look-ahead (``rd_lookahead``)   8           2
 MSI-X vectors (``vectors``)          129         5
 namespaces (``namespaces``)          8           2
-banks (``banks``)                    32          32
-rows per bank (``bank_rows``)        512         256
 walkers, admin tags, ``fetch_max``   4, 8, 8     4, 8, 8
 ===================================  ==========  ==========
 
-Two fields stay near full size because kh_buf does not follow them. It
-takes the bank of a beat from address bits 4:0, so the bank count stays 32,
-and it sizes the metadata rows for 128 slots, so every bank keeps at least
-256 rows. A bank of 256 rows is one ``fakeram7_256x256`` macro, so the
-layout has 33 macros against 65 at full size. The walker count, the admin
-tags and ``fetch_max`` keep their full values, and kh_ptrwalk holds 16 list
-entries per walker at any size.
+The slot count follows from the banks and rows, and the slot caps and the
+walker reserve from the slot count (``kh_buffer_cfg``, see
+doc/units/kh_buf.rst). The layout-size buffer is 8 banks of one
+``fakeram7_256x256`` each and a 32-row metadata RAM (one
+``fakeram7_64x256``), 9 macros against 65 at the full size. The walker count,
+the admin tags and ``fetch_max`` keep their full values, and kh_ptrwalk keeps
+8 rows of list data per walker at any size.
+
+``make synth SYNTH_TOPS=kh_buf KH_BUILD=small NUM_CORES=1`` (ABC speed
+script, RTL digest ``3a3b295a3571``) gives kh_buf at the layout size:
+
+==================  ================  ================
+Figure              Before            This RTL
+==================  ================  ================
+cells               130,598           63,574
+flops               not recorded      9,283
+macros              33                9
+worst setup slack   -150.1 ps         -47.2 ps
+==================  ================  ================
+
+The worst path in both runs is ``clr_i`` to ``slot_req_ready_o``, the one
+ready that depends on the allocator's arbitration. kh_buf stays above about
+30,000 cells because of its 256-bit data path: the request queues of the two
+write ports (2 x 4 entries of 289 bits), the return FIFOs of the two read ports
+(2 x 8 entries of 272 bits), the two port data registers and the staging
+register hold about 7,400 of the 9,283 flops, each with its load enable and
+the FIFO read selects. The full size has not been synthesized on this RTL.
 
 The layout size is linted with ``make lint KH_BUILD=small``. The package's
 field widths (``QidW``, ``TagW``, ``SlotW``) still cover the full size, so
@@ -203,6 +223,9 @@ Test                            What it adds at the layout size
                                 and 1, and a bad guard on a Write
 ``top_sgl_small``               SGL data blocks, bit buckets and chained
                                 segments
+``top_mixed_small``             Reads and Writes of 512-byte and 4 KiB
+                                blocks on four queues at depth 16, with
+                                every I/O tag held and all 16 slots in use
 ==============================  ============================================
 
 Gate-level checks
@@ -396,6 +419,55 @@ at the top (``kh_nvme``) only   at once and is released through it, and in
 
 Results
 -------
+
+Tables in RAMs
+~~~~~~~~~~~~~~
+
+The pointer file of kh_regs, the per-tag state of kh_cmdctx, the slot owners and
+crossbar of kh_buf, the per-burst state of kh_dmard, the list rows of
+kh_ptrwalk and the staging and lists of kh_cpl now sit in ``kh_rf_1r1w`` and
+``kh_sram_sp``, and kh_buf takes its banks and slots from ``kh_cfg_t``. Each
+unit was synthesized alone with ``make synth SYNTH_TOPS=<unit> KH_BUILD=small
+NUM_CORES=1`` (ABC speed script) on its own branch of the change, before the
+branches were merged, so the figures below are per unit and the merged RTL
+was not synthesized again. The figures before come from the runs described
+under "Place and route" and "Units of the stitched run", on the RTL of the
+previous landing. The sections further down give each unit by block.
+
+==============  ============  ===========  ======  ======  ============
+Unit            Cells before  Cells after  Flops   Macros  WNS (ps)
+==============  ============  ===========  ======  ======  ============
+``kh_regs``     13,895        17,142       2,684   0       37.7
+``kh_cmdctx``   73,234        62,869       11,855  20      152.9
+``kh_buf``      130,598       63,574       9,283   9       -47.2
+``kh_dmard``    103,691       60,532       9,961   11      20.6
+``kh_ptrwalk``  103,739       41,204       6,246   6       -147.9
+``kh_cpl``      61,793        25,202       4,705   4       98.6
+==============  ============  ===========  ======  ======  ============
+
+kh_regs grew at the layout size, because its 22 register files of 5 entries
+are flops there, and shrank from 163,139 to 34,003 cells at the full size.
+kh_cpl and kh_regs are now below the 30,000 cells that the flow places and
+routes in about an hour. kh_cmdctx, kh_buf, kh_dmard and kh_ptrwalk are not.
+In kh_buf about 7,400 of the flops are the 256-bit data path (port queues,
+return FIFOs, port data and staging registers), and in kh_dmard the bank
+write queues and the output queue hold 6,376 flops in queues of 8 entries or
+fewer. kh_cmdctx keeps the valid bits of its CID table in flops, because a
+clear empties every set at once, and an admin entry store of exactly 4,096
+bits. kh_media (56,995), kh_dmawr (28,420), kh_pi (24,681) and kh_sqarb
+(21,569) were not changed by this work, except the read ports and fetch
+rules of kh_sqarb, and were not synthesized again. No unit above 30,000
+cells has been split into submodules for layout. The failing ends of
+kh_buf and kh_ptrwalk are ``clr_i`` to ``slot_req_ready_o`` and
+``pm_ctl_i`` to the walkers' held entries, paths that start at flops of
+kh_pm at the top.
+
+At the full size, kh_regs gives 34,003 cells (WNS -11.9 ps on two
+port-to-port ends, ``clr_i`` to the doorbell wakes), kh_dmard 70,490 cells
+(47.4 ps), kh_ptrwalk 44,938 cells (-90.8 ps) and kh_cpl 52,552 cells (40.7
+ps, area script), against 163,139, 130,471, 116,118 and 89,632 before. The
+full size of kh_cmdctx and kh_buf, the stitched whole design at either size
+and the lean build were not synthesized on this RTL.
 
 Whole design
 ~~~~~~~~~~~~
@@ -808,15 +880,361 @@ wide selects, and where they should go:
 * ``kh_buf_xbar``: the bank stage needs its own data register only for the
   write data. A shared register per port, steered by the grant, would save
   most of the 8,192 data flops, but changes the crossbar's stages.
-* ``kh_cmdctx_retire`` (not owned here): the per-tag done, error and pending
-  bits change for one or two tags per cycle and can move to a 512-entry
-  register file with a read-modify-write pipeline on the event's tag. Only
-  ``cancel_o``, ``inflight`` and the retire request vector need every tag.
+* ``kh_cmdctx_retire``: the per-tag done, error and pending bits are now in
+  a register file behind a read-modify-write pipeline, and the retire
+  request vector became a retire queue (see kh_cmdctx by module below).
 * ``kh_rr_arb`` (common): the mask after a grant can be built by a prefix OR
   of the one-hot grant instead of a compare per requester.
-* ``kh_dmard_reorder`` (not owned here): the per-burst state compared every
-  cycle should be reduced to what the drain needs at once (the next tag of
-  each stream), and the rest moved to a 64-entry register file.
+* ``kh_dmard_reorder``: the per-burst state is now in register files, with
+  the first two bursts of each stream in flops (see "Cells of kh_dmard by
+  block").
+
+kh_cpl by submodule
+~~~~~~~~~~~~~~~~~~~
+
+The table below splits ``kh_cpl`` by instance. It comes from a hierarchical
+Yosys run of ``kh_cpl`` alone (``read_slang -DSYNTHESIS --keep-hierarchy``,
+generic ``synth`` and ``stat``, with ``-DKH_SMALL_BUILD`` for the layout
+size), not from ``make synth``. The cells are Yosys generic gates, which
+``make synth`` maps to about 1.2 to 1.4 ASAP7 cells each (89,632 and 61,793
+mapped cells against 75,454 and 44,104 generic ones). A RAM wrapper mapped to
+macros counts as a few cells. The layout size has 5 CQs, 32 tags, 16 burst
+entries and merges of 8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 9 9 9 9 42
+
+   * - Instance
+     - Cells, full
+     - Flops, full
+     - Cells, layout
+     - Flops, layout
+     - What it holds
+   * - ``kh_cpl`` itself
+     - 41,409
+     - 4,691
+     - 2,368
+     - 530
+     - per CQ: enable, halt, phase, mask and request bits, the 10-bit
+       pending count with its adder, and the head and tail tag of the list;
+       the grant stages G1 to G4, the intake and the window decode with its
+       129-way read of the pending counts
+   * - ``u_stage_ram``
+     - 97
+     - 1
+     - 9,102
+     - 2,871
+     - the staging of entries by tag (``kh_sram_sp``, 87 bits a tag), in a
+       macro at full size but in flops at the layout size, where 32 x 87
+       bits is under the wrapper's 4,096-bit limit
+   * - ``u_next_ram``
+     - 15
+     - 1
+     - 574
+     - 165
+     - the list link by tag, flops at the layout size for the same reason
+   * - ``u_cfg_ram``
+     - 3
+     - 0
+     - 1,170
+     - 462
+     - base page, size, vector and interrupt enable of each CQ
+   * - ``u_arb``
+     - 1,407
+     - 129
+     - 45
+     - 5
+     - round robin over the CQ request vector
+   * - ``u_post_fifo``
+     - 657
+     - 207
+     - 651
+     - 207
+     - postings to kh_sqarb, 16 x 12
+   * - ``u_window``
+     - 285
+     - 113
+     - 285
+     - 113
+     - firmware window and its event queue
+   * - ``u_post`` itself
+     - 15,689
+     - 4,146
+     - 14,216
+     - 3,626
+     - the burst table (CQ, count, vector, stamp, and eight tags and SQ ids
+       for each of 16 bursts), the write-response order lists for all 128
+       AWIDs (valid, head and tail, 1,152 flops whatever the CQ count), the
+       walk and the low half beat
+   * - ``u_post.u_w_fifo``
+     - 6,390
+     - 2,324
+     - 6,390
+     - 2,324
+     - W beats, 8 x 289
+   * - ``u_post.u_desc_fifo``
+     - 4,819
+     - 1,695
+     - 4,635
+     - 1,631
+     - granted bursts waiting for the walk, 16 deep
+   * - ``u_post.u_aw_fifo``
+     - 4,419
+     - 1,551
+     - 4,404
+     - 1,551
+     - AW requests, 16 deep
+   * - ``u_post`` return and event FIFOs
+     - 264
+     - 135
+     - 264
+     - 135
+     - tag and SQ returns and interrupt events
+
+The reserved tail of each CQ is held in the pointer file of kh_regs, not in
+kh_cpl. ``resv_tail_q``, ``staged_tag_q`` and ``staged_sq_q`` of
+``kh_cpl.sv`` are simulation twins of the formal proof and are not
+synthesized. At the layout size most of the cells were in the staging table
+held in flops, in the burst table and AWID lists of ``kh_cpl_post`` and in
+its three FIFOs. At full size the per-CQ flops of ``kh_cpl`` added about
+39,000 generic cells.
+
+The tables then moved as follows: the staging and link tables into
+``kh_rf_1r1w`` by tag, the list head, list tail and phase of each CQ into
+``kh_rf_1r1w`` by CQ (flops at the layout size, where they have 5 entries),
+and the tags and SQ ids of the burst entries into one ``kh_rf_1r1w`` of
+128 entries. The 128 AWID lists became an order kept by each of the 16
+burst entries, the AW queue went from 16 to 4 entries, the walk queue from
+16 to 8, and the W queue keeps two strobe bits a beat instead of 32. The
+same hierarchical run then gives these figures (instances not listed are
+unchanged).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 9 9 9 9 42
+
+   * - Instance
+     - Cells, full
+     - Flops, full
+     - Cells, layout
+     - Flops, layout
+     - What it holds
+   * - ``kh_cpl`` itself
+     - 26,040
+     - 2,276
+     - 2,139
+     - 487
+     - per CQ: enable, halt, mask and request bits and the pending count;
+       the grant stages, intake and window
+   * - register files of ``kh_cpl``
+     - 533
+     - 13
+     - 143
+     - 66
+     - staging, link, list head, list tail and phase
+   * - ``u_post`` itself
+     - 4,133
+     - 866
+     - 4,352
+     - 858
+     - burst table with the AWID order, walk, returns (the entry file
+       ``u_entry_rf`` is one macro at both sizes)
+   * - ``u_post.u_w_fifo``
+     - 5,469
+     - 2,084
+     - 5,624
+     - 2,084
+     - W beats, 8 x 259
+   * - ``u_post.u_desc_fifo``
+     - 2,259
+     - 852
+     - 2,262
+     - 820
+     - granted bursts, 8 deep
+   * - ``u_post.u_aw_fifo``
+     - 723
+     - 393
+     - 724
+     - 393
+     - AW requests, 4 deep
+   * - whole unit
+     - 41,848
+     - 7,107
+     - 17,740
+     - 5,669
+     -
+
+``make synth`` of ``kh_cpl`` alone gives the following. The figures before
+the change are those of the tables above.
+
+==========================================  =======  ======  ======  ========  =======
+Run                                          Cells    Flops   Macros  WNS (ps)  Failing
+                                                                                ends
+==========================================  =======  ======  ======  ========  =======
+layout size before                           61,793   n/a     n/a     50.3      0
+layout size (``make synth SYNTH_TOPS=kh_cpl  25,202   4,705   4       98.6      0
+KH_BUILD=small NUM_CORES=1``, speed script)
+full size before (``ABC_AREA=1``)            89,632   13,619  11      205.3     0
+full size (``make synth SYNTH_TOPS=kh_cpl    52,552   6,307   31      40.7      0
+NUM_CORES=1 ABC_AREA=1``, area script)
+==========================================  =======  ======  ======  ========  =======
+
+At the layout size the worst path is ``clr_i`` to ``cpl_req_ready_o`` under
+the port budget, and the worst path between flops (1,023.7 ps of slack) runs
+from the CQ record to the burst limit in G3. The RTL digest of the run is
+``542eacbb05cd``. The four macros are the staging table (two 32 x 46 tiles),
+the link table (one) and the burst entries (one 128 x 64). At full size the
+worst path is the same port path, with 40.7 ps of slack against 205.3 ps
+before, and the worst path between flops (837.1 ps of slack) runs from
+``g4_cqid_q`` to the write address of the phase file. The pending counts of 129 CQs remain in flops with an
+adder each, which is most of what is left of ``kh_cpl`` itself at full size.
+The request vector needs every count to be nonzero, and the window reads the
+count of any CQ in the cycle of its access, so a move into a register file
+needs a nonzero vector in flops, two copies of the counts and a window that
+answers a cycle later.
+
+kh_cmdctx by module
+~~~~~~~~~~~~~~~~~~~
+
+The table below comes from a hierarchical Yosys run of kh_cmdctx
+(``syn/hier_stat.tcl``: ``read_slang --keep-hierarchy``, ``synth`` with the
+hierarchy kept, then ``stat``, summed per submodule by ``syn/hier_stat.py``),
+at the full size and at the layout size (``KH_DEFINES="-D KH_SMALL_BUILD"``). Cells
+are Yosys generic gates and flops, so they are smaller than the ASAP7 cell
+counts of ``make synth`` but show where the logic is. Flops are flop bits,
+including RAM contents that the wrappers keep in flops. Each module's figure
+includes its own submodules (queues, RAM wrappers, arbiters). "Before" is the
+RTL of release 1.0, "after" the RTL with the tag state register file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 10 10 10 42
+
+   * - Module
+     - Full, before (cells / flops)
+     - Full, after
+     - Layout, before
+     - Layout, after
+     - What it holds
+   * - ``kh_cmdctx`` (own logic)
+     - 1,432 / 721
+     - 1,432 / 721
+     - 1,081 / 721
+     - 1,081 / 721
+     - input gating, port registers, walk job merge
+   * - ``kh_cmdctx_abort``
+     - 195 / 41
+     - 209 / 41
+     - 195 / 41
+     - 209 / 41
+     - abort steps and the reuse watch
+   * - ``kh_cmdctx_cid``
+     - 13,136 / 1,418
+     - 13,136 / 1,418
+     - 13,136 / 1,418
+     - 13,136 / 1,418
+     - CID table: 4 ways of 256 x 33 in macros, 1,024 valid flops, insert history
+   * - ``kh_cmdctx_ctx``
+     - 112 / 3
+     - 186 / 4
+     - 5,391 / 1,685
+     - 13 / 2
+     - context RAM and its read port arbiter
+   * - ``kh_cmdctx_entry``
+     - 4,719 / 1,840
+     - 4,719 / 1,840
+     - 3,568 / 1,836
+     - 3,584 / 1,836
+     - park register, entry pipeline and checks
+   * - ``kh_cmdctx_fw``
+     - 18,394 / 5,982
+     - 18,392 / 5,982
+     - 16,520 / 5,562
+     - 16,572 / 5,562
+     - firmware window, mailbox, admin entry store (4,096 bits in flops)
+   * - ``kh_cmdctx_mjob``
+     - 12,109 / 581
+     - 12,181 / 589
+     - 11,596 / 3,116
+     - 2,813 / 476
+     - media job RAM, 8 order queues, class credits
+   * - ``kh_cmdctx_retire``
+     - 80,530 / 7,517
+     - 33,281 / 4,050
+     - 9,451 / 2,054
+     - 4,374 / 1,133
+     - event intake, tag state, walk job issue, retire, completions
+   * - ``kh_cmdctx_tags``
+     - 23,572 / 3,054
+     - 23,572 / 3,054
+     - 1,299 / 171
+     - 1,296 / 171
+     - tag pool, prefetch and the fence
+   * - ``kh_fifo`` (walk jobs)
+     - 830 / 540
+     - 830 / 540
+     - 830 / 540
+     - 830 / 540
+     - walk job output queue
+   * - total
+     - 155,037 / 21,699
+     - 107,946 / 18,241
+     - 63,075 / 17,146
+     - 43,916 / 11,902
+     -
+
+``make synth SYNTH_TOPS=kh_cmdctx KH_BUILD=small NUM_CORES=1`` (speed
+script) gives these figures at the layout size:
+
+====================  ==================  ==========================
+Figure                Release 1.0         Tag state register file
+====================  ==================  ==========================
+cells                 73,234              62,869
+flops                 not recorded        11,855
+macros                6                   20 (14 fakeregfile_32x46,
+                                          4 fakeram7_256x34,
+                                          2 fakeram7_64x256)
+setup WNS at WC       163.0 ps            152.9 ps (``pm_ctl_i`` to
+                                          ``busy_o``), no failing end
+flop to flop          not recorded        970.3 ps of slack
+====================  ==================  ==========================
+
+The target of about 30,000 cells at the layout size is not met. The release
+1.0 macro count is that of the hierarchical run, because the earlier
+``make synth`` figures for the layout size give only cells and slack. The
+full size was not synthesized with ``make synth`` for this change.
+
+At the layout size the wrappers keep every array of 4,096 bits or less in
+flops, so the order queues, the context RAM and the error RAM were flops there
+before they became ``kh_rf_1r1w`` register files. The two largest modules
+left at the layout size hold tables that are read and written at one or two
+entries per cycle but stay in flops:
+
+* ``kh_cmdctx_cid``: the valid bits of 256 sets of four ways (1,024 flops)
+  and the set decode for lookup, insert and free. They stay in flops because
+  the clear must empty every set in one cycle. A register file would need a
+  sweep or an epoch per entry.
+* ``kh_cmdctx_fw``: the admin entry store of 8 x 512 bits is exactly 4,096
+  bits, so ``kh_sram_sp`` keeps it in flops. A 64 x 64 register file would
+  need the entry written in 8 steps and the transfer fields read in 3.
+
+Other per-tag tables that stay in flops, and why:
+
+* ``kh_cmdctx_tags``: the free vectors and the three fence steps free any
+  number of tags in one cycle. The cancelled-Write mark (504 bits) is written
+  at one retire and read at one tag return per cycle and qualifies for a
+  register file, but the return would then be decided a cycle later. It was
+  left in flops.
+* ``kh_cmdctx_retire``: the in-flight, cancel, Read ready, Write ready and
+  queued vectors (see doc/units/kh_cmdctx.rst for the reason of each).
+* ``kh_cmdctx_mjob``: the head of each order queue reads ``cancel_i`` of its
+  tag, a 512-way select per queue.
+
+The 512-way round robin over ready Reads in ``kh_cmdctx_retire`` is
+5,491 generic cells at the full size (the same figure as each of the three
+512-way arbiters before). It is kept, because a round robin by tag serves the
+older Reads better than the order of chunk 0 (``top_perf_seq``).
 
 Run time of the speed script
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -866,6 +1284,29 @@ Unit            Cells         Flops   Macros  Area (um2),        WNS (ps)  Faili
 kh_ptrwalk is timed here for the first time. Its failing paths run from the host R data port into the entries
 that each walker holds, through the list unit's beat selection, so the R data should be registered at the unit's
 input before it is unpacked.
+
+Pointer file of kh_regs in register files
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pointer file now holds each field in ``kh_rf_1r1w`` copies, one per
+reader (doc/units/kh_regs.rst). ``make synth SYNTH_TOPS=kh_regs NUM_CORES=1``
+(speed script) and the same with ``KH_BUILD=small`` give:
+
+=========  ======  ======  ============================  ========  ============================
+Build      Cells   Flops   Macros                        WNS (ps)  Worst path
+=========  ======  ======  ============================  ========  ============================
+default    34,003  4,356   110 (``fakeregfile_32x46``)   -11.9     ``clr_i`` to ``sq_db_o``
+small      17,142  2,684   0                             37.7      ``clr_i`` to ``sq_db_o``
+=========  ======  ======  ============================  ========  ============================
+
+Both are timed alone with the port budget. The two failing ends at full size
+are ``clr_i`` to the wake pulses ``sq_db_o`` and ``cq_db_o`` through the BAR0
+engine and the enabled-bit select of the doorbell's queue. The worst path
+between flops is 396.1 ps, from the doorbell's stage 1 queue to a written bit
+of the CQ head. At the layout size every copy is 5 x 16 flops, so the unit is
+larger than with one flop per pointer (13,895 cells before), and still under
+the 30,000 of one layout. The table below was measured on the flop pointer
+file and no longer describes ``kh_regs_ptr``.
 
 Cells of kh_regs by block
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -951,6 +1392,136 @@ output, with a bypass for a pointer written in between, and the free count
 gets one more stage, which changes its contract with kh_sqarb. This has not
 been built.
 
+Cells of kh_dmard by block
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+kh_dmard keeps its per-burst state, its segment queues and its chunk header
+queues in register files (``kh_rf_1r1w``), and only the tag free map, one
+done flag per tag and the first two bursts of each context in flops (see
+doc/units/kh_dmard.rst). ``make synth SYNTH_TOPS=kh_dmard NUM_CORES=1``, with
+``KH_BUILD=small`` for the layout size, gives the unit alone with the port
+budget at the slow corner. The runs after the change used the speed script.
+The full-size figures before it are those of the stitched run above, which
+was mapped with ``ABC_AREA=1``, and the layout-size ones those of the
+layout-size table under "Place and route".
+
+=====================  =============  =============  =============  =============
+Figure                 Full size,     Full size,     Layout size,   Layout size,
+                       before         after          before         after
+=====================  =============  =============  =============  =============
+cells                  130,471        70,490         103,691        60,532
+flops                  21,517         10,054         not recorded   9,961
+macros                 4              17             not recorded   11
+area (um2)             28,679         21,106         not recorded   14,746
+of which macros (um2)  11,008         12,079         not recorded   6,647
+setup WNS at WC        37.1 ps        47.4 ps        210.7 ps       20.6 ps
+=====================  =============  =============  =============  =============
+
+The macros after the change are the four reorder banks (fakeram7_256x256,
+and fakeram7_64x256 at the layout size), and fakeregfile_32x46 tiles for the
+segment file (4) and the header file (3). At full size 6 more tiles hold the
+beat-count, stream and link files of the 64 tags. At the layout size these
+three have 8 entries and are flops. The worst path of the unit runs from ``pm_ctl_i``
+(``clr_i`` at the layout size) to the read address of the segment file,
+through the drop of a stream and the pop of its head segment, and the worst
+path between flops from the tag free
+map through the issue of a burst to the same address (681.9 ps at full size,
+725.1 ps at the layout size). The layout size is still above the 30,000
+cells that one layout run takes.
+
+The breakdown below comes from a hierarchical Yosys run of ``kh_dmard``
+(``read_slang -DSYNTHESIS --keep-hierarchy`` of the unit's files and the
+macro stubs, ``synth -top kh_dmard``, then ``stat``), once on the RTL before
+the change and once after it, in both sizes. The cells are Yosys generic
+gates, not ASAP7 cells, and the flops are single-bit flops, kh_fifo storage
+included. A register-file macro counts as one cell.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 36 12 12 12 12
+
+   * - Block
+     - What it holds
+     - Full, before
+     - Full, after
+     - Layout, before
+     - Layout, after
+   * - intake and drain (``kh_dmard``)
+     - 8 stream contexts, walker binding, drain scheduler, events, header
+       counts; at full size mostly the 512-way selects of ``cancel_i`` by the
+       tag of each context
+     - 17,352 cells, 270 flops
+     - 13,177 cells, 326 flops
+     - 4,565 cells, 270 flops
+     - 3,069 cells, 326 flops
+   * - segment queues
+     - 8 queues of 8 segments of 79 bits: 8 ``kh_fifo`` before, one register
+       file (64 x 79) with a head register per context after
+     - 13,584 cells, 5,152 flops
+     - 2,043 cells, 725 flops, 4 macros
+     - 13,584 cells, 5,152 flops
+     - 2,034 cells, 725 flops, 4 macros
+   * - header queues
+     - 8 queues of 4 chunk headers of 137 bits: 8 ``kh_fifo`` before, one
+       register file (32 x 137) after
+     - 8,088 cells, 4,456 flops
+     - 3 macros
+     - 8,088 cells, 4,456 flops
+     - 3 macros
+   * - ``kh_dmard_issue``
+     - burst cutting for 8 contexts, AR queue, tag free map, burst lists;
+       before also the per-tag records (6 arrays of 64), after the link
+       file and the first two bursts of each context
+     - 14,644 cells, 2,615 flops
+     - 7,340 cells, 1,044 flops, 2 macros
+     - 5,794 cells, 724 flops
+     - 6,561 cells, 1,109 flops
+   * - ``kh_dmard_reorder``
+     - before the beat counters, last beats, written bits and done network
+       of every tag; after the intake stage, beat-count and stream files,
+       done queue and done flags; the four banks in both
+     - 9,230 cells, 1,609 flops, 4 macros
+     - 2,708 cells, 569 flops, 8 macros
+     - 1,992 cells, 206 flops, 4 macros
+     - 2,039 cells, 485 flops, 4 macros
+   * - bank write queues
+     - four ``kh_fifo`` of 4 x 264 bits
+     - 7,612 cells, 4,260 flops
+     - 7,612 cells, 4,260 flops
+     - 7,544 cells, 4,212 flops
+     - 7,544 cells, 4,212 flops
+   * - ``kh_dmard_align``
+     - realigner stages, data and residue registers, 256-bit rotator
+     - 3,865 cells, 832 flops
+     - 4,045 cells, 558 flops
+     - 3,865 cells, 832 flops
+     - 4,045 cells, 558 flops
+   * - output queue
+     - ``kh_fifo`` of 8 x 270 bits
+     - 5,666 cells, 2,164 flops
+     - 5,666 cells, 2,164 flops
+     - 5,666 cells, 2,164 flops
+     - 5,666 cells, 2,164 flops
+   * - intake skid
+     - two ``seg_i`` entries
+     - 704 cells, 463 flops
+     - 704 cells, 463 flops
+     - 704 cells, 463 flops
+     - 704 cells, 463 flops
+   * - total
+     -
+     - 80,745 cells, 21,821 flops, 4 macros
+     - 43,298 cells, 10,109 flops, 17 macros
+     - 51,802 cells, 18,479 flops, 4 macros
+     - 31,665 cells, 10,042 flops, 11 macros
+
+What remains at the layout size is mostly queues of 256-bit beats (the four
+bank write queues and the output queue, 6,376 flops), which have 8 entries or
+fewer and so stay in flops, and the burst cutting of ``kh_dmard_issue``,
+which computes the next burst of all 8 contexts in every cycle. Bringing the
+unit under 30,000 cells at the layout size needs those two changed, which
+has not been done.
+
 Port registers in kh_ptrwalk and kh_cmdctx
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -982,6 +1553,163 @@ The kh_cmdctx change has not been measured. ``make synth SYNTH_TOPS=kh_cmdctx AB
 same digest had not finished when this page was written, so the kh_cmdctx figures of the table above (digest
 ``97976d40e7a7``) are still the last ones. Runs of both units on the RTL before the changes (digest
 ``637795762988``) were stopped during ABC mapping and gave no figures.
+
+Cells of kh_ptrwalk by module
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table below comes from a hierarchical Yosys run, not from ``make synth``:
+``read_slang -DSYNTHESIS --keep-hierarchy`` of the kh_ptrwalk files and the
+common cells they use, with ``kh_ptrwalk`` as the top (``-DKH_SMALL_BUILD``
+for the layout size), then ``synth -top kh_ptrwalk`` and ``stat``. The cells
+are Yosys's generic gates after its own ABC pass, so they show where the
+logic is, not the mapped ASAP7 count. The RTL is the one whose ``make synth``
+gave 116,118 and 118,931 cells at the full size and 103,739 at the layout
+size. Each of the four walkers has its own ``kh_ptrwalk_walker`` and
+``kh_ptrwalk_list``, and the range covers the four copies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 11 9 11 9 40
+
+   * - Module
+     - Cells, full
+     - Flops, full
+     - Cells, layout
+     - Flops, layout
+     - What it holds
+   * - ``kh_ptrwalk``
+     - 3,770
+     - 872
+     - 3,770
+     - 872
+     - the R input register, the two segment output registers, the bind,
+       event and AR registers and five 4-way arbiters
+   * - ``kh_ptrwalk_list`` (each)
+     - 17,465 to 17,509
+     - 242
+     - 17,135 to 17,538
+     - 242
+     - the fetch pointer and two group records in flops, four PRP and two SGL
+       lane decoders of the R beat, and the steering of two seeds and four
+       lanes into any of the 16 places of the entry queue (a 6-way select of
+       107 bits for each place)
+   * - ``kh_ptrwalk_walker`` (each)
+     - 11,167 to 11,214
+     - 2,714 to 2,717
+     - 10,154 to 10,167
+     - 2,714 to 2,717
+     - the entry FIFO of 16 list entries of 107 bits (1,712 flops) with a
+       16-way read select, the job (268 bits), the chunk header (137), the
+       segment register (230), the current entry and the segment and chunk
+       counters
+   * - ``kh_ptrwalk_prp_lane`` (each of 16)
+     - 52 to 63
+     - 0
+     - 52 to 63
+     - 0
+     - the queue place of one PRP lane
+   * - ``kh_fifo`` (ready chunks, each)
+     - 131
+     - 74
+     - 131
+     - 74
+     - two ready chunks from kh_media
+   * - the whole unit
+     - 120,049
+     - 13,021
+     - 114,973
+     - 13,021
+     -
+
+About 70,000 of the cells are the four copies of the lane decoders and of the
+steering into the entry queue, and about 20,000 are the entry flops with their
+read selects. Only the width of ``cancel_i`` (512 or 32 tags) differs between
+the two sizes.
+
+The list entries now wait as raw R beats in one register file
+(``kh_ptrwalk_rows``, 32 rows of 256 bits, six ``fakeregfile_32x46`` macros)
+and reach each walker through a head queue of 2 entries, so the steering into
+queue places, the per-walker lane decoders and the entry flops are gone. The
+segment register of each walker no longer holds a copy of the chunk header
+(doc/units/kh_ptrwalk.rst). The same Yosys run on that RTL gives:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 11 9 11 9 40
+
+   * - Module
+     - Cells, full
+     - Flops, full
+     - Cells, layout
+     - Flops, layout
+     - What it holds
+   * - ``kh_ptrwalk``
+     - 3,760
+     - 872
+     - 3,760
+     - 872
+     - as before
+   * - ``kh_ptrwalk_rows``
+     - 2,141
+     - 120
+     - 2,146
+     - 120
+     - the arrival decode of the R beat, the read arbiter, the two read
+       stages (the picked 128-bit lane), the register file (its macros are
+       counted apart)
+   * - ``kh_ptrwalk_list`` (each)
+     - 2,497 to 2,501
+     - 310
+     - 2,497 to 2,501
+     - 310
+     - the fetch pointer, two group records, the AR register, the 8 row
+       records and the read pointer
+   * - ``kh_ptrwalk_walker`` (each)
+     - 5,347 to 5,489
+     - 796 to 797
+     - 4,360 to 4,393
+     - 796 to 797
+     - the job, the chunk header, the segment register without a header, the
+       current entry and the segment and chunk counters
+   * - ``kh_fifo`` (head queue, each)
+     - 347
+     - 218
+     - 347
+     - 218
+     - two list entries of 107 bits
+   * - the whole unit
+     - 40,108
+     - 6,611
+     - 36,037
+     - 6,611
+     -
+
+``make synth SYNTH_TOPS=kh_ptrwalk KH_BUILD=small NUM_CORES=1`` on that RTL
+(digest ``45a9bef73ca5``, which differs from the committed RTL only in two
+comments and in the code of one walker state, ABC speed script, 999 s of
+synthesis on a machine with a load average of about 29 on 8 cores) gave the
+layout-size row below, and ``make synth SYNTH_TOPS=kh_ptrwalk NUM_CORES=1`` on
+the same RTL (556 s) the full-size row, each timed alone with the port
+budget.
+
+==============  ======  ======  ========================  ========  ========  =======  ============
+Unit, size      Cells   Flops   Macros                    WNS (ps)  TNS (ps)  Failing  Flop to flop
+                                                                              ends     WNS (ps)
+==============  ======  ======  ========================  ========  ========  =======  ============
+``kh_ptrwalk``  41,204  6,246   6 ``fakeregfile_32x46``   -147.9    -936.5    11       317.7
+layout
+``kh_ptrwalk``  44,938  6,246   6 ``fakeregfile_32x46``   -90.8     -600.2    11       276.6
+full
+==============  ======  ======  ========================  ========  ========  =======  ============
+
+That is 60% fewer cells than the 103,739 of the layout size before, and 61% fewer
+than the 116,118 of the full size, but still above the 30,000 of one layout
+(doc/known_issues.rst). The area is 6,178.2 um2 at the layout size and 6,479.1
+um2 at the full size, of which the macros take 494.5 um2. Of the ten worst of the eleven failing
+ends, which the summary lists, eight run from ``pm_ctl_i`` (the drain) through
+the abort of a walker and the pop of its head entry to ``held_q``, and two
+from ``clr_i`` to ``rel_wr_ready_o`` and ``rel_rd_ready_o``, as before. The worst path between flops is the page frame
+increment of a walker (``cur_pfn_q`` to ``cur_pfn_next_q``).
 
 BAR0 intake of kh_regs
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1043,7 +1771,31 @@ Not run
 Place and route
 ~~~~~~~~~~~~~~~
 
-Two units have been placed and routed with the checks of ``syn/pnr.sh`` as
+``make pnr PNR_TOP=kh_pm NUM_CORES=2`` passes every check on the RTL of this
+release, whose kh_pm is unchanged by the storage work. Its first run, with
+the port delays referenced to the clock pin, routed without a DRC violation
+but ended with hold slack of -2.2 ps at WC and -3.1 ps at BC, because the
+routed wires took back what the repair had gained on estimated parasitics.
+``syn/config.mk`` now sets ``HOLD_SLACK_MARGIN`` to 20 ps, and the second run
+passed:
+
+===============================  ==============
+Figure                           kh_pm
+===============================  ==============
+standard cells                   1,027
+core area                        231.9 um2
+utilization                      49.0%
+router DRC violations            0
+setup slack, WC                  747.9 ps
+hold slack, WC                   39.6 ps
+setup slack, BC                  1,026.5 ps
+hold slack, BC                   17.1 ps
+signal ports, all with minimum   146
+and maximum delay
+run time                         285 s
+===============================  ==============
+
+The figures below, for kh_pm and kh_irq, are older. Two units have been placed and routed with the checks of ``syn/pnr.sh`` as
 they are now, each on a copy of the RTL of the previous landing (digest
 ``1c4f37a34221``), with ``NUM_CORES=2`` on a machine with a load average of
 10 to 40 on 8 cores. Both pass every check.
@@ -1154,7 +1906,9 @@ kh_buf        130,598   -150.1 ps (``clr_i`` to ``slot_req_ready_o``)
 ============  ========  ==============================================
 
 So kh_sqarb, kh_pi, kh_dmawr and kh_regs are within the size of one layout,
-and the six largest units are not, even at the layout size. The whole
+and the six largest units are not, even at the layout size. kh_ptrwalk has since
+moved its list entries into a register file and is 41,204 cells at the
+layout size (see "Cells of kh_ptrwalk by module"). The whole
 design at the layout size (631,742 cells) has no layout.
 
 Gate-level runs

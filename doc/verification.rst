@@ -329,8 +329,8 @@ and the runner reports it apart.
    * - ``top_pointer_view``
      - PTR_SQ and PTR_CQ of SQ 1 read back to back from the firmware window while one-block commands arrive at
        random and the host rings head doorbells 0 to 39 cycles after consuming. A tail or head must be the value in
-       effect when the APB transfer starts or one that takes effect before it ends (a doorbell takes effect in the
-       cycle after its W handshake), the SQ head moves forward and never passes the tail, and the reserved CQ tail
+       effect when the APB transfer starts or one that takes effect before it ends (a doorbell shows in the pointer
+       view from the fourth cycle after its W handshake), the SQ head moves forward and never passes the tail, and the reserved CQ tail
        is at or ahead of the entries written by no more than the commands in flight
      - pointer view ordering
    * - ``top_tag_reuse``
@@ -594,7 +594,8 @@ on seeds 1 to 3 in both builds and stop at 1,500,000 cycles in all. The harness 
 
 ``make test`` runs the first seed of every random test, and every directed test. The further seeds (every
 ``top_NAME_seed2`` and ``top_NAME_seed3``, in both builds, and ``top_io_basic_small_seed2``) are listed in
-``dv/regress.txt`` and run by ``make regress``, outside CI. No test is in both tables, which the runner checks each
+``dv/regress.txt`` and run by ``make regress``, outside CI, except those of ``top_media_errors``, which stay in
+``make test`` because the media error cover points of both builds are hit only on them. No test is in both tables, which the runner checks each
 time it reads either one. A release must pass ``make regress`` as well as ``make test``.
 
 Six rows run at the layout size of ``make pnr`` (``KH_SMALL_BUILD``, doc/synthesis.rst) as ``top_NAME_small``:
@@ -972,10 +973,9 @@ The model and the harness make these choices. Each is a question for the specifi
   a read whose data is presented from that handshake on and whose AR came before ``flr_done_o`` may return zero.
 * The back end writes Write Zeroes blocks as zeros, with the guard of the zeros, the application tag and the seeded
   reference tag when the request carries the PI flag.
-* The order of a firmware read of PTR_SQ or PTR_CQ and a doorbell of the same queue is not in the table of requests
-  that meet. ``top_pointer_view`` takes the BAR0 rule that a doorbell takes effect in the cycle after its W
-  handshake, and allows any value in effect from the cycle in which the APB transfer is first presented to the
-  cycle in which it ends.
+* ``top_pointer_view`` takes a doorbell's pointer as shown in PTR_SQ and PTR_CQ from the fourth cycle after its W
+  handshake (the table of requests that meet in doc/interface.rst), and allows any value shown from the cycle in
+  which the APB transfer is first presented to the cycle in which it ends.
 * An abort whose ABORT_GO comes after the target's completion entry has been written, but before the B response
   that retires its tag, may report either result. ``top_abort_reuse`` then checks only that a tag in ABORT_RESULT
   is the target's and that the target completes once with its own status or Command Abort Requested.

@@ -5,6 +5,7 @@ regs/kh_regs.sv
 regs/kh_regs_bar.sv
 regs/kh_regs_ctrl.sv
 regs/kh_regs_fw.sv
+regs/kh_regs_field.sv
 regs/kh_regs_ptr.sv
 pm/kh_pm.sv
 sqarb/kh_sqarb.sv
@@ -24,11 +25,13 @@ ptrwalk/kh_ptrwalk_defs_pkg.sv
 ptrwalk/kh_ptrwalk.sv
 ptrwalk/kh_ptrwalk_list.sv
 ptrwalk/kh_ptrwalk_prp_lane.sv
+ptrwalk/kh_ptrwalk_rows.sv
 ptrwalk/kh_ptrwalk_walker.sv
 dmard/kh_dmard.sv
 dmard/kh_dmard_align.sv
 dmard/kh_dmard_issue.sv
 dmard/kh_dmard_reorder.sv
+dmard/kh_dmard_segq.sv
 dmawr/kh_dmawr.sv
 dmawr/kh_dmawr_align.sv
 dmawr/kh_dmawr_plan.sv
