@@ -168,10 +168,8 @@ Missed targets
    * - Place and route, and the gate-level checks of a release
      - Missed after three rounds of layout runs. Layouts are made unit by unit. ``make pnr PNR_TOP=kh_pm`` passes
        every check of ``syn/pnr.sh`` on the RTL of this release, and ``make pnr PNR_TOP=kh_irq KH_BUILD=small``
-       passed on older RTL (doc/synthesis.rst), and kh_irq has changed since. A third run of kh_pi at the layout
-       size, with ``CORE_UTILIZATION=25`` and ``PLACE_DENSITY=0.45`` given on the command line, was still in detailed
-       routing after about 2 h 40 min (2,129 violations in its second pass), on a machine shared with eight test
-       builds, and has no result. In the
+       passed on older RTL (doc/synthesis.rst), and kh_irq has changed since. ``make pnr PNR_TOP=kh_pi
+       KH_BUILD=small`` passes every check on this RTL after its utilization and density were lowered. In the
        second round, with the port delays referenced to a clock pin of the design, kh_sqarb, kh_pi, kh_dmawr and
        kh_regs at the layout size met setup and hold at the slow corner after global routing (worst setup slack
        13.0 ps in kh_regs, worst hold slack 9.7 ps in kh_sqarb, parasitics estimated), but none finished detailed

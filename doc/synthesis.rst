@@ -1795,6 +1795,28 @@ and maximum delay
 run time                         285 s
 ===============================  ==============
 
+``make pnr PNR_TOP=kh_pi KH_BUILD=small NUM_CORES=3`` passes every check on the RTL of this release, whose kh_pi
+is also unchanged, with ``CORE_UTILIZATION`` at 25 and ``PLACE_DENSITY`` at 0.45. ``syn/config.mk`` now sets
+these two values for kh_pi alone, because at 40 and 0.55 its detailed routing had not converged after 1 h 48 min.
+The run took 12,058 s, of which detailed routing took about 2 h 20 min (6,227 violations after its first pass, 834,
+555 and then none), on a machine shared with up to eight test builds for most of it.
+
+===============================  ==============
+Figure                           kh_pi
+===============================  ==============
+standard cells                   26,455
+core area                        13,379.1 um2
+utilization                      26.3%
+router DRC violations            0
+setup slack, WC                  30.6 ps
+hold slack, WC                   39.4 ps
+setup slack, BC                  238.1 ps
+hold slack, BC                   19.2 ps
+signal ports, all with minimum   1,104
+and maximum delay
+run time                         12,058 s
+===============================  ==============
+
 The figures below, for kh_pm and kh_irq, are older. Two units have been placed and routed with the checks of ``syn/pnr.sh`` as
 they are now, each on a copy of the RTL of the previous landing (digest
 ``1c4f37a34221``), with ``NUM_CORES=2`` on a machine with a load average of

@@ -49,6 +49,14 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Spread the 256-bit data paths of kh_pi
+# At 40% utilization and a density of 0.55 its detailed routing had not
+# converged after 1 h 48 min. At 25% and 0.45 it routed with no violation.
+ifeq ($(DESIGN_TOP),kh_pi)
+  export CORE_UTILIZATION ?= 25
+  export PLACE_DENSITY ?= 0.45
+endif
+
 # Floorplan and placement
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
