@@ -902,23 +902,34 @@ module tb_cpl;
   endtask
 
   // Read k written entries and ring the head doorbell behind them
-  task automatic host_release(int c, int k);
-    @(negedge clk);
-    for (int i = 0; i < k; i++) begin
-      int h;
-      h = host_head[c];
-      if (!written[c][h]) $fatal(1, "tb_cpl: CQ %0d slot %0d not written", c, h);
-      if (mem[c][h].phase != host_phase[c]) $fatal(1, "tb_cpl: CQ %0d slot %0d phase wrong", c, h);
-      written[c][h] = 1'b0;
-      host_head[c]  = (h + 1) % cq_size[c];
-      if (host_head[c] == 0) host_phase[c] = !host_phase[c];
-      consumed[c]++;
-    end
+  // Take the slot at the host head, checking its phase
+  function automatic void host_take(int c);
+    int h;
+    h = host_head[c];
+    if (mem[c][h].phase != host_phase[c]) $fatal(1, "tb_cpl: CQ %0d slot %0d phase wrong", c, h);
+    written[c][h] = 1'b0;
+    host_head[c]  = (h + 1) % cq_size[c];
+    if (host_head[c] == 0) host_phase[c] = !host_phase[c];
+    consumed[c]++;
+  endfunction
+
+  // Release every slot up to the host head to the pointer file
+  function automatic void host_ring_head(int c);
     while (cq_head[c] != host_head[c]) begin
       released[c][cq_head[c]] = 1'b1;
       reserved[c][cq_head[c]] = 1'b0;
       cq_head[c] = (cq_head[c] + 1) % cq_size[c];
     end
+  endfunction
+
+  task automatic host_release(int c, int k);
+    @(negedge clk);
+    for (int i = 0; i < k; i++) begin
+      if (!written[c][host_head[c]])
+        $fatal(1, "tb_cpl: CQ %0d slot %0d not written", c, host_head[c]);
+      host_take(c);
+    end
+    host_ring_head(c);
   endtask
 
   // Wait until every staged entry of CQ c that has room is written
@@ -1315,20 +1326,8 @@ module tb_cpl;
   // Read every written entry and ring the head doorbell once
   task automatic host_consume_all(int c);
     @(negedge clk);
-    while (written[c][host_head[c]]) begin
-      int h;
-      h = host_head[c];
-      if (mem[c][h].phase != host_phase[c]) $fatal(1, "tb_cpl: CQ %0d slot %0d phase wrong", c, h);
-      written[c][h] = 1'b0;
-      host_head[c]  = (h + 1) % cq_size[c];
-      if (host_head[c] == 0) host_phase[c] = !host_phase[c];
-      consumed[c]++;
-    end
-    while (cq_head[c] != host_head[c]) begin
-      released[c][cq_head[c]] = 1'b1;
-      reserved[c][cq_head[c]] = 1'b0;
-      cq_head[c] = (cq_head[c] + 1) % cq_size[c];
-    end
+    while (written[c][host_head[c]]) host_take(c);
+    host_ring_head(c);
   endtask
 
   task automatic random_traffic(int count, int seed_shift);
