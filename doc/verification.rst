@@ -20,7 +20,8 @@ host driver          ``dv/top/bench/driver.*``           builds the admin and I/
                                                          (data blocks, bit buckets, chained segments); writes SQ
                                                          entries, rings doorbells, takes completions by phase tag,
                                                          frees SQ slots by SQHD and rings CQ head doorbells after a
-                                                         set delay and in batches
+                                                         set delay and in batches, or holds them until the test
+                                                         releases them
 BAR0 master          ``dv/top/bench/ports.*``            AXI4 master with bursts, strobes and W skew after AW; with
                                                          lanes, several issuers of one burst each share the channels
                                                          (FIXED, INCR and WRAP bursts, W gaps), and the master checks
@@ -478,7 +479,7 @@ and the runner reports it apart.
        within 10% of the weight share for HPW 7, MPW 3 and LPW 1 (57.1%, 28.6% and 14.3%)
      - WRR, urgent class
    * - ``top_cmd_rate``
-     - command-rate target, 4 KiB Writes and 512-byte Reads and Writes
+     - command-rate target, 4 KiB Writes, 512-byte Reads and Writes, and 4 KiB Reads
      - targets
    * - ``top_data_errors``
      - SLVERR on 32 bytes in the middle of the data of 16 commands of 32 KiB, on the host reads of Writes and the
@@ -583,9 +584,30 @@ and the runner reports it apart.
        kept), a PI type without metadata refused in both; Reads and Writes on that namespace, SGL data blocks, PRACT
        alone and PRCHK on a namespace without PI, with the status of each build
      - lean build
+   * - ``top_cq_full_sleep``
+     - 60 commands rung at once on SQ 1, whose CQ has 8 entries, with every head doorbell held, so that the CQ fills
+       while the SQ still holds entries, eight times over. Each time every ``pm_clk_en_o`` bit must be low within 32
+       cycles of the B of the last completion entry and stay low through a hold of 3,000 cycles, and the one head
+       doorbell that then frees the CQ must raise ``pm_clk_en_o[0]`` within 4 cycles of its W handshake, after which
+       fetching resumes. Firmware answers its interrupt only
+     - clock-enable target with a full CQ
+   * - ``top_sgl_list_stall``
+     - rounds of three 4 KiB PRP commands, one on each of SQ 2 to 4, timed from the W handshake of the doorbell to
+       the completion, first alone and then while SQ 1 always holds a 16 KiB SGL command of one 64-byte data block
+       per segment, so that every data block needs its own list read; Reads, then Writes. The mean and the worst
+       latency beside the SGL walk must each stay less than one host read latency above the same figure alone (default
+       build)
+     - walkers beside a list read
+   * - ``top_abort_tag_return``
+     - 4 KiB Writes 40 deep on 16 SQs (640 entries against 504 tags), one entry per fetch, with the readiness of
+       ``top_perf_seq``; after warm-up, 60 aborts, one every 200 to 500 cycles, each of a Write whose data reads have
+       started. Each target completes once with Command Abort Requested or its own status, as ABORT_RESULT says, and
+       after the B of its completion entry the commands in flight must come back to full depth while the traffic
+       goes on (see the choices below)
+     - tag return after an abort
 
 Every top-level test except ``top_sgl``, ``top_pi``, ``top_sgl_short``, ``top_sgl_walk_latency``,
-``top_sgl_list_error``, ``top_pi_errors`` and the ``top_cover_pi`` and ``top_cover_sgl`` tests also runs in the lean
+``top_sgl_list_stall``, ``top_sgl_list_error``, ``top_pi_errors`` and the ``top_cover_pi`` and ``top_cover_sgl`` tests also runs in the lean
 build as ``top_NAME_lean``. The random tests ``top_random_prp``, ``top_qd512``, ``top_sgl``, ``top_pi`` and
 ``top_media_errors`` also run on seeds 2 and 3 as ``top_NAME_seed2`` and ``top_NAME_seed3`` (``top_NAME_lean_seed2``
 and ``top_NAME_lean_seed3`` in the lean build). ``top_reset_storm``, ``top_reset_reads`` and ``top_abort_storm`` run
@@ -632,7 +654,7 @@ the lean build leaves out runs in the default build only, and the lean build's r
      - ``top_prp_offset_error``
      - default, lean
    * - SGL data block, segment, last segment, bit bucket
-     - ``top_sgl``, ``top_sgl_short``, ``top_cover_sgl``
+     - ``top_sgl``, ``top_sgl_short``, ``top_cover_sgl``, ``top_sgl_list_stall``
      - default
    * - PI insert, strip and check, 512 B and 4 KiB, PI straddling a 4 KiB page
      - ``top_pi``, ``top_cover_pi``, ``top_pi_errors``
@@ -653,7 +675,7 @@ the lean build leaves out runs in the default build only, and the lean build's r
      - ``top_fetch_slots``
      - default, lean
    * - abort by ID
-     - ``top_abort``, ``top_abort_storm``, ``top_stale_fill``
+     - ``top_abort``, ``top_abort_storm``, ``top_stale_fill``, ``top_abort_tag_return``
      - default, lean
    * - CQ full with late head doorbells
      - ``top_cq_full_late``
@@ -697,7 +719,7 @@ the lean build leaves out runs in the default build only, and the lean build's r
      - ``top_media_errors``
      - default, lean
    * - clock-enable fall, doorbell to request, test enable
-     - ``top_idle_power``, ``top_first_cycle``, ``top_dft_test_en``
+     - ``top_idle_power``, ``top_first_cycle``, ``top_dft_test_en``, ``top_cq_full_sleep``
      - default, lean
    * - payload, bank access, command rate and MSI-X targets
      - ``top_perf_seq``, ``top_perf_rand``, ``top_bank_ratio``, ``top_cmd_rate``, ``top_msix_agg`` (the first
@@ -803,33 +825,37 @@ Targets
 Every figure is printed on a ``MEASURE`` line by the test named here, and the test fails when the figure misses
 its target. You run each of them with ``make test TESTS=NAME``, for example ``make test TESTS=top_perf_seq``.
 
-==========================  ==================  ==================================================================
-Target                      Test                What is measured
-==========================  ==================  ==================================================================
-90% sequential payload      ``top_perf_seq``    128 KiB commands, QD 32 over 4 queues, host latency 480 cycles,
-                                                back end 1 to 4 µs, random AR, AW (90%), W (95%) and R (95%)
-                                                readiness; after 10,000 cycles of warm-up, payload beats over the
-                                                20,000 window cycles less those in which the host model held the
-                                                channel back (W ready low by its draw for Reads, a due R beat
-                                                withheld by its draw for Writes)
-85% random read payload     ``top_perf_rand``   4 KiB Reads, QD 128 over 16 queues, same measure on W
-bank accesses at 1.05x      ``top_bank_ratio``  BANK_SEL + META_SEL from the kh_buf window against two accesses
-                                                per payload beat, 2 x (PAYLOAD_WR + PAYLOAD_RD)
-clock enables low in 32     ``top_idle_power``  cycles from the B of the last completion entry to the cycle in
-                                                which every ``pm_clk_en_o`` bit is low, over 30 single commands,
-                                                with firmware answering its interrupt only
-doorbell to request in 4    ``top_idle_power``  cycles from the W handshake of an SQ tail doorbell that finds its
-                                                SQ empty to kh_sqarb's request bit for that SQ, read by a probe in
-                                                kh_nvme; doorbells that a mask holds off are counted apart
-MSI-X at threshold 8        ``top_msix_agg``    per vector, messages at most one per eight entries; every entry
-                                                reported within the aggregation time from the AW of its burst
-one command per 128 cycles  ``top_cmd_rate``    host latency 480 cycles with the readiness of ``top_perf_seq``,
-                                                QD 128 over 16 queues; after 10,000 cycles of warm-up, the
-                                                window's cycles divided by the completions in the 20,000-cycle
-                                                window. For 4 KiB Writes the cycles in which the host model held a
-                                                due R beat back are subtracted first. For 512-byte Reads and
-                                                Writes every cycle counts.
-==========================  ==================  ==================================================================
+==========================  ======================  ==================================================================
+Target                      Test                    What is measured
+==========================  ======================  ==================================================================
+90% sequential payload      ``top_perf_seq``        128 KiB commands, QD 32 over 4 queues, host latency 480 cycles,
+                                                    back end 1 to 4 µs, random AR, AW (90%), W (95%) and R (95%)
+                                                    readiness; after 10,000 cycles of warm-up, payload beats over the
+                                                    20,000 window cycles less those in which the host model held the
+                                                    channel back (W ready low by its draw for Reads, a due R beat
+                                                    withheld by its draw for Writes)
+85% random read payload     ``top_perf_rand``       4 KiB Reads, QD 128 over 16 queues, same measure on W
+bank accesses at 1.05x      ``top_bank_ratio``      BANK_SEL + META_SEL from the kh_buf window against two accesses
+                                                    per payload beat, 2 x (PAYLOAD_WR + PAYLOAD_RD)
+clock enables low in 32     ``top_idle_power``      cycles from the B of the last completion entry to the cycle in
+                                                    which every ``pm_clk_en_o`` bit is low, over 30 single commands,
+                                                    with firmware answering its interrupt only
+doorbell to request in 4    ``top_idle_power``      cycles from the W handshake of an SQ tail doorbell that finds its
+                                                    SQ empty to kh_sqarb's request bit for that SQ, read by a probe in
+                                                    kh_nvme; doorbells that a mask holds off are counted apart
+MSI-X at threshold 8        ``top_msix_agg``        per vector, messages at most one per eight entries; every entry
+                                                    reported within the aggregation time from the AW of its burst
+one command per 128 cycles  ``top_cmd_rate``        host latency 480 cycles with the readiness of ``top_perf_seq``,
+                                                    QD 128 over 16 queues; after 10,000 cycles of warm-up, the
+                                                    window's cycles divided by the completions in the 20,000-cycle
+                                                    window. For 4 KiB Writes the cycles in which the host model held a
+                                                    due R beat back are subtracted first, and for 4 KiB Reads the
+                                                    cycles in which its W ready draw was low. For 512-byte Reads and
+                                                    Writes every cycle counts.
+clock enables low in 32     ``top_cq_full_sleep``   cycles from the B of the last completion entry of a full CQ whose
+with a full CQ                                      SQ still holds entries to the cycle from which every
+                                                    ``pm_clk_en_o`` bit stays low to the end of a 3,000-cycle hold
+==========================  ======================  ==================================================================
 
 The ``make test`` of the last ``.ci/run`` measured the figures below in the default build.
 
@@ -849,6 +875,31 @@ doorbell to kh_sqarb request, worst 3       4 cycles        ``top_idle_power``
 
 The arbitration figures are not requirement targets. The weight shares for HPW 7, MPW 3 and LPW 1 are 57.1%,
 28.6% and 14.3%, and ``top_arb_wrr`` accepts 10% of each share either way.
+
+The rows below were added after that run and were measured with ``python3 dv/run_tests.py NAME`` on seed 1, in
+both builds where the test runs in both. Each of these tests fails on the RTL of this release.
+
+============================================================  ==============  ==========================
+Figure (default build, lean build)                            Target          Measured by
+============================================================  ==============  ==========================
+4 KiB Reads, one per 130.0 and 129.2 cycles                   128 cycles      ``top_cmd_rate``
+clock enables low with a full CQ, in 0 of 8 rounds (both)     32 cycles       ``top_cq_full_sleep``
+PRP Read latency beside the SGL walk, +32,055 mean             below +480      ``top_sgl_list_stall``
+PRP Write latency beside the SGL walk, +22,679 mean            below +480      ``top_sgl_list_stall``
+tag back after an aborted Write, worst 20,028 and 20,533       none given      ``top_abort_tag_return``
+============================================================  ==============  ==========================
+
+Note that a Read's completion entries share the host W channel with its payload. A 4 KiB Read needs 128 payload
+beats and its entry needs one beat of a single-entry burst, or half a beat when eight entries go out in one burst,
+so the W channel allows one 4 KiB Read per 128.5 to 129 cycles, and the 4 KiB Read measure of ``top_cmd_rate``
+cannot reach one per 128. In the run above the W channel carried 18,844 beats in 18,984 open cycles, 146 of them
+in completion bursts of one entry each.
+
+In ``top_cq_full_sleep`` the request of kh_sqarb (``pm_clk_en_o[0]``) stays high in every cycle of every hold, so
+no head doorbell finds it low, and the 4-cycle wake is reported as not measured. In ``top_abort_tag_return`` the
+level came back to full depth within 20 cycles of every completion B without an abort, and after the B of an
+aborted Write only after thousands of cycles (mean 7,959 and 8,050 cycles), or not at all while traffic ran (1 of
+60 aborts in the default build, 36 of 60 in the lean build).
 
 ``top_disable_full`` fills the tag pool with Flush and Write Zeroes, whose completions wait for the held-off AW.
 ``top_tag_fill_mixed`` fills it with Reads and Writes, which also hold media contexts and walkers. Because the block
@@ -990,3 +1041,19 @@ The model and the harness make these choices. Each is a question for the specifi
 * In ``top_ram_first_use`` a doorbell burst may miss the W handshake of one cycle, because the slave does not
   promise W ready on every cycle of a burst. A longer gap fails the test, because the cycle before the clear or
   after the creation of the admin queues might then be left out.
+* The specification gives the 4-cycle wake only for an SQ tail doorbell. ``top_cq_full_sleep`` applies the
+  requirement that a doorbell raises the arbiter's request within 4 cycles to the CQ head doorbell that frees a
+  full CQ whose SQ still holds entries, and measures it at ``pm_clk_en_o[0]``, as the older measure of
+  ``top_idle_power`` does. A round whose request is already high in the cycle before the doorbell is not measured,
+  and the test fails when no round is.
+* The specification holds a tag until the B response of its completion entry and hands a fetched entry a tag as
+  soon as one is free, but gives no cycle count for that. ``top_abort_tag_return`` counts the commands in flight at
+  the ports as the I/O entries whose fetch AR was taken, less the entries whose completion B has arrived. Full depth
+  is the highest count in 15,000 cycles of traffic before the aborts, which exceeds the 504 I/O tags by the entries
+  waiting in the fetch slots. The test prints the cycles from the B of each aborted Write's completion entry until
+  the count is at full depth again, and judges only that this happens while the traffic goes on, which it does for
+  at least 50,000 cycles after the last abort. For comparison it prints the same figure after completions without
+  an abort.
+* ``top_sgl_list_stall`` bounds the growth of the PRP latency by one host read latency, the fixed 480 cycles of the
+  host model in that test, on the mean and on the worst of 30 commands. Its back end answers in exactly 960
+  cycles, so both runs see the same media timing.

@@ -370,11 +370,23 @@ void Driver::step(uint64_t cycle) {
       cq_doorbells_.push_back({cycle, {entry.first, queues_[entry.first].cq_head}});
     }
   }
-  while (!cq_doorbells_.empty() && cq_doorbells_.front().first <= cycle) {
+  while (!hold_cq_doorbells && !cq_doorbells_.empty() && cq_doorbells_.front().first <= cycle) {
     const auto item = cq_doorbells_.front().second;
     cq_doorbells_.pop_front();
     bar_.write32(cq_doorbell(item.first), item.second);
   }
+}
+
+void Driver::release_cq_doorbells() {
+  hold_cq_doorbells = false;
+  std::map<uint16_t, uint16_t> head;
+  for (const auto& item : cq_doorbells_) head[item.second.first] = item.second.second;
+  for (auto& entry : unrung_) {
+    if (entry.second) head[entry.first] = queues_[entry.first].cq_head;
+    entry.second = 0;
+  }
+  cq_doorbells_.clear();
+  for (const auto& entry : head) bar_.write32(cq_doorbell(entry.first), entry.second);
 }
 
 void Driver::consume(uint64_t cycle, QueueState& q) {

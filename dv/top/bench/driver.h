@@ -116,6 +116,8 @@ class Driver {
   uint32_t cq_doorbell_delay = 0;    // cycles between consuming entries and the head doorbell
   unsigned cq_doorbell_batch = 1;    // consume this many entries before ringing
   bool check_data = true;
+  // Keep every head doorbell back until release_cq_doorbells
+  bool hold_cq_doorbells = false;
   DriverStats stats;
 
   // Called by the bench every cycle after the models sample
@@ -146,6 +148,8 @@ class Driver {
   bool sq_full(uint16_t sqid) const;
   unsigned sq_free(uint16_t sqid) const;
   void ring_sq(uint16_t sqid);
+  // Ring one head doorbell per CQ with the entries consumed so far, and stop holding them
+  void release_cq_doorbells();
   size_t outstanding() const {
     size_t n = pending_.size();
     for (const auto& entry : conflicts_) n += entry.second.size();

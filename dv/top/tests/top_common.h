@@ -167,5 +167,7 @@ void test_small_mixed(Bench& b);
 void test_pointer_view(Bench& b);
 void test_tag_reuse(Bench& b);
 void test_clear_traffic(Bench& b);
+void test_cq_full_sleep(Bench& b);
+void test_abort_tag_return(Bench& b);
 
 }  // namespace kh

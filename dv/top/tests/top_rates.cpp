@@ -143,16 +143,28 @@ void test_cmd_rate(Bench& b) {
   if (!bring_up(b, s)) return;
   set_perf_host(b);
 
+  // Host channel whose held cycles leave the measure
+  enum class Held { None, R, W };
   struct Pass {
     const char* name;
     unsigned read, write;
     uint32_t nsid;
-    bool subtract_held;
+    Held held;
   };
   const Pass passes[] = {
-      {"4 KiB Writes", 0, 100, 2, true},
-      {"512-byte Reads and Writes", 50, 50, 1, false},
+      {"4 KiB Writes", 0, 100, 2, Held::R},
+      {"512-byte Reads and Writes", 50, 50, 1, Held::None},
+      {"4 KiB Reads", 100, 0, 2, Held::W},
   };
+
+  // Count W beats of completion bursts in the window, which share the W channel with Read payload
+  uint64_t cq_beats = 0;
+  auto write_observer = b.host.on_write;
+  b.host.on_write = [&, write_observer](uint64_t c, const WriteBurst& burst) {
+    write_observer(c, burst);
+    if (b.host.window_open() && (burst.id >> 7) == 1) cq_beats += burst.beats;
+  };
+
   for (const Pass& pass : passes) {
     if (!b.ok()) break;
     b.phase(format("%s, QD 128 over 16 queues", pass.name));
@@ -170,24 +182,35 @@ void test_cmd_rate(Bench& b) {
     pump.run(10000);
 
     const uint64_t completed = b.driver.stats.completed;
+    cq_beats = 0;
     b.host.start_window();
     pump.run(20000);
     b.host.stop_window();
     const uint64_t commands = b.driver.stats.completed - completed;
-    // The host data bus of a Write is the R channel
-    const uint64_t cycles = b.host.window_cycles() - (pass.subtract_held ? b.host.r_held() : 0);
+    // The host data bus of a Write is the R channel, and of a Read the W channel
+    const uint64_t held = pass.held == Held::R ? b.host.r_held() : pass.held == Held::W ? b.host.w_held() : 0;
+    const uint64_t cycles = b.host.window_cycles() - held;
     const double per_command = commands ? double(cycles) / double(commands) : 1e9;
-    std::printf("[%10llu] MEASURE command rate, %s: %llu completions over %llu %s, one per %.1f cycles, target 128 "
-                "(R beats %llu)\n",
-                (unsigned long long)b.cycle, pass.name, (unsigned long long)commands, (unsigned long long)cycles,
-                pass.subtract_held ? "cycles not held back by the host" : "cycles", per_command,
-                (unsigned long long)b.host.r_beats());
+    if (pass.held == Held::W) {
+      std::printf("[%10llu] MEASURE command rate, %s: %llu completions over %llu %s, one per %.1f cycles, target 128 "
+                  "(W beats %llu, of them %llu in completion bursts; R beats %llu)\n",
+                  (unsigned long long)b.cycle, pass.name, (unsigned long long)commands, (unsigned long long)cycles,
+                  "cycles not held back by the host", per_command, (unsigned long long)b.host.w_beats(),
+                  (unsigned long long)cq_beats, (unsigned long long)b.host.r_beats());
+    } else {
+      std::printf("[%10llu] MEASURE command rate, %s: %llu completions over %llu %s, one per %.1f cycles, target 128 "
+                  "(R beats %llu)\n",
+                  (unsigned long long)b.cycle, pass.name, (unsigned long long)commands, (unsigned long long)cycles,
+                  pass.held == Held::R ? "cycles not held back by the host" : "cycles", per_command,
+                  (unsigned long long)b.host.r_beats());
+    }
     if (per_command > 128.0)
       Checker::get().fail(b.cycle, format("%s: one command per %.1f cycles, slower than one per 128", pass.name,
                                           per_command));
     pump.traffic().commands = pump.submitted();
     b.run_until([&] { return b.driver.outstanding() == 0; }, 2000000, "drain");
   }
+  b.host.on_write = write_observer;
   finish(b);
 }
 

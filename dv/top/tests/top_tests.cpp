@@ -2357,6 +2357,131 @@ void test_sgl_walk_latency(Bench& b) {
   finish(b);
 }
 
+// PRP latency beside an SGL walk that needs one list read for every 64-byte data block
+void test_sgl_list_stall(Bench& b) {
+  Setup s;
+  s.queues.clear();
+  for (uint16_t q = 1; q <= 4; ++q) s.queues.push_back({q, 32, 32, q, 0});
+  if (!bring_up(b, s)) return;
+  Checker& check = Checker::get();
+  b.backend.config.latency_min = 960;
+  b.backend.config.latency_max = 960;
+  // Fixed host latency, so that one list read costs exactly this much
+  const uint64_t list_read = b.host.config.read_latency_max;
+  if (b.host.config.read_latency_min != list_read)
+    check.fail(b.cycle, "host read latency is not fixed, the list read bound is not defined");
+  const std::vector<uint16_t> prp_queues{2, 3, 4};
+  constexpr unsigned Rounds = 10;
+
+  // Doorbell W handshakes of the PRP queues, and list reads
+  std::map<uint16_t, uint64_t> doorbell_at;
+  auto bar_observer = b.bar.on_w;
+  b.bar.on_w = [&, bar_observer](uint64_t c, uint16_t address, uint32_t value) {
+    bar_observer(c, address, value);
+    for (uint16_t q : prp_queues) {
+      if (address == sq_doorbell(q) && !doorbell_at[q]) doorbell_at[q] = c;
+    }
+  };
+  uint64_t list_reads = 0;
+  auto read_observer = b.host.on_read;
+  b.host.on_read = [&, read_observer](uint64_t c, uint8_t id, uint64_t a, unsigned n, bool e) {
+    read_observer(c, id, a, n, e);
+    list_reads += (id >> 6) == 2;
+  };
+
+  struct Result {
+    double mean = 0;
+    uint64_t worst = 0;
+    size_t count = 0;
+  };
+  // Rounds of one 4 KiB PRP command on each of SQ 2 to 4, with an SGL command kept on SQ 1 when asked
+  std::vector<uint64_t> latency;
+  unsigned open = 0;
+  auto measure = [&](bool read, bool with_sgl) {
+    Result r;
+    latency.clear();
+    const SglPieces shape = SglPieces::Blocks64;
+    const unsigned read_percent = read ? 100 : 0;
+    auto top_up_sgl = [&] {
+      if (!with_sgl || b.driver.outstanding(1) || b.driver.sq_full(1)) return;
+      Pending p;
+      if (make_short_sgl(b, read_percent, &shape, 1, 32, 32, p)) b.driver.submit(1, std::move(p), true);
+    };
+    if (with_sgl) {
+      const uint64_t before = list_reads;
+      top_up_sgl();
+      if (!b.run_until([&] { return list_reads >= before + 4; }, 200000, "SGL list reads")) return r;
+    }
+    for (unsigned round = 0; round < Rounds && b.ok(); ++round) {
+      open = 0;
+      for (uint16_t q : prp_queues) {
+        Pending p;
+        if (!make_short_sgl(b, read_percent, nullptr, 0, 8, 8, p)) continue;
+        doorbell_at[q] = 0;
+        p.done = [&latency, &b, &doorbell_at, &open, q](const Completion&) {
+          latency.push_back(b.cycle - doorbell_at[q]);
+          --open;
+        };
+        ++open;
+        b.driver.submit(q, std::move(p), true);
+      }
+      const uint64_t limit = b.cycle + 400000;
+      while (open && b.ok()) {
+        top_up_sgl();
+        b.step();
+        if (b.cycle > limit) {
+          check.fail(b.cycle, "watchdog: PRP commands did not complete within 400000 cycles");
+          return r;
+        }
+      }
+      for (int i = 0; i < 200; ++i) {
+        top_up_sgl();
+        b.step();
+      }
+    }
+    b.run_until([&] { return b.driver.outstanding() == 0; }, 2000000, "all commands complete");
+    uint64_t sum = 0;
+    for (uint64_t l : latency) {
+      sum += l;
+      r.worst = std::max(r.worst, l);
+    }
+    r.count = latency.size();
+    r.mean = latency.empty() ? 0.0 : double(sum) / double(latency.size());
+    return r;
+  };
+
+  for (const bool read : {true, false}) {
+    const char* kind = read ? "Reads" : "Writes";
+    b.phase(format("4 KiB PRP %s on three queues alone", kind));
+    const Result alone = measure(read, false);
+    b.phase(format("the same PRP %s beside 16 KiB SGL %s of one 64-byte data block per segment", kind, kind));
+    const uint64_t before = list_reads;
+    const Result beside = measure(read, true);
+    std::printf("[%10llu] MEASURE PRP %s doorbell to completion: %.0f cycles mean (%llu worst) over %zu alone, %.0f "
+                "mean (%llu worst) over %zu beside the SGL walk (%llu list reads), growth %.0f mean and %lld worst, "
+                "bound %llu (one host read latency)\n",
+                (unsigned long long)b.cycle, kind, alone.mean, (unsigned long long)alone.worst, alone.count,
+                beside.mean, (unsigned long long)beside.worst, beside.count,
+                (unsigned long long)(list_reads - before), beside.mean - alone.mean,
+                (long long)beside.worst - (long long)alone.worst, (unsigned long long)list_read);
+    if (alone.count != prp_queues.size() * Rounds || beside.count != prp_queues.size() * Rounds)
+      check.fail(b.cycle, format("PRP %s: %zu and %zu latencies measured, expected %zu each", kind, alone.count,
+                                 beside.count, prp_queues.size() * Rounds));
+    if (beside.mean - alone.mean >= double(list_read))
+      check.fail(b.cycle, format("PRP %s mean latency grew by %.0f cycles beside the SGL walk, not less than one list "
+                                 "read (%llu)",
+                                 kind, beside.mean - alone.mean, (unsigned long long)list_read));
+    if (beside.worst >= alone.worst + list_read)
+      check.fail(b.cycle, format("PRP %s worst latency grew by %llu cycles beside the SGL walk, not less than one "
+                                 "list read (%llu)",
+                                 kind, (unsigned long long)(beside.worst - alone.worst),
+                                 (unsigned long long)list_read));
+  }
+  b.bar.on_w = bar_observer;
+  b.host.on_read = read_observer;
+  finish(b);
+}
+
 const TopTest tests[] = {
     {"first_cycle", test_first_cycle},
     {"registers", test_registers},
@@ -2396,6 +2521,7 @@ const TopTest tests[] = {
     {"msix_unmask_gated", test_msix_unmask_gated},
     {"sgl_short", test_sgl_short},
     {"sgl_walk_latency", test_sgl_walk_latency},
+    {"sgl_list_stall", test_sgl_list_stall},
     {"disable_full", test_disable_full},
     {"disable_parked_flush", test_disable_parked_flush},
     {"disable_parked_flush_reads", test_disable_parked_flush_reads},
@@ -2441,6 +2567,8 @@ const TopTest tests[] = {
     {"pointer_view", test_pointer_view},
     {"tag_reuse", test_tag_reuse},
     {"clear_traffic", test_clear_traffic},
+    {"cq_full_sleep", test_cq_full_sleep},
+    {"abort_tag_return", test_abort_tag_return},
 };
 
 }  // namespace
