@@ -12,15 +12,35 @@ Failing tests
 ===============================  ==========================================================
 Test                             Reason
 ===============================  ==========================================================
-top_cmd_rate                     4 KiB Writes complete one command per 130.4 host R cycles
-                                 not held back, against one per 128 (``make test``). The R
-                                 channel carries 18,972 beats in those 19,034 cycles
-                                 (99.7%). Each command needs its 64-byte SQ entry on that
-                                 channel as well as its 128 payload beats, so the bus
-                                 allows one command per 130 cycles at best. 512-byte Reads
-                                 and Writes pass at one command per 47.4 cycles.
-top_cmd_rate_lean                The same figures as the default build, 130.4 and 47.4
-                                 cycles.
+top_cmd_rate                     4 KiB Writes complete one command per 129.9 host R cycles
+                                 not held back, and 4 KiB Reads at QD 128 over 16 queues
+                                 one per 130.0 host W cycles not held back, against one
+                                 per 128 (``make test``). Each Write needs its 64-byte SQ
+                                 entry on the R channel beside its 128 payload beats, so R
+                                 allows one Write per 130 cycles at best. Each Read's
+                                 completion entry shares the W channel with its payload,
+                                 so W allows one Read per 128.5 cycles at best, and 146 of
+                                 the completion bursts carried a single entry. 512-byte
+                                 Reads and Writes pass at one command per 48.2 cycles.
+top_cmd_rate_lean                Writes at 130.4, Reads at 129.2 and 512-byte commands at
+                                 47.4 cycles, for the reasons of the default build.
+top_cq_full_sleep                An SQ whose CQ has no room is retried every 64 cycles, so
+                                 the clock-enable request of kh_sqarb never falls while a
+                                 CQ is full and the host holds its head doorbell (0 of 8
+                                 rounds low within 32 cycles of the last completion).
+top_cq_full_sleep_lean           The same as the default build.
+top_sgl_list_stall               Three 4 KiB PRP commands beside an SGL walk with one
+                                 64-byte data block per segment take 34,463 cycles on
+                                 average (Reads) against 2,408 alone, and 25,362 against
+                                 2,683 (Writes), because a walker that waits for a list
+                                 read holds the segment channel.
+top_abort_tag_return             After an aborted Write completes, the commands in flight
+                                 return to full depth within 20,028 cycles at worst, and
+                                 in 1 of 60 aborts not while traffic lasts, because the
+                                 tag of a cancelled Write waits in a fence until kh_pi and
+                                 kh_buf are seen idle as whole units.
+top_abort_tag_return_lean        24 of 60 aborts returned to full depth (worst 20,533
+                                 cycles), 36 not while traffic lasted.
 top_perf_seq                     Sequential Reads carry payload on 86.3% of open host W
                                  cycles (16,385 beats over 18,995), against 90% (``make
                                  test``), and 12.9% of the open cycles wait for a ready
@@ -47,10 +67,12 @@ Missed targets
 
    * - Target
      - Status
-   * - One command per 128 cycles on 4 KiB Writes
-     - Missed in ``top_cmd_rate`` (``make test``): one per 130.4 cycles in both builds, because the SQ entries
-       share the host R channel with the payload, which bounds the rate at one per 130 cycles. The command path
-       itself sustains one command per 47.4 cycles on 512-byte commands.
+   * - One command per 128 cycles on 4 KiB Writes and Reads
+     - Missed in ``top_cmd_rate`` (``make test``): 4 KiB Writes at one per 129.9 cycles (130.4 lean), because the SQ
+       entries share the host R channel with the payload, which bounds the rate at one per 130 cycles, and 4 KiB
+       Reads at one per 130.0 cycles (129.2 lean), because the completion entries share the host W channel with the
+       payload, which bounds the rate at one per 128.5 cycles. The command path itself sustains one command per
+       48.2 cycles on 512-byte commands.
    * - 90% payload on 128 KiB sequential reads and writes
      - Missed on Reads in ``top_perf_seq`` and ``top_perf_seq_lean`` (``make test``): 86.3% of open host W cycles in
        both builds, of which 12.9% wait for a ready chunk from kh_media. Writes reach 98.1% and 91.0%. The Reads
