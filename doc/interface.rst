@@ -199,7 +199,8 @@ Doorbells and their errors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An SQ tail doorbell wakes only the submission arbiter. Its request rises within 4 cycles of the doorbell's W
-handshake. A doorbell write is refused, with no effect on the queue, when:
+handshake. A CQ head doorbell wakes the completion unit, and also the submission arbiter while an SQ waits for room
+in a CQ. The request of every SQ that waits for room in that CQ then rises within 4 cycles of the W handshake. A doorbell write is refused, with no effect on the queue, when:
 
 * the queue does not exist (invalid doorbell register), or
 * an SQ tail or a CQ head is not less than the queue's number of entries, or a CQ head does not lie between the
@@ -358,7 +359,9 @@ between CQs, and the order of completions within a CQ relative to the order of s
 
 A completion is written only after every data write of its command has its B response. No completion overwrites an
 entry that the host has not released by a CQ head doorbell, so a full CQ waits for the host. A full CQ never blocks
-the other CQs, because the fetch from an SQ is limited by the free entries of its CQ (see the fetch size above).
+the other CQs, because the fetch from an SQ is limited by the free entries of its CQ (see the fetch size above). An SQ
+whose CQ has no room for another fetch waits without a clock until a CQ head doorbell of that CQ, or a completion
+that leaves the CQ without using an entry of it, so a full CQ keeps no clock-enable request high.
 
 A completion write that receives an error response halts its CQ, and a completion for a CQ that does not exist is
 dropped. Window 5 gives the details of both, and window 0 gives the queue checks that keep the second from happening.

@@ -344,7 +344,13 @@ Weaknesses found by reasoning or by probes
        alone. It is not in the design, because it has not been reviewed against DR2-1 to DR2-7 and the rest of the
        tests have not been run with it.
    * - kh_sqarb
-     - An SQ whose CQ has no credit is retried every 64 cycles, so the unit's clock stays on while a CQ is full.
+     - An SQ that sleeps on a full CQ is woken by every posting to that CQ, although a posting lowers the free count
+       and the outstanding count alike, and by every CQ head doorbell of it, refused ones included. Each wake costs
+       one pass of the grant pipeline per sleeping SQ, and the SQ sleeps again if the credit is still zero. A failed
+       fetch wakes every sleeping SQ. The sleep was not given a design review.
+   * - kh_sqarb
+     - Each SQ keeps its CQ id in flops (129 x 8 at full size) with two compares against the room events, so that
+       every sleeping SQ is matched in one cycle. The area of this has not been synthesized.
    * - kh_pm
      - A drain raises its reset event after every unit has been idle for 20 cycles. The count covers the 16 cycles
        in which kh_media may still act on a cancel that kh_cmdctx took (DR3-4), a bound that kh_nvme asserts, and

@@ -177,6 +177,11 @@ and the runner reports it apart.
      - CQ of 4 entries full while its head doorbells come 3,000 cycles late, a second queue pair unblocked; the test
        fails unless CQ 1 is seen full and CQ 2 completes while it is
      - DR-6, R2-3
+   * - ``top_cq_full_idle``
+     - two SQs on a CQ of 4 entries that fills with no head doorbell, four rounds: every ``pm_clk_en_o`` bit low
+       within 32 cycles of the last completion B and none rising for 2,000 cycles; the head doorbell raises
+       ``pm_clk_en_o[0]`` and the request of each SQ with entries left within 4 cycles of its W handshake
+     - targets
    * - ``top_bad_doorbell``
      - doorbells of missing queues, values not below the size, heads outside the posted range; the queues still
        work
@@ -658,6 +663,9 @@ the lean build leaves out runs in the default build only, and the lean build's r
    * - CQ full with late head doorbells
      - ``top_cq_full_late``
      - default, lean
+   * - CQ full with no head doorbell, clocks off
+     - ``top_cq_full_idle``, ``sqarb_cq_sleep``
+     - default, lean
    * - completion merging
      - ``top_cpl_merge6``, ``top_cpl_merge8``
      - default, lean
@@ -803,33 +811,38 @@ Targets
 Every figure is printed on a ``MEASURE`` line by the test named here, and the test fails when the figure misses
 its target. You run each of them with ``make test TESTS=NAME``, for example ``make test TESTS=top_perf_seq``.
 
-==========================  ==================  ==================================================================
-Target                      Test                What is measured
-==========================  ==================  ==================================================================
-90% sequential payload      ``top_perf_seq``    128 KiB commands, QD 32 over 4 queues, host latency 480 cycles,
-                                                back end 1 to 4 µs, random AR, AW (90%), W (95%) and R (95%)
-                                                readiness; after 10,000 cycles of warm-up, payload beats over the
-                                                20,000 window cycles less those in which the host model held the
-                                                channel back (W ready low by its draw for Reads, a due R beat
-                                                withheld by its draw for Writes)
-85% random read payload     ``top_perf_rand``   4 KiB Reads, QD 128 over 16 queues, same measure on W
-bank accesses at 1.05x      ``top_bank_ratio``  BANK_SEL + META_SEL from the kh_buf window against two accesses
-                                                per payload beat, 2 x (PAYLOAD_WR + PAYLOAD_RD)
-clock enables low in 32     ``top_idle_power``  cycles from the B of the last completion entry to the cycle in
-                                                which every ``pm_clk_en_o`` bit is low, over 30 single commands,
-                                                with firmware answering its interrupt only
-doorbell to request in 4    ``top_idle_power``  cycles from the W handshake of an SQ tail doorbell that finds its
-                                                SQ empty to kh_sqarb's request bit for that SQ, read by a probe in
-                                                kh_nvme; doorbells that a mask holds off are counted apart
-MSI-X at threshold 8        ``top_msix_agg``    per vector, messages at most one per eight entries; every entry
-                                                reported within the aggregation time from the AW of its burst
-one command per 128 cycles  ``top_cmd_rate``    host latency 480 cycles with the readiness of ``top_perf_seq``,
-                                                QD 128 over 16 queues; after 10,000 cycles of warm-up, the
-                                                window's cycles divided by the completions in the 20,000-cycle
-                                                window. For 4 KiB Writes the cycles in which the host model held a
-                                                due R beat back are subtracted first. For 512-byte Reads and
-                                                Writes every cycle counts.
-==========================  ==================  ==================================================================
+==========================  ====================  ==================================================================
+Target                      Test                  What is measured
+==========================  ====================  ==================================================================
+90% sequential payload      ``top_perf_seq``      128 KiB commands, QD 32 over 4 queues, host latency 480 cycles,
+                                                  back end 1 to 4 µs, random AR, AW (90%), W (95%) and R (95%)
+                                                  readiness; after 10,000 cycles of warm-up, payload beats over the
+                                                  20,000 window cycles less those in which the host model held the
+                                                  channel back (W ready low by its draw for Reads, a due R beat
+                                                  withheld by its draw for Writes)
+85% random read payload     ``top_perf_rand``     4 KiB Reads, QD 128 over 16 queues, same measure on W
+bank accesses at 1.05x      ``top_bank_ratio``    BANK_SEL + META_SEL from the kh_buf window against two accesses
+                                                  per payload beat, 2 x (PAYLOAD_WR + PAYLOAD_RD)
+clock enables low in 32     ``top_idle_power``    cycles from the B of the last completion entry to the cycle in
+                                                  which every ``pm_clk_en_o`` bit is low, over 30 single commands,
+                                                  with firmware answering its interrupt only
+doorbell to request in 4    ``top_idle_power``    cycles from the W handshake of an SQ tail doorbell that finds its
+                                                  SQ empty to kh_sqarb's request bit for that SQ, read by a probe in
+                                                  kh_nvme; doorbells that a mask holds off are counted apart
+clock enables low in 32,    ``top_cq_full_idle``  as ``top_idle_power``, with CQ 1 full and its head doorbell held,
+CQ full                                           and no bit of ``pm_clk_en_o`` rising in the next 2,000 cycles
+CQ doorbell to request      ``top_cq_full_idle``  cycles from the W handshake of the CQ head doorbell to kh_sqarb's
+in 4                                              request bit of each SQ that waits for room, read by a probe of
+                                                  the request bits of SQs 0 to 63
+MSI-X at threshold 8        ``top_msix_agg``      per vector, messages at most one per eight entries; every entry
+                                                  reported within the aggregation time from the AW of its burst
+one command per 128 cycles  ``top_cmd_rate``      host latency 480 cycles with the readiness of ``top_perf_seq``,
+                                                  QD 128 over 16 queues; after 10,000 cycles of warm-up, the
+                                                  window's cycles divided by the completions in the 20,000-cycle
+                                                  window. For 4 KiB Writes the cycles in which the host model held a
+                                                  due R beat back are subtracted first. For 512-byte Reads and
+                                                  Writes every cycle counts.
+==========================  ====================  ==================================================================
 
 The ``make test`` of the last ``.ci/run`` measured the figures below in the default build.
 

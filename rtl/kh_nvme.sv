@@ -332,6 +332,8 @@ module kh_nvme
   kh_ptr_wr_t cq_tail_wr;
   logic sq_db;
   logic cq_db;
+  kh_ptr_wr_t cq_head_wr;
+  logic sq_cq_wait;
   logic fetch_en;
 
   // Queue configuration
@@ -544,6 +546,7 @@ module kh_nvme
       .cq_tail_wr_i     (cq_tail_wr),
       .sqhd_qid_i       (sqhd_qid),
       .sqhd_o           (sqhd),
+      .cq_head_wr_o     (cq_head_wr),
       .sq_db_o          (sq_db),
       .cq_db_o          (cq_db),
       .fetch_en_o       (fetch_en),
@@ -606,6 +609,8 @@ module kh_nvme
       .sq_head_wr_o    (sq_head_wr),
       .cq_free_qid_o   (cq_free_qid),
       .cq_free_i       (cq_free),
+      .cq_head_wr_i    (cq_head_wr),
+      .cq_wait_o       (sq_cq_wait),
       .axi_rd_req_o    (rd_client_raw[RdIdFetch]),
       .axi_rd_rsp_i    (rd_client_rsp[RdIdFetch]),
       .sqe_o           (sqe),
@@ -1032,8 +1037,9 @@ module kh_nvme
   // Wake: a unit's clock is requested while a neighbour offers it a transfer
   // --------------------------------------------------------------------------
 
-  assign unit_wake[UnitSqarb] = sq_db | sq_cfg_valid | cq_post_valid | sq_ret_valid |
-      win_req[ApbWinSqarb].valid;
+  // A CQ head doorbell wakes kh_sqarb only while one of its SQs sleeps on CQ room
+  assign unit_wake[UnitSqarb] = sq_db | (cq_db & sq_cq_wait) | sq_cfg_valid | cq_post_valid |
+      sq_ret_valid | win_req[ApbWinSqarb].valid;
   assign unit_wake[UnitCmdctx] = sqe_valid | (|evt_valid) | tag_ret_valid |
       win_req[ApbWinCmdctx].valid;
   assign unit_wake[UnitPtrwalk] = walk_job_valid | rd_chunk_valid | rel_rd_valid | rel_wr_valid;

@@ -239,6 +239,13 @@ Cycle from the W handshake   Doorbell of SQ q
 A unit's pointer write with its valid in cycle t reaches the flags in t + 2 and
 every read presented in t + 2 or later.
 
+``cq_head_wr_o`` reports a CQ head doorbell to kh_sqarb in cycle 3, two cycles
+after ``cq_db_o``. A head that passed its check was written in cycle 2, so a
+free count on ``cq_free_qid_i`` named in cycle 3 already sees it. The report
+comes whether the check passed or not, because a report of a refused doorbell
+only makes kh_sqarb look at the credit of that CQ once more. A clear in cycle 2
+or 3 drops it.
+
 Every read port is a registered read with its data in the cycle after the
 queue is named, and returns zero for a queue never written since its create
 or a qid above 128:

@@ -57,9 +57,48 @@ A grant fetches the smallest of:
 * for an I/O SQ, ``cq_free(cqid)`` minus the outstanding count of that CQ.
 
 A grant that comes to zero entries is cancelled and frees its slot. If the CQ
-credit was the reason, the SQ is parked and retried every 64 cycles, because
-no event reaches kh_sqarb when the host frees CQ entries. The unit stays busy
-while an SQ is parked.
+credit was the reason, the SQ goes to sleep (below).
+
+Sleep on a full CQ
+------------------
+
+An SQ that finds no credit in its CQ leaves the request vector until an event
+can have raised that credit. The credit of a CQ is its free count less its
+outstanding count, so it rises only on these events, which wake every SQ that
+sleeps on the CQ:
+
+* a CQ head write, reported by kh_regs on ``cq_head_wr_i`` in the cycle after
+  the write, when a free count named in stage C already sees it;
+* a posting taken off the outstanding count (``cq_post_i``, after its delay),
+  which returns credit when kh_cpl drops a completion or reports a posting
+  later than its tail write;
+* a failed fetch, which takes its entries back from the outstanding count. It
+  wakes every sleeping SQ, because it is rare and its CQ is not compared.
+
+A sleeping SQ is not busy, so the clock of the unit stops while a CQ is full.
+``cq_wait_o`` is high while any SQ sleeps. The top level then wakes the unit on
+every CQ head doorbell at decode, as it does for an SQ tail doorbell, and the
+head write reaches the unit two cycles later. The woken SQ requests in the
+cycle after the head write is reported, which is 4 cycles after the doorbell's
+W handshake. An SQ keeps the CQ id of its last create in flops (``sq_cqid_q``)
+so that every sleeping SQ compares it with the event in the same cycle.
+
+An event can land after a grant sampled its credit but before the grant puts
+its SQ to sleep. Each grant from stage D on therefore carries a mark that is
+set by any event of its CQ, and a marked grant without credit is only cancelled,
+so its SQ requests again and reads the new credit. A head write is visible to a
+grant named in stage C in the same cycle, so stages D, E and F are marked. A
+posting lowers the outstanding count at the end of its cycle, after stage D has
+sampled it, so the same three stages are marked. A queue configuration marks
+every grant in flight from stage C on, because the CQ of the SQ may have
+changed under it.
+
+Several SQs on one CQ all wake on one event. The first grant takes the credit
+and the others find none and sleep again. Deleting an SQ ends its sleep, and a
+create sets its CQ id and ends it too. A CQ cannot be deleted while an SQ is
+bound to it, so a CQ created again under the same id never has a sleeping SQ,
+and the SQs created on it start awake. A clear ends every sleep, so a
+controller reset or FLR leaves no SQ asleep.
 
 Pipeline
 --------
@@ -110,8 +149,8 @@ SQ record RAM          base page, size and CQ id per SQ, 129 x 76
                        (``kh_sram_sp``)
 fetch buffer           16 slots x 8 entries x 64 B, 256 rows x 256 bits
                        (``kh_sram_sp``)
-flops per SQ           class, enabled, halted, fetch-in-flight, parked,
-                       in-flight count (10 bits)
+flops per SQ           class, enabled, halted, fetch-in-flight, asleep,
+                       CQ id (8 bits), in-flight count (10 bits)
 flops per CQ           outstanding count (10 bits)
 flops per slot         SQ, CQ, first index, count, next head, beat
                        count, error
@@ -195,10 +234,11 @@ The testbenches are ``dv/unit/sqarb/tb_sqarb_arb.sv`` and
 ``dv/unit/sqarb/tb_sqarb.sv``. ``tb_sqarb`` takes ``+tb_seed=N`` to pick
 another random stream, ``+nonempty_lag`` to make its pointer file show a head
 write in ``sq_nonempty_i`` and its reads one cycle later than the contract
-allows, and ``+case_only`` to run only its first two directed cases. Its
-pointer file model follows the kh_regs contract: registered reads, a head
-write seen two cycles after it, and a free count that misses the postings of
-the two cycles before its CQ is named.
+allows, ``+case_only`` to run only its first two directed cases and
+``+sleep_only`` to run only the sleep case. Its pointer file model follows the
+kh_regs contract: registered reads, a head write seen two cycles after it, a
+free count that misses the postings of the two cycles before its CQ is named,
+and a CQ head write reported two cycles after the host frees the entries.
 
 ==================================  ===============================================
 Test                                What it checks
@@ -229,6 +269,18 @@ Test                                What it checks
 ``sqarb_lag``                       ``sqarb`` with ``+nonempty_lag``: no entry is
                                     fetched twice with one cycle more of pointer
                                     file latency
+``sqarb_cq_sleep``                  a CQ of four entries filled with no head
+                                    write: ``busy_o`` low and no fetch for 2,000
+                                    cycles with ``cq_wait_o`` high; the request in
+                                    the cycle after a head write; a dropped
+                                    posting returning one credit; one head write
+                                    waking three SQs on one CQ; a head write 0 to
+                                    9 cycles after a wake whose grant finds no
+                                    credit; delete and create of a sleeping SQ;
+                                    a clear while SQs sleep. ``sqarb`` runs this
+                                    case too, and checks throughout that no SQ
+                                    sleeps for more than 48 cycles while the
+                                    model gives its CQ credit
 ``sqarb_grant_masks_stale_ready``   the protocol model's ``queue_no_grant_mask``
                                     counterexample: one SQ with two entries and
                                     slow read data is fetched exactly once, then
@@ -240,4 +292,6 @@ refill case (in ``sqarb``,          one SQ refilled by exactly one fetch of 8
 ==================================  ===============================================
 
 The RR and WRR shares over whole queues at the top level, and the doorbell to
-request latency, are not measured by these tests.
+request latency, are not measured by these tests. ``top_cq_full_idle`` measures
+the clock-enable fall with a full CQ and the CQ head doorbell to request
+latency at the top level.

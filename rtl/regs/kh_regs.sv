@@ -48,6 +48,7 @@ module kh_regs
     input  ptr_wr_t                      cq_tail_wr_i,
     input  logic    [          QidW-1:0] sqhd_qid_i,
     output logic    [         QptrW-1:0] sqhd_o,
+    output ptr_wr_t                      cq_head_wr_o,
     output logic                         sq_db_o,
     output logic                         cq_db_o,
     output logic                         fetch_en_o,
@@ -277,6 +278,39 @@ module kh_regs
       .fw_sq_en_i    (fw_sq_en),
       .fw_cq_en_i    (fw_cq_en)
   );
+
+  // Report CQ head doorbells to kh_sqarb two cycles after decode
+  // A head write that passes its checks has then reached the register files, so
+  // a free count named in that cycle sees it. A refused doorbell is reported
+  // too, which only makes a sleeping SQ look at its credit once more.
+  logic [1:0] cq_head_valid_q;
+  logic [1:0][QidW-1:0] cq_head_qid_q;
+  logic [1:0][QptrW-1:0] cq_head_ptr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cq_head_valid_q <= '0;
+    end else begin
+      cq_head_valid_q <= {cq_head_valid_q[0], cq_db_o} & ~{2{clr_i}};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cq_db_o) begin
+      cq_head_qid_q[0] <= db_qid;
+      cq_head_ptr_q[0] <= QptrW'(wr_data[47:32]);
+    end
+    if (cq_head_valid_q[0]) begin
+      cq_head_qid_q[1] <= cq_head_qid_q[0];
+      cq_head_ptr_q[1] <= cq_head_ptr_q[0];
+    end
+  end
+
+  assign cq_head_wr_o = '{
+          valid: cq_head_valid_q[1],
+          qid: cq_head_qid_q[1],
+          ptr: cq_head_ptr_q[1]
+      };
 
   // --------------------------------------------------------------------------
   // Assertions

@@ -31,6 +31,8 @@ module kh_sqarb
     output kh_ptr_wr_t                      sq_head_wr_o,
     output logic       [          QidW-1:0] cq_free_qid_o,
     input  logic       [         QptrW-1:0] cq_free_i,
+    input  kh_ptr_wr_t                      cq_head_wr_i,
+    output logic                            cq_wait_o,
 
     // Host read client
     output rd_req_t axi_rd_req_o,
@@ -69,7 +71,6 @@ module kh_sqarb
   localparam int unsigned PfnLowW = 26;
   localparam int unsigned PfnHighW = PfnW - PfnLowW;
   localparam int unsigned HeadPageW = QptrW - 6;
-  localparam int unsigned RetryW = 6;
   localparam int unsigned EvtDepth = 4;
 
   // Cycles from a pointer write to its flag and every register file copy
@@ -107,6 +108,7 @@ module kh_sqarb
   logic [NumQ-1:0] ready_q;
   logic [NumQ-1:0] req;
   logic [NumQ-1:0][1:0] prio_q;
+  logic [NumQ-1:0][QidW-1:0] sq_cqid_q;
   logic [NumQ-1:0][CntW-1:0] inflight_q;
   logic [NumQ-1:0][CntW-1:0] outstanding_q;
 
@@ -185,6 +187,15 @@ module kh_sqarb
   logic e_conflict;
   logic e_go;
 
+  // Room events seen by a grant after it sampled the credit
+  logic d_woken_q;
+  logic d_woken;
+  logic e_woken_q;
+  logic e_woken;
+  logic f_woken_q;
+  logic f_woken;
+  logic park;
+
   // Stage F issue, stage G history
   logic f_valid_q;
   logic f_go_q;
@@ -222,9 +233,16 @@ module kh_sqarb
   logic [QidW-1:0] unfetch_qid;
   logic fetch_busy;
 
-  // Credit retry
-  logic [RetryW-1:0] retry_q;
-  logic retry_now;
+  // CQ room events
+  logic head_wake;
+  logic post_wake;
+  logic [QidW-1:0] post_wake_cqid;
+  logic fail_wake;
+
+  function automatic logic room_event(input logic [QidW-1:0] cqid);
+    return (head_wake && cq_head_wr_i.qid == cqid) || (post_wake && post_wake_cqid == cqid) ||
+        fail_wake;
+  endfunction
 
   // Count updates
   logic post_take;
@@ -287,8 +305,10 @@ module kh_sqarb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prio_q <= '0;
+      sq_cqid_q <= '0;
     end else if (cfg_create) begin
       prio_q[sq_cfg_i.qid] <= sq_cfg_i.prio;
+      sq_cqid_q[sq_cfg_i.qid] <= sq_cfg_i.cqid;
     end
   end
 
@@ -407,9 +427,19 @@ module kh_sqarb
 
   assign e_go = (e_size != '0) && !e_conflict && !halted_q[e_qid_q];
 
+  // Mark a grant that a room event overtook
+  // A CQ head write or a lowered outstanding count that lands after the credit
+  // was sampled would be lost if the SQ then went to sleep, so such a grant is
+  // only cancelled and its SQ requests again. A queue configuration marks every
+  // grant in flight, because the CQ of the SQ may have changed under it.
+  assign d_woken = d_woken_q || cfg_take || room_event(d_rec_q.cqid);
+  assign e_woken = e_woken_q || cfg_take || room_event(e_cqid_q);
+  assign f_woken = f_woken_q || cfg_take || room_event(f_cqid_q);
+
   // Stage F: issue or cancel, checking deletion and stop once more
   assign f_issue = f_valid_q && f_go_q && enabled_q[f_qid_q] && run;
   assign f_cancel = f_valid_q && !f_issue;
+  assign park = f_valid_q && f_short_q && !f_woken;
   assign f_head_sum = EntriesW'(f_head_q) + EntriesW'(f_size_q);
   assign f_head_next = (f_head_sum == f_entries_q) ? '0 : QptrW'(f_head_sum);
   assign f_pfn = {f_pfn_high_q + PfnHighW'(f_pfn_low_q[PfnLowW]), f_pfn_low_q[PfnLowW-1:0]};
@@ -451,16 +481,18 @@ module kh_sqarb
       c_slot_q <= b_slot_q;
     end
     if (c_valid_q) begin
-      d_qid_q  <= c_qid_q;
-      d_slot_q <= c_slot_q;
-      d_head_q <= sq_rd_head_i;
-      d_tail_q <= sq_rd_tail_i;
-      d_rec_q  <= ram_rdata;
+      d_qid_q   <= c_qid_q;
+      d_slot_q  <= c_slot_q;
+      d_woken_q <= cfg_take;
+      d_head_q  <= sq_rd_head_i;
+      d_tail_q  <= sq_rd_tail_i;
+      d_rec_q   <= ram_rdata;
     end
     if (d_valid_q) begin
       e_qid_q <= d_qid_q;
       e_cqid_q <= d_rec_q.cqid;
       e_slot_q <= d_slot_q;
+      e_woken_q <= d_woken;
       e_head_q <= d_head_q;
       e_entries_q <= d_entries;
       e_pre_q <= d_pre;
@@ -475,6 +507,7 @@ module kh_sqarb
       f_qid_q      <= e_qid_q;
       f_cqid_q     <= e_cqid_q;
       f_slot_q     <= e_slot_q;
+      f_woken_q    <= e_woken;
       f_head_q     <= e_head_q;
       f_entries_q  <= e_entries_q;
       f_size_q     <= e_size;
@@ -575,17 +608,15 @@ module kh_sqarb
   // Per-SQ state
   // --------------------------------------------------------------------------
 
-  assign retry_now = (&retry_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retry_q <= '0;
-    end else if (clr_i || !(|blocked_q)) begin
-      retry_q <= '0;
-    end else begin
-      retry_q <= retry_q + 1'b1;
-    end
-  end
+  // Room events of this cycle
+  // A head write is reported by kh_regs in the cycle after it, when a free
+  // count named now already sees it. A posting lowers the outstanding count at
+  // the end of this cycle. A failed fetch returns credit to a CQ that is not
+  // compared here, so it wakes every sleeping SQ.
+  assign head_wake = cq_head_wr_i.valid;
+  assign post_wake = post_dly_valid_q[PtrLatency-1];
+  assign post_wake_cqid = post_dly_q[PtrLatency-1].cqid;
+  assign fail_wake = done_valid && done_err;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -607,6 +638,7 @@ module kh_sqarb
       end
       if (cfg_delete) begin
         enabled_q[sq_cfg_i.qid] <= 1'b0;
+        blocked_q[sq_cfg_i.qid] <= 1'b0;
       end
 
       // Fetch in flight
@@ -623,11 +655,13 @@ module kh_sqarb
         fetching_q[unfetch_qid] <= 1'b0;
       end
 
-      // Park SQs whose CQ has no credit and retry them later
-      if (retry_now) begin
-        blocked_q <= '0;
+      // Sleep while the CQ has no credit, wake on a room event of that CQ
+      for (int q = 0; q < NumQ; q++) begin
+        if (room_event(sq_cqid_q[q])) begin
+          blocked_q[q] <= 1'b0;
+        end
       end
-      if (f_valid_q && f_short_q) begin
+      if (park) begin
         blocked_q[f_qid_q] <= 1'b1;
       end
 
@@ -812,15 +846,19 @@ module kh_sqarb
     end
   end
 
+  // Ask for a clock on CQ head doorbells only while an SQ sleeps
+  assign cq_wait_o = |blocked_q;
+
   // Fields this unit does not use
   logic unused_inputs;
-  assign unused_inputs = ^{pm_ctl_i.flr, pm_ctl_i.quiesced, sq_ret_i.tag, evt_count};
+  assign unused_inputs = ^{pm_ctl_i.flr, pm_ctl_i.quiesced, sq_ret_i.tag, evt_count,
+                           cq_head_wr_i.ptr};
 
   // --------------------------------------------------------------------------
   // Busy
   // --------------------------------------------------------------------------
 
-  assign busy_o = (|req) || (|blocked_q) || b_valid_q || c_valid_q || d_valid_q || e_valid_q ||
+  assign busy_o = (|req) || b_valid_q || c_valid_q || d_valid_q || e_valid_q ||
       f_valid_q ||
       fetch_busy || head_wr_valid_q || (|settle_valid_q) || (|post_dly_valid_q) || rb_busy;
 
@@ -839,6 +877,13 @@ module kh_sqarb
   // An issued fetch moves at least one entry and stays inside the queue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     f_issue |-> f_size_q != '0 && EntriesW'(f_size_q) <= f_entries_q - EntriesW'(f_head_q));
+
+  // Only an enabled I/O SQ sleeps
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !blocked_q[0] && (blocked_q & ~enabled_q) == '0);
+
+  // The CQ copy of each SQ matches its record, unless a configuration overtook the grant
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    f_valid_q && !f_woken |-> sq_cqid_q[f_qid_q] == f_cqid_q);
 
   // The admin slot serves only the admin SQ
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -185,6 +185,7 @@ void Bench::step() {
   // Probes of this cycle
   Probes probe;
   have_probes = dut.probes(probe);
+  probe_now = probe;
   if (have_probes && pins.ctrl.rst_n) {
     idle.note_ar(cycle, probe.ar_cause);
     if (probe.db_done) doorbell_request.push_back(probe.db_cycles);

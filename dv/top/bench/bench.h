@@ -24,6 +24,7 @@ struct Probes {
   bool db_done = false;
   bool db_drop = false;
   uint8_t db_cycles = 0;
+  uint64_t sq_req = 0;  // request vector of kh_sqarb, SQs 0 to 63
 };
 
 // Host data-bus cycles without payload, by cause
@@ -111,6 +112,7 @@ class Bench {
 
   // Idle cause probes; false when the model under test has none
   bool have_probes = false;
+  Probes probe_now;
   IdleBreakdown idle;
 
   // Called at the end of every cycle, for checks of a test that must watch every cycle

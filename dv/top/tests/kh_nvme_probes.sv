@@ -90,6 +90,11 @@ module kh_nvme_probes
 
   cover property (@(posedge clk_i) disable iff (!kh_nvme.rst_n) |db_fill);
 
+  // Requests of the first 64 SQs, for the latency of a CQ head doorbell
+  logic [63:0] probe_sq_req  /*verilator public_flat_rd*/;
+
+  assign probe_sq_req = 64'(kh_nvme.u_sqarb.req);
+
   // Doorbell latency probe
   logic            probe_db_armed_q;
   logic [QidW-1:0] probe_db_qid_q;

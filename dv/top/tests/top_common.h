@@ -68,6 +68,8 @@ bool admin(Bench& b, uint8_t opcode, uint32_t nsid, uint32_t cdw10, uint32_t cdw
            Completion* out = nullptr, uint64_t limit = 400000);
 void program_vector(Bench& b, uint16_t vector, bool coalesce);
 bool create_queue(Bench& b, const QueueSpec& q);
+// An SQ bound to a CQ that another SQ created
+bool create_sq_on(Bench& b, uint16_t sqid, uint16_t size, uint16_t cqid);
 // Reset, first access, namespaces, MSI-X table, admin queue, enable, I/O queues
 bool bring_up(Bench& b, const Setup& s);
 
@@ -158,6 +160,7 @@ void test_bar_doorbell_busy(Bench& b);
 void test_msix_table_disable(Bench& b);
 void test_msix_table_flr(Bench& b);
 void test_cq_trickle(Bench& b);
+void test_cq_full_idle(Bench& b);
 void test_sq_refill(Bench& b);
 void test_ram_first_use(Bench& b);
 void test_pi_chunk_end(Bench& b);

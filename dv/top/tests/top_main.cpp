@@ -206,6 +206,7 @@ class VerilatedDut : public DutPort {
     out.db_done = r.kh_nvme__DOT__u_probes__DOT__probe_db_done;
     out.db_drop = r.kh_nvme__DOT__u_probes__DOT__probe_db_drop;
     out.db_cycles = uint8_t(r.kh_nvme__DOT__u_probes__DOT__probe_db_cycles);
+    out.sq_req = uint64_t(r.kh_nvme__DOT__u_probes__DOT__probe_sq_req);
     return true;
   }
 #endif

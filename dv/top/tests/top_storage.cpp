@@ -44,15 +44,6 @@ Pending small_command(Bench& b, uint8_t opcode, uint32_t nsid, uint64_t lba, uin
   return p;
 }
 
-// An SQ bound to a CQ that another SQ created
-bool create_sq_on(Bench& b, uint16_t sqid, uint16_t size, uint16_t cqid) {
-  b.driver.define_queue(sqid, size, 0, cqid, 0);
-  const QueueState& q = b.driver.queue(sqid);
-  const uint32_t sq10 = (uint32_t(size - 1) << 16) | sqid;
-  const uint32_t sq11 = (uint32_t(cqid) << 16) | (2u << 1) | 1;
-  return admin(b, AdmCreateSq, 0, sq10, sq11, q.sq_base, st::Success);
-}
-
 // A queue pair created again on the rings it had before a clear
 bool create_queue_at(Bench& b, const QueueSpec& spec, uint64_t sq_base, uint64_t cq_base) {
   b.driver.define_queue(spec.id, spec.sq_size, spec.cq_size, spec.id, spec.vector);
@@ -164,6 +155,15 @@ uint64_t train_gap(const std::vector<uint64_t>& cycles, uint64_t* at = nullptr) 
 }
 
 }  // namespace
+
+// An SQ bound to a CQ that another SQ created
+bool create_sq_on(Bench& b, uint16_t sqid, uint16_t size, uint16_t cqid) {
+  b.driver.define_queue(sqid, size, 0, cqid, 0);
+  const QueueState& q = b.driver.queue(sqid);
+  const uint32_t sq10 = (uint32_t(size - 1) << 16) | sqid;
+  const uint32_t sq11 = (uint32_t(cqid) << 16) | (2u << 1) | 1;
+  return admin(b, AdmCreateSq, 0, sq10, sq11, q.sq_base, st::Success);
+}
 
 // Completions staged for one CQ while its room opens one entry at a time
 void test_cq_trickle(Bench& b) {

@@ -2364,6 +2364,7 @@ const TopTest tests[] = {
     {"io_basic", test_io_basic},
     {"queue_wrap", test_queue_wrap},
     {"cq_full_late", test_cq_full_late},
+    {"cq_full_idle", test_cq_full_idle},
     {"bad_doorbell", test_bad_doorbell},
     {"random_prp", test_random_prp},
     {"host_ooo", test_host_ooo},

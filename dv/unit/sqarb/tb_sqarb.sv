@@ -37,6 +37,8 @@ module tb_sqarb;
   kh_ptr_wr_t sq_head_wr;
   logic [QidW-1:0] cq_free_qid;
   logic [QptrW-1:0] cq_free;
+  kh_ptr_wr_t cq_head_wr;
+  logic cq_wait;
   axi_rd_req_t axi_req;
   axi_rd_rsp_t axi_rsp;
   kh_sqe_t sqe;
@@ -71,6 +73,8 @@ module tb_sqarb;
       .sq_head_wr_o   (sq_head_wr),
       .cq_free_qid_o  (cq_free_qid),
       .cq_free_i      (cq_free),
+      .cq_head_wr_i   (cq_head_wr),
+      .cq_wait_o      (cq_wait),
       .axi_rd_req_o   (axi_req),
       .axi_rd_rsp_i   (axi_rsp),
       .sqe_o          (sqe),
@@ -125,6 +129,15 @@ module tb_sqarb;
   int cq_cap[NumQ];
   int cq_used[NumQ];
   int cq_out[NumQ];
+  bit cq_hold[NumQ];
+  int drop_posts[NumQ];
+  int sleep_age[NumQ];
+  bit head_now;
+  int head_now_cq;
+  int force_cq = -1;
+  int force_count;
+  bit hw_valid[2];
+  int hw_cq[2];
 
   // Fetches and counts
   fetch_t fetches[$];
@@ -456,18 +469,50 @@ module tb_sqarb;
         sq_ret.tag   <= TagW'($urandom);
         sq_ret_valid <= 1'b1;
       end
-      // Host consumes CQ entries
-      for (int c = 0; c < NumQ; c++) begin
-        if (cq_used[c] > 0 && $urandom_range(5) == 0) cq_used[c]--;
+      // Host consumes entries of at most one CQ and rings its head doorbell
+      // A directed release of the testbench goes first. It may free no entry,
+      // as a doorbell that writes the same head again does.
+      if (force_cq >= 0) begin
+        cq_used[force_cq] -= force_count;
+        head_now = 1'b1;
+        head_now_cq = force_cq;
+        force_cq = -1;
+      end else begin
+        int start;
+        start = $urandom_range(NumQ - 1);
+        for (int i = 0; i < NumQ; i++) begin
+          int c;
+          c = (start + i) % NumQ;
+          if (cq_used[c] > 0 && !cq_hold[c] && $urandom_range(5) == 0) begin
+            cq_used[c]--;
+            head_now = 1'b1;
+            head_now_cq = c;
+            break;
+          end
+        end
       end
     end
+
+    // Report each head write two cycles later, when a free count named then sees it
+    cq_head_wr.valid <= traffic_on && hw_valid[1];
+    cq_head_wr.qid   <= QidW'(hw_cq[1]);
+    cq_head_wr.ptr   <= '0;
+    hw_valid[1] = hw_valid[0];
+    hw_cq[1]    = hw_cq[0];
+    hw_valid[0] = head_now;
+    hw_cq[0]    = head_now_cq;
+    head_now    = 1'b0;
   end
 
   always @(posedge clk) begin
     if (rst_n && cq_post_valid && cq_post_ready) begin
       int q;
       q = post_list.pop_front();
-      cq_used[sq_cq[q]] += 1;
+      if (drop_posts[sq_cq[q]] > 0) begin
+        drop_posts[sq_cq[q]]--;
+      end else begin
+        cq_used[sq_cq[q]] += 1;
+      end
       cq_out[sq_cq[q]] -= 1;
       ret_list.push_back(q);
       cq_post_valid <= 1'b0;
@@ -489,6 +534,23 @@ module tb_sqarb;
         $fatal(1, "tb_sqarb: ready or valid output high in reset (r_ready %0d, ar_valid %0d)",
                axi_req.r_ready, axi_req.ar_valid);
       end
+    end
+  end
+
+  // A sleeping SQ must wake soon after its CQ has credit again
+  // The AR of a fetch can wait a few cycles after the design counted it, so a
+  // short overlap is allowed.
+  always @(posedge clk) begin
+    for (int q = 0; q < NumSq; q++) begin
+      if (rst_n && !clr && dut.blocked_q[q] &&
+          cq_cap[sq_cq[q]] - cq_used[sq_cq[q]] - cq_out[sq_cq[q]] > 0) begin
+        sleep_age[q]++;
+      end else begin
+        sleep_age[q] = 0;
+      end
+      if (sleep_age[q] > 48)
+        $fatal(1, "tb_sqarb: SQ %0d sleeps while CQ %0d has credit %0d", q, sq_cq[q],
+               cq_cap[sq_cq[q]] - cq_used[sq_cq[q]] - cq_out[sq_cq[q]]);
     end
   end
 
@@ -579,7 +641,12 @@ module tb_sqarb;
       cq_used[q] = 0;
       cq_used_last[q] = 0;
       cq_out[q] = 0;
+      cq_hold[q] = 1'b0;
+      drop_posts[q] = 0;
+      sleep_age[q] = 0;
     end
+    for (int i = 0; i < 2; i++) hw_valid[i] = 1'b0;
+    head_now = 1'b0;
     for (int i = 0; i < 3; i++) hd_valid[i] = 1'b0;
     r_valid_r = 1'b0;
     cq_post_valid = 1'b0;
@@ -762,6 +829,187 @@ module tb_sqarb;
     settle_returns();
   endtask
 
+  // Release entries of a CQ with one head write
+  task automatic free_cq(int c, int n);
+    @(negedge clk);
+    force_cq = c;
+    force_count = n;
+    @(negedge clk);
+    while (force_cq >= 0) @(negedge clk);
+  endtask
+
+  // Wait until an SQ has n entries left to deliver
+  task automatic wait_left(int q, int n);
+    longint start;
+    start = cycle;
+    while (expect_q[q].size() > n) begin
+      @(negedge clk);
+      if (cycle - start > 5000) $fatal(1, "tb_sqarb: SQ %0d still has %0d entries, expected %0d", q,
+                                       expect_q[q].size(), n);
+    end
+  endtask
+
+  // Wait until every posting and return has landed and the unit is idle
+  task automatic wait_asleep(string what);
+    longint start;
+    start = cycle;
+    while (post_list.size() != 0 || ret_list.size() != 0 || fetches.size() != 0 || busy) begin
+      @(negedge clk);
+      if (cycle - start > 5000) $fatal(1, "tb_sqarb: %s, the unit stays busy", what);
+    end
+  endtask
+
+  // The unit stays idle and fetches nothing while its SQs sleep
+  task automatic check_asleep(string what, int cycles);
+    int ars;
+    ars = ar_count;
+    repeat (cycles) begin
+      @(negedge clk);
+      if (busy) $fatal(1, "tb_sqarb: %s, busy_o rose while every SQ sleeps", what);
+    end
+    if (ar_count != ars) $fatal(1, "tb_sqarb: %s, %0d fetches while asleep", what, ar_count - ars);
+    if (!cq_wait) $fatal(1, "tb_sqarb: %s, cq_wait_o low while an SQ sleeps", what);
+  endtask
+
+  // SQs sleep while their CQ is full and wake on its head write or a credit return
+  task automatic cq_sleep();
+    localparam int Cq = 20;
+    localparam int SharedCq = 21;
+    longint start;
+    int ars;
+    $display("tb_sqarb: case sqarb_cq_sleep");
+    fetch_en   = 1'b1;
+    sink_on    = 1'b1;
+    slverr_on  = 1'b0;
+    hold_ret   = 1'b0;
+    traffic_on = 1'b1;
+
+    // Fill a CQ of four entries with no head doorbell
+    cq_cap[Cq]  = 4;
+    cq_hold[Cq] = 1'b1;
+    create_sq(7, 64, Cq, 2, 0);
+    @(negedge clk);
+    submit_now(7, 12);
+    exp_sizes[7] = '{4};
+    wait_left(7, 8);
+    wait_asleep("CQ full");
+    if (expect_q[7].size() != 8) $fatal(1, "tb_sqarb: %0d entries of SQ 7 left", expect_q[7].size());
+    check_asleep("CQ full", 2000);
+    $display("tb_sqarb: SQ 7 sleeps on full CQ %0d, busy_o low for 2000 cycles", Cq);
+
+    // A head write that frees two entries wakes the SQ in the next cycle
+    // The loop below sees the head write one negative edge after it was driven,
+    // which is the cycle after the unit took it.
+    exp_sizes[7] = '{2};
+    free_cq(Cq, 2);
+    start = cycle;
+    while (!cq_head_wr.valid) begin
+      @(negedge clk);
+      if (cycle - start > 10) $fatal(1, "tb_sqarb: head write not presented");
+    end
+    if (!dut.req[7]) $fatal(1, "tb_sqarb: SQ 7 not requesting in the cycle after the head write");
+    wait_left(7, 6);
+    wait_asleep("two entries freed");
+    if (exp_sizes[7].size() != 0) $fatal(1, "tb_sqarb: SQ 7 fetch after the head write missing");
+
+    // A posting that frees its entry without a tail write returns one credit
+    exp_sizes[7] = '{2, 1};
+    drop_posts[Cq] = 1;
+    free_cq(Cq, 2);
+    wait_left(7, 3);
+    wait_asleep("dropped posting");
+    if (exp_sizes[7].size() != 0) $fatal(1, "tb_sqarb: SQ 7 fetch after the credit return missing");
+    check_asleep("CQ full again", 200);
+
+    // One head write wakes every SQ that sleeps on the CQ
+    cq_cap[SharedCq]  = 3;
+    cq_hold[SharedCq] = 1'b1;
+    for (int q = 8; q <= 10; q++) begin
+      create_sq(q, 64, SharedCq, 2, 0);
+      @(negedge clk);
+      submit_now(q, 4);
+    end
+    start = cycle;
+    while (expect_q[8].size() + expect_q[9].size() + expect_q[10].size() > 9) begin
+      @(negedge clk);
+      if (cycle - start > 5000) $fatal(1, "tb_sqarb: shared CQ not filled");
+    end
+    wait_asleep("shared CQ full");
+    if (dut.blocked_q[10:8] != 3'b111) $fatal(1, "tb_sqarb: SQs 8 to 10 not all asleep");
+    check_asleep("shared CQ full", 500);
+    free_cq(SharedCq, 3);
+    start = cycle;
+    while (!cq_head_wr.valid) begin
+      @(negedge clk);
+      if (cycle - start > 10) $fatal(1, "tb_sqarb: head write not presented");
+    end
+    if (dut.blocked_q[10:8] != 3'b000) $fatal(1, "tb_sqarb: one head write did not wake SQs 8 to 10");
+    start = cycle;
+    while (expect_q[8].size() + expect_q[9].size() + expect_q[10].size() > 6) begin
+      @(negedge clk);
+      if (cycle - start > 5000) $fatal(1, "tb_sqarb: shared CQ not refilled");
+    end
+    wait_asleep("shared CQ refilled");
+    check_asleep("shared CQ full again", 200);
+
+    // Let a head write land in every stage of a grant that will find no credit
+    for (int k = 0; k < 10; k++) begin
+      submit_now(7, 1);
+      ars = ar_of_sq[7];
+      free_cq(Cq, 0);
+      repeat (k) @(negedge clk);
+      free_cq(Cq, 1);
+      if (k == 0 && ar_of_sq[7] != ars) $fatal(1, "tb_sqarb: SQ 7 fetched on a head write that freed nothing");
+      start = cycle;
+      while (ar_of_sq[7] == ars) begin
+        @(negedge clk);
+        if (cycle - start > 300) $fatal(1, "tb_sqarb: head write %0d cycles after a wake was lost", k);
+      end
+      wait_asleep("race sweep");
+    end
+    $display("tb_sqarb: head writes at offsets 0 to 9 into a grant without credit all woke SQ 7");
+
+    // A deleted SQ stops sleeping, and a new SQ on a new CQ of that id fetches at once
+    sq_cfg = '0;
+    sq_cfg.qid = QidW'(7);
+    sq_cfg_valid = 1'b1;
+    @(posedge clk);
+    while (!sq_cfg_ready) @(posedge clk);
+    @(negedge clk);
+    sq_cfg_valid = 1'b0;
+    sq_on[7] = 1'b0;
+    expect_q[7].delete();
+    cq_used[Cq] = 0;
+    create_sq(7, 64, Cq, 2, 0);
+    @(negedge clk);
+    exp_sizes[7] = '{3};
+    submit_now(7, 3);
+    run_until_delivered_of(7);
+    wait_asleep("SQ created again");
+
+    // A clear while SQs sleep ends their sleep
+    if (!cq_wait) $fatal(1, "tb_sqarb: SQs 8 to 10 should still sleep");
+    traffic_on = 1'b0;
+    fetch_en = 1'b0;
+    @(negedge clk);
+    clr = 1'b1;
+    @(negedge clk);
+    clr = 1'b0;
+    model_clear();
+    @(negedge clk);
+    if (cq_wait || busy) $fatal(1, "tb_sqarb: cq_wait_o %0d busy_o %0d after the clear", cq_wait, busy);
+    $display("tb_sqarb: case sqarb_cq_sleep done");
+  endtask
+
+  task automatic run_until_delivered_of(int q);
+    longint start;
+    start = cycle;
+    while (expect_q[q].size() != 0) begin
+      @(negedge clk);
+      if (cycle - start > StallLimit) $fatal(1, "tb_sqarb: SQ %0d stalled", q);
+    end
+  endtask
+
   task automatic directed_sizes();
     $display("tb_sqarb: directed fetch sizes");
     fetch_en = 1'b0;
@@ -927,6 +1175,7 @@ module tb_sqarb;
     sq_cfg = '0;
     sq_cfg_valid = 1'b0;
     rb_req = '0;
+    cq_head_wr = '0;
     cq_post = '0;
     sq_ret = '0;
     cycle = 0;
@@ -952,6 +1201,11 @@ module tb_sqarb;
     rb_read(RegEvent, d);
     if (d != '0) $fatal(1, "tb_sqarb: EVENT %h after reset", d);
 
+    if ($test$plusargs("sleep_only")) begin
+      cq_sleep();
+      $display("TEST PASSED");
+      $finish;
+    end
     grant_masks_stale_ready();
     refill_back_to_back();
     if ($test$plusargs("case_only")) begin
@@ -959,6 +1213,7 @@ module tb_sqarb;
       $finish;
     end
     directed_sizes();
+    cq_sleep();
     event_overflow();
 
     // Random traffic with fetch errors, then a reset in mid-traffic
