@@ -88,7 +88,12 @@ only after the entry has been read and merged, at least three cycles later.
 From the take until that RAM write, the engine does not pick the vector, and
 every message of the vector that is already in the read stage, the load
 stage or the queue (``kh_irq_msgq``) is marked stale, because its entry was
-read before the write. A stale head is not offered. It goes back to its pending bit like a
+read before the write. The queue takes its pointers, count and head control
+from ``kh_fifo_ctrl``, the ring control that ``kh_fifo`` also uses, and keeps
+the messages and their stale marks itself. Every stored message is compared
+with the written vector in the same cycle and marked in place, which needs its
+entries in view, so ``kh_fifo``, whose ring is hidden behind its head, is not
+used whole. A stale head is not offered. It goes back to its pending bit like a
 masked head, and the vector is picked and read again. If the vector is
 picked in the cycle of such a drop, that pick stands in for the dropped
 message and the pending bit stays clear, so the message is not sent twice.

@@ -1,4 +1,5 @@
 // Common library
+kh_fifo_ctrl.sv
 kh_fifo.sv
 kh_fw_window.sv
 kh_skid.sv

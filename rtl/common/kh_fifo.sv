@@ -17,134 +17,63 @@ module kh_fifo #(
     output logic [CountWidth-1:0] count_o
 );
 
-  // The head entry sits in the output register and the rest in a ring behind it
   localparam int unsigned RingDepth = Depth - 1;
   localparam int unsigned PtrWidth = (RingDepth > 1) ? $clog2(RingDepth) : 1;
 
-  logic                  push;
-  logic                  pop;
-  logic                  head_free;
-  logic                  head_load;
-  logic                  ring_empty;
-  logic                  ring_push;
-  logic                  ring_pop;
-  T                      ring_data;
-  logic                  out_valid_q;
-  T                      out_data_q;
-  logic [CountWidth-1:0] count_q;
-  logic [CountWidth-1:0] count_d;
-  logic                  full_q;
+  logic                head_load;
+  logic                head_from_ring;
+  logic                ring_push;
+  logic [PtrWidth-1:0] ring_wr_ptr;
+  logic [PtrWidth-1:0] ring_rd_ptr;
+  T                    ring_data;
+  T                    out_data_q;
 
-  // Handshakes
-  // Ready is dropped during a clear so that no transfer is accepted and then lost.
-  assign in_ready_o = ~full_q & ~clr_i;
-  assign push = in_valid_i & in_ready_o;
-  assign pop = out_valid_q & out_ready_i;
-  assign head_free = ~out_valid_q | pop;
-  assign head_load = head_free & (~ring_empty | push);
+  // Ring control, shared with the other queues of the design
+  kh_fifo_ctrl #(
+      .Depth(Depth)
+  ) u_ctrl (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clr_i           (clr_i),
+      .in_valid_i      (in_valid_i),
+      .in_ready_o      (in_ready_o),
+      .out_valid_o     (out_valid_o),
+      .out_ready_i     (out_ready_i),
+      .head_load_o     (head_load),
+      .head_from_ring_o(head_from_ring),
+      .ring_push_o     (ring_push),
+      .ring_wr_ptr_o   (ring_wr_ptr),
+      .ring_rd_ptr_o   (ring_rd_ptr),
+      .count_o         (count_o)
+  );
 
-  // Ring behind the head
+  // Store entries behind the head
   if (RingDepth == 0) begin : g_no_ring
-    assign ring_empty = 1'b1;
-    assign ring_push  = 1'b0;
-    assign ring_pop   = 1'b0;
-    assign ring_data  = in_data_i;
+    logic unused_ring;
+    assign unused_ring = ^{ring_push, ring_wr_ptr, ring_rd_ptr};
+    assign ring_data   = in_data_i;
   end else begin : g_ring
-    T                    ring_q   [RingDepth];
-    logic [PtrWidth-1:0] wr_ptr_q;
-    logic [PtrWidth-1:0] rd_ptr_q;
+    T ring_q[RingDepth];
 
-    // Entries behind the head exist only while the head is valid
-    assign ring_empty = (count_q < CountWidth'(2));
-    assign ring_pop   = head_free & ~ring_empty;
-    assign ring_push  = push & ~(head_free & ring_empty);
-    assign ring_data  = ring_q[rd_ptr_q];
-
-    // Advance pointers
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        wr_ptr_q <= '0;
-        rd_ptr_q <= '0;
-      end else if (clr_i) begin
-        wr_ptr_q <= '0;
-        rd_ptr_q <= '0;
-      end else begin
-        if (ring_push) begin
-          wr_ptr_q <= (wr_ptr_q == PtrWidth'(RingDepth - 1)) ? '0 : wr_ptr_q + 1'b1;
-        end
-        if (ring_pop) begin
-          rd_ptr_q <= (rd_ptr_q == PtrWidth'(RingDepth - 1)) ? '0 : rd_ptr_q + 1'b1;
-        end
-      end
-    end
-
-    // Store entries
     always_ff @(posedge clk_i) begin
       if (ring_push) begin
-        ring_q[wr_ptr_q] <= in_data_i;
+        ring_q[ring_wr_ptr] <= in_data_i;
       end
     end
+
+    assign ring_data = ring_q[ring_rd_ptr];
   end
 
   // Load the head
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-    end else if (clr_i) begin
-      out_valid_q <= 1'b0;
-    end else if (head_free) begin
-      out_valid_q <= ~ring_empty | push;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (head_load) begin
-      out_data_q <= ring_empty ? in_data_i : ring_data;
+      out_data_q <= head_from_ring ? ring_data : in_data_i;
     end
   end
 
-  // Count entries
-  always_comb begin
-    count_d = count_q;
-    if (push && !pop) begin
-      count_d = count_q + 1'b1;
-    end else if (pop && !push) begin
-      count_d = count_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q <= '0;
-      full_q  <= 1'b0;
-    end else if (clr_i) begin
-      count_q <= '0;
-      full_q  <= 1'b0;
-    end else begin
-      count_q <= count_d;
-      full_q  <= (count_d == CountWidth'(Depth));
-    end
-  end
-
-  assign out_valid_o = out_valid_q;
-  assign out_data_o  = out_data_q;
-  assign count_o     = count_q;
+  assign out_data_o = out_data_q;
 
 `ifndef SYNTHESIS
-  // Parameters
-  initial begin
-    assert (Depth >= 1)
-    else $fatal(1, "kh_fifo: Depth must be at least 1");
-  end
-
-  // No overflow
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= Depth);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) full_q == (count_q == CountWidth'(Depth)));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) full_q |-> !in_ready_o);
-
-  // No underflow
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_q == (count_q != '0));
-
   // Output held until taken
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
     out_valid_o && !out_ready_i |=> out_valid_o && $stable(

@@ -28,70 +28,54 @@ module kh_irq_msgq #(
     output logic [CountW-1:0] count_o
 );
 
-  // The head sits in its own register and the rest in a ring behind it
   localparam int unsigned RingDepth = Depth - 1;
   localparam int unsigned PtrW = (RingDepth > 1) ? $clog2(RingDepth) : 1;
 
-  logic push;
-  logic pop;
-  logic head_free;
   logic head_load;
-  logic ring_empty;
+  logic head_from_ring;
   logic ring_push;
-  logic ring_pop;
+  logic [PtrW-1:0] wr_ptr;
+  logic [PtrW-1:0] rd_ptr;
   logic in_mark;
   logic head_mark;
   logic [RingDepth-1:0] ring_mark;
   msg_t ring_q[RingDepth];
   logic [RingDepth-1:0] ring_stale_q;
-  logic [PtrW-1:0] wr_ptr_q;
-  logic [PtrW-1:0] rd_ptr_q;
-  logic out_valid_q;
   msg_t out_msg_q;
   logic out_stale_q;
-  logic [CountW-1:0] count_q;
-  logic [CountW-1:0] count_d;
-  logic full_q;
 
-  // Handshakes
-  assign in_ready_o = !full_q && !clr_i;
-  assign push = in_valid_i && in_ready_o;
-  assign pop = out_valid_q && out_ready_i;
-  assign head_free = !out_valid_q || pop;
-  assign ring_empty = count_q < CountW'(2);
-  assign head_load = head_free && (!ring_empty || push);
-  assign ring_pop = head_free && !ring_empty;
-  assign ring_push = push && !(head_free && ring_empty);
+  // Ring control, as in kh_fifo
+  // The entries stay here because a table write marks every stored message of
+  // its vector in place, which kh_fifo does not give access to.
+  kh_fifo_ctrl #(
+      .Depth(Depth)
+  ) u_ctrl (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clr_i           (clr_i),
+      .in_valid_i      (in_valid_i),
+      .in_ready_o      (in_ready_o),
+      .out_valid_o     (out_valid_o),
+      .out_ready_i     (out_ready_i),
+      .head_load_o     (head_load),
+      .head_from_ring_o(head_from_ring),
+      .ring_push_o     (ring_push),
+      .ring_wr_ptr_o   (wr_ptr),
+      .ring_rd_ptr_o   (rd_ptr),
+      .count_o         (count_o)
+  );
 
   // Mark messages read before a table write of their vector
-  assign in_mark = in_stale_i || (touch_i && VecIdxW'(in_msg_i.vector) == touch_vector_i);
+  assign in_mark   = in_stale_i || (touch_i && VecIdxW'(in_msg_i.vector) == touch_vector_i);
   assign head_mark = touch_i && VecIdxW'(out_msg_q.vector) == touch_vector_i;
   for (genvar i = 0; i < int'(RingDepth); i++) begin : g_mark
     assign ring_mark[i] = touch_i && VecIdxW'(ring_q[i].vector) == touch_vector_i;
   end
 
-  // Advance the ring pointers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-    end else if (clr_i) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-    end else begin
-      if (ring_push) begin
-        wr_ptr_q <= (wr_ptr_q == PtrW'(RingDepth - 1)) ? '0 : wr_ptr_q + 1'b1;
-      end
-      if (ring_pop) begin
-        rd_ptr_q <= (rd_ptr_q == PtrW'(RingDepth - 1)) ? '0 : rd_ptr_q + 1'b1;
-      end
-    end
-  end
-
   // Store ring entries
   always_ff @(posedge clk_i) begin
     if (ring_push) begin
-      ring_q[wr_ptr_q] <= in_msg_i;
+      ring_q[wr_ptr] <= in_msg_i;
     end
   end
 
@@ -102,7 +86,7 @@ module kh_irq_msgq #(
     end else begin
       ring_stale_q <= ring_stale_q | ring_mark;
       if (ring_push) begin
-        ring_stale_q[wr_ptr_q] <= in_mark;
+        ring_stale_q[wr_ptr] <= in_mark;
       end
     end
   end
@@ -110,16 +94,12 @@ module kh_irq_msgq #(
   // Load the head
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
       out_stale_q <= 1'b0;
     end else if (clr_i) begin
-      out_valid_q <= 1'b0;
       out_stale_q <= 1'b0;
     end else if (head_load) begin
-      out_valid_q <= 1'b1;
-      out_stale_q <= ring_empty ? in_mark : (ring_stale_q[rd_ptr_q] || ring_mark[rd_ptr_q]);
-    end else if (head_free) begin
-      out_valid_q <= 1'b0;
+      out_stale_q <= head_from_ring ? (ring_stale_q[rd_ptr] || ring_mark[rd_ptr]) : in_mark;
+    end else if (!out_valid_o || out_ready_i) begin
       out_stale_q <= 1'b0;
     end else begin
       out_stale_q <= out_stale_q || head_mark;
@@ -128,48 +108,18 @@ module kh_irq_msgq #(
 
   always_ff @(posedge clk_i) begin
     if (head_load) begin
-      out_msg_q <= ring_empty ? in_msg_i : ring_q[rd_ptr_q];
+      out_msg_q <= head_from_ring ? ring_q[rd_ptr] : in_msg_i;
     end
   end
 
-  // Count entries
-  always_comb begin
-    count_d = count_q;
-    if (push && !pop) begin
-      count_d = count_q + 1'b1;
-    end else if (pop && !push) begin
-      count_d = count_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q <= '0;
-      full_q  <= 1'b0;
-    end else if (clr_i) begin
-      count_q <= '0;
-      full_q  <= 1'b0;
-    end else begin
-      count_q <= count_d;
-      full_q  <= count_d == CountW'(Depth);
-    end
-  end
-
-  assign out_valid_o = out_valid_q;
   assign out_msg_o   = out_msg_q;
   assign out_stale_o = out_stale_q;
-  assign count_o     = count_q;
 
 `ifndef SYNTHESIS
   initial begin
     assert (Depth >= 2)
     else $fatal(1, "kh_irq_msgq: Depth must be at least 2");
   end
-
-  // No overflow or underflow
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= Depth);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) full_q == (count_q == CountW'(Depth)));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_q == (count_q != '0));
 
   // The head stays until it is taken
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
