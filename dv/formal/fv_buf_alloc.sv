@@ -4,32 +4,12 @@ module fv_buf_alloc
   import kh_pkg::*;
 #(
     parameter int unsigned NumClients = 5,
-    localparam kh_cfg_t Cfg = '{
-        num_queues: 2,
-        num_tags: 8,
-        admin_tags: 2,
-        fetch_slots: 2,
-        fetch_max: 2,
-        walkers: 1,
-        rd_tags: 4,
-        rd_tags_per_walker: 1,
-        wr_bursts: 4,
-        banks: 4,
-        bank_rows: 8,
-        slots: 4,
-        rd_slot_cap: 3,
-        wr_slot_cap: 3,
-        fw_slot_cap: 1,
-        walker_reserve: 2,
-        rd_lookahead: 2,
-        vectors: 2,
-        namespaces: 1,
-        mdts_default: 7,
-        cpl_merge: 2,
-        port_queue: 2,
-        pi_en: 1'b0,
-        sgl_en: 1'b0
-    },
+    localparam kh_cfg_t Cfg = fv_pkg::fv_cfg(
+        .num_tags(8),
+        .admin_tags(2),
+        .walkers(1),
+        .walker_reserve(2)
+    ),
     localparam int unsigned Slots = Cfg.slots,
     localparam int unsigned ClassCntW = $clog2(Slots + 1)
 ) (
