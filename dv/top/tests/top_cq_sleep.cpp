@@ -40,7 +40,7 @@ void test_cq_full_idle(Bench& b) {
   };
 
   uint64_t worst_fall = 0, worst_clock = 0, worst_request = 0;
-  unsigned requests = 0;
+  unsigned requests = 0, quiet_rounds = 0;
   uint64_t next_lba = 0;
   for (unsigned round = 0; round < Rounds && b.ok(); ++round) {
     b.phase(format("round %u: CQ 1 full with its head doorbell held", round));
@@ -65,15 +65,17 @@ void test_cq_full_idle(Bench& b) {
     rose = false;
     b.run(Quiet);
     watching = false;
+    // A failed round still releases the CQ, so that the later rounds run
     if (b.pins.ctrl.clk_en != 0 || rose) {
       check.fail(b.cycle, format("pm_clk_en_o %03x, or rose, with CQ 1 full and no head doorbell for %llu cycles",
                                  b.pins.ctrl.clk_en, (unsigned long long)Quiet));
-      continue;
+    } else {
+      const uint64_t fall = b.clk_en_all_low > b.last_entry_b ? b.clk_en_all_low - b.last_entry_b : 0;
+      worst_fall = std::max(worst_fall, fall);
+      ++quiet_rounds;
+      std::printf("[%10llu] clock enables low %llu cycles after the last completion B, none rose in %llu cycles\n",
+                  (unsigned long long)b.cycle, (unsigned long long)fall, (unsigned long long)Quiet);
     }
-    const uint64_t fall = b.clk_en_all_low > b.last_entry_b ? b.clk_en_all_low - b.last_entry_b : 0;
-    worst_fall = std::max(worst_fall, fall);
-    std::printf("[%10llu] clock enables low %llu cycles after the last completion B, none rose in %llu cycles\n",
-                (unsigned long long)b.cycle, (unsigned long long)fall, (unsigned long long)Quiet);
 
     // The head doorbell raises the clock of kh_sqarb and the request of every SQ with entries left
     std::vector<uint16_t> waiting;
@@ -112,8 +114,8 @@ void test_cq_full_idle(Bench& b) {
   b.on_step = nullptr;
 
   std::printf("[%10llu] MEASURE clock-enable fall with CQ 1 full: worst %llu cycles from the last completion B over "
-              "%u rounds, target 32\n",
-              (unsigned long long)b.cycle, (unsigned long long)worst_fall, Rounds);
+              "%u of %u rounds, target 32\n",
+              (unsigned long long)b.cycle, (unsigned long long)worst_fall, quiet_rounds, Rounds);
   std::printf("[%10llu] MEASURE CQ head doorbell W handshake to pm_clk_en_o[0] rise: worst %llu cycles, target 4\n",
               (unsigned long long)b.cycle, (unsigned long long)worst_clock);
   std::printf("[%10llu] MEASURE CQ head doorbell W handshake to kh_sqarb request: worst %llu cycles over %u "
@@ -126,6 +128,7 @@ void test_cq_full_idle(Bench& b) {
   if (worst_request > 4)
     check.fail(b.cycle, format("CQ head doorbell to request %llu cycles", (unsigned long long)worst_request));
   if (requests == 0) check.fail(b.cycle, "no request measured after a CQ head doorbell");
+  if (quiet_rounds == 0) check.fail(b.cycle, "no round with every clock enable low, fall not measured");
   finish(b);
 }
 
