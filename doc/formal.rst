@@ -4,10 +4,11 @@ Formal proofs
 ``make formal`` proves a handful of invariants that simulation reaches only by chance: exclusive slot ownership,
 tags that are neither lost nor duplicated, write responses before host done, CQ space before a completion is
 reserved, grant bounds and the drain of the completion engine. Each proof is a SymbiYosys task in ``dv/formal``. Its
-wrapper instantiates one unit at a reduced configuration (its own ``kh_cfg_t`` value), drives the inputs freely
+wrapper instantiates one unit at a reduced configuration, drives the inputs freely
 within the assumptions listed below, keeps a small model of what the unit's neighbours hold, and checks immediate
 assertions over the unit's ports and that model. Yosys reads the RTL with ``read_slang -DSYNTHESIS -DFORMAL``, so
-the concurrent assertions of the RTL are left out of the proofs.
+the concurrent assertions of the RTL are left out of the proofs. The reduced configuration is defined once, in
+``dv/formal/fv_pkg.sv``, and each wrapper sets only its tag pool and walkers through ``fv_pkg::fv_cfg``.
 
 Every property also has a concurrent SVA twin in the assertion section at the end of the unit, in a block headed
 "twins of the formal proof". The twins run in every Verilator test that instantiates the unit, at full size.
@@ -91,6 +92,11 @@ Proof              Property            Statement
                                        counted burst issued and every issued burst answered on B.
 ``dmawr_trk``      ``evt_live``        Every event names a command that is live.
 ``dmawr_trk``      ``idx_free``        A burst index is offered only while no burst holds it.
+``dmawr_trk``      ``inv_*``           Helpers for k-induction in the wrapper: the unit's trackers, tags, counts, end
+                                       and error bits, burst map and event register agree with the wrapper's model of
+                                       every command, with a done event that waits in the event register counted as
+                                       its command's holder. They read the unit through hierarchical names and have
+                                       no SVA twin, because they relate the unit to the wrapper's model.
 ``rr_arb_n5``,     ``grant_bound``     In kh_rr_arb, a request that stays up is granted before N grants to others.
 ``rr_arb_n8``
 ``rr_arb_n5``,     ``grant_valid``     The grant is one-hot, requested, and present whenever a request is.
@@ -189,18 +195,21 @@ Every wrapper starts in reset and lets reset return at any later cycle.
 Results
 -------
 
-The figures below come from ``make formal`` with three proofs at a time (``KH_FORMAL_JOBS=3``) on a shared
-machine, so the wall times include waiting for a core. Earlier runs under heavier load took up to 434 s in total.
+The first five rows come from ``make formal PROOFS=<proof>``, one proof at a time, on a shared machine with a
+load average of about 25, after the wrappers took their configuration from ``fv_pkg``. The ``rr_arb`` and eqy rows
+come from an earlier ``make formal`` with three proofs at a time (``KH_FORMAL_JOBS=3``), and the whole target was
+not run again since. Earlier runs under heavier load took up to 434 s in total.
 
 ===============  ================  ======================  ========
 Proof            Engine            Result                  Time
 ===============  ================  ======================  ========
-``buf_alloc``    smtbmc yices      proved (k-induction,    5 s
+``buf_alloc``    smtbmc yices      proved (k-induction,    10 s
                                    depth 6)
-``cmdctx_tags``  abc pdr           proved                  7 s
-``cpl``          abc bmc3          holds to depth 20       98 s
-``cpl_post``     abc bmc3          holds to depth 26       73 s
-``dmawr_trk``    abc bmc3          holds to depth 8        25 s
+``cmdctx_tags``  abc pdr           proved                  5 s
+``cpl``          abc bmc3          holds to depth 20       29 s
+``cpl_post``     abc bmc3          holds to depth 26       16 s
+``dmawr_trk``    smtbmc yices      proved (k-induction,    13 s
+                                   depth 8)
 ``rr_arb_n5``    abc pdr           proved                  2 s
 ``rr_arb_n8``    abc pdr           proved                  1 s
 ``eqy_M013``     eqy, smtbmc       not equivalent, as      158 s
@@ -208,7 +217,8 @@ Proof            Engine            Result                  Time
 whole target                                               193 s
 ===============  ================  ======================  ========
 
-The whole-target time was measured before ``cpl`` went from depth 18 to 20, and was not measured again.
+The whole-target time was measured before ``cpl`` went from depth 18 to 20, and before ``dmawr_trk`` moved to
+k-induction.
 
 ``buf_alloc`` was run again alone on the RTL with the owner register files (``make formal PROOFS=buf_alloc``). It
 proved every property by k-induction at depth 6 in 21 s, with other builds running on the machine.
@@ -218,17 +228,28 @@ grouped partition took 60 s, each solver step about 11 s, and the counterexample
 all. In CI it runs beside the top-level tests, at low priority, and took 348 s in one run, more than 600 s in
 another and 494 s in the latest, which is why it starts first and has a limit of its own.
 
-Three proofs are bounded. ``cpl_post`` holds to depth 26, which lets the last of four bursts be given as late as
+Two proofs are bounded. ``cpl_post`` holds to depth 26, which lets the last of four bursts be given as late as
 step 6 and still be checked 20 cycles on. ``cpl`` holds to depth 20. A cover run of the same wrapper (smtbmc with
-yices, outside ``make formal``) reaches the first tag return at step 19, two steps later than before the tables of
-kh_cpl moved into register files, so depth 18 would no longer reach a return. The depth covers the first round
-trip of a tag and not its reuse. The ``cpl`` and ``cpl_post`` times in the table above come from ``make formal
-PROOFS="cpl cpl_post"`` on a machine with a load average of about 30. ``dmawr_trk`` holds to depth 8, which covers a
-command with two bursts but not every interleaving of two commands. These two depend on how the unit's internal
-counters and lists relate to the wrapper's model, which the wrapper cannot see through the ports. PDR did not
-converge on ``dmawr_trk`` within ten minutes, k-induction was not tried on either, and neither was PDR on ``cpl``.
-Each further step of ``dmawr_trk`` costs about four times the solver time of the one before, and each step of
-``cpl`` past 17 about twice, so the depths cannot simply be raised within the time budget of CI.
+yices, outside ``make formal``) reaches the first tag return at step 19, so the depth covers the first round trip
+of a tag and not its reuse. Each step of ``cpl`` past 17 costs two to four times the solver time of the one before
+(13 s at step 18, 22 s at step 19 and 60 s at step 20 in one run of ``abc bmc3`` to depth 28, which was stopped
+there), so the depth of about 36 that a reuse needs is far outside the time budget of CI. The following were tried
+outside ``make formal`` and did not close:
+
+* k-induction (smtbmc yices, depth 6) fails its induction step at once on ``tag_once``, because the wrapper's set
+  of staged tags is not tied to the unit's own tables (the staging RAM, the four register files, the per-CQ
+  pending lists and the burst table of kh_cpl_post). Invariants that tie them were not written.
+* ``abc pdr`` ran for 15 minutes, reaching frame 22, without a result, and was stopped by its time limit.
+* A variant of the wrapper with a host and neighbours that never stall and no reset, clear, drain or resume after
+  the first cycle was given a cover of the second return of tag 0. The cover was not reached by step 23, and step 23
+  alone took 5.5 minutes, so this variant was not kept.
+
+``dmawr_trk`` is proved by k-induction at depth 8, so every interleaving of two commands over any number of
+segments and bursts is covered at the wrapper's size, with at most seven bursts of a command counted and not yet
+issued, as the wrapper assumes. The induction needs the wrapper's ``inv_*`` helpers, which tie its model
+of the commands to the trackers, burst map and event register of the unit. A copy of kh_dmawr_trk that raises host done
+while one burst is still counted fails the proof in its base case at step 3 (run by hand, not part of
+``make formal``).
 
 Not proved
 ----------

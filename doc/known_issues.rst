@@ -425,10 +425,11 @@ Weaknesses found by reasoning or by probes
        It does catch a unit that refuses B or stops its returns (planted on a copy and run with
        ``cpl_post_busy``).
    * - Formal proofs
-     - ``cpl`` holds only to depth 18 and ``dmawr_trk`` only to depth 8 (``make formal``). Neither closed
-       unbounded, so a fault that needs a tag to be reused in kh_cpl, or two commands to interleave over many
-       bursts in kh_dmawr_trk, is not excluded by proof. The drain bound is proved only for kh_cpl_post, to depth
-       26, with a host and consumers that never stall.
+     - ``cpl`` holds only to depth 20 (29 s in ``make formal PROOFS=cpl``) and does not close unbounded, so a fault
+       that needs a tag to be reused in kh_cpl, about 36 steps, is not excluded by proof. k-induction, PDR and a
+       fast-host variant were tried and did not close or reach the reuse (doc/formal.rst). ``dmawr_trk`` is proved
+       unbounded by k-induction at depth 8 (13 s). The drain bound is proved only for kh_cpl_post, to depth 26, with
+       a host and consumers that never stall.
    * - Idle cause probes
      - The probes of ``dv/top/tests/kh_nvme_probes.sv``, bound into kh_nvme, read internal signals of kh_ptrwalk,
        kh_dmard, kh_dmawr, kh_regs and kh_sqarb by name, and compare the walker state with its encoding (4 for the list load, 5 for the chunk

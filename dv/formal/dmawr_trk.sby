@@ -2,11 +2,11 @@
 prove
 
 [options]
-mode bmc
+mode prove
 depth 8
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS -DFORMAL kh_pkg.sv kh_rr_arb.sv kh_dmawr_trk.sv fv_dmawr_trk.sv --top fv_dmawr_trk

@@ -218,4 +218,89 @@ module fv_dmawr_trk
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Invariants that let k-induction close
+  // --------------------------------------------------------------------------
+
+  // Tie the shadow to the unit's own trackers, burst map and event register.
+  // A done event that waits in the event register has already freed its
+  // tracker in the unit, while the shadow keeps the command live until the
+  // event is taken.
+  logic evt_done_wait;
+  logic evt_err_wait;
+  logic [CmdW-1:0] evt_wait_cmd;
+
+  assign evt_done_wait = u_dut.evt_valid_q && (u_dut.evt_q.kind == EvHostDone);
+  assign evt_err_wait = u_dut.evt_valid_q && (u_dut.evt_q.kind == EvError);
+  assign evt_wait_cmd = CmdW'(u_dut.evt_q.tag);
+
+  always_comb begin
+    if (rst_ni && !init_q) begin
+      inv_idx_busy : assert (u_dut.idx_busy_q == idx_busy_q);
+      inv_evt_kind : assert (!u_dut.evt_valid_q || evt_done_wait || evt_err_wait);
+      inv_evt_tag : assert (!u_dut.evt_valid_q || (32'(u_dut.evt_q.tag) < NumCmd &&
+                                                    live_q[evt_wait_cmd]));
+      inv_done_wait : assert (!evt_done_wait || (ended_q[evt_wait_cmd] && plan_q[evt_wait_cmd] == '0 &&
+                                                 flight_q[evt_wait_cmd] == '0));
+    end
+  end
+
+  for (genvar t = 0; t < NumTrk; t++) begin : g_trk_inv
+    logic [CmdW-1:0] cmd;
+    logic held;
+
+    assign cmd  = trk_cmd_q[t];
+    assign held = trk_live_q[t] && !(evt_done_wait && evt_wait_cmd == cmd);
+
+    always_comb begin
+      if (rst_ni && !init_q) begin
+        inv_trk_valid : assert (u_dut.trk_valid_q[t] == held);
+        inv_trk_state : assert (!held || (live_q[cmd] && u_dut.trk_tag_q[t] == TagW'(cmd) &&
+                                          u_dut.trk_end_q[t] == ended_q[cmd] &&
+                                          32'(u_dut.trk_count_q[t]) ==
+                                          32'(plan_q[cmd]) + 32'(flight_q[cmd])));
+        inv_trk_err : assert (!u_dut.trk_err_pend_q[t] ||
+                              (u_dut.trk_valid_q[t] && u_dut.trk_err_sent_q[t]));
+        inv_trk_err_wait : assert (!(evt_err_wait && u_dut.trk_valid_q[t] && cmd == evt_wait_cmd) ||
+                                   (u_dut.trk_err_sent_q[t] && !u_dut.trk_err_pend_q[t]));
+        inv_trk_other : assert (!(t == 0 && NumTrk > 1) ||
+                                !(u_dut.trk_valid_q[0] && u_dut.trk_valid_q[NumTrk-1] &&
+                                  trk_cmd_q[0] == trk_cmd_q[NumTrk-1]));
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumCmd; c++) begin : g_cmd_inv
+    logic [NumTrk-1:0] holders;
+    logic [FlightW-1:0] busy_of;
+
+    always_comb begin
+      holders = '0;
+      for (int t = 0; t < NumTrk; t++) begin
+        holders[t] = u_dut.trk_valid_q[t] && trk_cmd_q[t] == CmdW'(c);
+      end
+      busy_of = '0;
+      for (int i = 0; i < NumIdx; i++) begin
+        busy_of = busy_of + FlightW'(idx_busy_q[i] && idx_cmd_q[i] == CmdW'(c));
+      end
+    end
+
+    always_comb begin
+      if (rst_ni && !init_q) begin
+        inv_cmd_live : assert (live_q[c] == ((|holders) || (evt_done_wait && evt_wait_cmd == CmdW'(c))));
+        inv_cmd_flight : assert (flight_q[c] == busy_of);
+        inv_cmd_idle : assert (live_q[c] || (plan_q[c] == '0 && flight_q[c] == '0));
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NumIdx; i++) begin : g_idx_inv
+    always_comb begin
+      if (rst_ni && !init_q) begin
+        inv_idx_map : assert (!idx_busy_q[i] || (u_dut.trk_valid_q[u_dut.burst_trk_q[i]] &&
+                                                 trk_cmd_q[u_dut.burst_trk_q[i]] == idx_cmd_q[i]));
+      end
+    end
+  end
+
 endmodule
