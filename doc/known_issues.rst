@@ -366,7 +366,13 @@ Weaknesses found by reasoning or by probes
        alone. It is not in the design, because it has not been reviewed against DR2-1 to DR2-7 and the rest of the
        tests have not been run with it.
    * - kh_sqarb
-     - An SQ whose CQ has no credit is retried every 64 cycles, so the unit's clock stays on while a CQ is full.
+     - An SQ that sleeps on a full CQ is woken by every posting to that CQ, although a posting lowers the free count
+       and the outstanding count alike, and by every CQ head doorbell of it, refused ones included. Each wake costs
+       one pass of the grant pipeline per sleeping SQ, and the SQ sleeps again if the credit is still zero. A failed
+       fetch wakes every sleeping SQ. The sleep was not given a design review.
+   * - kh_sqarb
+     - Each SQ keeps its CQ id in flops (129 x 8 at full size) with two compares against the room events, so that
+       every sleeping SQ is matched in one cycle. The area of this has not been synthesized.
    * - kh_pm
      - A drain raises its reset event after every unit has been idle for 20 cycles. The count covers the 16 cycles
        in which kh_media may still act on a cancel that kh_cmdctx took (DR3-4), a bound that kh_nvme asserts, and
@@ -441,10 +447,11 @@ Weaknesses found by reasoning or by probes
        It does catch a unit that refuses B or stops its returns (planted on a copy and run with
        ``cpl_post_busy``).
    * - Formal proofs
-     - ``cpl`` holds only to depth 18 and ``dmawr_trk`` only to depth 8 (``make formal``). Neither closed
-       unbounded, so a fault that needs a tag to be reused in kh_cpl, or two commands to interleave over many
-       bursts in kh_dmawr_trk, is not excluded by proof. The drain bound is proved only for kh_cpl_post, to depth
-       26, with a host and consumers that never stall.
+     - ``cpl`` holds only to depth 20 (29 s in ``make formal PROOFS=cpl``) and does not close unbounded, so a fault
+       that needs a tag to be reused in kh_cpl, about 36 steps, is not excluded by proof. k-induction, PDR and a
+       fast-host variant were tried and did not close or reach the reuse (doc/formal.rst). ``dmawr_trk`` is proved
+       unbounded by k-induction at depth 8 (13 s). The drain bound is proved only for kh_cpl_post, to depth 26, with
+       a host and consumers that never stall.
    * - Idle cause probes
      - The probes of ``dv/top/tests/kh_nvme_probes.sv``, bound into kh_nvme, read internal signals of kh_ptrwalk,
        kh_dmard, kh_dmawr, kh_regs and kh_sqarb by name, and compare the walker state with its encoding (4 for the list load, 5 for the chunk

@@ -178,6 +178,11 @@ and the runner reports it apart.
      - CQ of 4 entries full while its head doorbells come 3,000 cycles late, a second queue pair unblocked; the test
        fails unless CQ 1 is seen full and CQ 2 completes while it is
      - DR-6, R2-3
+   * - ``top_cq_full_idle``
+     - two SQs on a CQ of 4 entries that fills with no head doorbell, four rounds: every ``pm_clk_en_o`` bit low
+       within 32 cycles of the last completion B and none rising for 2,000 cycles; the head doorbell raises
+       ``pm_clk_en_o[0]`` and the request of each SQ with entries left within 4 cycles of its W handshake
+     - targets
    * - ``top_bad_doorbell``
      - doorbells of missing queues, values not below the size, heads outside the posted range; the queues still
        work
@@ -680,6 +685,9 @@ the lean build leaves out runs in the default build only, and the lean build's r
    * - CQ full with late head doorbells
      - ``top_cq_full_late``
      - default, lean
+   * - CQ full with no head doorbell, clocks off
+     - ``top_cq_full_idle``, ``sqarb_cq_sleep``
+     - default, lean
    * - completion merging
      - ``top_cpl_merge6``, ``top_cpl_merge8``
      - default, lean
@@ -843,6 +851,11 @@ clock enables low in 32     ``top_idle_power``      cycles from the B of the las
 doorbell to request in 4    ``top_idle_power``      cycles from the W handshake of an SQ tail doorbell that finds its
                                                     SQ empty to kh_sqarb's request bit for that SQ, read by a probe in
                                                     kh_nvme; doorbells that a mask holds off are counted apart
+clock enables low in 32,    ``top_cq_full_idle``    as ``top_idle_power``, with CQ 1 full and its head doorbell held,
+CQ full                                             and no bit of ``pm_clk_en_o`` rising in the next 2,000 cycles
+CQ doorbell to request      ``top_cq_full_idle``    cycles from the W handshake of the CQ head doorbell to kh_sqarb's
+in 4                                                request bit of each SQ that waits for room, read by a probe of
+                                                    the request bits of SQs 0 to 63
 MSI-X at threshold 8        ``top_msix_agg``        per vector, messages at most one per eight entries; every entry
                                                     reported within the aggregation time from the AW of its burst
 one command per 128 cycles  ``top_cmd_rate``        host latency 480 cycles with the readiness of ``top_perf_seq``,
