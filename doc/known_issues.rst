@@ -24,11 +24,6 @@ top_cmd_rate                     4 KiB Writes complete one command per 129.9 hos
                                  Reads and Writes pass at one command per 48.2 cycles.
 top_cmd_rate_lean                Writes at 130.4, Reads at 129.2 and 512-byte commands at
                                  47.4 cycles, for the reasons of the default build.
-top_cq_full_sleep                An SQ whose CQ has no room is retried every 64 cycles, so
-                                 the clock-enable request of kh_sqarb never falls while a
-                                 CQ is full and the host holds its head doorbell (0 of 8
-                                 rounds low within 32 cycles of the last completion).
-top_cq_full_sleep_lean           The same as the default build.
 top_sgl_list_stall               Three 4 KiB PRP commands beside an SGL walk with one
                                  64-byte data block per segment take 34,463 cycles on
                                  average (Reads) against 2,408 alone, and 25,362 against
