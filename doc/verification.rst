@@ -896,11 +896,15 @@ both builds where the test runs in both. Each of these tests fails on the RTL of
 Figure (default build, lean build)                            Target          Measured by
 ============================================================  ==============  ==========================
 4 KiB Reads, one per 130.0 and 129.2 cycles                   128 cycles      ``top_cmd_rate``
-clock enables low with a full CQ, in 0 of 8 rounds (both)     32 cycles       ``top_cq_full_sleep``
 PRP Read latency beside the SGL walk, +32,055 mean             below +480      ``top_sgl_list_stall``
 PRP Write latency beside the SGL walk, +22,679 mean            below +480      ``top_sgl_list_stall``
 tag back after an aborted Write, worst 20,028 and 20,533       none given      ``top_abort_tag_return``
 ============================================================  ==============  ==========================
+
+``top_cq_full_sleep`` failed on that RTL in the same way (the request of kh_sqarb stayed high in every hold). With
+the sleep of kh_sqarb on a full CQ it passes in both builds (``python3 dv/run_tests.py``, seed 1): every clock-enable
+request is low 15 cycles after the last entry's B in 8 of 8 rounds, and ``pm_clk_en_o[0]`` rises 2 cycles after the
+W handshake of the head doorbell.
 
 Note that a Read's completion entries share the host W channel with its payload. A 4 KiB Read needs 128 payload
 beats and its entry needs one beat of a single-entry burst, or half a beat when eight entries go out in one burst,
@@ -908,11 +912,9 @@ so the W channel allows one 4 KiB Read per 128.5 to 129 cycles, and the 4 KiB Re
 cannot reach one per 128. In the run above the W channel carried 18,844 beats in 18,984 open cycles, 146 of them
 in completion bursts of one entry each.
 
-In ``top_cq_full_sleep`` the request of kh_sqarb (``pm_clk_en_o[0]``) stays high in every cycle of every hold, so
-no head doorbell finds it low, and the 4-cycle wake is reported as not measured. In ``top_abort_tag_return`` the
-level came back to full depth within 20 cycles of every completion B without an abort, and after the B of an
-aborted Write only after thousands of cycles (mean 7,959 and 8,050 cycles), or not at all while traffic ran (1 of
-60 aborts in the default build, 36 of 60 in the lean build).
+In ``top_abort_tag_return`` the level came back to full depth within 20 cycles of every completion B without an
+abort, and after the B of an aborted Write only after thousands of cycles (mean 7,959 and 8,050 cycles), or not at
+all while traffic ran (1 of 60 aborts in the default build, 36 of 60 in the lean build).
 
 ``top_disable_full`` fills the tag pool with Flush and Write Zeroes, whose completions wait for the held-off AW.
 ``top_tag_fill_mixed`` fills it with Reads and Writes, which also hold media contexts and walkers. Because the block
