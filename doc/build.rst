@@ -109,14 +109,31 @@ Target             Time         Note
 whole run          2,612 s      including the package install
 =================  ===========  =============================================
 
-The whole run took about 44 minutes, so CI misses its aim of half an hour (listed in doc/known_issues.rst). Its
-processes used 208 minutes of user time and 12 minutes of system time, so on a 2-core machine the same work would
-take about 110 minutes, above the 100 minutes that such a machine allows. That is an estimate from the CPU time,
-not a run with ``taskset -c 0,1``, which has not been made. The four seeds of ``top_media_errors`` that moved back
-add about 600 s of CPU time. A clean clone has no times of earlier runs, so the runner starts its tests in the
-order of their time-outs. The random top-level tests run at about 6,000 cycles per CPU second with coverage at
-``-O1``, and with the two top-level builds and the reset storms they set the time of ``make test``. ``-O2`` has not
-been measured.
+The whole run took about 44 minutes, so CI misses its aim of half an hour on 8 cores (listed in
+doc/known_issues.rst).
+
+A second run of ``.ci/run`` was made on a clean clone of the same RTL with the three corrections above, pinned to
+two cores with ``taskset -c 0,1`` (so ``nproc`` gave 2, ``KH_TEST_JOBS=2`` and ``KH_BUILD_JOBS=2``), while the other
+six cores ran other work. Every target passed, and the whole run took 4,995 s (83 minutes), inside the 100 minutes
+that a 2-core machine allows.
+
+=================  ===========  =============================================
+Target             Time         Note
+=================  ===========  =============================================
+``make lint``      892 s        in the background
+``make test``      4,152 s      261 tests, 4 listed failures
+``make coverage``  8 s          reused the runs of ``make test``
+``make elab``      971 s        in the background
+``make formal``    764 s        in the background
+``make mutants``   833 s        30 rows
+whole run          4,995 s      including the package install
+=================  ===========  =============================================
+
+In that run the tests took 6,057 s of run time, of which the 174 top-level runs took 5,879 s, and the two
+top-level builds 358 s and 338 s side by side. The four longest tests, ``top_random_prp`` and
+``top_prp_list_error`` in both builds, took 263 s to 296 s each. A clean clone has no times of earlier runs, so the
+runner starts its tests in the order of their time-outs. The random top-level tests run at about 6,000 cycles per
+CPU second with coverage at ``-O1``. ``-O2`` and a run without coverage have not been measured.
 
 The two builds
 --------------
