@@ -1259,6 +1259,9 @@ an MSI-X message and the entries it reports                     the message foll
 back-end accesses to two slots                                  independent
 back-end access and host-side access to one slot                cannot meet: a slot belongs to one side at a time
 firmware staging access and a port access to one bank           both complete, order free
+firmware transfer into a slot and its XFER_EVT                  XFER_EVT follows the last beat's write into the
+                                                                slot; a slot that is not FW_OWNED by the
+                                                                transfer's tag gives 0h/06h Internal Error
 abort of a command that completes at the same time              either aborted or not aborted, never another tag
 Delete I/O CQ and a completion for that CQ                      cannot meet: the delete is refused while an SQ
                                                                 of the CQ exists

@@ -375,10 +375,15 @@ Weaknesses found by reasoning or by probes
        cycle, because kh_sqarb gives kh_regs no valid with the queue it names. The read ports toward kh_cpl
        (``cq_rd``, ``sqhd``) and the firmware view are still combinational from a port to a port.
    * - kh_buf
-     - ``slot_req_ready_o`` depends on the offered operation and on the allocator's arbitration in the same cycle,
-       because a set-ready must have taken effect at the handshake. The slot held for port 0 is one slot fewer for
-       read allocations when the buffer is nearly full, and the first chunk header after a clear waits about two
-       cycles for it.
+     - ``slot_req_ready_o`` depends on the offered operation code and ``clr_i`` for an allocation. The slot held
+       for port 0 is one slot fewer for read allocations when the buffer is nearly full, and the first chunk
+       header after a clear waits about two cycles for it.
+   * - kh_buf
+     - The error order of port 0 and of kh_media's operations is tested at unit level only (``buf``, ``pi_buf``).
+       The top-level harness has no firmware transfer from the host into a slot, and no top-level test makes
+       kh_media send an operation that kh_buf refuses. At the top level the hold on kh_dmard's events is therefore
+       never raised, and kh_media's done events wait only behind operations that kh_buf takes. While ``fw_hold_o`` is up every event of
+       kh_dmard waits, not only those of the firmware transfer.
    * - kh_buf
      - ``SlotSetReady`` checks the slot's state and class but not its owner tag. kh_media sends it only for a slot
        that its window holds for the status's command, so a status that names another command's slot is dropped
@@ -399,15 +404,9 @@ Weaknesses found by reasoning or by probes
      - The unit records an error only while its command is in flight, so it relies on every source sending a
        command's errors before the command's last done event. kh_ptrwalk, kh_dmard, kh_dmawr, kh_pi, kh_media and
        port 1 of kh_buf keep that order by construction, and an assertion in kh_cmdctx_retire reports a late error
-       in simulation. The unit does not itself hold a retirement back for an error that may still come, so the two
-       kh_buf cases below are not covered.
-   * - kh_buf
-     - Two internal-error events are not ordered before the done event that they must precede, as found by
-       reasoning: the failed slot check of a firmware chunk on port 0, which the transfer's ``EvHostDone`` from
-       kh_dmard can overtake when the transfer is only a few beats long, and a refused ``SlotSetReady`` or
-       ``SlotFree`` from kh_media, which kh_media does not wait for before its ``EvMediaDone``. A late event can
-       miss the completion (a firmware transfer then reports success in XFER_EVT) and trips the assertion. Both
-       come from a fault of firmware or of kh_media, and no top-level test provokes them.
+       in simulation. The unit does not itself hold a retirement back for an error that may still come. kh_buf
+       orders its port 0 errors by holding kh_dmard's events at the top level (``fw_hold_o``), and its refusals
+       of kh_media operations by answering them only after the error event has been taken.
    * - kh_cpl
      - After a CQ write error, the entries reserved by the failed burst are never written. If firmware writes
        RESUME instead of resetting the controller, the later entries of that CQ are posted behind a gap that the

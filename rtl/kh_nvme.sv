@@ -370,6 +370,10 @@ module kh_nvme
   kh_evt_t [NumEvtSrc-1:0] evt;
   logic [NumEvtSrc-1:0] evt_valid;
   logic [NumEvtSrc-1:0] evt_ready;
+  logic dmard_evt_valid;
+  logic dmard_evt_ready;
+  logic dmard_evt_hold_q;
+  logic buf_fw_hold;
 
   // Completion path
   kh_cpl_req_t cpl_req;
@@ -721,8 +725,8 @@ module kh_nvme
       .beat_valid_o (dmard_beat_valid),
       .beat_ready_i (dmard_beat_ready),
       .evt_o        (evt[EvSrcDmard]),
-      .evt_valid_o  (evt_valid[EvSrcDmard]),
-      .evt_ready_i  (evt_ready[EvSrcDmard])
+      .evt_valid_o  (dmard_evt_valid),
+      .evt_ready_i  (dmard_evt_ready)
   );
 
   kh_pi #(
@@ -764,6 +768,7 @@ module kh_nvme
       .fill_o           (slot_fill),
       .fill_valid_o     (slot_fill_valid),
       .fill_ready_i     (slot_fill_ready),
+      .fw_hold_o        (buf_fw_hold),
       .chunk_rd_i       (chunk_rd),
       .chunk_rd_valid_i (chunk_rd_valid),
       .chunk_rd_ready_o (chunk_rd_ready_raw),
@@ -960,6 +965,23 @@ module kh_nvme
   assign sq_ret_ready = sq_ret_ready_raw & port_en[UnitSqarb];
   assign sqe_ready = sqe_ready_raw & port_en[UnitCmdctx];
   assign evt_ready = evt_ready_raw & {NumEvtSrc{port_en[UnitCmdctx]}};
+
+  // Hold kh_dmard's events while kh_buf holds a firmware chunk that has not
+  // reached its RAM or a check error of one that kh_cmdctx has not taken,
+  // because the host done of a short transfer can leave kh_dmard before
+  // kh_buf sees the header. The hold rises only while no event of kh_dmard
+  // waits, so an offered event is never withdrawn.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      dmard_evt_hold_q <= 1'b0;
+    end else begin
+      dmard_evt_hold_q <= buf_fw_hold &&
+          (dmard_evt_hold_q || !evt_valid[EvSrcDmard] || evt_ready[EvSrcDmard]);
+    end
+  end
+
+  assign evt_valid[EvSrcDmard] = dmard_evt_valid && !dmard_evt_hold_q;
+  assign dmard_evt_ready = evt_ready[EvSrcDmard] && !dmard_evt_hold_q;
   assign tag_ret_ready = tag_ret_ready_raw & port_en[UnitCmdctx];
   assign walk_job_ready = walk_job_ready_raw & port_en[UnitPtrwalk];
   assign rd_chunk_ready = rd_chunk_ready_raw & port_en[UnitPtrwalk];

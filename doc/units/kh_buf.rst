@@ -218,6 +218,14 @@ and an internal-error event is raised for the tag. A firmware header also
 waits for a held slot, so that the ready does not depend on the header's
 fields.
 
+``fw_hold_o`` is high while a firmware header is offered, while a firmware
+chunk has been taken and its final beat has not yet been granted at its
+bank, and while the check error of a firmware chunk has not been taken on
+``evt_o``. The offered header counts because kh_pi holds a few beats, so a
+chunk of one or two beats can leave kh_dmard, which then reports the
+transfer done, before port 0 has taken the header. The top level holds the
+events of kh_dmard toward kh_cmdctx while the hold is up (see Errors).
+
 Port 1: host reads
 ------------------
 
@@ -291,17 +299,22 @@ are issued.
 Slot operations from kh_media
 -----------------------------
 
-``SlotSetReady`` and ``SlotFree`` are taken when the allocator carries them
-out, so a slot is READY before kh_media can deliver it. ``SlotAllocRead`` is
-taken into a one-entry pending register and answered on ``slot_rsp`` when a
-slot is granted; set-ready and free operations pass a waiting allocation,
-because a status behind it may be what frees a slot. kh_media sends its next
-allocation only after the answer to the previous one.
+A ``SlotSetReady`` or ``SlotFree`` is granted by the allocator, carried out
+in the next cycle and taken (``slot_req_ready_o`` high) in the cycle after
+that, so a slot is READY before kh_media can deliver it. A refused operation
+is taken only in the cycle after its error event has been taken on
+``evt_o``. kh_media holds its done events while it has a set-ready or free
+that kh_buf has not taken, so kh_cmdctx always receives the error of a
+refused operation before the done event of its command. One set-ready or
+free is taken every three cycles at most.
 
-``slot_req_ready_o`` is the one ready of kh_buf that depends on the offered
-request and on the allocator's arbitration in the same cycle. It is kept
-that way on purpose: a set-ready must have taken effect when kh_media sees
-the handshake, because kh_media may deliver the slot at once.
+``SlotAllocRead`` is taken at once into a one-entry pending register and
+answered on ``slot_rsp`` when a slot is granted. Set-ready and free
+operations pass a waiting allocation, because a status behind it may be
+what frees a slot. kh_media sends its next allocation only after the answer
+to the previous one. ``slot_req_ready_o`` therefore depends on the offered
+operation code for an allocation, and comes from flops for every other
+operation.
 
 Firmware window
 ---------------
@@ -379,14 +392,25 @@ FW_OWNED), and a refused ``SlotSetReady`` or ``SlotFree`` from kh_media
 ``EvError`` event with Internal Error (SCT 0h, SC 06h) for the tag, and set
 ERR_STATUS.
 
-Port 1 reads nothing of a chunk that failed its check until its event has
-been taken on ``evt_o``, because the host done that kh_dmawr sends for the
-command needs that chunk's data, so kh_cmdctx takes the error first. An
-assertion checks this. Note that read data of every command then waits on
-port 1 for as long as kh_cmdctx's event intake waits. The failed check of a firmware chunk on port 0 and a
-refused operation from kh_media have no such order, because the done events
-that they must precede come from kh_dmard and kh_media without waiting for
-kh_buf (see doc/known_issues.rst).
+kh_cmdctx records an error only while its command is in flight, so every
+error event of kh_buf is taken before the done event that it belongs to.
+Each of the three cases keeps that order in its own way, and an assertion
+in kh_buf checks each one:
+
+* Port 1 reads nothing of a chunk that failed its check until its event has
+  been taken, because the host done that kh_dmawr sends for the command
+  needs that chunk's data. Note that read data of every command then waits
+  on port 1 for as long as kh_cmdctx's event intake waits.
+* A refused set-ready or free from kh_media is taken on ``slot_req`` only
+  after its event has been taken, and kh_media sends no done event while it
+  holds an operation that kh_buf has not taken.
+* The host done of a firmware transfer comes from kh_dmard. ``fw_hold_o``
+  stays up from the offered header until the check error has been taken and
+  the final beat has been granted, and while it is up the top level passes
+  no new event of kh_dmard to kh_cmdctx. The hold rises only in a cycle in
+  which no event of kh_dmard waits, so an offered event is never withdrawn.
+  XFER_EVT of a transfer into a slot therefore also appears only once the
+  transfer's data is in the RAM.
 
 ``rst_ni`` and ``clr_i`` return every slot to FREE and empty every queue,
 FIFO and pipeline stage. RAM contents are kept. While ``clr_i`` is high no
@@ -436,6 +460,16 @@ free by another tag            kh_media frees of a MEDIA write slot, a MEDIA
                                a firmware free, each by a tag that does not
                                own the slot: refused, event or OP_STATUS
                                bit 1, slot unchanged; the owner then frees it
+error order                    a refused free and a refused set-ready from
+                               kh_media, with ``evt_ready_i`` held low for
+                               40 cycles: neither is taken on ``slot_req``
+                               until its event has been taken; a one-beat
+                               firmware chunk on a slot that is not
+                               FW_OWNED keeps ``fw_hold_o`` up until its
+                               event has been taken; a good firmware chunk
+                               keeps it up until its final beat is in the
+                               bank; every offered firmware header finds
+                               the hold up (checked in every part)
 firmware under back-end load   back-end reads and writes without gaps while
                                firmware writes and reads 32 beats: data kept,
                                each command done within the bound of
@@ -462,6 +496,10 @@ cycle. A second testbench, ``dv/unit/pi_buf/tb_kh_pi_buf.sv`` (``pi_buf``),
 feeds Write chunks in the extended host format through kh_pi into port 0,
 with 512+8 and 4096+8 formats and ``cancel_i`` held low. A chunk with a bad
 guard on its last block gives a Guard Check event from kh_pi and no fill, its
-slot is free again, and the next chunk of the command is handed on. The measured activity is 2.02 accesses per payload beat for full
+slot is free again, and the next chunk of the command is handed on. A
+one-beat firmware chunk on a slot that is not FW_OWNED, with kh_buf's event
+held back for 30 cycles, must find ``fw_hold_o`` up from the cycle after
+its last beat enters kh_pi (where kh_dmard would report the transfer done)
+until the check error has been taken. The measured activity is 2.02 accesses per payload beat for full
 chunks of 512-byte blocks with PI (``make test``, test ``buf``). A cycle
 watchdog stops every run.

@@ -30,6 +30,7 @@ module kh_buf
     output fill_t fill_o,
     output logic  fill_valid_o,
     input  logic  fill_ready_i,
+    output logic  fw_hold_o,
 
     // Port 1 chunk reads and host read stream
     input  chunk_rd_t chunk_rd_i,
@@ -230,6 +231,7 @@ module kh_buf
   logic p0_err_ready;
   logic [TagW-1:0] p0_err_tag;
   logic p0_payload;
+  logic p0_fw_open;
   logic p0_busy;
 
   kh_buf_wport #(
@@ -273,6 +275,7 @@ module kh_buf
       .err_ready_i (p0_err_ready),
       .err_tag_o   (p0_err_tag),
       .payload_o   (p0_payload),
+      .fw_open_o   (p0_fw_open),
       .busy_o      (p0_busy)
   );
 
@@ -433,21 +436,28 @@ module kh_buf
   logic alloc_walker_q;
   logic rsp_valid_q;
   logic [SlotW-1:0] rsp_slot_q;
+  logic media_open_q;
+  logic media_wait_q;
+  logic media_ack_q;
   logic media_err_q;
   logic [TagW-1:0] media_err_tag_q;
-  logic media_wait_q;
   logic req_is_alloc;
   logic req_op;
+  logic media_take;
   logic alloc_take;
   logic alloc_done;
   logic media_refused;
   logic media_err_ack;
+  logic media_err_out;
 
-  // A set-ready or free is taken at its grant and carried out in the next
-  // cycle. The next one waits for that answer, so a refusal is never lost.
+  // Answer a set-ready or free in the cycle after it was carried out, and a
+  // refused one only after its error event has been taken. kh_media reports
+  // a command done only when it holds no unanswered operation, so kh_cmdctx
+  // takes the error first.
   assign req_is_alloc = (slot_req_i.op == SlotAllocRead);
   assign alloc_take = slot_req_valid_i && req_is_alloc && !alloc_pend_q && !clr_i;
-  assign req_op = slot_req_valid_i && !req_is_alloc && !media_err_q && !media_wait_q;
+  assign req_op = slot_req_valid_i && !req_is_alloc && !media_open_q;
+  assign media_take = req_op && op_ready[ClientMedia];
   assign media_refused = rsp_valid[ClientMedia] && !rsp_ok;
 
   assign op_valid[ClientMedia] = req_op;
@@ -466,21 +476,31 @@ module kh_buf
   assign op_flag[ClientMediaAlloc] = alloc_walker_q;
   assign alloc_done = rsp_valid[ClientMediaAlloc] && rsp_ok;
 
-  assign slot_req_ready_o = alloc_take || (req_op && op_ready[ClientMedia]);
+  assign slot_req_ready_o = alloc_take || (media_ack_q && !clr_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_pend_q <= 1'b0;
       rsp_valid_q  <= 1'b0;
-      media_err_q  <= 1'b0;
+      media_open_q <= 1'b0;
       media_wait_q <= 1'b0;
+      media_ack_q  <= 1'b0;
+      media_err_q  <= 1'b0;
     end else if (clr_i) begin
       alloc_pend_q <= 1'b0;
       rsp_valid_q  <= 1'b0;
-      media_err_q  <= 1'b0;
+      media_open_q <= 1'b0;
       media_wait_q <= 1'b0;
+      media_ack_q  <= 1'b0;
+      media_err_q  <= 1'b0;
     end else begin
-      media_wait_q <= req_op && op_ready[ClientMedia];
+      media_wait_q <= media_take;
+      media_ack_q  <= (rsp_valid[ClientMedia] && rsp_ok) || media_err_out;
+      if (media_take) begin
+        media_open_q <= 1'b1;
+      end else if (media_ack_q) begin
+        media_open_q <= 1'b0;
+      end
       if (alloc_take) begin
         alloc_pend_q <= 1'b1;
       end else if (alloc_done) begin
@@ -507,7 +527,7 @@ module kh_buf
     if (alloc_done) begin
       rsp_slot_q <= rsp_slot;
     end
-    if (req_op && op_ready[ClientMedia]) begin
+    if (media_take) begin
       media_err_tag_q <= slot_req_i.tag;
     end
   end
@@ -581,7 +601,9 @@ module kh_buf
 
   // Report check failures as internal errors of the tag, port 0 first
   logic evt_valid_q;
+  logic evt_p0_q;
   logic evt_p1_q;
+  logic evt_media_q;
   evt_t evt_q;
   logic evt_load;
 
@@ -593,17 +615,27 @@ module kh_buf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       evt_valid_q <= 1'b0;
+      evt_p0_q <= 1'b0;
       evt_p1_q <= 1'b0;
+      evt_media_q <= 1'b0;
     end else if (clr_i) begin
       evt_valid_q <= 1'b0;
+      evt_p0_q <= 1'b0;
       evt_p1_q <= 1'b0;
+      evt_media_q <= 1'b0;
     end else if (evt_load) begin
       evt_valid_q <= p0_err_valid || p1_err_valid || media_err_q;
+      evt_p0_q <= p0_err_valid;
       evt_p1_q <= !p0_err_valid && p1_err_valid;
+      evt_media_q <= media_err_ack;
     end
   end
 
   assign p1_err_held = evt_valid_q && evt_p1_q;
+  assign media_err_out = evt_valid_q && evt_ready_i && evt_media_q;
+
+  // Hold the host done of a firmware chunk until its check error has been taken
+  assign fw_hold_o = p0_fw_open || (evt_valid_q && evt_p0_q);
 
   always_ff @(posedge clk_i) begin
     if (evt_load && (p0_err_valid || p1_err_valid || media_err_q)) begin
@@ -623,7 +655,7 @@ module kh_buf
   assign evt_valid_o = evt_valid_q;
 
   assign busy_o = xbar_busy || p0_busy || p1_busy || axi_busy || regs_busy || alloc_pend_q || chunk_rd_valid ||
-      rsp_valid_q || media_err_q || media_wait_q || evt_valid_q;
+      rsp_valid_q || media_open_q || evt_valid_q;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -650,6 +682,19 @@ module kh_buf
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_done |-> !rsp_valid_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
     rsp_valid[ClientMedia] |-> media_wait_q);
+
+  // A set-ready or free is answered only after it was carried out, and a
+  // refused one only after its error event has been taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    slot_req_valid_i && slot_req_ready_o && !req_is_alloc |-> media_ack_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    media_err_q || (evt_valid_q && evt_media_q && !evt_ready_i) |-> !media_ack_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    media_ack_q |-> slot_req_valid_i && !req_is_alloc);
+
+  // The hold stays up from a firmware check error until kh_cmdctx takes it
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    p0_err_valid || (evt_valid_q && evt_p0_q) |-> fw_hold_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
     rsp_valid[ClientMediaAlloc] |-> alloc_pend_q);
   // A port 1 chunk that failed its check reads nothing until its event has been taken

@@ -211,7 +211,7 @@ module kh_buf_axi
 
   always_comb begin
     w_side = '0;
-    w_side.id = aw_head.id;
+    w_side.id = w_use_fw ? '0 : aw_head.id;
     w_side.err = w_err_q || !w_use_good;
     w_side.fw = w_use_fw;
   end
@@ -352,8 +352,8 @@ module kh_buf_axi
   always_comb begin
     r_side = '0;
     r_side.fw = r_use_fw;
-    r_side.id = ar_head.id;
-    r_side.last = r_last;
+    r_side.id = r_use_fw ? '0 : ar_head.id;
+    r_side.last = r_last && !r_use_fw;
     r_side.err = !r_use_good;
   end
 

@@ -57,6 +57,7 @@ module kh_buf_wport
     input  logic            err_ready_i,
     output logic [TagW-1:0] err_tag_o,
     output logic            payload_o,
+    output logic            fw_open_o,
     output logic            busy_o
 );
 
@@ -373,6 +374,33 @@ module kh_buf_wport
   );
 
   // --------------------------------------------------------------------------
+  // Firmware chunks in flight
+  // --------------------------------------------------------------------------
+
+  // Count firmware chunks from the header to the grant of their final beat.
+  // The offered header counts as well, because the beats behind it may already
+  // have left kh_dmard, which then reports the transfer done.
+  logic [1:0] fw_chunks_q;
+  logic fw_in;
+  logic fw_out;
+
+  assign fw_in  = hdr_take && hdr_in.fw_slot;
+  assign fw_out = end_pop && end_head.fw_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fw_chunks_q <= '0;
+    end else if (clr_i) begin
+      fw_chunks_q <= '0;
+    end else if (fw_in != fw_out) begin
+      fw_chunks_q <= fw_in ? fw_chunks_q + 1'b1 : fw_chunks_q - 1'b1;
+    end
+  end
+
+  assign fw_open_o = (beat_valid_i && (beat_i.kind == BeatHdr) && hdr_in.fw_slot) ||
+      (fw_chunks_q != '0) || err_valid_q;
+
+  // --------------------------------------------------------------------------
   // Allocator requests
   // --------------------------------------------------------------------------
 
@@ -407,6 +435,10 @@ module kh_buf_wport
     beat_valid_i && beat_i.kind == BeatHdr |-> !beat_i.last);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     beat_valid_i && in_chunk_q |-> beat_i.kind != BeatHdr);
+
+  // Firmware chunks in flight fit the chunk-end FIFO and the open chunk
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(fw_chunks_q) <= EndDepth + 1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fw_out |-> fw_chunks_q != '0);
 
   // A final beat is granted only after it was queued
   assert property (@(posedge clk_i) disable iff (!rst_ni) granted_q <= 2'(EndDepth));

@@ -282,6 +282,7 @@ module kh_media
   logic setready_done;
   logic [CtxW-1:0] ready_ctx;
   logic [WinW-1:0] ready_entry;
+  logic ops_open;
   logic ops_busy;
 
   kh_media_ops #(
@@ -314,6 +315,7 @@ module kh_media
       .ready_done_o    (setready_done),
       .ready_ctx_o     (ready_ctx),
       .ready_entry_o   (ready_entry),
+      .ops_open_o      (ops_open),
       .busy_o          (ops_busy)
   );
 
@@ -686,7 +688,9 @@ module kh_media
       .tag_i           (tag_q),
       .err_pend_i      (err_pend_q),
       .c0_pend_i       (c0_pend_q),
-      .done_pend_i     (done_pend_q),
+      // Hold done events while kh_buf has not answered a set-ready or free,
+      // because a refused one is reported by kh_buf and must come first
+      .done_pend_i     (done_pend_q & ~{NumCtx{ops_open}}),
       .err_st_i        (err_st_q),
       .rd_chunk_o      (rd_chunk_o),
       .rd_chunk_valid_o(rd_chunk_valid_o),

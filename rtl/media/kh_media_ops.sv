@@ -41,6 +41,7 @@ module kh_media_ops
     output logic [CtxW-1:0] ready_ctx_o,
     output logic [WinW-1:0] ready_entry_o,
 
+    output logic ops_open_o,
     output logic busy_o
 );
 
@@ -145,6 +146,7 @@ module kh_media_ops
   assign ready_ctx_o = req_q.ctx;
   assign ready_entry_o = req_q.entry;
 
+  assign ops_open_o = op_head_valid || (req_valid_q && (req_q.op != SlotAllocRead));
   assign busy_o = req_valid_q || op_head_valid || alloc_out_q;
 
 `ifndef SYNTHESIS

@@ -52,6 +52,7 @@ module tb_kh_buf;
   kh_slot_fill_t fill;
   logic fill_valid;
   logic fill_ready;
+  logic fw_hold;
   kh_chunk_rd_t chunk_rd;
   logic chunk_rd_valid;
   logic chunk_rd_ready;
@@ -88,6 +89,7 @@ module tb_kh_buf;
       .fill_o          (fill),
       .fill_valid_o    (fill_valid),
       .fill_ready_i    (fill_ready),
+      .fw_hold_o       (fw_hold),
       .chunk_rd_i      (chunk_rd),
       .chunk_rd_valid_i(chunk_rd_valid),
       .chunk_rd_ready_o(chunk_rd_ready),
@@ -349,6 +351,27 @@ module tb_kh_buf;
     if (rst_ni && !clr_i && slot_rsp_valid && slot_rsp_ready)
       rsp_slots.push_back(int'(slot_rsp.slot));
     if (rst_ni && !clr_i && evt_valid && evt_ready) evt_seen.push_back(evt);
+  end
+
+  // Error order: count the events taken before each cycle, and note that
+  // count at every answer to a set-ready or free
+  int evt_taken_n;
+  int media_ack_evts[$];
+  kh_chunk_hdr_t p0_hdr;
+
+  assign p0_hdr = kh_chunk_hdr_t'(p0_beat.data[$bits(kh_chunk_hdr_t)-1:0]);
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || clr_i) begin
+      evt_taken_n <= 0;
+    end else begin
+      if (slot_req_valid && slot_req_ready && slot_req.op != SlotAllocRead)
+        media_ack_evts.push_back(evt_taken_n);
+      if (evt_valid && evt_ready) evt_taken_n <= evt_taken_n + 1;
+      // The hold is up in every cycle that offers a firmware chunk header
+      if (p0_valid && p0_beat.kind == BeatHdr && p0_hdr.fw_slot && !fw_hold)
+        $fatal(1, "firmware chunk header offered without the hold");
+    end
   end
 
   // Fixed read latency: a granted read reaches its return FIFO two cycles later
@@ -1230,6 +1253,124 @@ module tb_kh_buf;
     $display("[%0d] frees by a tag that does not own the slot refused: ok", cycle);
   endtask
 
+  // A refused kh_media operation is answered only after its event has been
+  // taken, and the firmware hold lasts from a short firmware chunk's header
+  // until its check error has been taken and its final beat granted
+  task automatic test_error_order();
+    wr_chunk_t c;
+    logic [31:0] st;
+    logic [31:0] v;
+    int ws;
+    int fs;
+    int n_acks;
+    int n_taken;
+    int wait_n;
+    logic [7:0] ep;
+
+    // Write slot in MEDIA, owned by tag 95
+    p0_chunk(95, 0, 32, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0, 0, c);
+    fill_exp.push_back(c);
+    wait_quiet();
+    ws = wmedia_q.pop_front();
+
+    // A free by tag 96 and a set-ready of a write slot, each with the event held back
+    for (int k = 0; k < 2; k++) begin
+      string what;
+      what = (k == 0) ? "free" : "set-ready";
+      evt_seen = {};
+      evt_ready_pct = 0;
+      repeat (2) @(posedge clk_i);
+      n_acks  = media_ack_evts.size();
+      n_taken = evt_taken_n;
+      fork
+        slot_op(k == 0 ? SlotFree : SlotSetReady, ws, 96, 1'b0);
+      join_none
+      repeat (40) @(posedge clk_i);
+      if (media_ack_evts.size() != n_acks)
+        $fatal(1, "refused %s of slot %0d answered before its error event was taken", what, ws);
+      if (!evt_valid) $fatal(1, "refused operation offers no error event");
+      $display("[%0d] refused %s held for 40 cycles behind its event", cycle, what);
+      evt_ready_pct = 100;
+      wait fork;
+      if (media_ack_evts.size() != n_acks + 1 || media_ack_evts[n_acks] != n_taken + 1)
+        $fatal(
+            1,
+            "refused operation answered with %0d events taken, expected 1",
+            media_ack_evts[n_acks] - n_taken
+        );
+      expect_media_refusal(ws, 96, StMedia, 95);
+    end
+
+    // Good operations are answered without any event
+    n_taken = evt_taken_n;
+    slot_op(SlotFree, ws, 95, 1'b0);
+    model_free(ws);
+    if (media_ack_evts[$] != n_taken || evt_taken_n != n_taken)
+      $fatal(1, "free by the owner answered with an event");
+
+    // Firmware slot of tag 5
+    ep = epoch_now();
+    rb_write(RegSlotOp, {ep, 2'b00, 2'd1, 1'b0, 9'd5, 10'd0});
+    fw_wait(st);
+    if (st[1]) $fatal(1, "firmware allocation refused");
+    fs = int'(st[14:8]);
+    model_take(fs, MFw, "firmware alloc");
+
+    // One-beat firmware chunk of tag 7 on a slot it does not own, event held back
+    evt_seen = {};
+    evt_ready_pct = 0;
+    repeat (2) @(posedge clk_i);
+    p0_chunk(7, 0, 1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, (fs + 1) % Slots, 0, c);
+    repeat (40) begin
+      @(posedge clk_i);
+      if (!fw_hold) $fatal(1, "firmware hold fell before the check error was taken");
+    end
+    if (!evt_valid || evt.tag != 9'd7 || evt.status.sc != ScInternalError)
+      $fatal(1, "no internal-error event offered for the firmware chunk of tag 7");
+    evt_ready_pct = 100;
+    wait_n = 0;
+    while (fw_hold) begin
+      @(posedge clk_i);
+      if (++wait_n > 8) $fatal(1, "firmware hold still up %0d cycles after release", wait_n);
+    end
+    if (evt_seen.size() != 1)
+      $fatal(1, "firmware hold fell with %0d events taken", evt_seen.size());
+    evt_seen = {};
+    rb_write(RegErrStatus, 32'h7);
+    $display("[%0d] firmware hold kept until the check error was taken (%0d cycles after release)",
+             cycle, wait_n);
+
+    // A good firmware chunk: the hold lasts until its final beat is granted
+    fork
+      p0_chunk(5, 0, 4, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, fs, 0, c);
+      begin
+        @(posedge clk_i);
+        while (!(p0_valid && p0_beat.kind == BeatHdr)) @(posedge clk_i);
+        while (!(p0_valid && p0_ready && p0_beat.last)) begin
+          if (!fw_hold) $fatal(1, "firmware hold fell inside a good firmware chunk");
+          @(posedge clk_i);
+        end
+      end
+    join
+    foreach (c.data[k]) m_data[fs*128+k] = c.data[k];
+    wait_n = 0;
+    while (fw_hold) begin
+      @(posedge clk_i);
+      if (++wait_n > 16) $fatal(1, "firmware hold still up %0d cycles after the last beat", wait_n);
+    end
+    check_slot_banks(fs, 4);
+    if (evt_seen.size() != 0) $fatal(1, "good firmware chunk raised an event");
+
+    rb_write(RegSlotOp, {ep, 2'b00, 2'd2, 1'b0, 9'd5, 3'b000, 7'(fs)});
+    fw_wait(st);
+    if (st[1]) $fatal(1, "firmware free refused");
+    model_free(fs);
+    rb_read(RegErrStatus, v);
+    if (v[1:0] != 2'b00) $fatal(1, "ERR_STATUS %08h after the good firmware chunk", v);
+    check_counts("error order");
+    $display("[%0d] error order of kh_media refusals and firmware chunks: ok", cycle);
+  endtask
+
   // Run firmware beats while the back end streams reads and writes without a
   // gap. The time is taken from before the BEAT_OP write to the OP_STATUS read
   // that shows busy clear. It includes the window accesses, so the check is
@@ -1698,6 +1839,7 @@ module tb_kh_buf;
     test_cancel_err_drop();
     test_bad_drain();
     test_free_owner();
+    test_error_order();
     test_activity();
     test_fw_bound();
     test_conflict_rate();

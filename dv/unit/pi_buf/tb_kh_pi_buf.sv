@@ -32,6 +32,8 @@ module tb_kh_pi_buf;
   kh_slot_fill_t fill;
   logic fill_valid;
   logic fill_ready;
+  logic fw_hold;
+  logic buf_evt_ready = 1'b1;
   logic chunk_rd_ready;
   kh_beat_t buf_rd_beat;
   logic buf_rd_valid;
@@ -88,6 +90,7 @@ module tb_kh_pi_buf;
       .fill_o          (fill),
       .fill_valid_o    (fill_valid),
       .fill_ready_i    (fill_ready),
+      .fw_hold_o       (fw_hold),
       .chunk_rd_i      ('0),
       .chunk_rd_valid_i(1'b0),
       .chunk_rd_ready_o(chunk_rd_ready),
@@ -104,7 +107,7 @@ module tb_kh_pi_buf;
       .bs_rsp_o        (bs_rsp),
       .evt_o           (buf_evt),
       .evt_valid_o     (buf_evt_valid),
-      .evt_ready_i     (1'b1),
+      .evt_ready_i     (buf_evt_ready),
       .rb_req_i        (rb_req),
       .rb_rsp_o        (rb_rsp),
       .irq_o           (buf_irq)
@@ -147,10 +150,28 @@ module tb_kh_pi_buf;
   always @(posedge clk_i) begin
     if (rst_ni && fill_valid && fill_ready) fills.push_back(fill);
     if (rst_ni && pi_evt_valid) pi_evts.push_back(pi_evt);
-    if (rst_ni && buf_evt_valid) buf_evts++;
+    if (rst_ni && buf_evt_valid && buf_evt_ready) buf_evts++;
   end
 
   always @(negedge clk_i) fill_ready <= ($urandom_range(3) != 0);
+
+  // A host done that kh_dmard would send after the last beat of a firmware
+  // chunk must find the hold up until kh_buf's check error has been taken
+  bit fw_watch;
+  bit fw_done_seen;
+  bit fw_evt_taken;
+  int fw_gap_cycles;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && fw_watch) begin
+      if (host_valid && host_ready && host_beat.last) fw_done_seen = 1'b1;
+      if (fw_done_seen && !fw_evt_taken) begin
+        if (!fw_hold) $fatal(1, "firmware hold low while its check error waits");
+        fw_gap_cycles++;
+      end
+      if (buf_evt_valid && buf_evt_ready) fw_evt_taken = 1'b1;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Drivers
@@ -332,6 +353,54 @@ module tb_kh_pi_buf;
              lb4k ? "4096+8" : "512+8");
   endtask
 
+  // A one-beat firmware chunk on a slot that is not FW_OWNED: its last beat
+  // leaves the host side while the header is still inside kh_pi, so the host
+  // done would come before kh_buf has checked the slot. The hold must cover
+  // that time and the time the check error waits for its taker.
+  task automatic fw_short_chunk(int tag, int slot);
+    kh_chunk_hdr_t h;
+    kh_beat_t b;
+    int n_evts;
+    n_evts = buf_evts;
+    buf_evt_ready = 1'b0;
+    fw_done_seen = 1'b0;
+    fw_evt_taken = 1'b0;
+    fw_gap_cycles = 0;
+    fw_watch = 1'b1;
+    h = '0;
+    h.tag = TagW'(tag);
+    h.fw_slot = 1'b1;
+    h.slot = SlotW'(slot);
+    h.last_chunk = 1'b1;
+    h.data_bytes = ChunkBytesW'(32);
+    h.host_bytes = ChunkBytesW'(32);
+    b = '0;
+    b.kind = BeatHdr;
+    b.data = BeatW'(h);
+    host_send(b);
+    b = '0;
+    b.kind = BeatData;
+    b.data = {8{32'hc0ffee00 + 32'(tag)}};
+    b.bytes = BeatBytesW'(32);
+    b.last = 1'b1;
+    host_send(b);
+    repeat (30) @(posedge clk_i);
+    if (!buf_evt_valid || buf_evt.kind != EvError || buf_evt.tag != TagW'(tag) ||
+        buf_evt.status.sc != ScInternalError)
+      $fatal(1, "no internal-error event for the firmware chunk of tag %0d", tag);
+    @(negedge clk_i);
+    buf_evt_ready = 1'b1;
+    settle();
+    fw_watch = 1'b0;
+    if (!fw_done_seen || !fw_evt_taken || buf_evts != n_evts + 1)
+      $fatal(1, "check error of tag %0d not taken once", tag);
+    if (fw_hold) $fatal(1, "firmware hold still up after the chunk");
+    $display(
+        "[%0d] one-beat firmware chunk: hold kept for %0d cycles after the host side finished: ok",
+        cycle, fw_gap_cycles);
+    buf_evts = n_evts;
+  endtask
+
   initial begin
     host_valid = 1'b0;
     host_beat = '0;
@@ -346,6 +415,7 @@ module tb_kh_pi_buf;
     run_format(1'b0, 3);
     run_format(1'b1, 5);
     run_format(1'b0, 7);
+    fw_short_chunk(9, 3);
     $display("tb_kh_pi_buf: %0d fills, %0d kh_pi events", fills.size(), pi_evts.size());
     $display("TEST PASSED");
     $finish;
