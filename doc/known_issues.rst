@@ -33,7 +33,11 @@ top_perf_seq                     Sequential Reads carry payload on 86.3% of open
                                  85.4% with the two-stage slot allocator of kh_buf, 86.1%
                                  with the tag state pipeline of kh_cmdctx and 88.3% with the
                                  list rows of kh_ptrwalk. Why each of them adds chunk wait
-                                 has not been broken down.
+                                 has not been broken down. With kh_buf's
+                                 crossbar data in register files,
+                                 ``dv/run_tests.py`` (seed 1) gave Reads at
+                                 87.3% (11.8% chunk wait) and Writes at
+                                 97.2%.
 top_perf_seq_lean                Reads at 86.3%, as in the default build, and Writes at
                                  91.0% (17,342 beats over 19,056).
 ===============================  ==========================================================
@@ -145,10 +149,12 @@ Missed targets
        only its chunk 0 in the buffer. Not every top-level test has been run with it.
    * - 480 MHz at the ASAP7 slow corner
      - Not shown on the RTL of this release, whose units were synthesized one by one after their tables moved into
-       RAMs and never stitched (doc/synthesis.rst, "Tables in RAMs"). Alone, with the port budget, kh_buf misses by
-       47.2 ps (``clr_i`` to ``slot_req_ready_o``) and kh_ptrwalk by 147.9 ps (``pm_ctl_i`` to the walkers' held
+       RAMs and never stitched (doc/synthesis.rst, "Tables in RAMs"). Alone, with the port budget, kh_ptrwalk misses
+       by 147.9 ps (``pm_ctl_i`` to the walkers' held
        entries) at the layout size, and kh_regs by 11.9 ps at the full size (``clr_i`` to the doorbell wakes). Each
-       of these paths starts at a flop of kh_pm at the top. The lean build has never been synthesized. Before the
+       of these paths starts at a flop of kh_pm at the top. kh_buf, which missed by 47.2 ps on ``clr_i`` to
+       ``slot_req_ready_o``, now meets the clock alone at the layout size with 64.3 ps of slack (``make synth
+       SYNTH_TOPS=kh_buf KH_BUILD=small NUM_CORES=1``). The lean build has never been synthesized. Before the
        tables moved, the whole design at the layout size met the clock before placement, with 81.8 ps of setup
        slack and no failing end (``make synth KH_BUILD=small``). The full size was last timed on older RTL and missed by 114.8 ps before placement, the
        best full-size figure after two rounds of changes, and it has not been synthesized since. That first whole-design timing
@@ -211,7 +217,8 @@ Features not built
        kh_regs_ptr is about 816 lines with its assertions.
    * - Tables in RAM
      - The main tables of kh_regs, kh_cmdctx, kh_buf, kh_dmard, kh_ptrwalk and kh_cpl are in register files
-       (doc/synthesis.rst, "Tables in RAMs"), but kh_cmdctx (62,869 cells), kh_buf (63,574), kh_dmard (60,532)
+       (doc/synthesis.rst, "Tables in RAMs"), but kh_cmdctx (62,869 cells), kh_buf (35,761 with its data path in
+       register files, the rest being its 256-bit selects), kh_dmard (60,532)
        and kh_ptrwalk (41,204) are still above the 30,000 cells that one layout takes at the layout size
        (``make synth SYNTH_TOPS=<unit> KH_BUILD=small``), and none of them is split into submodules for layout.
        kh_media (56,995, older RTL) was not changed. In kh_cmdctx the valid bits of the CID table, the
@@ -384,6 +391,11 @@ Weaknesses found by reasoning or by probes
        kh_media send an operation that kh_buf refuses. At the top level the hold on kh_dmard's events is therefore
        never raised, and kh_media's done events wait only behind operations that kh_buf takes. While ``fw_hold_o`` is up every event of
        kh_dmard waits, not only those of the firmware transfer.
+   * - kh_buf
+     - The write data files and return queues of the crossbar are 32 words deep at every size, the smallest
+       ``fakeregfile_32x46``, set in kh_buf and kh_buf_xbar rather than in ``kh_cfg_t``. At the layout size their
+       24 tiles and the 9 RAMs make 33 macros in a unit of 35,761 cells, and no layout has placed them yet. The
+       return queues grew from 8 to 32 places with this, which lets a read port run further ahead of its consumer.
    * - kh_buf
      - ``SlotSetReady`` checks the slot's state and class but not its owner tag. kh_media sends it only for a slot
        that its window holds for the status's command, so a status that names another command's slot is dropped

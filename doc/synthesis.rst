@@ -173,29 +173,43 @@ The slot count follows from the banks and rows, and the slot caps and the
 walker reserve from the slot count (``kh_buffer_cfg``, see
 doc/units/kh_buf.rst). The layout-size buffer is 8 banks of one
 ``fakeram7_256x256`` each and a 32-row metadata RAM (one
-``fakeram7_64x256``), 9 macros against 65 at the full size. The walker count,
+``fakeram7_64x256``), 9 macros against 65 at the full size. At either size
+the crossbar adds 24 ``fakeregfile_32x46`` tiles for its write data and
+read returns. The walker count,
 the admin tags and ``fetch_max`` keep their full values, and kh_ptrwalk keeps
 8 rows of list data per walker at any size.
 
 ``make synth SYNTH_TOPS=kh_buf KH_BUILD=small NUM_CORES=1`` (ABC speed
-script, RTL digest ``3a3b295a3571``) gives kh_buf at the layout size:
+script) gives kh_buf at the layout size as follows. The first column is the
+RTL before the tables moved into RAMs, the second the RTL with its tables in
+RAMs (digest ``cb1520afbbb0``), and the third this RTL (digest
+``dc5fe8243868``), in which the write data and the read returns of the
+crossbar sit in register files (see "Data path of kh_buf" under Results).
 
-==================  ================  ================
-Figure              Before            This RTL
-==================  ================  ================
-cells               130,598           63,574
-flops               not recorded      9,283
-macros              33                9
-worst setup slack   -150.1 ps         -47.2 ps
-==================  ================  ================
+==================  ================  ================  ================
+Figure              Before tables     Tables in RAMs    This RTL
+==================  ================  ================  ================
+cells               130,598           63,252            35,761
+flops               not recorded      9,283             3,584
+macros              33                9                 33
+area (um2)          not recorded      31,570            29,667
+area of macros      not recorded      23,532            25,510
+worst setup slack   -150.1 ps         -46.7 ps          64.3 ps
+==================  ================  ================  ================
 
-The worst path in both runs is ``clr_i`` to ``slot_req_ready_o``, the one
-ready that depends on the allocator's arbitration. kh_buf stays above about
-30,000 cells because of its 256-bit data path: the request queues of the two
-write ports (2 x 4 entries of 289 bits), the return FIFOs of the two read ports
-(2 x 8 entries of 272 bits), the two port data registers and the staging
-register hold about 7,400 of the 9,283 flops, each with its load enable and
-the FIFO read selects. The full size has not been synthesized on this RTL.
+The worst path of the first two runs was ``clr_i`` to ``slot_req_ready_o``,
+through the allocator's arbitration. The ready of a set-ready or free now
+comes from a flop and that of an allocation from the offered operation code,
+so the path is ``clr_i`` through one gate (71.4 ps of slack). The worst path
+of this RTL is ``clr_i`` to a ready of the back-end slave, and every path
+meets the clock. kh_buf stays above about 30,000 cells because of its
+256-bit data path, which register files cannot take: the 2-to-1 write data
+select in front of each of the 9 RAMs and the 9-to-1 return select of each
+of the two read ports (about 2,300 multiplexers and 8,700 AND and OR terms
+by count, most of the 12,185 generic cells of the crossbar's own logic in
+the hierarchical run), the 2-entry output FIFOs of
+the return queues and the 256-bit staging register of the firmware window.
+The full size has not been synthesized on this RTL.
 
 The layout size is linted with ``make lint KH_BUILD=small``. The package's
 field widths (``QidW``, ``TagW``, ``SlotW``) still cover the full size, so
@@ -449,6 +463,10 @@ kh_regs grew at the layout size, because its 22 register files of 5 entries
 are flops there, and shrank from 163,139 to 34,003 cells at the full size.
 kh_cpl and kh_regs are now below the 30,000 cells that the flow places and
 routes in about an hour. kh_cmdctx, kh_buf, kh_dmard and kh_ptrwalk are not.
+kh_buf has since moved its data path into register files, which gives
+35,761 cells, 3,584 flops, 33 macros and 64.3 ps of slack (see "Data path of
+kh_buf"). A run of the RTL just before that move gave 63,252 cells and
+-46.7 ps, against the 63,574 cells and -47.2 ps in the table.
 In kh_buf about 7,400 of the flops are the 256-bit data path (port queues,
 return FIFOs, port data and staging registers), and in kh_dmard the bank
 write queues and the output queue hold 6,376 flops in queues of 8 entries or
@@ -468,6 +486,46 @@ port-to-port ends, ``clr_i`` to the doorbell wakes), kh_dmard 70,490 cells
 ps, area script), against 163,139, 130,471, 116,118 and 89,632 before. The
 full size of kh_cmdctx and kh_buf, the stitched whole design at either size
 and the lean build were not synthesized on this RTL.
+
+Data path of kh_buf
+~~~~~~~~~~~~~~~~~~~
+
+The write data of each write port and the return queue of each read port
+now sit in ``kh_rf_1r1w`` register files of 32 words of 256 and 272 bits
+(six ``fakeregfile_32x46`` each, 24 in all), and the two port data
+registers are gone. The queue of each port keeps only its slot, beat and
+flags in flops, and a return queue keeps a 2-entry output FIFO. The table
+below comes from a hierarchical Yosys run of kh_buf at the layout size
+(``syn/hier_stat.tcl`` with ``KH_DEFINES="-D KH_SMALL_BUILD"``, generic
+cells before mapping, summed per submodule by ``syn/hier_stat.py``), so its
+totals differ from those of ``make synth``.
+
+==================  ==============  ==============  ==========================================
+Submodule           Before          This RTL        What it holds
+                    (cells/flops)   (cells/flops)
+==================  ==============  ==============  ==========================================
+kh_buf_xbar         29,134 / 7,691  16,081 / 1,909  request queues, bank arbitration, bank
+                                                    stage, return path; before also the
+                                                    write data in the queues (2 x 4 x 256
+                                                    bits), the port data registers (2 x 256)
+                                                    and the return FIFOs (2 x 8 x 272)
+kh_buf_regs         2,690 / 470     2,681 / 470     firmware window, 256-bit staging
+                                                    register, four 32-bit counters
+kh_buf_alloc        2,172 / 443     2,173 / 443     slot states and free map, class counts,
+                                                    execute stage, owner table (flops at
+                                                    16 slots)
+kh_buf_rport        1,094 / 415     1,093 / 415     chunk reads, header and end FIFOs
+kh_buf_axi          1,066 / 197     1,103 / 197     back-end AW, AR and B FIFOs, burst state
+kh_buf_wport        566 / 243       578 / 245       chunk state, end and fill FIFOs
+chunk read skid     425 / 277       425 / 277       two chunk read requests
+kh_buf              131 / 41        144 / 44        slot operations of kh_media, events
+total               37,278 / 9,777  24,278 / 4,000
+==================  ==============  ==============  ==========================================
+
+Of the crossbar's 16,081 cells, the two return queues take 2,456 (1,130
+flops, almost all in their output FIFOs), the four request queues 1,140 and
+its own logic 12,185, nearly all of it the 256-bit selects. The return queue
+is now 32 places deep, the smallest macro, against 8 before.
 
 Whole design
 ~~~~~~~~~~~~

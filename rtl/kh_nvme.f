@@ -41,6 +41,7 @@ buf/kh_buf_alloc.sv
 buf/kh_buf_axi.sv
 buf/kh_buf_regs.sv
 buf/kh_buf_rport.sv
+buf/kh_buf_retq.sv
 buf/kh_buf_wport.sv
 buf/kh_buf_xbar.sv
 pi/kh_pi.sv

@@ -17,7 +17,8 @@ The unit is split into these modules:
 Module            Job
 ================  ===========================================================
 kh_buf            top, slot operations from kh_media, events
-kh_buf_xbar       request queues, bank arbitration, banks, return FIFOs
+kh_buf_xbar       request queues, bank arbitration, banks, return path
+kh_buf_retq       return queue of one read port
 kh_buf_alloc      slot states, classes, caps and owner table
 kh_buf_wport      port 0, the host write stream and filled slots
 kh_buf_rport      port 1, chunk reads and the host read stream
@@ -40,7 +41,10 @@ and only the crossbar turns them into a target and a row.
 ``Cfg.bank_rows`` must hold ``Cfg.slots`` slots of 128 beats. kh_buf_xbar
 checks both at elaboration.
 
-Each port has a request queue of ``Cfg.port_queue`` (4) entries. Every cycle
+Each port has a request queue of ``Cfg.port_queue`` (4) entries. The queue
+holds the slot, beat and flags of each request in flops. The 256-bit data of
+a write request goes into a ``kh_rf_1r1w`` of 32 words beside the queue,
+written when the request enters and read when it wins its bank. Every cycle
 each bank looks at the head request of every queue and grants one of them
 round robin. A head that loses stays at the head and asks again in the next
 cycle, so two streams that meet fall out of step after one cycle and then run
@@ -52,23 +56,25 @@ The crossbar has three stages:
 Stage    Work
 =======  ==================================================================
 request  queue heads (registered), arbitration per bank, pop of the winners
-bank     each port that won a bank registers its row and, on a write port,
-         its data once; each bank registers only the index of the port it
-         granted, which steers that port's registers to the RAM, and the
-         RAM is selected
+bank     each port that won a bank registers its row once, and a write
+         port's data leaves its register file; each bank registers only
+         the index of the port it granted, which steers that port's row
+         and data to the RAM, and the RAM is selected
 return   the RAM output of each read port's bank is selected and written
-         into the port's return FIFO
+         into the port's return queue
 =======  ==================================================================
 
 A port wins at most one bank per cycle, so one row register per port and one
-256-bit data register per write port are enough. At the full size the bank
-stage holds 647 flop bits instead of a 256-bit data register and a row for
-each of the 33 targets.
+register file read per write port are enough.
 
-Read data therefore reaches the return FIFO exactly two cycles after its
-grant. Each read port has an 8-entry return FIFO, and a read request enters
-its queue only while the port holds a free FIFO place, so a return never
-finds the FIFO full and the banks never stall on a slow consumer.
+Read data therefore reaches the return queue exactly two cycles after its
+grant. Each read port has a return queue of 32 places, and a read request
+enters its request queue only while the port holds a free place, so a
+return never finds the queue full and the banks never stall on a slow
+consumer. The return queue keeps its entries in a ``kh_rf_1r1w`` of 32
+words, reads them one cycle ahead into a 2-entry output FIFO, and passes a
+return straight to that FIFO while nothing waits in the file, so an
+unstalled port sees its data one cycle after it enters the queue.
 
 A request may also be a null request, which is granted at once without a
 bank. The back-end slave uses null requests for beats it refuses, so refused
@@ -330,7 +336,7 @@ beat goes in, and a firmware beat that has waited a cycle goes in at the next
 request the port takes, so at most one back-end beat enters the port ahead of
 it. A request that the crossbar queue has not taken keeps its source until it
 is taken, so a W or R burst keeps its order and a held request stays stable.
-Firmware read returns leave the port's return FIFO for the staging register,
+Firmware read returns leave the port's return queue for the staging register,
 in order with the R beats around them. The time bound of a beat command is
 given with OP_STATUS in doc/interface.rst, and kh_buf_axi asserts that no
 second back-end beat passes a waiting firmware beat.

@@ -64,7 +64,8 @@ module kh_buf
 );
 
   localparam int unsigned SideW = 16;
-  localparam int unsigned RetDepth = 8;
+  // The return queues sit in register files whose smallest macro has 32 words
+  localparam int unsigned RetDepth = 32;
   localparam int unsigned NumTgt = Cfg.banks + 1;
   localparam int unsigned BeatIdxW = $clog2(BeatsPerSlot);
   localparam int unsigned CountW = $clog2(NumTgt + 1);

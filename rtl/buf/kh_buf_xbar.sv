@@ -61,6 +61,8 @@ module kh_buf_xbar
   localparam int unsigned AddrRowW = (RowW > MetaRowW) ? RowW : MetaRowW;
   localparam int unsigned CreditW = $clog2(RetDepth + 1);
   localparam int unsigned PortW = 2;
+  localparam int unsigned WrDataDepth = 32;
+  localparam int unsigned WrPtrW = $clog2(WrDataDepth);
 
   // Port numbering on the banks
   localparam int unsigned PortHostWr = 0;
@@ -75,7 +77,6 @@ module kh_buf_xbar
     logic [BeatIdxW-1:0] beat;
     logic                evt;
     logic [SideW-1:0]    side;
-    logic [BeatW-1:0]    data;
   } wreq_t;
 
   typedef struct packed {
@@ -134,8 +135,7 @@ module kh_buf_xbar
             slot: wr_slot_i[i],
             beat: wr_beat_i[i],
             evt: wr_evt_i[i],
-            side: wr_side_i[i],
-            data: wr_data_i[i]
+            side: wr_side_i[i]
         };
     assign rd_in[i] = '{
             null_req: rd_null_i[i],
@@ -194,6 +194,49 @@ module kh_buf_xbar
     end
   end
 
+  // Keep write data in a register file beside each write queue. The head's
+  // data is read at its grant and reaches the bank in the next cycle. The
+  // file is the smallest macro, so its ring is deeper than the queue.
+  logic [1:0][WrPtrW-1:0] wr_wptr_q;
+  logic [1:0][WrPtrW-1:0] wr_rptr_q;
+  logic [1:0][BeatW-1:0] wr_rdata;
+  logic [1:0] wr_push;
+  logic [1:0] wr_gnt;
+
+  for (genvar i = 0; i < 2; i++) begin : g_wr_data
+    assign wr_push[i] = wr_valid_i[i] && wr_ready_o[i];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wr_wptr_q[i] <= '0;
+        wr_rptr_q[i] <= '0;
+      end else if (clr_i) begin
+        wr_wptr_q[i] <= '0;
+        wr_rptr_q[i] <= '0;
+      end else begin
+        if (wr_push[i]) begin
+          wr_wptr_q[i] <= wr_wptr_q[i] + 1'b1;
+        end
+        if (wr_pop[i]) begin
+          wr_rptr_q[i] <= wr_rptr_q[i] + 1'b1;
+        end
+      end
+    end
+
+    kh_rf_1r1w #(
+        .Width(BeatW),
+        .Depth(WrDataDepth)
+    ) u_wr_data (
+        .clk_i  (clk_i),
+        .re_i   (wr_gnt[i]),
+        .raddr_i(wr_rptr_q[i]),
+        .rdata_o(wr_rdata[i]),
+        .we_i   (wr_push[i]),
+        .waddr_i(wr_wptr_q[i]),
+        .wdata_i(wr_data_i[i])
+    );
+  end
+
   // --------------------------------------------------------------------------
   // Bank arbitration
   // --------------------------------------------------------------------------
@@ -249,6 +292,8 @@ module kh_buf_xbar
     end
   end
 
+  assign wr_gnt[0] = port_gnt[PortHostWr];
+  assign wr_gnt[1] = port_gnt[PortBackWr];
   assign wr_pop[0] = wr_head_valid[0] && (wr_head[0].null_req || port_gnt[PortHostWr]);
   assign rd_pop[0] = rd_head_valid[0] && (rd_head[0].null_req || port_gnt[PortHostRd]);
   assign wr_pop[1] = wr_head_valid[1] && (wr_head[1].null_req || port_gnt[PortBackWr]);
@@ -266,10 +311,10 @@ module kh_buf_xbar
   // Bank stage
   // --------------------------------------------------------------------------
 
-  // A port wins at most one bank per cycle, so its row and write data are
-  // registered once per port and each bank only records which port it took.
+  // A port wins at most one bank per cycle, so its row is registered once per
+  // port, its write data comes from its register file, and each bank only
+  // records which port it took.
   logic [NumPorts-1:0][AddrRowW-1:0] port_row_q;
-  logic [1:0][BeatW-1:0] port_data_q;
   logic [NumTgt-1:0] bank_en_q;
   logic [NumTgt-1:0][PortW-1:0] bank_port_q;
   logic [NumTgt-1:0][BeatW-1:0] bank_rdata;
@@ -279,15 +324,6 @@ module kh_buf_xbar
       if (port_gnt[p]) begin
         port_row_q[p] <= head_row[p];
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (port_gnt[PortHostWr]) begin
-      port_data_q[0] <= wr_head[0].data;
-    end
-    if (port_gnt[PortBackWr]) begin
-      port_data_q[1] <= wr_head[1].data;
     end
   end
 
@@ -319,7 +355,7 @@ module kh_buf_xbar
     // Steer the port registers to the RAM
     assign bank_we = !bank_port_q[t][0];
     assign bank_row = port_row_q[bank_port_q[t]];
-    assign bank_wdata = bank_port_q[t][1] ? port_data_q[1] : port_data_q[0];
+    assign bank_wdata = bank_port_q[t][1] ? wr_rdata[1] : wr_rdata[0];
 
     if (t == MetaTgt && Cfg.pi_en) begin : g_meta_ram
       kh_sram_sp #(
@@ -382,8 +418,7 @@ module kh_buf_xbar
   logic [1:0][SideW-1:0] stage2_side_q;
   ret_t [1:0] ret_in;
   ret_t [1:0] ret_out;
-  logic [1:0] ret_in_ready;
-  logic [1:0] ret_fifo_busy;
+  logic [1:0] ret_queue_busy;
 
   for (genvar i = 0; i < 2; i++) begin : g_ret
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -419,26 +454,24 @@ module kh_buf_xbar
     assign ret_in[i].data = stage2_null_q[i] ? '0 : bank_rdata[stage2_tgt_q[i]];
     assign ret_in[i].side = stage2_side_q[i];
 
-    kh_fifo #(
-        .T    (ret_t),
+    kh_buf_retq #(
+        .Width($bits(ret_t)),
         .Depth(RetDepth)
-    ) u_ret_fifo (
+    ) u_ret_queue (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .clr_i      (clr_i),
         .in_valid_i (stage2_valid_q[i]),
-        .in_ready_o (ret_in_ready[i]),
         .in_data_i  (ret_in[i]),
         .out_valid_o(ret_valid_o[i]),
         .out_ready_i(ret_ready_i[i]),
         .out_data_o (ret_out[i]),
-        .count_o    ()
+        .busy_o     (ret_queue_busy[i])
     );
 
     assign ret_pop[i] = ret_valid_o[i] && ret_ready_i[i];
     assign ret_data_o[i] = ret_out[i].data;
     assign ret_side_o[i] = ret_out[i].side;
-    assign ret_fifo_busy[i] = ret_valid_o[i];
   end
 
   // --------------------------------------------------------------------------
@@ -455,7 +488,7 @@ module kh_buf_xbar
   assign meta_sel_o = bank_en_q[MetaTgt];
 
   assign busy_o = (|wr_head_valid) || (|rd_head_valid) || (|bank_en_q) || (|stage1_valid_q) ||
-      (|stage2_valid_q) || (|ret_fifo_busy);
+      (|stage2_valid_q) || (|ret_queue_busy);
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -464,10 +497,6 @@ module kh_buf_xbar
 `ifndef SYNTHESIS
   // Reserved space is always there when data returns
   for (genvar i = 0; i < 2; i++) begin : g_ret_asrt
-    assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
-      stage2_valid_q[i] |-> ret_in_ready[i])
-    else $error("read return without reserved space on read port %0d", i);
-
     assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q[i] <= CreditW'(RetDepth));
 
     // Requests carry a target in range, and the metadata target only with PI
@@ -522,6 +551,9 @@ module kh_buf_xbar
         Cfg.bank_rows,
         Cfg.slots
     );
+  end
+  if (Cfg.port_queue > WrDataDepth) begin : g_wr_depth_check
+    $error("kh_buf_xbar: write queue of %0d beyond the data file", Cfg.port_queue);
   end
   if ((Cfg.slots & (Cfg.slots - 1)) != 0 || Cfg.slots > MaxSlots) begin : g_slots_check
     $error("kh_buf_xbar: slots must be a power of two up to %0d, not %0d", MaxSlots, Cfg.slots);
