@@ -386,11 +386,11 @@ Weaknesses found by reasoning or by probes
        for port 0 is one slot fewer for read allocations when the buffer is nearly full, and the first chunk
        header after a clear waits about two cycles for it.
    * - kh_buf
-     - The error order of port 0 and of kh_media's operations is tested at unit level only (``buf``, ``pi_buf``).
-       The top-level harness has no firmware transfer from the host into a slot, and no top-level test makes
-       kh_media send an operation that kh_buf refuses. At the top level the hold on kh_dmard's events is therefore
-       never raised, and kh_media's done events wait only behind operations that kh_buf takes. While ``fw_hold_o`` is up every event of
-       kh_dmard waits, not only those of the firmware transfer.
+     - The order of a refused kh_media operation ahead of the command's done event is tested at unit level only
+       (``buf``), because no top-level test makes kh_media send an operation that kh_buf refuses, so at the top
+       level kh_media's done events wait only behind operations that kh_buf takes. The firmware chunk case is also
+       run at the top level (``top_admin_xfer_slot``), where the data of a good transfer is not read back from
+       the slot. While ``fw_hold_o`` is up every event of kh_dmard waits, not only those of the firmware transfer.
    * - kh_buf
      - The write data files and return queues of the crossbar are 32 words deep at every size, the smallest
        ``fakeregfile_32x46``, set in kh_buf and kh_buf_xbar rather than in ``kh_cfg_t``. At the layout size their

@@ -578,6 +578,11 @@ and the runner reports it apart.
        and the Identify completes with it; then a clean Identify with success in XFER_EVT and its data compared, and
        traffic
      - admin transfer SLVERR
+   * - ``top_admin_xfer_slot``
+     - vendor command C1h of the firmware model moves 32, 64 and 128 bytes from the host into a firmware slot:
+       into a slot the tag does not own XFER_EVT shows Internal Error (0006h) and the command completes with it,
+       into its own slot with success; then traffic
+     - firmware chunk check order
    * - ``top_build_options``
      - a 512+8 PI format taken in the default build and refused in the lean build (OP_STATUS bit 6, old format
        kept), a PI type without metadata refused in both; Reads and Writes on that namespace, SGL data blocks, PRACT
@@ -692,6 +697,9 @@ the lean build leaves out runs in the default build only, and the lean build's r
      - default
    * - SLVERR on the host write of an admin transfer
      - ``top_admin_xfer_error``
+     - default, lean
+   * - failed slot check of a short firmware transfer into a slot
+     - ``top_admin_xfer_slot``
      - default, lean
    * - media errors
      - ``top_media_errors``

@@ -40,6 +40,7 @@ enum AdminOpcode : uint8_t {
   AdmSetFeatures = 0x09,
   AdmGetFeatures = 0x0A,
   AdmAer = 0x0C,
+  AdmHostToSlot = 0xC1,  // vendor specific, served by the firmware model only
 };
 
 // How a command's data pointer is laid out in host memory

@@ -170,6 +170,9 @@ void Firmware::serve(const AdminEntry& entry) {
     case AdmIdentify:
       identify(entry);
       return;
+    case AdmHostToSlot:
+      host_to_slot(entry);
+      return;
     case AdmSetFeatures: {
       const uint8_t fid = uint8_t(cdw10);
       if (fid == 0x01) {
@@ -295,6 +298,42 @@ void Firmware::identify(const AdminEntry& entry) {
       }
       fill_beat((v >> 8) & 0x7F, 0, entry);
     });
+  };
+  apb_.read(fwreg::BufEpoch, [this, allocate](uint64_t, uint32_t value, bool) {
+    buf_epoch_ = uint8_t(value);
+    (*allocate)();
+  });
+}
+
+// Vendor command C1h: move CDW10 bytes from the host into a firmware slot, or with CDW11 bit 0 set into the slot
+// next to it, which this tag does not own. The completion carries the status of XFER_EVT.
+void Firmware::host_to_slot(const AdminEntry& entry) {
+  const uint32_t bytes = entry.dw[10];
+  const bool foreign = entry.dw[11] & 1;
+  auto allocate = std::make_shared<std::function<void()>>();
+  *allocate = [this, entry, allocate, bytes, foreign] {
+    apb_.write(fwreg::SlotOp, (uint32_t(buf_epoch_) << 24) | (1u << 20) | (uint32_t(entry.tag) << 10));
+    poll_until(fwreg::BufOpStatus, [](uint32_t v) { return !(v & 1); },
+               [this, entry, allocate, bytes, foreign](uint32_t v) {
+                 if (v & 2) {
+                   later(200, *allocate);
+                   return;
+                 }
+                 const unsigned slot = (v >> 8) & 0x7F;
+                 const unsigned target = foreign ? (slot ^ 1u) : slot;
+                 apb_.write(fwreg::XferCtrl, entry.tag | (uint32_t(target) << 16));
+                 apb_.write(fwreg::XferLen, bytes);
+                 apb_.write(fwreg::XferGo, ctx_epoch_);
+                 poll_until(fwreg::XferEvt, [](uint32_t e) { return (e >> 31) != 0; },
+                            [this, entry, slot](uint32_t e) {
+                              apb_.write(fwreg::XferEvtPop, 1);
+                              const uint32_t status = (e >> 16) & 0x7FFF;
+                              xfer_status_log.push_back(status);
+                              apb_.write(fwreg::SlotOp, (uint32_t(buf_epoch_) << 24) | (2u << 20) |
+                                                            (uint32_t(entry.tag) << 10) | slot);
+                              complete(entry, 0, Status{uint8_t((status >> 8) & 7), uint8_t(status & 0xFF)});
+                            });
+               });
   };
   apb_.read(fwreg::BufEpoch, [this, allocate](uint64_t, uint32_t value, bool) {
     buf_epoch_ = uint8_t(value);

@@ -148,6 +148,7 @@ class Firmware {
   void serve(const AdminEntry& entry);
   void complete(const AdminEntry& entry, uint32_t dw0, Status status);
   void identify(const AdminEntry& entry);
+  void host_to_slot(const AdminEntry& entry);
   void queue_op(const AdminEntry& entry, uint32_t command, uint32_t attributes);
   void report_event(uint32_t dw0);
   void fill_beat(unsigned slot, unsigned beat, const AdminEntry& entry);

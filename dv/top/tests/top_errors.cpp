@@ -354,4 +354,31 @@ void test_admin_xfer_error(Bench& b) {
   finish(b);
 }
 
+// Short transfers from the host into a firmware slot: into a slot that the tag does not own they end with Internal
+// Error in XFER_EVT, because kh_buf's check error reaches kh_cmdctx before kh_dmard's host done; into the tag's own
+// slot they end with success
+void test_admin_xfer_slot(Bench& b) {
+  Setup s;
+  if (!bring_up(b, s)) return;
+  for (int i = 0; i < 6 && b.ok(); ++i) {
+    const bool foreign = (i % 2) == 0;
+    const uint32_t bytes = 32u << (i / 2);
+    b.phase(format("%u bytes from the host into %s", bytes, foreign ? "a slot the tag does not own" : "its own slot"));
+    const uint64_t page = b.driver.alloc_page();
+    const size_t events = b.fw.xfer_status_log.size();
+    admin(b, AdmHostToSlot, 0, bytes, foreign ? 1 : 0, page, foreign ? st::InternalError : st::Success);
+    const uint32_t expected = foreign ? 0x0006 : 0;
+    if (b.fw.xfer_status_log.size() != events + 1 || b.fw.xfer_status_log.back() != expected)
+      Checker::get().fail(b.cycle, format("XFER_EVT status %04x, expected %04x",
+                                          b.fw.xfer_status_log.size() > events ? b.fw.xfer_status_log.back() : 0,
+                                          expected));
+    b.driver.free_page(page);
+  }
+  b.phase("I/O traffic afterwards");
+  Traffic t;
+  t.commands = 40;
+  run_traffic(b, t);
+  finish(b);
+}
+
 }  // namespace kh

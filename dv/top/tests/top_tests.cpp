@@ -88,6 +88,7 @@ bool admin(Bench& b, uint8_t opcode, uint32_t nsid, uint32_t cdw10, uint32_t cdw
   }
   for (int i = 0; i < 8; ++i) p.sqe[24 + i] = uint8_t(prp1 >> (8 * i));
   if (opcode == AdmIdentify) p.owned.push_back({prp1, 4096 - (prp1 & 0xFFF)});
+  if (opcode == AdmHostToSlot) p.owned.push_back({prp1, cdw10});
   bool done = false;
   Completion got;
   p.done = [&](const Completion& c) {
@@ -2427,6 +2428,7 @@ const TopTest tests[] = {
     {"pi_errors", test_pi_errors},
     {"build_options", test_build_options},
     {"admin_xfer_error", test_admin_xfer_error},
+    {"admin_xfer_slot", test_admin_xfer_slot},
     {"bar_interleave", test_bar_interleave},
     {"bar_doorbell_busy", test_bar_doorbell_busy},
     {"msix_table_disable", test_msix_table_disable},
