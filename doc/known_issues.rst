@@ -48,7 +48,11 @@ top_perf_seq                     Sequential Reads carry payload on 86.3% of open
                                  85.4% with the two-stage slot allocator of kh_buf, 86.1%
                                  with the tag state pipeline of kh_cmdctx and 88.3% with the
                                  list rows of kh_ptrwalk. Why each of them adds chunk wait
-                                 has not been broken down.
+                                 has not been broken down. With kh_buf's
+                                 crossbar data in register files,
+                                 ``dv/run_tests.py`` (seed 1) gave Reads at
+                                 87.3% (11.8% chunk wait) and Writes at
+                                 97.2%.
 top_perf_seq_lean                Reads at 86.3%, as in the default build, and Writes at
                                  91.0% (17,342 beats over 19,056).
 ===============================  ==========================================================
@@ -162,10 +166,12 @@ Missed targets
        only its chunk 0 in the buffer. Not every top-level test has been run with it.
    * - 480 MHz at the ASAP7 slow corner
      - Not shown on the RTL of this release, whose units were synthesized one by one after their tables moved into
-       RAMs and never stitched (doc/synthesis.rst, "Tables in RAMs"). Alone, with the port budget, kh_buf misses by
-       47.2 ps (``clr_i`` to ``slot_req_ready_o``) and kh_ptrwalk by 147.9 ps (``pm_ctl_i`` to the walkers' held
+       RAMs and never stitched (doc/synthesis.rst, "Tables in RAMs"). Alone, with the port budget, kh_ptrwalk misses
+       by 147.9 ps (``pm_ctl_i`` to the walkers' held
        entries) at the layout size, and kh_regs by 11.9 ps at the full size (``clr_i`` to the doorbell wakes). Each
-       of these paths starts at a flop of kh_pm at the top. The lean build has never been synthesized. Before the
+       of these paths starts at a flop of kh_pm at the top. kh_buf, which missed by 47.2 ps on ``clr_i`` to
+       ``slot_req_ready_o``, now meets the clock alone at the layout size with 64.3 ps of slack (``make synth
+       SYNTH_TOPS=kh_buf KH_BUILD=small NUM_CORES=1``). The lean build has never been synthesized. Before the
        tables moved, the whole design at the layout size met the clock before placement, with 81.8 ps of setup
        slack and no failing end (``make synth KH_BUILD=small``). The full size was last timed on older RTL and missed by 114.8 ps before placement, the
        best full-size figure after two rounds of changes, and it has not been synthesized since. That first whole-design timing
@@ -228,7 +234,8 @@ Features not built
        kh_regs_ptr is about 816 lines with its assertions.
    * - Tables in RAM
      - The main tables of kh_regs, kh_cmdctx, kh_buf, kh_dmard, kh_ptrwalk and kh_cpl are in register files
-       (doc/synthesis.rst, "Tables in RAMs"), but kh_cmdctx (62,869 cells), kh_buf (63,574), kh_dmard (60,532)
+       (doc/synthesis.rst, "Tables in RAMs"), but kh_cmdctx (62,869 cells), kh_buf (35,761 with its data path in
+       register files, the rest being its 256-bit selects), kh_dmard (60,532)
        and kh_ptrwalk (41,204) are still above the 30,000 cells that one layout takes at the layout size
        (``make synth SYNTH_TOPS=<unit> KH_BUILD=small``), and none of them is split into submodules for layout.
        kh_media (56,995, older RTL) was not changed. In kh_cmdctx the valid bits of the CID table, the
@@ -398,10 +405,20 @@ Weaknesses found by reasoning or by probes
        cycle, because kh_sqarb gives kh_regs no valid with the queue it names. The read ports toward kh_cpl
        (``cq_rd``, ``sqhd``) and the firmware view are still combinational from a port to a port.
    * - kh_buf
-     - ``slot_req_ready_o`` depends on the offered operation and on the allocator's arbitration in the same cycle,
-       because a set-ready must have taken effect at the handshake. The slot held for port 0 is one slot fewer for
-       read allocations when the buffer is nearly full, and the first chunk header after a clear waits about two
-       cycles for it.
+     - ``slot_req_ready_o`` depends on the offered operation code and ``clr_i`` for an allocation. The slot held
+       for port 0 is one slot fewer for read allocations when the buffer is nearly full, and the first chunk
+       header after a clear waits about two cycles for it.
+   * - kh_buf
+     - The order of a refused kh_media operation ahead of the command's done event is tested at unit level only
+       (``buf``), because no top-level test makes kh_media send an operation that kh_buf refuses, so at the top
+       level kh_media's done events wait only behind operations that kh_buf takes. The firmware chunk case is also
+       run at the top level (``top_admin_xfer_slot``), where the data of a good transfer is not read back from
+       the slot. While ``fw_hold_o`` is up every event of kh_dmard waits, not only those of the firmware transfer.
+   * - kh_buf
+     - The write data files and return queues of the crossbar are 32 words deep at every size, the smallest
+       ``fakeregfile_32x46``, set in kh_buf and kh_buf_xbar rather than in ``kh_cfg_t``. At the layout size their
+       24 tiles and the 9 RAMs make 33 macros in a unit of 35,761 cells, and no layout has placed them yet. The
+       return queues grew from 8 to 32 places with this, which lets a read port run further ahead of its consumer.
    * - kh_buf
      - ``SlotSetReady`` checks the slot's state and class but not its owner tag. kh_media sends it only for a slot
        that its window holds for the status's command, so a status that names another command's slot is dropped
@@ -422,15 +439,9 @@ Weaknesses found by reasoning or by probes
      - The unit records an error only while its command is in flight, so it relies on every source sending a
        command's errors before the command's last done event. kh_ptrwalk, kh_dmard, kh_dmawr, kh_pi, kh_media and
        port 1 of kh_buf keep that order by construction, and an assertion in kh_cmdctx_retire reports a late error
-       in simulation. The unit does not itself hold a retirement back for an error that may still come, so the two
-       kh_buf cases below are not covered.
-   * - kh_buf
-     - Two internal-error events are not ordered before the done event that they must precede, as found by
-       reasoning: the failed slot check of a firmware chunk on port 0, which the transfer's ``EvHostDone`` from
-       kh_dmard can overtake when the transfer is only a few beats long, and a refused ``SlotSetReady`` or
-       ``SlotFree`` from kh_media, which kh_media does not wait for before its ``EvMediaDone``. A late event can
-       miss the completion (a firmware transfer then reports success in XFER_EVT) and trips the assertion. Both
-       come from a fault of firmware or of kh_media, and no top-level test provokes them.
+       in simulation. The unit does not itself hold a retirement back for an error that may still come. kh_buf
+       orders its port 0 errors by holding kh_dmard's events at the top level (``fw_hold_o``), and its refusals
+       of kh_media operations by answering them only after the error event has been taken.
    * - kh_cpl
      - After a CQ write error, the entries reserved by the failed burst are never written. If firmware writes
        RESUME instead of resetting the controller, the later entries of that CQ are posted behind a gap that the

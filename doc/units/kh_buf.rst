@@ -17,7 +17,8 @@ The unit is split into these modules:
 Module            Job
 ================  ===========================================================
 kh_buf            top, slot operations from kh_media, events
-kh_buf_xbar       request queues, bank arbitration, banks, return FIFOs
+kh_buf_xbar       request queues, bank arbitration, banks, return path
+kh_buf_retq       return queue of one read port
 kh_buf_alloc      slot states, classes, caps and owner table
 kh_buf_wport      port 0, the host write stream and filled slots
 kh_buf_rport      port 1, chunk reads and the host read stream
@@ -40,7 +41,10 @@ and only the crossbar turns them into a target and a row.
 ``Cfg.bank_rows`` must hold ``Cfg.slots`` slots of 128 beats. kh_buf_xbar
 checks both at elaboration.
 
-Each port has a request queue of ``Cfg.port_queue`` (4) entries. Every cycle
+Each port has a request queue of ``Cfg.port_queue`` (4) entries. The queue
+holds the slot, beat and flags of each request in flops. The 256-bit data of
+a write request goes into a ``kh_rf_1r1w`` of 32 words beside the queue,
+written when the request enters and read when it wins its bank. Every cycle
 each bank looks at the head request of every queue and grants one of them
 round robin. A head that loses stays at the head and asks again in the next
 cycle, so two streams that meet fall out of step after one cycle and then run
@@ -52,23 +56,25 @@ The crossbar has three stages:
 Stage    Work
 =======  ==================================================================
 request  queue heads (registered), arbitration per bank, pop of the winners
-bank     each port that won a bank registers its row and, on a write port,
-         its data once; each bank registers only the index of the port it
-         granted, which steers that port's registers to the RAM, and the
-         RAM is selected
+bank     each port that won a bank registers its row once, and a write
+         port's data leaves its register file; each bank registers only
+         the index of the port it granted, which steers that port's row
+         and data to the RAM, and the RAM is selected
 return   the RAM output of each read port's bank is selected and written
-         into the port's return FIFO
+         into the port's return queue
 =======  ==================================================================
 
 A port wins at most one bank per cycle, so one row register per port and one
-256-bit data register per write port are enough. At the full size the bank
-stage holds 647 flop bits instead of a 256-bit data register and a row for
-each of the 33 targets.
+register file read per write port are enough.
 
-Read data therefore reaches the return FIFO exactly two cycles after its
-grant. Each read port has an 8-entry return FIFO, and a read request enters
-its queue only while the port holds a free FIFO place, so a return never
-finds the FIFO full and the banks never stall on a slow consumer.
+Read data therefore reaches the return queue exactly two cycles after its
+grant. Each read port has a return queue of 32 places, and a read request
+enters its request queue only while the port holds a free place, so a
+return never finds the queue full and the banks never stall on a slow
+consumer. The return queue keeps its entries in a ``kh_rf_1r1w`` of 32
+words, reads them one cycle ahead into a 2-entry output FIFO, and passes a
+return straight to that FIFO while nothing waits in the file, so an
+unstalled port sees its data one cycle after it enters the queue.
 
 A request may also be a null request, which is granted at once without a
 bank. The back-end slave uses null requests for beats it refuses, so refused
@@ -218,6 +224,14 @@ and an internal-error event is raised for the tag. A firmware header also
 waits for a held slot, so that the ready does not depend on the header's
 fields.
 
+``fw_hold_o`` is high while a firmware header is offered, while a firmware
+chunk has been taken and its final beat has not yet been granted at its
+bank, and while the check error of a firmware chunk has not been taken on
+``evt_o``. The offered header counts because kh_pi holds a few beats, so a
+chunk of one or two beats can leave kh_dmard, which then reports the
+transfer done, before port 0 has taken the header. The top level holds the
+events of kh_dmard toward kh_cmdctx while the hold is up (see Errors).
+
 Port 1: host reads
 ------------------
 
@@ -291,17 +305,22 @@ are issued.
 Slot operations from kh_media
 -----------------------------
 
-``SlotSetReady`` and ``SlotFree`` are taken when the allocator carries them
-out, so a slot is READY before kh_media can deliver it. ``SlotAllocRead`` is
-taken into a one-entry pending register and answered on ``slot_rsp`` when a
-slot is granted; set-ready and free operations pass a waiting allocation,
-because a status behind it may be what frees a slot. kh_media sends its next
-allocation only after the answer to the previous one.
+A ``SlotSetReady`` or ``SlotFree`` is granted by the allocator, carried out
+in the next cycle and taken (``slot_req_ready_o`` high) in the cycle after
+that, so a slot is READY before kh_media can deliver it. A refused operation
+is taken only in the cycle after its error event has been taken on
+``evt_o``. kh_media holds its done events while it has a set-ready or free
+that kh_buf has not taken, so kh_cmdctx always receives the error of a
+refused operation before the done event of its command. One set-ready or
+free is taken every three cycles at most.
 
-``slot_req_ready_o`` is the one ready of kh_buf that depends on the offered
-request and on the allocator's arbitration in the same cycle. It is kept
-that way on purpose: a set-ready must have taken effect when kh_media sees
-the handshake, because kh_media may deliver the slot at once.
+``SlotAllocRead`` is taken at once into a one-entry pending register and
+answered on ``slot_rsp`` when a slot is granted. Set-ready and free
+operations pass a waiting allocation, because a status behind it may be
+what frees a slot. kh_media sends its next allocation only after the answer
+to the previous one. ``slot_req_ready_o`` therefore depends on the offered
+operation code for an allocation, and comes from flops for every other
+operation.
 
 Firmware window
 ---------------
@@ -317,7 +336,7 @@ beat goes in, and a firmware beat that has waited a cycle goes in at the next
 request the port takes, so at most one back-end beat enters the port ahead of
 it. A request that the crossbar queue has not taken keeps its source until it
 is taken, so a W or R burst keeps its order and a held request stays stable.
-Firmware read returns leave the port's return FIFO for the staging register,
+Firmware read returns leave the port's return queue for the staging register,
 in order with the R beats around them. The time bound of a beat command is
 given with OP_STATUS in doc/interface.rst, and kh_buf_axi asserts that no
 second back-end beat passes a waiting firmware beat.
@@ -379,14 +398,25 @@ FW_OWNED), and a refused ``SlotSetReady`` or ``SlotFree`` from kh_media
 ``EvError`` event with Internal Error (SCT 0h, SC 06h) for the tag, and set
 ERR_STATUS.
 
-Port 1 reads nothing of a chunk that failed its check until its event has
-been taken on ``evt_o``, because the host done that kh_dmawr sends for the
-command needs that chunk's data, so kh_cmdctx takes the error first. An
-assertion checks this. Note that read data of every command then waits on
-port 1 for as long as kh_cmdctx's event intake waits. The failed check of a firmware chunk on port 0 and a
-refused operation from kh_media have no such order, because the done events
-that they must precede come from kh_dmard and kh_media without waiting for
-kh_buf (see doc/known_issues.rst).
+kh_cmdctx records an error only while its command is in flight, so every
+error event of kh_buf is taken before the done event that it belongs to.
+Each of the three cases keeps that order in its own way, and an assertion
+in kh_buf checks each one:
+
+* Port 1 reads nothing of a chunk that failed its check until its event has
+  been taken, because the host done that kh_dmawr sends for the command
+  needs that chunk's data. Note that read data of every command then waits
+  on port 1 for as long as kh_cmdctx's event intake waits.
+* A refused set-ready or free from kh_media is taken on ``slot_req`` only
+  after its event has been taken, and kh_media sends no done event while it
+  holds an operation that kh_buf has not taken.
+* The host done of a firmware transfer comes from kh_dmard. ``fw_hold_o``
+  stays up from the offered header until the check error has been taken and
+  the final beat has been granted, and while it is up the top level passes
+  no new event of kh_dmard to kh_cmdctx. The hold rises only in a cycle in
+  which no event of kh_dmard waits, so an offered event is never withdrawn.
+  XFER_EVT of a transfer into a slot therefore also appears only once the
+  transfer's data is in the RAM.
 
 ``rst_ni`` and ``clr_i`` return every slot to FREE and empty every queue,
 FIFO and pipeline stage. RAM contents are kept. While ``clr_i`` is high no
@@ -436,6 +466,16 @@ free by another tag            kh_media frees of a MEDIA write slot, a MEDIA
                                a firmware free, each by a tag that does not
                                own the slot: refused, event or OP_STATUS
                                bit 1, slot unchanged; the owner then frees it
+error order                    a refused free and a refused set-ready from
+                               kh_media, with ``evt_ready_i`` held low for
+                               40 cycles: neither is taken on ``slot_req``
+                               until its event has been taken; a one-beat
+                               firmware chunk on a slot that is not
+                               FW_OWNED keeps ``fw_hold_o`` up until its
+                               event has been taken; a good firmware chunk
+                               keeps it up until its final beat is in the
+                               bank; every offered firmware header finds
+                               the hold up (checked in every part)
 firmware under back-end load   back-end reads and writes without gaps while
                                firmware writes and reads 32 beats: data kept,
                                each command done within the bound of
@@ -462,6 +502,10 @@ cycle. A second testbench, ``dv/unit/pi_buf/tb_kh_pi_buf.sv`` (``pi_buf``),
 feeds Write chunks in the extended host format through kh_pi into port 0,
 with 512+8 and 4096+8 formats and ``cancel_i`` held low. A chunk with a bad
 guard on its last block gives a Guard Check event from kh_pi and no fill, its
-slot is free again, and the next chunk of the command is handed on. The measured activity is 2.02 accesses per payload beat for full
+slot is free again, and the next chunk of the command is handed on. A
+one-beat firmware chunk on a slot that is not FW_OWNED, with kh_buf's event
+held back for 30 cycles, must find ``fw_hold_o`` up from the cycle after
+its last beat enters kh_pi (where kh_dmard would report the transfer done)
+until the check error has been taken. The measured activity is 2.02 accesses per payload beat for full
 chunks of 512-byte blocks with PI (``make test``, test ``buf``). A cycle
 watchdog stops every run.
