@@ -45,14 +45,15 @@ done
 # Check the tools and the Liberty files of the test, the slow corner that synthesis maps to
 test_missing=$reset_missing
 command -v verilator >/dev/null || test_missing+=" verilator"
-command -v python3 >/dev/null || test_missing+=" python3"
+command -v yosys >/dev/null || test_missing+=" yosys"
 [ -x /usr/bin/time ] || test_missing+=" /usr/bin/time"
+clock_gate="$root/dv/gates/asap7_clock_gate.sv"
 libs=()
 for group in AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
   SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib; do
   file="$FLOW_HOME/platforms/asap7/lib/NLDM/asap7sc7p5t_$group"
   [ -f "$file" ] || test_missing+=" $file"
-  libs+=(--lib "$file")
+  libs+=("$file")
 done
 
 # Find the netlist: the stitched one of make synth, or the flat one of make synth or make pnr
@@ -176,7 +177,7 @@ measured() {
 
 # Build the top-level harness around the netlist and run one test
 run_test() {
-  local obj="$work/obj" log="$work/test_$test_name.log" cells="$work/cells.sv" flat="$work/netlist"
+  local obj="$work/obj" log="$work/test_$test_name.log" cells="$work/cells.v"
   local defines=(-CFLAGS -DKH_GATES)
   [ "$build" = lean ] && defines+=(-CFLAGS -DKH_LEAN_BUILD)
   [ "$build" = small ] && defines+=(-CFLAGS -DKH_SMALL_BUILD)
@@ -190,27 +191,15 @@ run_test() {
     return 1
   fi
 
-  # Write functional models of the cells from Liberty, and a copy of the netlist with every cell as statements
-  echo "gates: writing functional cell models from Liberty to $cells, and the netlist with them to $flat"
-  rm -rf "$flat"
-  if ! python3 "$root/dv/gates/lib_models.py" --out "$cells" --bench "$work/cell_models_tb.v" --inline "$flat" \
-    "${libs[@]}" --models "$rams" "${netlists[@]}"; then
-    echo "gates: test $test_name: FAIL, a cell of the netlist has no functional model"
+  # Let Yosys write the logic of every cell from Liberty, all but the clock gates, which have a state table
+  echo "gates: writing the cell models from Liberty to $cells"
+  if ! yosys -q -l "$work/cells.log" -p "read_liberty -ignore_miss_func ${libs[*]}; write_verilog -noattr $cells" \
+    >/dev/null 2>&1; then
+    tail -n 20 "$work/cells.log" >&2
+    echo "gates: test $test_name: FAIL, Yosys could not read the Liberty files"
     return 1
   fi
-
-  # Compare the models with the PDK's own in Icarus
-  if ! iverilog -g2012 -o "$work/cell_models.vvp" -s tb_cell_models "$work/cell_models_tb.v" "${models[@]}" \
-    >"$work/cell_models_build.log" 2>&1 || ! vvp -n "$work/cell_models.vvp" >"$work/cell_models.log" 2>&1; then
-    tail -n 20 "$work/cell_models_build.log" "$work/cell_models.log" >&2
-    echo "gates: test $test_name: FAIL, the comparison of the cell models did not run"
-    return 1
-  fi
-  grep '^cell models:' "$work/cell_models.log"
-  if ! grep -qx "TEST PASSED" "$work/cell_models.log"; then
-    echo "gates: test $test_name: FAIL, a cell model differs from the PDK's"
-    return 1
-  fi
+  echo "gates: $(grep -c '^module' "$cells") cell models, and the clock gate from $(basename "$clock_gate")"
 
   # Convert the netlist, then compile it one file at a time to bound the compiler's memory
   echo "gates: building the harness on the netlist in $obj"
@@ -222,7 +211,7 @@ run_test() {
     -Mdir "$obj" --top-module kh_nvme -o Vkh_nvme \
     -CFLAGS -std=c++17 -CFLAGS "-I$root/dv/top/model" -CFLAGS "-I$root/dv/top/bench" \
     -CFLAGS "-I$root/dv/top/tests" "${defines[@]}" \
-    "$rams" -f "$flat/netlists.f" "${sources[@]}" || return 1
+    --stats "$rams" "$clock_gate" "$cells" "${netlists[@]}" "${sources[@]}" || return 1
   echo "gates: $(find "$obj" -name '*.cpp' | wc -l) C++ files, $(du -sm "$obj" | cut -f1) MB"
   measured "compilation" "$work/test_compile.log" make -C "$obj" -f Vkh_nvme.mk -j "$jobs" \
     OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 Vkh_nvme || return 1
