@@ -30,7 +30,8 @@ Target             What it does
                    OpenROAD flow (see ``doc/synthesis.rst``)
 ``make pnr``       places and routes one top (see ``doc/synthesis.rst``)
 ``make gates``     runs the synthesized netlist from unknown state through
-                   reset in Icarus, and one top-level test on it (see
+                   reset in Icarus, and one top-level test on it in
+                   Verilator (needs Icarus and the flow's PDK, see
                    ``doc/synthesis.rst``)
 =================  ==========================================================
 

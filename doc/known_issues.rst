@@ -144,20 +144,19 @@ Missed targets
        a single large Read at QD 1 wait one more back-end latency, because a Read that gets a walker would have
        only its chunk 0 in the buffer. Not every top-level test has been run with it.
    * - 480 MHz at the ASAP7 slow corner
-     - Not shown on the RTL of this release, whose units were synthesized one by one after their tables moved into
-       RAMs and never stitched (doc/synthesis.rst, "Tables in RAMs"). Alone, with the port budget, kh_buf misses by
-       47.2 ps (``clr_i`` to ``slot_req_ready_o``) and kh_ptrwalk by 147.9 ps (``pm_ctl_i`` to the walkers' held
-       entries) at the layout size, and kh_regs by 11.9 ps at the full size (``clr_i`` to the doorbell wakes). Each
-       of these paths starts at a flop of kh_pm at the top. The lean build has never been synthesized. Before the
-       tables moved, the whole design at the layout size met the clock before placement, with 81.8 ps of setup
-       slack and no failing end (``make synth KH_BUILD=small``). The full size was last timed on older RTL and missed by 114.8 ps before placement, the
+     - Shown on the RTL of this release at the layout size only. The stitched design there meets the clock before
+       placement, with 183.1 ps of setup slack and no failing end (``make synth KH_BUILD=small SYNTH_JOBS=3
+       NUM_CORES=1``, doc/synthesis.rst, "Whole design"). The full size and the lean build were not synthesized on
+       this RTL. Alone, with the port budget, kh_media (-329.5 ps), kh_ptrwalk (-167.0 ps), kh_cpl (-153.2 ps) and
+       kh_buf (-46.7 ps) miss at the layout size, and kh_regs by 11.9 ps at the full size, each on a path from a
+       port to a port that starts at ``clr_i`` or ``pm_ctl_i``, which come from kh_pm at the top. The full size was last timed on older RTL and missed by 114.8 ps before placement, the
        best full-size figure after two rounds of changes, and it has not been synthesized since. That first whole-design timing
        (``make synth SYNTH_JOBS=4 NUM_CORES=1 ABC_AREA=1``, the units synthesized apart and the stitched netlist timed
        in one OpenSTA run, on the RTL of the previous release) gave WNS -114.8 ps and TNS -150.0 ps on 2 endpoints,
        both port-to-port paths from ``s_bar_wvalid_i`` through kh_regs to ``s_bar_awready_o`` and ``s_bar_arready_o``.
        Every path between flops meets the clock, the closest by 13.2 ps inside kh_media. The figure takes the
-       synchronized reset as an ideal net (doc/synthesis.rst). It has not been measured on the RTL of this release or
-       in the lean build. The BAR0 requests now enter kh_regs through skid buffers, so the three BAR0 readies come
+       synchronized reset as an ideal net (doc/synthesis.rst). The full size has not been measured on the RTL of this
+       release, nor has the lean build. The BAR0 requests now enter kh_regs through skid buffers, so the three BAR0 readies come
        from flops. Timed alone (``make synth SYNTH_TOPS=kh_regs ABC_AREA=1 NUM_CORES=1``), kh_regs has no path left
        from a BAR0 input to an output, and misses by 206.5 ps on 50 port-to-port ends: ``clr_i`` to the doorbell wakes
        ``sq_db_o`` and ``cq_db_o`` (-206.5 ps), and the read ports toward kh_cpl, ``sqhd_qid_i`` to ``sqhd_o`` (-153.1
@@ -165,7 +164,7 @@ Missed targets
        and end at flops of kh_pm. The stitched run has not been repeated with the skids. Units timed alone with the
        port budget: kh_ptrwalk -72.4 ps after its list read register (``make synth SYNTH_TOPS=kh_ptrwalk ABC_AREA=1
        NUM_CORES=1``), both failing ends from ``clr_i``; kh_cmdctx's registered ports have not been measured.
-   * - Place and route, and the gate-level checks of a release
+   * - Place and route of a release
      - Missed after three rounds of layout runs. Layouts are made unit by unit. ``make pnr PNR_TOP=kh_pm`` passes
        every check of ``syn/pnr.sh`` on the RTL of this release, and ``make pnr PNR_TOP=kh_irq KH_BUILD=small``
        passed on older RTL (doc/synthesis.rst), and kh_irq has changed since. ``make pnr PNR_TOP=kh_pi
@@ -177,12 +176,23 @@ Missed targets
        out of memory. So no unit has a layout of the RTL of this release, and the fast corner, the router DRC count
        and the extracted timing are not known for any of these four. kh_buf, kh_dmard, kh_cmdctx, kh_cpl and
        kh_media are each above 50,000 cells at the layout size and were not tried, nor was kh_ptrwalk (41,204
-       cells at the layout size). ``make gates`` passed
-       its reset check on the whole-design netlist at the layout size on older RTL. Its top-level test has never run
-       on that netlist, because the Verilator build of a netlist of that size takes hours and was stopped twice in
-       the conversion: after 910 s, and then, with the functional cell models written from Liberty (all 69 cell
-       types of the 644,022-cell netlist matched the PDK's models in Icarus), when the machine's available memory
-       fell to zero beside the layout runs.
+       cells at the layout size). The gate-level checks are listed in the next row.
+   * - Gate-level checks of a release (``make gates``)
+     - Missed. On the stitched netlist of this release at the layout size (416,790 standard cells and 52 RAM
+       macros, from ``make synth KH_BUILD=small``), the reset check fails in Icarus: every control output is known
+       at the end of reset, but from the 8th cycle after it ``m_host_arvalid_o``, ``s_msts_tready_o`` and most bits
+       of ``pm_clk_en_o`` are unknown, and more outputs follow by the 11th. The first unit port to become unknown is
+       ``busy_o`` of kh_cmdctx, in the 3rd cycle after reset. A probe traced it to the walk order push of
+       kh_cmdctx_retire, which is not gated by ``s2_valid_q`` and reads ``inflight_q`` at the unknown tag of the
+       unreset ``s2_op_q``. The RTL gives 0 there, but the netlist's select of ``inflight_q`` gives an unknown value
+       for an unknown tag, so the reset flops ``queued_q`` and the queue's head valid become unknown, and then the
+       clock enables of kh_pm and every gated clock. ``seg_ready_o`` of kh_dmawr becomes unknown in the same cycle
+       and was not traced. The check was stopped about 1,000 cycles after reset, when the machine's available
+       memory fell to 4 GB. The top-level test has not run. Three Verilator builds of the netlist stopped in the
+       conversion, the first two after 33 and 31 minutes in Verilator's inlining step, whose time grows much faster
+       than the number of instances of one cell type, and the third, with a copy of the cell models for each unit,
+       after 6.5 minutes when the machine ran short of memory. The full size and the lean build have no netlist of this RTL, so neither
+       check has run on them (doc/synthesis.rst, "Gate-level runs").
    * - About 30,000 cells per unit at the layout size, kh_ptrwalk
      - Missed. ``make synth SYNTH_TOPS=kh_ptrwalk KH_BUILD=small NUM_CORES=1`` (ABC speed script) gives 41,204
        cells, 6,246 flops and six ``fakeregfile_32x46`` macros, down from 103,739 cells. The list entries are now in

@@ -141,7 +141,7 @@ The requirement allows a reduced size, or a layout unit by unit, because
 the full design is far past 40,000 cells (1,110,736 cells in the stitched
 run, see "Results") and about 30,000 cells route in an hour on the
 project's machines, with about 18 GB of memory for 60,000 cells. The layout
-size below is still 631,742 cells when stitched, because the data path
+size below is still 416,842 cells when stitched, because the data path
 keeps its 256-bit width and the buffer its 32 banks, so the whole design at
 that size is beyond what the flow can place and route on such a machine.
 The layouts are therefore made unit by unit: a unit at the layout size
@@ -267,33 +267,66 @@ It runs two checks, both by default, or those named in ``GATES_CHECKS``:
     (``GATES_TEST`` and ``GATES_SEED`` name others). At the layout size the
     harness is built with ``KH_SMALL_BUILD``, as ``top_io_basic_small`` is.
 
-The test does not use the PDK's cell models in Verilator. Instead,
-``dv/gates/lib_models.py`` writes a functional model of every cell type in
-the netlist from the Liberty files that synthesis maps to (the RVT AO, OA,
-INVBUF, SIMPLE and SEQ libraries of the slow corner), taking the
-``function``, ``state_function``, ``ff``, ``latch`` and ``statetable``
-groups. A model is made of ``assign``, ``always_ff`` and ``always_latch``
-statements, with no delays. The script fails if a cell of the netlist has no
-Liberty description, or if the description holds something it cannot
-translate (a bus pin, a three-state output or an edge in a state table). It
-also writes a copy of the netlist in which every cell instance is replaced
-by its model's statements, so that Verilator has no cell instances to
-inline. The models, the copy and the build go to the output folder and
-never to the repository.
+The test uses cell models that Yosys builds from the Liberty files that
+synthesis maps to (the RVT AO, OA, INVBUF, SIMPLE and SEQ libraries of the
+slow corner). ``read_liberty`` without ``-lib`` turns each cell into a module
+with its logic: the ``function`` of every combinational output, the ``ff``
+groups of the flops (with the asynchronous set and reset of
+``DFFASRHQNx1_ASAP7_75t_R``) and the ``latch`` groups, and the tie cells as
+constants. ``write_verilog`` then writes them to ``cells.v`` in the output
+folder. The clock gates of the PDK are described by a state table, which
+Yosys does not read, so ``read_liberty -ignore_miss_func`` leaves them out.
+The one that the design uses, ``ICGx1_ASAP7_75t_R``, is modelled by hand in
+``dv/gates/asap7_clock_gate.sv`` as a latch that holds ``ENA | SE`` while
+``CLK`` is high, and an AND of the clock with the latch. A cell of the netlist
+without a model stops the Verilator build, and the test fails.
 
-Before the build, a testbench written by the same script compares each
-model with the PDK's model of the cell in Icarus. A cell without state is
-driven with every input pattern. A flop, latch or clock gate gets 400 random
-steps around clock edges and is compared wherever the PDK's output is
-known. The test fails if any output differs, or if a cell never has a known
-output.
+The PDK's own Verilog models build their flops from primitive tables, with
+timing checks that drive the delayed data and clock. Icarus takes them, so
+the reset check uses them. Verilator 5.052 accepted the two flops that were
+tried in a small testbench (``DFFHQNx1_ASAP7_75t_R`` and
+``DFFASRHQNx1_ASAP7_75t_R``), but the PDK's models have not been tried on a
+whole netlist in Verilator, where each flop would bring two table primitives
+and a notifier.
 
-Verilator then converts the copy, and the C++ is compiled one file at a
-time (``--output-groups 0``, ``KH_BUILD_JOBS`` compiler jobs, at most
-``-O1``) to bound the memory of each compiler process. Each of these two
-steps prints its wall time and the peak resident memory of its largest
-process. A step is stopped, and the test fails, if the machine's available
-memory falls under ``GATES_MIN_MEMORY`` GB.
+The Yosys models were compared with the PDK's models in Icarus. The 72 cell types of the layout-size netlist
+other than the clock gate were driven from one random stream for 20,000
+steps, and no output differed wherever the PDK's model gave a known value,
+except that the Yosys model of ``DFFASRHQNx1_ASAP7_75t_R`` stays unknown at
+the start of the simulation until its first input change (14 steps). The
+Yosys latch models behave the same way in Icarus, which is a further reason
+for the reset check to keep the PDK's models. The hand-written clock gate matched
+``ICGx1_ASAP7_75t_R`` of the PDK in every one of 4,000 random steps. The
+netlist of ``kh_pm`` (``make synth SYNTH_TOPS=kh_pm KH_BUILD=small``, 686
+cells) gave the same outputs in every cycle with the PDK's models and with
+the Yosys models in Icarus, from unknown state through reset and 3,000
+cycles of random inputs, and the same outputs again in Verilator in every
+cycle after reset. These comparisons were made with probes that are not
+part of ``make gates``, which does not repeat them.
+
+Verilator converts the netlist with the cell modules and inlines every
+cell. Each unit netlist is first copied to the output folder with its cell
+types renamed after the unit (``AO21x1_ASAP7_75t_R_kh_buf``), together with
+a copy of the cell models under the same names, while the glue keeps the
+original names. This is done because the time of the inlining step of Verilator 5.052
+grows much faster than the number of instances of one module, counted over
+the whole design. One, two, four and eight copies of the kh_irq netlist
+(8,609 cells each) under one top, sharing the cell models, took 0.6 s,
+4.2 s, 9.9 s and 108.9 s in that step. With cell names of their own, the
+eight copies took 4.4 s there, and the whole conversion 70.3 s instead of
+177.3 s, with a peak of 1.5 GB in both cases. These runs were made on a
+loaded machine, so the times are rough. The cells are not
+flattened by Yosys instead, because the flat netlist needs about twice the
+memory in Verilator: the same eight copies took 113.5 s and 3.0 GB, and
+the netlist of ``kh_buf`` (63,252 cells) 228 s and 2.7 GB against 133 s
+and 1.3 GB with the cells as modules. The C++ is compiled one file at a time
+(``--output-groups 0``, ``KH_BUILD_JOBS`` compiler jobs, at most ``-O1``) to
+bound the memory of each compiler process. The conversion writes its
+statistics (``--stats``) to ``Vkh_nvme__stats.txt`` in the build folder,
+with the time and memory of every stage. Each of the two steps prints its
+wall time and the peak resident memory of its largest process. A step is
+stopped, and the test fails, if the machine's available memory falls under
+``GATES_MIN_MEMORY`` GB.
 
 A netlist keeps no internal signals, so under ``KH_GATES`` the harness has
 no probes. The tests that measure idle causes or doorbell delays from
@@ -429,8 +462,8 @@ kh_ptrwalk and the staging and lists of kh_cpl now sit in ``kh_rf_1r1w`` and
 ``kh_sram_sp``, and kh_buf takes its banks and slots from ``kh_cfg_t``. Each
 unit was synthesized alone with ``make synth SYNTH_TOPS=<unit> KH_BUILD=small
 NUM_CORES=1`` (ABC speed script) on its own branch of the change, before the
-branches were merged, so the figures below are per unit and the merged RTL
-was not synthesized again. The figures before come from the runs described
+branches were merged. The merged RTL was then synthesized as a whole (see
+"Whole design"). The figures before come from the runs described
 under "Place and route" and "Units of the stitched run", on the RTL of the
 previous landing. The sections further down give each unit by block.
 
@@ -466,19 +499,84 @@ At the full size, kh_regs gives 34,003 cells (WNS -11.9 ps on two
 port-to-port ends, ``clr_i`` to the doorbell wakes), kh_dmard 70,490 cells
 (47.4 ps), kh_ptrwalk 44,938 cells (-90.8 ps) and kh_cpl 52,552 cells (40.7
 ps, area script), against 163,139, 130,471, 116,118 and 89,632 before. The
-full size of kh_cmdctx and kh_buf, the stitched whole design at either size
+full size of kh_cmdctx and kh_buf, the stitched whole design at the full size
 and the lean build were not synthesized on this RTL.
 
 Whole design
 ~~~~~~~~~~~~
 
-``make synth SYNTH_JOBS=4 NUM_CORES=1 ABC_AREA=1`` finished the stitched run
-of the whole design for the first time, on the RTL of the previous release
-(digest ``637795762988``). The twelve units took 10,704 s in all, on a
+``make synth KH_BUILD=small SYNTH_JOBS=3 NUM_CORES=1`` (ABC speed script)
+synthesized and timed the stitched design at the layout size on the RTL of
+this release (digest ``cb1520afbbb0``), with the tables in register files and
+RAMs. The run took 963 s of wall time on a shared machine, of which the
+twelve units took 793 s, three at a time.
+
+==============================  ==============================================
+Figure (layout size)            Value
+==============================  ==============================================
+cells                           416,842, of which 52 RAM macros
+flops                           64,843
+clock gates                     10 ICG cells
+area                            95,729.9 um2, of which macros 39,881.2 um2
+registers not clocked by clk    0
+setup WNS at WC                 183.1 ps
+setup TNS at WC                 0.0 ps
+failing endpoints               0
+worst path between flops        364.3 ps of slack
+==============================  ==============================================
+
+The whole design at the layout size meets 480 MHz before placement. Its
+worst path runs from the input ``m_mreq_tready_i`` into the outstanding
+counters of kh_media (``u_media/u_ctx.outstanding_o``, 183.1 ps), followed
+by the port-to-port paths ``s_buf_wvalid_i`` to ``s_buf_wready_o`` (193.2
+ps) and ``msix_func_mask_i`` to ``msix_valid_o`` (222.8 ps). The closest
+path between flops lies in the list unit of a walker of kh_ptrwalk, from
+``f_pfn_q`` to ``f_pfn_next_q`` (364.3 ps), and the next ones run from
+``cur_pfn_q`` to ``cur_pfn_next_q`` in the walkers (385.6 ps) and from the
+slot allocator of kh_media to ``media_room_o`` (398.3 ps).
+
+The units of the same run, each timed alone with the port budget, are
+listed below. The glue is what the stitched figures hold besides them.
+
+==============  =======  ======  ======  ===========  ========  =========
+Unit            Cells    Flops   Macros  Area (um2)   WNS (ps)  Synthesis
+                                                      alone     (s)
+==============  =======  ======  ======  ===========  ========  =========
+``kh_regs``     17,142   2,684   0       2,306.3      37.7      35
+``kh_buf``      63,252   9,283   9       31,570.1     -46.7     68
+``kh_dmard``    61,548   9,985   11      14,868.9     30.5      97
+``kh_cmdctx``   63,018   11,885  20      14,623.2     171.0     117
+``kh_ptrwalk``  42,006   6,246   6       6,244.5      -167.0    141
+``kh_media``    56,623   5,809   1       8,505.4      -329.5    629
+``kh_cpl``      25,012   4,705   4       4,039.3      -153.2    51
+``kh_sqarb``    21,606   4,356   1       4,630.4      130.7     112
+``kh_irq``      8,609    1,679   0       1,272.0      187.4     64
+``kh_dmawr``    28,286   3,875   0       3,614.6      142.2     261
+``kh_pi``       24,681   3,457   0       3,353.1      43.0      279
+``kh_pm``       686      114     0       94.9         871.2     67
+glue            4,373    765     0       607.2
+==============  =======  ======  ======  ===========  ========  =========
+
+Every failing end of a unit alone is a path from a port to a port, which
+the stitched run times between flops instead: ``pm_ctl_i`` to ``busy_o`` in
+kh_media (-329.5 ps), ``clr_i`` to ``rel_wr_ready_o`` in kh_ptrwalk (-167.0
+ps), ``clr_i`` to ``sqhd_qid_o`` in kh_cpl (-153.2 ps) and ``clr_i`` to
+``slot_req_ready_o`` in kh_buf (-46.7 ps). kh_buf, kh_dmard, kh_cmdctx,
+kh_ptrwalk and kh_media are still above the 30,000 cells that the flow
+places and routes in about an hour. The full size and the lean build were
+not synthesized on this RTL.
+
+Earlier runs
+~~~~~~~~~~~~
+
+The runs below were made before the tables moved into register files and
+RAMs. ``make synth SYNTH_JOBS=4 NUM_CORES=1 ABC_AREA=1`` finished the
+stitched run of the whole design for the first time, on older RTL (digest
+``637795762988``). The twelve units took 10,704 s in all, on a
 machine with a load average of 20 to 70 on 8 cores, and the stitched timing
-run about 15 minutes. The changes of this release (listed under "Port
-registers in kh_ptrwalk and kh_cmdctx" and in doc/known_issues.rst) were
-not part of it, and the lean build was not synthesized.
+run about 15 minutes. The changes listed under "Port registers in
+kh_ptrwalk and kh_cmdctx" were not part of it, and the lean build was not
+synthesized.
 
 ==============================  ==============================================
 Figure                          Value
@@ -509,7 +607,7 @@ kh_cmdctx (54.2 ps).
 At the layout size, ``make synth KH_BUILD=small SYNTH_JOBS=3 NUM_CORES=1``
 (ABC speed script) finished the stitched run on the RTL of the previous
 landing (digest ``1c4f37a34221``, before the BAR0 intake skids, the drain
-changes and the media job store of this release) in 4,423 s, on the same
+changes and the media job store) in 4,423 s, on the same
 kind of loaded machine.
 
 ==============================  ==============================================
@@ -530,8 +628,8 @@ Its two failing ends are the same BAR0 port-to-port paths, from
 ``s_bar_wvalid_i`` to ``s_bar_awready_o`` (-95.4 ps) and ``s_bar_arready_o``
 (-56.6 ps). Every other path meets the clock.
 
-The stitched run at the layout size was repeated on the RTL of this release
-(``make synth KH_BUILD=small``, ABC speed script). Ten units were
+The stitched run at the layout size was then repeated on the RTL before the
+storage change (``make synth KH_BUILD=small``, ABC speed script). Ten units were
 synthesized with ``SYNTH_JOBS=2 NUM_CORES=1`` from the digest
 ``c0389e88d17d``, and kh_irq and kh_regs, the only units whose RTL changed
 after it, again from the digest ``3220091d6efd``, which was then stitched
@@ -540,7 +638,7 @@ The units took 16,514 s in all on a machine shared with layout runs and
 test builds, and the stitched timing ran in about 10 minutes.
 
 ==============================  ==============================================
-Figure (layout size, this RTL)  Value
+Figure (layout size)            Value
 ==============================  ==============================================
 cells                           645,831, of which 45 RAM macros
 flops                           97,913
@@ -553,16 +651,15 @@ failing endpoints               0
 worst path between flops        275.1 ps of slack
 ==============================  ==============================================
 
-The whole design at the layout size meets 480 MHz before placement. The
-worst path is the port-to-port path of the buffer slave from
+That netlist also met 480 MHz before placement. The
+worst path was the port-to-port path of the buffer slave from
 ``s_buf_wvalid_i`` to ``s_buf_wready_o`` (81.8 ps), then
 ``msix_func_mask_i`` to ``msix_valid_o`` (218.1 ps) and
 ``m_mreq_tready_i`` into the outstanding counters of kh_media (225.8 ps).
-The closest path between flops runs from the state of kh_pm into a walker
-of kh_ptrwalk (275.1 ps). The full size has not been synthesized on this
-RTL.
+The closest path between flops ran from the state of kh_pm into a walker
+of kh_ptrwalk (275.1 ps).
 
-These figures take the synchronized reset ``rst_n`` as ideal, with no delay
+The stitched figures take the synchronized reset ``rst_n`` as ideal, with no delay
 and a 20 ps slew at its driver (``syn/stitch_report.tcl``), because it
 reaches about 45,000 pins and is buffered as a tree at placement. Without
 that, the first run of the same netlists gave -259,440.3 ps on 98 endpoints,
@@ -1759,9 +1856,8 @@ address of the burst engine to a CQ room flag.
 Not run
 ~~~~~~~
 
-* The stitched run has not been repeated on the RTL of this release, so the
-  changes of this page are measured only by the units that were synthesized
-  alone (kh_ptrwalk and kh_regs).
+* The stitched run has been repeated on the RTL of this release at the
+  layout size only (see "Whole design").
 * The lean build was not synthesized.
 * The ABC speed script was not timed again on any unit.
 * The top-level test of ``make gates`` has not run to the end on a netlist
@@ -1936,9 +2032,93 @@ design at the layout size (631,742 cells) has no layout.
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
-Both checks of ``make gates`` were started on the stitched netlist of the
-layout size, from ``make synth KH_BUILD=small`` on the RTL of this release
-(digest ``1c4f37a34221``): the glue and the twelve unit netlists, 631,698
+Both checks were run on the stitched netlist of the layout size from the
+run under "Whole design" (RTL digest ``cb1520afbbb0``): the glue and the
+twelve unit netlists, 416,790 standard cells of 73 types and 52 RAM macros.
+The commands were ``make gates KH_BUILD=small GATES_CHECKS=reset
+GATES_DIR=<build>/synth/kh_nvme_small`` and the same with
+``GATES_CHECKS=test`` and ``KH_BUILD_JOBS=4``, both with
+``GATES_MIN_MEMORY=5``, on 8 cores shared with other builds (a load average
+of 25 to 34).
+
+==================  ===========  =============================================
+Check               Result       Time and notes
+==================  ===========  =============================================
+``reset`` (Icarus)  failed       The netlist compiled in about 1 minute,
+                                 and the simulation held 1.6 GB. After 8
+                                 cycles from unknown values
+                                 every control output was unknown, and after
+                                 16 cycles in reset every one was known.
+                                 From the 8th cycle after reset
+                                 ``m_host_arvalid_o``, ``s_msts_tready_o``
+                                 and 7 of the 10 bits of ``pm_clk_en_o`` were
+                                 unknown, and by the 11th also
+                                 ``m_host_awvalid_o``, ``m_host_wvalid_o``,
+                                 ``m_mreq_tvalid_o``, ``s_buf_awready_o``,
+                                 ``s_buf_arready_o`` and ``s_buf_rvalid_o``.
+                                 The simulation was stopped about 1,000
+                                 cycles after reset, 9 minutes after it
+                                 started, when the machine's available memory
+                                 fell to 4 GB, so the count of unknown
+                                 payload bits was not printed.
+``test`` (io_basic  not run      Three Verilator builds were started, and
+in Verilator)                    none reached the C++ compiler (see below).
+==================  ===========  =============================================
+
+The unknown values after reset were traced with probes that are not part of
+``make gates``: the same netlist in Icarus, with every port of every unit
+checked in each cycle, and a dump of kh_cmdctx around the first failure. The
+first control port of a unit to become unknown is ``busy_o`` of kh_cmdctx,
+in the 3rd cycle after reset, together with ``seg_ready_o`` of kh_dmawr,
+which was not traced further. In the next cycle the clock enables of kh_pm
+follow, and the clock gates then pass an unknown clock to the gated units,
+which spreads the unknown values through most of the design by the 11th
+cycle. In kh_cmdctx the flops ``queued_q`` and the head valid of
+``u_walk_order`` in kh_cmdctx_retire take an unknown value at the 3rd clock
+edge after reset, although both are reset. Every unknown input of their
+next-state logic at that edge is a data flop without reset: ``s2_op_q``
+(its tag and kind) and ``s2_ent_q``. ``wq_push`` is formed from
+``s2_wr_mark``, which reads ``inflight_q[s2_op_q.tag]`` and the kind of
+``s2_op_q`` but not ``s2_valid_q``. In the RTL ``inflight_q`` is all zero
+after reset, so the push is 0 for any tag. The netlist builds that 32-way
+select in an OR-AND form (``OA211x2`` cells with the tag decode in the OR
+term), which gives an unknown output for an unknown tag even when every
+entry is 0. As far as it was traced, the failure therefore comes from the
+pessimism of unknown values in the gate models rather than from a fault of
+the function, but the check fails all the same. Gating the push with
+``s2_valid_q`` in the RTL would keep the unknown tag out, which has not been
+done or tried.
+
+The first build of the test read the units with shared cell models and
+left every module to Verilator's inlining. It was stopped after 33 minutes
+of wall time, 13.0 minutes of it on the CPU, still in the conversion at a
+steady 4.1 GB, to give its processor time to the second. The second kept
+each unit apart with a ``no_inline`` configuration, which is not kept, and
+was stopped by the memory guard after 31 minutes (about 14 minutes on the
+CPU), also at 4.1 GB, when other jobs, one of them the kh_buf trial below,
+brought the machine's available memory down to 4 GB. Stack samples of both processes were taken with gdb, and every
+sample fell on one instruction of a loop that walks a linked list. Samples
+of a conversion of the kh_buf netlist alone fell on the same instruction
+from its 31st to its 395th second, and its statistics give 375 s of its
+524 s to the inlining step. These
+measurements led to the per-unit cell names described under "Gate-level
+checks".
+
+The third build used those names. It was stopped by the memory guard after
+6.5 minutes of wall time, at 4.2 GB, when other jobs brought the machine's
+available memory under 5 GB. At 3.5 minutes of CPU time it was still in
+the same loop of the inlining step. No build has reached the C++ compiler,
+so the time and memory of the compilation, the speed of the netlist in
+Verilator and the result of ``io_basic`` on it are not known, and whether
+the per-unit names bring the whole conversion within reach has not been
+shown.
+
+Earlier gate-level runs
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Before the tables moved into register files and RAMs, both checks of
+``make gates`` were started on the stitched netlist of the layout size, from
+``make synth KH_BUILD=small`` on the RTL with the digest ``1c4f37a34221``: the glue and the twelve unit netlists, 631,698
 standard cells and 44 RAM macros. The command was ``make gates
 KH_BUILD=small GATES_DIR=<build>/synth/kh_nvme_small``, with the output in
 the build folder of its own checkout, on 8 cores with a load average of
@@ -1973,12 +2153,11 @@ several hours of conversion and compilation before its first cycle, and
 ``io_basic`` then runs 326,784 cycles (its length at RTL). How fast the
 netlist simulates in Verilator has not been measured.
 
-The test was started a second time with the functional cell models, on a
-stitched netlist of the layout size (644,022 standard cells, units from RTL
-digest ``c0389e88d17d``, which precedes this release's changes to kh_irq and
-the BAR0 intake of kh_regs), with ``make gates KH_BUILD=small
-GATES_CHECKS=test``. ``lib_models.py`` wrote models of the 69 cell types of
-the netlist, and the Icarus comparison found 0 of 3,337 known outputs
+The test was started a second time on a stitched netlist of the layout size
+(644,022 standard cells, units from RTL digest ``c0389e88d17d``), with cell
+models that an earlier script of ``make gates`` translated from Liberty
+(since replaced by the Yosys models). It wrote models of the 69 cell types
+of the netlist, and its Icarus comparison found 0 of 3,337 known outputs
 different from the PDK's models. The Verilator conversion was then stopped
 by the memory guard, when the available memory of the machine fell to zero
 beside the layout runs, so the test again has no result.
@@ -1990,7 +2169,7 @@ value until firmware writes it, so ``pm_quiesce_ack_o`` stayed unknown in
 every cycle after reset, the check failed, and ``make gates`` exited with an
 error.
 
-The cell models were first tried with throwaway testbenches on the kh_pm
-netlist, where Verilator 5.052 simulated the asynchronous-reset flop
+The PDK's cell models were first tried with throwaway testbenches on the
+kh_pm netlist, where Verilator 5.052 simulated the asynchronous-reset flop
 (``DFFASRHQNx1``) and the clock gate (``ICGx1``) correctly, UDP tables and
 the delayed signals of the timing checks included.

@@ -201,6 +201,23 @@ run_test() {
   fi
   echo "gates: $(grep -c '^module' "$cells") cell models, and the clock gate from $(basename "$clock_gate")"
 
+  # Give every unit netlist its own copy of the cell models
+  # Verilator's inlining time grows much faster than the instance count of one module, so the cell names get
+  # the unit's name to keep each count at the size of one unit.
+  local copies="$work/netlist" file name sources_netlist=("$cells")
+  rm -rf "$copies"
+  mkdir -p "$copies"
+  for file in "${netlists[@]}"; do
+    name=$(sed -n 's/^module \(kh_[a-z]*\)(.*/\1/p' "$file" | head -n 1)
+    if [ -z "$name" ] || [ "$name" = kh_nvme ]; then
+      sources_netlist+=("$file")
+      continue
+    fi
+    sed -E "s/^module ([A-Za-z0-9_]+_ASAP7_75t_R)\(/module \1_$name(/" "$cells" >"$copies/cells_$name.v"
+    sed -E "s/^( +[A-Za-z0-9_]+_ASAP7_75t_R) /\1_$name /" "$file" >"$copies/$name.v"
+    sources_netlist+=("$copies/cells_$name.v" "$copies/$name.v")
+  done
+
   # Convert the netlist, then compile it one file at a time to bound the compiler's memory
   echo "gates: building the harness on the netlist in $obj"
   rm -rf "$obj"
@@ -211,7 +228,7 @@ run_test() {
     -Mdir "$obj" --top-module kh_nvme -o Vkh_nvme \
     -CFLAGS -std=c++17 -CFLAGS "-I$root/dv/top/model" -CFLAGS "-I$root/dv/top/bench" \
     -CFLAGS "-I$root/dv/top/tests" "${defines[@]}" \
-    --stats "$rams" "$clock_gate" "$cells" "${netlists[@]}" "${sources[@]}" || return 1
+    --stats "$rams" "$clock_gate" "${sources_netlist[@]}" "${sources[@]}" || return 1
   echo "gates: $(find "$obj" -name '*.cpp' | wc -l) C++ files, $(du -sm "$obj" | cut -f1) MB"
   measured "compilation" "$work/test_compile.log" make -C "$obj" -f Vkh_nvme.mk -j "$jobs" \
     OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 Vkh_nvme || return 1
