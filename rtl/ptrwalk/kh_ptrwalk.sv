@@ -108,6 +108,21 @@ module kh_ptrwalk
 
   assign walk_job_ready_o = free_any & ~pm_ctl_i.drain & ~clr_i;
 
+  // Register the drain where it enters, because it stops every walker and
+  // fans out to their entry counts. The job port still refuses a job in the
+  // first drain cycle.
+  logic drain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_q <= 1'b0;
+    end else if (clr_i) begin
+      drain_q <= 1'b0;
+    end else begin
+      drain_q <= pm_ctl_i.drain;
+    end
+  end
+
   for (genvar w = 0; w < NumWalkers; w++) begin : g_start
     assign start[w] = walk_job_valid_i & walk_job_ready_o & (free_idx == IdxW'(w));
   end
@@ -160,7 +175,7 @@ module kh_ptrwalk
         .job_i        (walk_job_i),
         .free_o       (free[w]),
         .cancel_i     (cancel_i),
-        .drain_i      (pm_ctl_i.drain),
+        .drain_i      (drain_q),
         .bind_valid_o (bind_valid[w]),
         .tag_o        (walker_tag[w]),
         .bind_ready_i (bind_ready[w]),
@@ -417,7 +432,10 @@ module kh_ptrwalk
       .advance_i(ar_load)
   );
 
-  assign ar_load  = (~ar_valid_q | axi_rd_rsp_i.ar_ready) & (|ar_valid) & ~clr_i;
+  // Take a group only into an empty stage, so the list units issue from
+  // their own flops and not from the host's AR ready. List reads are rare, so
+  // one AR every second cycle is enough.
+  assign ar_load  = ~ar_valid_q & (|ar_valid) & ~clr_i;
   assign ar_ready = ar_gnt & {NumWalkers{ar_load}};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -425,8 +443,10 @@ module kh_ptrwalk
       ar_valid_q <= 1'b0;
     end else if (clr_i) begin
       ar_valid_q <= 1'b0;
-    end else if (!ar_valid_q || axi_rd_rsp_i.ar_ready) begin
-      ar_valid_q <= ar_load;
+    end else if (ar_load) begin
+      ar_valid_q <= 1'b1;
+    end else if (axi_rd_rsp_i.ar_ready) begin
+      ar_valid_q <= 1'b0;
     end
   end
 

@@ -69,7 +69,6 @@ module kh_ptrwalk_list
   logic [1:0] grp_link_q;
   logic [1:0] grp_seg_last_q;
   logic grp_sel;
-  logic ar_valid_q;
   logic f_issue;
   logic [CntW-1:0] f_count;
   logic f_link;
@@ -113,47 +112,28 @@ module kh_ptrwalk_list
   end
 
   // Fetch while no more than four entries are in hand
-  assign f_issue = f_active_q & f_pfn_ok_q & ~f_wait_q & ~f_dead_q &
+  logic f_ready;
+
+  assign f_ready = f_active_q & f_pfn_ok_q & ~f_wait_q & ~f_dead_q &
                    fetch_en_i & ~(&grp_valid_q) &
-                   ~ar_valid_q &
                    (used_i <= UsedW'(RefillLevel)) &
                    ((used_i + UsedW'(f_count)) <= UsedW'(Slots));
 
-  logic [HaddrW-1:0] ar_addr_q;
-  logic [7:0] ar_len_q;
-  logic [HostIdW-1:0] ar_id_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_valid_q <= 1'b0;
-    end else if (clr_i) begin
-      ar_valid_q <= 1'b0;
-    end else if (f_issue) begin
-      ar_valid_q <= 1'b1;
-    end else if (ar_ready_i) begin
-      ar_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (f_issue) begin
-      ar_addr_q <= {f_pfn_q, f_off_q};
-      ar_len_q  <= 8'(f_end[7:5]);
-      ar_id_q   <= HostIdW'({2'(Index), grp_sel});
-    end
-  end
+  // Offer the group straight from the fetch pointer. The AR stage of
+  // kh_ptrwalk registers it, so the group is issued when that stage takes it.
+  assign f_issue = f_ready & ar_ready_i;
 
   always_comb begin
     ar_o = '0;
-    ar_o.id = ar_id_q;
-    ar_o.addr = ar_addr_q;
-    ar_o.len = ar_len_q;
+    ar_o.id = HostIdW'({2'(Index), grp_sel});
+    ar_o.addr = {f_pfn_q, f_off_q};
+    ar_o.len = 8'(f_end[7:5]);
     ar_o.size = 3'd5;
     ar_o.burst = AxiBurstIncr;
     ar_o.cache = 4'b0000;
   end
 
-  assign ar_valid_o = ar_valid_q;
+  assign ar_valid_o = f_ready;
 
   // Place the arriving beat's entries in their group
   logic r_grp;
@@ -398,7 +378,7 @@ module kh_ptrwalk_list
   end
 
   // The fetch has stopped when nothing is in flight and nothing more may be read
-  assign quiet_o = ~(|grp_valid_q) & ~ar_valid_q &
+  assign quiet_o = ~(|grp_valid_q) &
                    ~(f_active_q & ~f_dead_q & (f_wait_q | (used_i <= UsedW'(RefillLevel))));
 
   // --------------------------------------------------------------------------
@@ -516,7 +496,7 @@ module kh_ptrwalk_list
   logic unused_fields;
   assign unused_fields = ^{f_end[2:0], grp_seg_last_q, job_i, r_i};
 
-  assign busy_o = ar_valid_q | (|grp_valid_q) | (inflight_q != '0);
+  assign busy_o = (|grp_valid_q) | (inflight_q != '0);
 
 `ifndef SYNTHESIS
   // A group always finds free rows, because every reserved row holds an entry
@@ -541,10 +521,7 @@ module kh_ptrwalk_list
     f_issue |-> f_count != '0 && f_count <= CntW'(GroupMax));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     row_rsp_i.arr_valid |-> grp_valid_q[r_grp]);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
-      ar_o
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_ready_i |-> ar_valid_o);
 `endif
 
 endmodule
