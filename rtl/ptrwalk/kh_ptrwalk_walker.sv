@@ -169,7 +169,6 @@ module kh_ptrwalk_walker
   logic [31:0] ref_tag_q;
   logic in_chunk_q;
   kh_chunk_hdr_t hdr_q;
-  logic hdr_job_q;
   kh_chunk_hdr_t hdr_view;
   ent_kind_e cur_kind_q;
   logic cur_sgl_end_q;
@@ -178,16 +177,11 @@ module kh_ptrwalk_walker
   logic [PageOffW-1:0] cur_off_q;
   logic [31:0] cur_rem_q;
   logic [RemW-1:0] len_q;
-  logic seg_valid_q;
-  kh_seg_t seg_q;
-  logic seg_free;
   logic hold_valid;
   kh_rd_chunk_t hold;
   logic hold_pop;
   logic hold_ready;
   logic chunk_take;
-
-  assign seg_free = ~seg_valid_q | seg_ready_i;
 
   // Segment length
   logic [RemW-1:0] calc_page;
@@ -356,8 +350,8 @@ module kh_ptrwalk_walker
   assign load_ok = (head.kind == EntData || head.kind == EntBucket) && !load_empty;
   assign load_rem = head.len;
   assign unsent_chunk = read_chunks & in_chunk_q & (chunk_rem_q == hdr_q.host_bytes);
-  assign hold_pop = (state_q == StChunk) & ~abort & read_chunks & hold_valid & chunk_go & seg_free |
-                    (state_q == StDrop) & seg_free & ~unsent_chunk & hold_valid;
+  assign hold_pop = (state_q == StChunk) & ~abort & read_chunks & hold_valid & chunk_go |
+                    (state_q == StDrop) & seg_ready_i & ~unsent_chunk & hold_valid;
 
   // Raise an error event
   logic err_raise;
@@ -377,7 +371,7 @@ module kh_ptrwalk_walker
         err_raise = 1'b1;
         err_sc = ScSglDataLenInvalid;
       end
-    end else if (state_q == StEmit && seg_free && !abort && emit_ent_done && !emit_last &&
+    end else if (state_q == StEmit && seg_ready_i && emit_ent_done && !emit_last &&
                  cur_sgl_end_q) begin
       err_raise = 1'b1;
       err_sc = ScSglDataLenInvalid;
@@ -408,10 +402,7 @@ module kh_ptrwalk_walker
       cur_off_q <= '0;
       cur_rem_q <= '0;
       len_q <= '0;
-      seg_valid_q <= 1'b0;
-      seg_q <= '0;
       hdr_q <= '0;
-      hdr_job_q <= 1'b0;
     end else if (clr_i) begin
       state_q <= StIdle;
       cancel_q <= 1'b0;
@@ -435,16 +426,10 @@ module kh_ptrwalk_walker
       cur_off_q <= '0;
       cur_rem_q <= '0;
       len_q <= '0;
-      seg_valid_q <= 1'b0;
-      seg_q <= '0;
       hdr_q <= '0;
-      hdr_job_q <= 1'b0;
     end else begin
       cur_pfn_next_q <= cur_pfn_q + 1'b1;
       cancel_q <= (state_q != StIdle) & cancel_i[job_q.tag];
-      if (seg_ready_i) begin
-        seg_valid_q <= 1'b0;
-      end
       if (bind_ready_i) begin
         bind_q <= 1'b0;
       end
@@ -508,12 +493,9 @@ module kh_ptrwalk_walker
           end
         end
         StChunk: begin
-          // The header shows on the segment output, so it waits for the segment
-          // register to be free
-          if (!abort && (!read_chunks || hold_valid) && chunk_go && seg_free) begin
+          if (!abort && (!read_chunks || hold_valid) && chunk_go) begin
             in_chunk_q <= 1'b1;
             chunk_rem_q <= chunk_bytes;
-            hdr_job_q <= 1'b1;
             hdr_q <= '0;
             hdr_q.chunk <= chunk_idx_q;
             hdr_q.last_chunk <= ~chunk_full | (cmd_rem_q == 32'(chunk_host));
@@ -529,18 +511,7 @@ module kh_ptrwalk_walker
           state_q <= StEmit;
         end
         StEmit: begin
-          if (seg_free) begin
-            seg_valid_q <= 1'b1;
-            seg_q <= '0;
-            seg_q.tag <= job_q.tag;
-            seg_q.walker <= WalkerW'(Index);
-            seg_q.pfn <= cur_pfn_q;
-            seg_q.offset <= cur_off_q;
-            seg_q.len <= len_q;
-            seg_q.bit_bucket <= (cur_kind_q == EntBucket);
-            seg_q.chunk_start <= (chunk_rem_q == hdr_q.host_bytes);
-            seg_q.chunk_end <= emit_chunk_end;
-            seg_q.last <= emit_last;
+          if (seg_ready_i) begin
             cmd_rem_q <= cmd_rem_q - 32'(len_q);
             cur_rem_q <= cur_rem_q - 32'(len_q);
             chunk_rem_q <= chunk_rem_q - len_q;
@@ -581,46 +552,17 @@ module kh_ptrwalk_walker
         StDrop: begin
           // Hand back each ready chunk that never started so its slot is freed,
           // the one already taken for a chunk without a segment first
-          if (seg_free) begin
-            if (unsent_chunk) begin
+          if (unsent_chunk) begin
+            if (seg_ready_i) begin
               in_chunk_q <= 1'b0;
-              seg_valid_q <= 1'b1;
-              seg_q <= '0;
-              seg_q.tag <= job_q.tag;
-              seg_q.walker <= WalkerW'(Index);
-              seg_q.chunk_start <= 1'b1;
-              seg_q.chunk_end <= 1'b1;
-              hdr_q.drop <= 1'b1;
-            end else if (hold_valid) begin
-              seg_valid_q <= 1'b1;
-              seg_q <= '0;
-              seg_q.tag <= job_q.tag;
-              seg_q.walker <= WalkerW'(Index);
-              seg_q.chunk_start <= 1'b1;
-              seg_q.chunk_end <= 1'b1;
-              hdr_job_q <= 1'b0;
-              hdr_q <= '0;
-              hdr_q.chunk <= hold.chunk;
-              hdr_q.last_chunk <= hold.last_chunk;
-              hdr_q.slot <= hold.slot;
-              hdr_q.drop <= 1'b1;
-            end else if (!chunk_take) begin
-              // A chunk taken in this cycle is still dropped before the end mark
-              state_q <= StMark;
             end
+          end else if (!hold_valid && !chunk_take) begin
+            // A chunk taken in this cycle is still dropped before the end mark
+            state_q <= StMark;
           end
         end
         StMark: begin
-          // Hold the end mark until the error event has left the unit, because
-          // kh_cmdctx must see a command's error before its last done event
-          if (seg_free && !evt_q && !evt_held_i) begin
-            seg_valid_q <= 1'b1;
-            seg_q <= '0;
-            seg_q.tag <= job_q.tag;
-            seg_q.walker <= WalkerW'(Index);
-            seg_q.end_mark <= 1'b1;
-            hdr_job_q <= 1'b0;
-            hdr_q <= '0;
+          if (seg_ready_i) begin
             state_q <= StWaitRel;
           end
         end
@@ -653,38 +595,78 @@ module kh_ptrwalk_walker
   assign unused_fields = ^{job_q.ref_tag, job_q.num_chunks, hold.walker, hold.tag};
 
   assign free_o = (state_q == StIdle) & ~clr_i;
-  // Show the header of the chunk with the segment. Tag, walker, direction and
+  // Build the header of the offered segment. Tag, walker, direction and
   // firmware slot are the job's in every header, drops and end marks included.
+  logic hdr_job;
+
   always_comb begin
     hdr_view = hdr_q;
+    hdr_job = 1'b1;
+    if (state_q == StMark) begin
+      hdr_view = '0;
+      hdr_job  = 1'b0;
+    end else if (state_q == StDrop && !unsent_chunk) begin
+      hdr_view = '0;
+      hdr_view.chunk = hold.chunk;
+      hdr_view.last_chunk = hold.last_chunk;
+      hdr_view.slot = hold.slot;
+      hdr_job = 1'b0;
+    end
+    hdr_view.drop = (state_q == StDrop);
     hdr_view.tag = job_q.tag;
     hdr_view.walker = WalkerW'(Index);
     hdr_view.fw_slot = job_q.fw_slot;
     hdr_view.to_host = job_q.to_host;
-    hdr_view.fmt = hdr_job_q ? job_q.fmt : '0;
-    hdr_view.pract = hdr_job_q & job_q.pract;
-    hdr_view.prchk = hdr_job_q ? job_q.prchk : '0;
-    hdr_view.app_tag = hdr_job_q ? job_q.app_tag : '0;
-    hdr_view.app_mask = hdr_job_q ? job_q.app_mask : '0;
+    hdr_view.fmt = hdr_job ? job_q.fmt : '0;
+    hdr_view.pract = hdr_job & job_q.pract;
+    hdr_view.prchk = hdr_job ? job_q.prchk : '0;
+    hdr_view.app_tag = hdr_job ? job_q.app_tag : '0;
+    hdr_view.app_mask = hdr_job ? job_q.app_mask : '0;
   end
 
+  // Offer the segment from the walk state. The output stage of kh_ptrwalk is
+  // the only register on the way, and a stop withdraws an offer not yet taken.
   always_comb begin
-    seg_o = seg_q;
+    seg_o = '0;
+    seg_o.tag = job_q.tag;
+    seg_o.walker = WalkerW'(Index);
     seg_o.hdr = hdr_view;
+    unique case (state_q)
+      StEmit: begin
+        seg_o.pfn = cur_pfn_q;
+        seg_o.offset = cur_off_q;
+        seg_o.len = len_q;
+        seg_o.bit_bucket = (cur_kind_q == EntBucket);
+        seg_o.chunk_start = (chunk_rem_q == hdr_q.host_bytes);
+        seg_o.chunk_end = emit_chunk_end;
+        seg_o.last = emit_last;
+      end
+      StDrop: begin
+        seg_o.chunk_start = 1'b1;
+        seg_o.chunk_end = 1'b1;
+      end
+      StMark: begin
+        seg_o.end_mark = 1'b1;
+      end
+      default: begin
+      end
+    endcase
   end
-  assign seg_valid_o = seg_valid_q;
+
+  // Hold the end mark until the error event has left the unit, because
+  // kh_cmdctx must see a command's error before its last done event
+  assign seg_valid_o = (state_q == StEmit) & ~abort |
+                       (state_q == StDrop) & (unsent_chunk | hold_valid) |
+                       (state_q == StMark) & ~evt_q & ~evt_held_i;
   assign bind_valid_o = bind_q;
   assign tag_o = job_q.tag;
   assign evt_valid_o = evt_q;
   assign evt_status_o = evt_status_q;
-  assign busy_o = (state_q != StIdle) | seg_valid_q | list_busy | bind_q | evt_q;
+  assign busy_o = (state_q != StIdle) | list_busy | bind_q | evt_q;
 
 `ifndef SYNTHESIS
-  // Outputs hold until taken or cleared
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
-    seg_valid_o && !seg_ready_i |=> seg_valid_o && $stable(
-      seg_o
-  ));
+  // Segments are taken only when offered
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seg_ready_i |-> seg_valid_o);
 
   // Reserved entries never overflow, and the head queue always has room
   assert property (@(posedge clk_i) disable iff (!rst_ni) used_q <= UsedW'(Slots));
