@@ -60,7 +60,9 @@ host, the end mark of a walker that has sent a segment of its command may pass
 a held channel, because kh_dmawr drops end marks of walkers it is not serving.
 Toward the buffer nothing passes, because kh_dmard queues an end mark behind
 its command's segments. Outside a chunk the channels are arbitrated
-round-robin per segment.
+round-robin per segment. A walker offers its segment straight from its walk
+state, and the output register of each channel is the one register on the way.
+A walker that stops withdraws a segment that was offered but not taken.
 
 To keep a walker from holding a channel while it waits for host memory, a
 walker opens a chunk only when the bytes of the entries it holds (the rest of
@@ -159,9 +161,11 @@ in the two cycles before the walk starts.
 
 Every R beat is registered at the unit's input before it is routed by ARID and
 decoded, so the decode starts from a flop. This adds one cycle to each list
-read. With the AR registers of the list unit, of kh_ptrwalk and of the host
-read multiplexer, the R register of the multiplexer and this one, a refill
-takes 485 cycles at 480 cycles of host latency, and the first entry of the
+read. A list unit offers its group straight from its fetch pointer, and the
+AR stage of kh_ptrwalk, which takes a group only when it is empty, is the one
+register before the host read multiplexer. With that stage, the AR register of
+the multiplexer, its R register and this one, a refill takes 484 cycles at 480
+cycles of host latency, and the first entry of the
 group reaches the walker 4 cycles after its beat, against the 512 cycles of
 data that 4 entries hold at full rate. A clear empties the register, the read
 stages, the head queues and the row records. The register file has no reset,
@@ -176,10 +180,12 @@ Data Transfer Error (SCT 0h, SC 04h) at once. The walker sends its end mark
 only after the event has been taken on ``evt_o``, because the done event of
 the host phase follows the end mark through kh_dmard or kh_dmawr, and
 kh_cmdctx must see a command's error before its last done event. The end mark
-reaches ``seg_rd_o`` or ``seg_wr_o`` three cycles after that handshake at the
+reaches ``seg_rd_o`` or ``seg_wr_o`` two cycles after that handshake at the
 earliest, and an assertion at the end of kh_ptrwalk checks that no end mark is
 offered while its command's event waits. A set ``cancel_i`` bit of the walker's tag, or
-``pm_ctl_i.drain``, stops the walker the same way without an event.
+``pm_ctl_i.drain``, stops the walker the same way without an event. The drain is
+registered where it enters the unit, so the walkers stop one cycle after it
+rises, while ``walk_job_ready_o`` falls with it in the same cycle.
 
 While the end mark waits, a walker that stopped inside a chunk toward the
 buffer keeps ``seg_rd_o`` locked, and kh_dmard waits inside that chunk. The
