@@ -25,6 +25,7 @@ ptrwalk/kh_ptrwalk_defs_pkg.sv
 ptrwalk/kh_ptrwalk.sv
 ptrwalk/kh_ptrwalk_list.sv
 ptrwalk/kh_ptrwalk_prp_lane.sv
+ptrwalk/kh_ptrwalk_queue.sv
 ptrwalk/kh_ptrwalk_rows.sv
 ptrwalk/kh_ptrwalk_walker.sv
 dmard/kh_dmard.sv

@@ -63,36 +63,42 @@ module kh_ptrwalk
   localparam int unsigned NumWalkers = Cfg.walkers;
   localparam int unsigned IdxW = (NumWalkers > 1) ? $clog2(NumWalkers) : 1;
 
-  logic       [NumWalkers-1:0]            free;
-  logic       [NumWalkers-1:0]            start;
-  logic       [NumWalkers-1:0]            bind_valid;
-  logic       [NumWalkers-1:0][ TagW-1:0] walker_tag;
-  logic       [NumWalkers-1:0]            bind_ready;
-  logic       [NumWalkers-1:0]            chunk_ready;
-  seg_t       [NumWalkers-1:0]            seg;
-  logic       [NumWalkers-1:0]            seg_valid;
-  logic       [NumWalkers-1:0]            seg_ready;
-  logic       [NumWalkers-1:0]            rel;
-  axi_ax_t    [NumWalkers-1:0]            ar;
-  logic       [NumWalkers-1:0]            ar_valid;
-  logic       [NumWalkers-1:0]            ar_ready;
-  row_req_t   [NumWalkers-1:0]            row_req;
-  row_rsp_t   [NumWalkers-1:0]            row_rsp;
-  follow_t                                follow;
-  logic       [NumWalkers-1:0][HeldW-1:0] held_add;
-  ent_t                                   push_ent;
-  logic       [NumWalkers-1:0]            walker_evt_valid;
-  kh_status_t [NumWalkers-1:0]            walker_evt_status;
-  logic       [NumWalkers-1:0]            walker_evt_ready;
-  logic       [NumWalkers-1:0]            walker_evt_held;
-  logic       [NumWalkers-1:0]            walker_busy;
+  logic       [NumWalkers-1:0]                free;
+  logic       [NumWalkers-1:0]                start;
+  logic       [NumWalkers-1:0]                bind_valid;
+  logic       [NumWalkers-1:0][     TagW-1:0] walker_tag;
+  logic       [NumWalkers-1:0]                bind_ready;
+  logic       [NumWalkers-1:0]                chunk_ready;
+  seg_t       [NumWalkers-1:0]                seg;
+  logic       [NumWalkers-1:0]                seg_valid;
+  logic       [NumWalkers-1:0]                seg_ready;
+  logic       [NumWalkers-1:0]                rel;
+  axi_ax_t    [NumWalkers-1:0]                ar;
+  logic       [NumWalkers-1:0]                ar_valid;
+  logic       [NumWalkers-1:0]                ar_ready;
+  row_req_t   [NumWalkers-1:0]                row_req;
+  row_rsp_t   [NumWalkers-1:0]                row_rsp;
+  follow_t                                    follow;
+  logic       [NumWalkers-1:0][    HeldW-1:0] held_add;
+  ent_t                                       push_ent;
+  logic       [NumWalkers-1:0]                walker_evt_valid;
+  kh_status_t [NumWalkers-1:0]                walker_evt_status;
+  logic       [NumWalkers-1:0]                walker_evt_ready;
+  logic       [NumWalkers-1:0]                walker_evt_held;
+  logic       [NumWalkers-1:0]                walker_busy;
+  logic       [NumWalkers-1:0]                queue_valid;
+  ent_t                                       queue_ent;
+  logic       [NumWalkers-1:0][QueueCntW-1:0] queue_count;
+  logic       [NumWalkers-1:0]                queue_busy;
+  logic       [NumWalkers-1:0]                queue_en;
+  logic       [NumWalkers-1:0][ HeadCntW-1:0] head_count;
 
   // --------------------------------------------------------------------------
   // Job dispatch
   // --------------------------------------------------------------------------
 
-  logic       [      IdxW-1:0]            free_idx;
-  logic                                   free_any;
+  logic       [      IdxW-1:0]                free_idx;
+  logic                                       free_any;
 
   // Pick the lowest idle walker
   always_comb begin
@@ -194,7 +200,13 @@ module kh_ptrwalk
         .row_rsp_i    (row_rsp[w]),
         .follow_i     (follow),
         .held_add_i   (held_add[w]),
-        .push_ent_i   (push_ent),
+        .link_drop_i  (row_rsp[w].push & (push_ent.kind == EntSkip)),
+        .queue_valid_i(queue_valid[w]),
+        .queue_ent_i  (queue_ent),
+        .queue_count_i(queue_count[w]),
+        .queue_busy_i (queue_busy[w]),
+        .queue_en_o   (queue_en[w]),
+        .head_count_o (head_count[w]),
         .evt_valid_o  (walker_evt_valid[w]),
         .evt_status_o (walker_evt_status[w]),
         .evt_ready_i  (walker_evt_ready[w]),
@@ -217,6 +229,40 @@ module kh_ptrwalk
       .follow_o  (follow),
       .held_add_o(held_add),
       .push_ent_o(push_ent)
+  );
+
+  // Queue each decoded entry for its walker, except a link, whose next group
+  // the list unit has already started
+  logic            queue_push;
+  logic [IdxW-1:0] queue_walker;
+
+  always_comb begin
+    queue_push   = 1'b0;
+    queue_walker = '0;
+    for (int w = 0; w < NumWalkers; w++) begin
+      if (row_rsp[w].push) begin
+        queue_push   = push_ent.kind != EntSkip;
+        queue_walker = IdxW'(w);
+      end
+    end
+  end
+
+  kh_ptrwalk_queue #(
+      .Cfg(Cfg)
+  ) u_queue (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clr_i        (clr_i),
+      .reset_i      (start),
+      .push_i       (queue_push),
+      .push_walker_i(queue_walker),
+      .push_ent_i   (push_ent),
+      .enable_i     (queue_en),
+      .head_count_i (head_count),
+      .out_valid_o  (queue_valid),
+      .out_ent_o    (queue_ent),
+      .count_o      (queue_count),
+      .busy_o       (queue_busy)
   );
 
   // --------------------------------------------------------------------------

@@ -4,16 +4,15 @@ package kh_ptrwalk_defs_pkg;
   import kh_pkg::*;
 
   // Entry queue and fetch sizes
-  localparam int unsigned Slots = 16;
-  localparam int unsigned EntryIdxW = $clog2(Slots);
-  localparam int unsigned UsedW = EntryIdxW + 1;
+  localparam int unsigned QueueDepth = 64;
+  localparam int unsigned QueuePtrW = $clog2(QueueDepth);
+  localparam int unsigned QueueCntW = QueuePtrW + 1;
   localparam int unsigned GroupMax = 8;
   localparam int unsigned CntW = 4;
   localparam int unsigned RefillLevel = 4;
   localparam int unsigned NeedW = 28;
   localparam int unsigned RemW = 13;
   localparam logic [RemW-1:0] RemMax = '1;
-  localparam int unsigned HeldW = RemW + EntryIdxW + 1;
 
   // List beat rows and the head queue of each walker
   localparam int unsigned Rows = 8;
@@ -23,7 +22,15 @@ package kh_ptrwalk_defs_pkg;
   localparam int unsigned LaneW = 2;
   localparam int unsigned HeadDepth = 2;
   localparam int unsigned HeadCntW = $clog2(HeadDepth + 1);
-  localparam int unsigned InflightW = 2;
+  localparam int unsigned InflightW = 3;
+
+  // Entries a walker may reserve: its queue and its head queue, so that a
+  // chunk of blocks of 64 bytes or more is covered before it opens
+  localparam int unsigned Slots = QueueDepth + HeadDepth;
+  localparam int unsigned UsedW = $clog2(Slots + 1);
+
+  // Bytes of the held entries, each counted up to RemMax
+  localparam int unsigned HeldW = RemW + UsedW + 1;
 
   typedef enum logic [1:0] {
     EntData,

@@ -19,6 +19,7 @@ module kh_ptrwalk_list
     input logic         [20:0] pages_i,
     input logic                seed_i,
     input logic                fetch_en_i,
+    input logic                ahead_i,
 
     // Entry count and seeds
     input  logic [UsedW-1:0] used_i,
@@ -28,12 +29,16 @@ module kh_ptrwalk_list
     output logic [HeldW-1:0] held_seed_o,
     output logic             quiet_o,
 
+    // Data bytes of an arriving beat, and the bytes held in list order
+    input  logic [HeldW-1:0] held_add_i,
+    output logic [HeldW-1:0] held_add_o,
+
     // List rows and the head queue
-    input  logic                    rd_en_i,
-    input  logic     [HeadCntW-1:0] head_count_i,
-    output row_req_t                row_req_o,
-    input  row_rsp_t                row_rsp_i,
-    input  follow_t                 follow_i,
+    input  logic                     rd_en_i,
+    input  logic     [QueueCntW-1:0] queue_count_i,
+    output row_req_t                 row_req_o,
+    input  row_rsp_t                 row_rsp_i,
+    input  follow_t                  follow_i,
 
     // List reads
     output axi_ax_t ar_o,
@@ -75,6 +80,8 @@ module kh_ptrwalk_list
   logic f_pos_last;
   logic [NeedW-1:0] f_data_count;
   logic [3:0] f_to_boundary;
+  logic [3:0] f_room;
+  logic [3:0] f_cap;
   logic [9:0] f_slots_in_page;
   logic [7:0] f_bytes;
   logic [7:0] f_end;
@@ -86,23 +93,35 @@ module kh_ptrwalk_list
   logic [RowW:0] rows_used_q;
   logic [RowW-1:0] alloc_row_q;
 
-  assign grp_sel = grp_valid_q[0];
+  // A group's slot stays taken after its last beat while its bytes wait for the
+  // older group, so a third group never overtakes both
+  logic [1:0] grp_early_q;
+  logic [1:0] grp_busy;
 
-  // Size the next group
+  assign grp_busy = grp_valid_q | grp_early_q;
+  assign grp_sel = grp_busy[0];
+
+  // Size the next group. It is also cut at the reservations left, so that a
+  // walker at a gate its entries cannot cover fills every place before it opens
+  // the chunk anyway.
+  assign f_room = (used_i >= UsedW'(Slots - GroupMax)) ? 4'(UsedW'(Slots) - used_i) : 4'(GroupMax);
+
   always_comb begin
     f_slots_in_page = 10'd512 - 10'(f_off_q[PageOffW-1:3]);
     f_link = 1'b0;
     f_pos_last = 1'b0;
     if (sgl_mode_i) begin
       f_to_boundary = 4'd8 - 4'(f_off_q[6:4]);
-      f_count = (f_need_q < NeedW'(f_to_boundary)) ? CntW'(f_need_q) : f_to_boundary;
+      f_cap = (f_room < f_to_boundary) ? f_room : f_to_boundary;
+      f_count = (f_need_q < NeedW'(f_cap)) ? CntW'(f_need_q) : f_cap;
       f_pos_last = (NeedW'(f_count) == f_need_q);
       f_link = f_pos_last & ~f_seg_last_q;
       f_data_count = NeedW'(f_count);
       f_bytes = {f_count, 4'h0};
     end else begin
       f_to_boundary = 4'd8 - 4'(f_off_q[5:3]);
-      f_count = (f_need_q < NeedW'(f_to_boundary)) ? CntW'(f_need_q) : f_to_boundary;
+      f_cap = (f_room < f_to_boundary) ? f_room : f_to_boundary;
+      f_count = (f_need_q < NeedW'(f_cap)) ? CntW'(f_need_q) : f_cap;
       // The last slot of a list page chains to the next page when more entries remain
       f_link = (f_need_q > NeedW'(f_slots_in_page)) && (10'(f_count) == f_slots_in_page);
       f_data_count = NeedW'(f_count) - NeedW'(f_link);
@@ -111,13 +130,17 @@ module kh_ptrwalk_list
     f_end = 8'(f_off_q[4:0]) + f_bytes - 1'b1;
   end
 
-  // Fetch while no more than four entries are in hand
+  // Fetch while no more than four entries are in hand, or further while the
+  // walker waits at a chunk that its entries do not cover. The group's rows
+  // must be free, because entries wait in them until their queue has room.
   logic f_ready;
+  logic f_rows_fit;
 
+  assign f_rows_fit = (RowW + 2)'(rows_used_q) + (RowW + 2)'(f_rows) <= (RowW + 2)'(Rows);
   assign f_ready = f_active_q & f_pfn_ok_q & ~f_wait_q & ~f_dead_q &
-                   fetch_en_i & ~(&grp_valid_q) &
-                   (used_i <= UsedW'(RefillLevel)) &
-                   ((used_i + UsedW'(f_count)) <= UsedW'(Slots));
+                   fetch_en_i & ~(&grp_busy) &
+                   ((used_i <= UsedW'(RefillLevel)) | ahead_i) &
+                   (f_room != '0) & f_rows_fit;
 
   // Offer the group straight from the fetch pointer. The AR stage of
   // kh_ptrwalk registers it, so the group is issued when that stage takes it.
@@ -183,6 +206,51 @@ module kh_ptrwalk_list
   assign f_follow  = row_rsp_i.follow;
   assign f_kill    = row_rsp_i.kill;
   assign fetch_err = row_rsp_i.fetch_err;
+
+  // Count the bytes of arriving entries in list order. Beats of one group
+  // arrive in order, but the two groups of a walker may return in either order,
+  // and the walker must not count bytes that sit behind a group still on its
+  // way. The bytes of the younger group wait until the older one is complete.
+  logic grp_old_q;
+  logic [1:0][HeldW-1:0] pend_q;
+  logic arr_old;
+  logic arr_old_last;
+  logic old_gone;
+
+  assign arr_old = row_rsp_i.arr_valid & (r_grp == grp_old_q);
+  assign arr_old_last = arr_old & r_i.last;
+  assign held_add_o = (arr_old ? held_add_i : '0) + (arr_old_last ? pend_q[~r_grp] : '0);
+  assign old_gone = ~grp_valid_q[grp_old_q] | arr_old_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grp_old_q <= 1'b0;
+      grp_early_q <= '0;
+      pend_q <= '0;
+    end else if (clr_i || job_start_i) begin
+      grp_old_q <= 1'b0;
+      grp_early_q <= '0;
+      pend_q <= '0;
+    end else begin
+      if (row_rsp_i.arr_valid && !arr_old) begin
+        pend_q[r_grp] <= pend_q[r_grp] + held_add_i;
+        if (r_i.last) begin
+          grp_early_q[r_grp] <= 1'b1;
+        end
+      end
+      if (arr_old_last) begin
+        pend_q[~r_grp] <= '0;
+        grp_early_q[~r_grp] <= 1'b0;
+      end
+      if (old_gone) begin
+        if (grp_valid_q[~grp_old_q] && !(row_rsp_i.arr_valid && r_i.last && r_grp != grp_old_q)) begin
+          grp_old_q <= ~grp_old_q;
+        end else if (f_issue) begin
+          grp_old_q <= grp_sel;
+        end
+      end
+    end
+  end
 
   // Group tracking
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -377,9 +445,10 @@ module kh_ptrwalk_list
     end
   end
 
-  // The fetch has stopped when nothing is in flight and nothing more may be read
-  assign quiet_o = ~(|grp_valid_q) &
-                   ~(f_active_q & ~f_dead_q & (f_wait_q | (used_i <= UsedW'(RefillLevel))));
+  // The fetch has stopped when nothing is in flight and nothing more may be
+  // read, because the command's entries have all been read or every
+  // reservation is taken
+  assign quiet_o = ~(|grp_valid_q) & ~(f_active_q & ~f_dead_q & (f_wait_q | (f_room != '0)));
 
   // --------------------------------------------------------------------------
   // Row records and the read pointer
@@ -475,15 +544,15 @@ module kh_ptrwalk_list
     end
   end
 
-  // Ask for the next entry while the head queue has room for it
+  // Move the next entry toward the queue while the queue has room for it
   always_comb begin
     row_req_o = '0;
     row_req_o.arr_row = grp_row_q[r_grp];
     row_req_o.arr_hit = arr_hit;
     row_req_o.arr_link = arr_link;
     row_req_o.rd_req = rd_en_i & rec_arrived_q[rd_row_q] &
-                       ((HeadCntW + 1)'(head_count_i) + (HeadCntW + 1)'(inflight_q) <
-                        (HeadCntW + 1)'(HeadDepth));
+                       ((QueueCntW + 1)'(queue_count_i) + (QueueCntW + 1)'(inflight_q) <
+                        (QueueCntW + 1)'(QueueDepth));
     row_req_o.rd_row = rd_row_q;
     row_req_o.rd_lane = rd_lane;
     row_req_o.rd_link = rd_row_done & rec_link_q[rd_row_q];
@@ -499,10 +568,11 @@ module kh_ptrwalk_list
   assign busy_o = (|grp_valid_q) | (inflight_q != '0);
 
 `ifndef SYNTHESIS
-  // A group always finds free rows, because every reserved row holds an entry
-  // still to be read and at most four entries are in hand at an issue
+  // A group never takes more places or rows than are left
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     f_issue |-> (RowW + 2)'(rows_used_q) + (RowW + 2)'(f_rows) <= (RowW + 2)'(Rows));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    f_issue |-> 32'(used_i) + 32'(f_count) <= Slots);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     f_issue |-> f_rows <= (RowW + 1)'(GroupRowsMax));
 
@@ -512,15 +582,22 @@ module kh_ptrwalk_list
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     row_rsp_i.arr_valid |-> !rec_arrived_q[grp_row_q[r_grp]]);
 
-  // Reads in flight and the head queue never pass its depth
+  // Reads in flight and the queue never pass its depth
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(head_count_i) + 32'(inflight_q) <= HeadDepth);
+    32'(queue_count_i) + 32'(inflight_q) <= QueueDepth);
 
   // A fetch never runs past its group, and R only comes for a group in flight
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     f_issue |-> f_count != '0 && f_count <= CntW'(GroupMax));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     row_rsp_i.arr_valid |-> grp_valid_q[r_grp]);
+
+  // The older group is always one in flight while any is, and a group's
+  // waiting bytes are counted before it is reused
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i || job_start_i)
+    (|grp_valid_q) |-> grp_valid_q[grp_old_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i || job_start_i)
+    f_issue |-> pend_q[grp_sel] == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_ready_i |-> ar_valid_o);
 `endif
 

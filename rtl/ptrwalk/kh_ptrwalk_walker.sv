@@ -47,7 +47,15 @@ module kh_ptrwalk_walker
     input  row_rsp_t             row_rsp_i,
     input  follow_t              follow_i,
     input  logic     [HeldW-1:0] held_add_i,
-    input  ent_t                 push_ent_i,
+    input  logic                 link_drop_i,
+
+    // Entry queue
+    input  logic                 queue_valid_i,
+    input  ent_t                 queue_ent_i,
+    input  logic [QueueCntW-1:0] queue_count_i,
+    input  logic                 queue_busy_i,
+    output logic                 queue_en_o,
+    output logic [ HeadCntW-1:0] head_count_o,
 
     // Errors
     output logic       evt_valid_o,
@@ -121,8 +129,8 @@ module kh_ptrwalk_walker
   // Head queue
   // --------------------------------------------------------------------------
 
-  // The entries of the command and the list entries read from the rows enter a
-  // short queue, and the walk takes them at its head
+  // The entries of the command and the list entries from the walker's queue
+  // enter a short queue, and the walk takes them at its head
   logic [UsedW-1:0] used_q;
   logic head_valid;
   ent_t head;
@@ -140,8 +148,8 @@ module kh_ptrwalk_walker
   assign job_start = job_valid_i & (state_q == StIdle);
   assign seed_push = ((state_q == StSeed) & (seed_count != '0) |
                       (state_q == StSeed2) & (seed_count == 2'd2)) & ~abort;
-  assign head_push = seed_push | row_rsp_i.push;
-  assign head_in = seed_push ? seed[(state_q==StSeed2)?1 : 0] : push_ent_i;
+  assign head_push = seed_push | queue_valid_i;
+  assign head_in = seed_push ? seed[(state_q==StSeed2)?1 : 0] : queue_ent_i;
 
   kh_fifo #(
       .T    (ent_t),
@@ -262,6 +270,7 @@ module kh_ptrwalk_walker
   logic [31:0] first_len;
   logic [HeldW-1:0] held_seed;
   logic fetch_quiet;
+  logic [HeldW-1:0] held_add;
 
   assign first_len = 32'(PageBytes) - 32'(job_q.dptr1[PageOffW-1:0]);
 
@@ -271,6 +280,30 @@ module kh_ptrwalk_walker
   logic rd_en;
 
   assign rd_en = (state_q inside {StLoad, StChunk, StCalc, StEmit}) & ~cancel_q & ~drain_i;
+  assign queue_en_o = rd_en;
+  assign head_count_o = head_count;
+
+  // Read SGL descriptors ahead while the held entries do not cover the chunk
+  // being sent or waited for. PRP walks never need it, because 5 list entries
+  // cover any chunk. It is registered, because a group issued a cycle late or
+  // one more group of the command costs nothing.
+  logic [RemW-1:0] need_bytes;
+  logic covered;
+  logic ahead_q;
+  logic [HeldW-1:0] held_q;
+
+  assign need_bytes = in_chunk_q ? chunk_rem_q : chunk_bytes;
+  assign covered = (32'(held_q) + cur_rem_q) >= 32'(need_bytes);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_q <= 1'b0;
+    end else if (clr_i || job_start) begin
+      ahead_q <= 1'b0;
+    end else begin
+      ahead_q <= sgl_mode & ~covered & (state_q inside {StLoad, StChunk, StCalc, StEmit});
+    end
+  end
 
   kh_ptrwalk_list #(
       .Cfg  (Cfg),
@@ -286,14 +319,17 @@ module kh_ptrwalk_walker
       .pages_i      (pages_q),
       .seed_i       ((state_q == StSeed) && !abort),
       .fetch_en_i   ((state_q inside {StLoad, StChunk, StCalc, StEmit}) && !abort),
+      .ahead_i      (ahead_q),
       .used_i       (used_q),
       .alloc_count_o(alloc_count),
       .seed_count_o (seed_count),
       .seed_o       (seed),
       .held_seed_o  (held_seed),
       .quiet_o      (fetch_quiet),
+      .held_add_i   (held_add_i),
+      .held_add_o   (held_add),
       .rd_en_i      (rd_en),
-      .head_count_i (head_count),
+      .queue_count_i(queue_count_i),
       .row_req_o    (row_req_o),
       .row_rsp_i    (row_rsp_i),
       .follow_i     (follow_i),
@@ -306,19 +342,19 @@ module kh_ptrwalk_walker
 
   assign fetch_err = row_rsp_i.fetch_err;
 
-  // Count the entries reserved and not yet taken
+  // Count the entries reserved and not yet taken. A link entry gives its place
+  // back when it is decoded, because it never enters the queue.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       used_q <= '0;
     end else if (clr_i || job_start) begin
       used_q <= '0;
     end else begin
-      used_q <= used_q + UsedW'(alloc_count) - UsedW'(pop);
+      used_q <= used_q + UsedW'(alloc_count) - UsedW'(pop) - UsedW'(link_drop_i);
     end
   end
 
-  // Count the data bytes waiting in the queue
-  logic [HeldW-1:0] held_q;
+  // Count the data bytes of the entries held
   logic [HeldW-1:0] held_sub;
 
   assign held_sub = pop ? HeldW'(held_len(head.kind, head.len)) : '0;
@@ -329,15 +365,18 @@ module kh_ptrwalk_walker
     end else if (clr_i || job_start) begin
       held_q <= '0;
     end else begin
-      held_q <= held_q + held_seed + held_add_i - held_sub;
+      held_q <= held_q + held_seed + held_add - held_sub;
     end
   end
 
   // Open a chunk only once it can be sent without waiting for a list read, so a
-  // walker that waits for host memory does not hold a segment channel
+  // walker that waits for host memory does not hold a segment channel. A chunk
+  // that needs more entries than the walker can reserve opens when every place
+  // is taken, and is then sent short of entries.
   logic chunk_go;
+  logic short_q;
 
-  assign chunk_go = fetch_quiet | ((32'(held_q) + cur_rem_q) >= 32'(chunk_bytes));
+  assign chunk_go = covered | fetch_quiet;
 
   // Walk state
   logic load_ok;
@@ -395,6 +434,7 @@ module kh_ptrwalk_walker
       chunk_idx_q <= '0;
       ref_tag_q <= '0;
       in_chunk_q <= 1'b0;
+      short_q <= 1'b0;
       cur_kind_q <= EntData;
       cur_sgl_end_q <= 1'b0;
       cur_pfn_q <= '0;
@@ -419,6 +459,7 @@ module kh_ptrwalk_walker
       chunk_idx_q <= '0;
       ref_tag_q <= '0;
       in_chunk_q <= 1'b0;
+      short_q <= 1'b0;
       cur_kind_q <= EntData;
       cur_sgl_end_q <= 1'b0;
       cur_pfn_q <= '0;
@@ -461,6 +502,7 @@ module kh_ptrwalk_walker
             chunk_idx_q <= '0;
             ref_tag_q <= job_i.ref_tag;
             in_chunk_q <= 1'b0;
+            short_q <= 1'b0;
           end
         end
         StSize: begin
@@ -495,6 +537,7 @@ module kh_ptrwalk_walker
         StChunk: begin
           if (!abort && (!read_chunks || hold_valid) && chunk_go) begin
             in_chunk_q <= 1'b1;
+            short_q <= ~covered;
             chunk_rem_q <= chunk_bytes;
             hdr_q <= '0;
             hdr_q.chunk <= chunk_idx_q;
@@ -512,8 +555,8 @@ module kh_ptrwalk_walker
         end
         StEmit: begin
           if (seg_ready_i) begin
-            cmd_rem_q <= cmd_rem_q - 32'(len_q);
-            cur_rem_q <= cur_rem_q - 32'(len_q);
+            cmd_rem_q   <= cmd_rem_q - 32'(len_q);
+            cur_rem_q   <= cur_rem_q - 32'(len_q);
             chunk_rem_q <= chunk_rem_q - len_q;
             // A bit bucket has no address, so it stays at zero
             if (cur_kind_q == EntBucket) begin
@@ -526,6 +569,7 @@ module kh_ptrwalk_walker
             end
             if (emit_chunk_end) begin
               in_chunk_q  <= 1'b0;
+              short_q     <= 1'b0;
               chunk_idx_q <= chunk_idx_q + 1'b1;
               ref_tag_q   <= ref_tag_q + ref_step;
             end
@@ -567,7 +611,7 @@ module kh_ptrwalk_walker
           end
         end
         StWaitRel: begin
-          if ((rel_q || rel_i) && !list_busy && !bind_q && !evt_q) begin
+          if ((rel_q || rel_i) && !list_busy && !queue_busy_i && !bind_q && !evt_q) begin
             state_q <= StIdle;
           end
         end
@@ -601,7 +645,7 @@ module kh_ptrwalk_walker
 
   always_comb begin
     hdr_view = hdr_q;
-    hdr_job = 1'b1;
+    hdr_job  = 1'b1;
     if (state_q == StMark) begin
       hdr_view = '0;
       hdr_job  = 1'b0;
@@ -643,7 +687,7 @@ module kh_ptrwalk_walker
       end
       StDrop: begin
         seg_o.chunk_start = 1'b1;
-        seg_o.chunk_end = 1'b1;
+        seg_o.chunk_end   = 1'b1;
       end
       StMark: begin
         seg_o.end_mark = 1'b1;
@@ -662,7 +706,7 @@ module kh_ptrwalk_walker
   assign tag_o = job_q.tag;
   assign evt_valid_o = evt_q;
   assign evt_status_o = evt_status_q;
-  assign busy_o = (state_q != StIdle) | list_busy | bind_q | evt_q;
+  assign busy_o = (state_q != StIdle) | list_busy | queue_busy_i | bind_q | evt_q;
 
 `ifndef SYNTHESIS
   // Segments are taken only when offered
@@ -673,8 +717,8 @@ module kh_ptrwalk_walker
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i || job_start)
     head_push |-> head_ready);
 
-  // Seeds never meet an entry read from the rows
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(seed_push && row_rsp_i.push));
+  // Seeds never meet an entry from the queue
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(seed_push && queue_valid_i));
 
   // A new job only lands on an idle walker
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_i |-> state_q == StIdle);
@@ -682,6 +726,11 @@ module kh_ptrwalk_walker
   // The end mark waits for the error event
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
     seg_valid_o && seg_o.end_mark |-> !evt_q && !evt_held_i);
+
+  // Inside a chunk that opened covered, the held entries still cover the rest
+  // of it, so the walker never waits for a list read there
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    in_chunk_q && !short_q && state_q inside {StLoad, StCalc, StEmit} |-> covered);
 
   // Release only after the end mark
   assert property (@(posedge clk_i) disable iff (!rst_ni) rel_i |-> state_q == StWaitRel);

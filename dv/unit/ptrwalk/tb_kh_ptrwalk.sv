@@ -96,6 +96,11 @@ module tb_kh_ptrwalk;
   bit sgl_odd;
   int unsigned media_first_delay;
 
+  // Data block sizes and a first segment offset that a phase sets for its next
+  // SGL command (an offset below 0 means a random one)
+  int unsigned block_sizes[$];
+  int first_seg_off = -1;
+
   function automatic longint unsigned alloc_page();
     next_page += 1 + $urandom % 3;
     return next_page << 12;
@@ -353,7 +358,8 @@ module tb_kh_ptrwalk;
   // short, 5 segment length not a multiple of 16
   function automatic Cmd build_sgl(int unsigned tag, bit to_host, int unsigned len,
                                    int unsigned fmt_kind, int unsigned per_segment,
-                                   int unsigned err_kind, int unsigned piece_max = 6000);
+                                   int unsigned err_kind, int unsigned piece_max = 6000,
+                                   int unsigned piece_fixed = 0);
     Cmd c;
     longint unsigned described;
     Piece data[$];
@@ -369,6 +375,8 @@ module tb_kh_ptrwalk;
       longint unsigned n;
       n = 1 + $urandom % ((len - described < piece_max) ? len - described : piece_max);
       if ($urandom % 4 == 0) n = 1 + $urandom % 64;
+      if (piece_fixed != 0) n = piece_fixed;
+      if (block_sizes.size() > 0) n = block_sizes.pop_front();
       if (described + n > len) n = len - described;
       p = piece(alloc_page() + $urandom % 4096, n, to_host && ($urandom % 5 == 0));
       data.push_back(p);
@@ -395,6 +403,7 @@ module tb_kh_ptrwalk;
       int unsigned per;
       per = (per_segment == 0) ? 3 : per_segment;
       seg_addr = alloc_page() + 16 * (sgl_odd ? 2 * ($urandom % 100) + 1 : $urandom % 200);
+      if (first_seg_off >= 0) seg_addr = (seg_addr & ~64'hfff) + longint'(first_seg_off);
       i = 0;
       // Command descriptor points at the first segment
       begin
@@ -439,6 +448,8 @@ module tb_kh_ptrwalk;
           a += 16;
         end
         i += n_data;
+        // Keep later pages off a segment that runs past its first page
+        if ((a >> 12) >= next_page) next_page = (a >> 12) + 1;
         if (!last_seg) begin
           longint unsigned next;
           int unsigned n_next;
@@ -1072,6 +1083,30 @@ module tb_kh_ptrwalk;
       row_same_cycle++;
   end
 
+  // A walker inside a chunk that opened with all its entries never waits for host
+  // memory: whenever it waits for an entry there, the entry is already on its way
+  // through the rows, the decode or the queue. Chunks that opened short are counted.
+  int unsigned short_chunks = 0;
+  int unsigned entry_waits = 0;
+
+  for (genvar w = 0; w < NumWalkers; w++) begin : g_entry_wait
+    bit short_seen = 1'b0;
+
+    always @(posedge clk) begin
+      if (rst_n && !clr && dut.g_walker[w].u_walker.in_chunk_q &&
+          !dut.g_walker[w].u_walker.short_q && dut.g_walker[w].u_walker.state_q == 4 &&
+          dut.g_walker[w].u_walker.rd_en && !dut.g_walker[w].u_walker.head_valid) begin
+        entry_waits++;
+        if (dut.u_queue.count_q[w] == 0 && !dut.u_queue.busy_o[w] &&
+            dut.g_walker[w].u_walker.u_list.inflight_q == 0 &&
+            !dut.g_walker[w].u_walker.u_list.rec_arrived_q[dut.g_walker[w].u_walker.u_list.rd_row_q])
+          $fatal(1, "walker %0d waits inside its chunk for an entry that has not arrived", w);
+      end
+      if (rst_n && dut.g_walker[w].u_walker.short_q && !short_seen) short_chunks++;
+      short_seen = rst_n && dut.g_walker[w].u_walker.short_q;
+    end
+  end
+
   // Note the most list rows that one walker had in use
   int unsigned rows_peak = 0;
 
@@ -1125,6 +1160,26 @@ module tb_kh_ptrwalk;
       add(build_prp(new_tag(), d, 3000, 0, 12'h000, 0, 1), 0);
     end
   endfunction
+
+  // Run PRP walks, beside one SGL walk if one is given, and return their mean latency
+  // from the job handshake to the walker's release
+  task automatic prp_latency(bit to_host, Cmd sgl, int unsigned count, output real mean);
+    Cmd prp[$];
+    longint unsigned sum;
+    if (sgl != null) add(sgl, 0);
+    for (int k = 0; k < count; k++) begin
+      Cmd c;
+      c = build_prp(new_tag(), to_host, 16384, 0, 12'h000, 12'h000, 0);
+      prp.push_back(c);
+      add(c, 0);
+    end
+    wait_idle(sgl != null ? "PRP walks beside the SGL walk" : "PRP walks alone");
+    sum = 0;
+    foreach (prp[k]) sum += prp[k].done_cycle - prp[k].start_cycle;
+    mean = real'(sum) / real'(prp.size());
+    if (sgl != null && sgl.start_cycle > prp[0].start_cycle)
+      $fatal(1, "the SGL walk started after the PRP walks, so they did not run beside it");
+  endtask
 
   // Wait until every open command has sent all its segments before the stop
   task automatic wait_stopped(string name);
@@ -1307,6 +1362,89 @@ module tb_kh_ptrwalk;
       end
       wait_idle("SGL segments of one descriptor behind a late chunk");
       sgl_odd = 1'b0;
+      media_first_delay = 0;
+    end
+    // One SGL walk of one 64-byte data block per segment beside three PRP walks, with
+    // list data after 480 cycles. Every block of the SGL chunk needs its own list read,
+    // and the PRP walks on the same channel must not wait for them.
+    if (Cfg.sgl_en) begin
+      lat_min = 480;
+      lat_max = 480;
+      ready_percent = 100;
+      job_gap_percent = 0;
+      for (int d = 0; d < 2; d++) begin
+        real alone;
+        real beside;
+        Cmd sgl;
+        string dir;
+        dir = d ? "toward the host" : "toward the buffer";
+        $display("[%0d] SGL walk of 64-byte blocks beside PRP walks, %s", cycle, dir);
+        prp_latency(d, null, 24, alone);
+        sgl = build_sgl(new_tag(), d, 8192, 0, 1, 0, 64, 64);
+        prp_latency(d, sgl, 24, beside);
+        $display("[%0d] mean PRP latency %0.1f cycles alone and %0.1f beside the SGL walk", cycle,
+                 alone, beside);
+        if (beside - alone >= 480.0)
+          $fatal(
+              1,
+              "PRP walks waited %0.1f cycles more beside the SGL walk, a list read or more",
+              beside - alone
+          );
+      end
+      lat_min = 10;
+      lat_max = 80;
+      ready_percent = 70;
+      job_gap_percent = 20;
+
+      // Chunks that need as many entries as a walker can reserve, or more: 64-byte
+      // blocks in one segment whose list starts 10h into a 128-byte block, the same
+      // with 4160-byte chunks from an aligned list, a 4104-byte chunk of 66 entries on
+      // every walker, and 1-byte blocks
+      $display("[%0d] SGL chunks at and past the reservation limit", cycle);
+      for (int d = 0; d < 2; d++) begin
+        first_seg_off = 'h10;
+        add(build_sgl(new_tag(), d, 32768, 0, 1024, 0, 64, 64), 0);
+        first_seg_off = 0;
+        if (Cfg.pi_en) add(build_sgl(new_tag(), d, 4 * 4160, 2, 1024, 0, 64, 64), 0);
+        first_seg_off = -1;
+      end
+      if (Cfg.pi_en) begin
+        for (int w = 0; w < NumWalkers; w++) begin
+          block_sizes.push_back(4105);
+          repeat (65) block_sizes.push_back(64);
+          add(build_sgl(new_tag(), w % 2, 8208, 1, 1024, 0), 0);
+          block_sizes.delete();
+        end
+      end
+      begin
+        int unsigned short_before;
+        short_before = short_chunks;
+        wait_idle("SGL chunks at the reservation limit");
+        if (short_chunks != short_before)
+          $fatal(
+              1, "%0d chunks of 64-byte blocks opened short of entries", short_chunks - short_before
+          );
+        add(build_sgl(new_tag(), 0, 2000, 0, 1024, 0, 1, 1), 0);
+        add(build_sgl(new_tag(), 1, 3000, 0, 1, 0, 1, 1), 0);
+        wait_idle("SGL chunks of 1-byte blocks");
+        if (short_chunks < short_before + 2)
+          $fatal(1, "chunks of 1-byte blocks did not open short of entries");
+      end
+      $display(
+          "[%0d] %0d chunks opened short of entries so far, %0d cycles of entry wait inside a chunk",
+          cycle, short_chunks, entry_waits);
+
+      // Link errors decoded long before the walker reaches them, while it waits at
+      // its gate for a late ready chunk: every PRP error with the list at FC0h, so
+      // the chain slot at FF8h comes in the first group, and every SGL error with one
+      // descriptor per segment
+      $display("[%0d] list errors behind a waiting gate", cycle);
+      media_first_delay = 3000;
+      for (int e = 1; e <= 5; e++) begin
+        add(build_prp(new_tag(), 1, 130000, 0, 12'h100, 12'hfc0, e), 0);
+        add(build_sgl(new_tag(), 1, 9000, 0, 1, e, 64), 0);
+      end
+      wait_idle("list errors behind a waiting gate");
       media_first_delay = 0;
     end
     if (row_same_cycle == 0) $fatal(1, "no list beat was written while its walker read a row");
