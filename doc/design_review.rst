@@ -277,8 +277,8 @@ doc/known_issues.rst, and the row then stands on its unit test alone.
      - The 17-bit count of bytes held wraps on SGL data blocks of 128 KiB or more, so the walker waits for a list
        read it does not need.
      - low
-     - None. A chunk is never opened early by the wrap, only late.
-     - none
+     - Each entry counts at most 8,191 bytes, and the count has 21 bits, enough for 66 entries (PT-2).
+     - ``ptrwalk`` (SGL data blocks up to 6,000 bytes; no test holds 66 blocks of 8 KiB)
    * - TM-1
      - The allocator takes slot 5, its registered candidate, as port 0's held slot. In the next cycle the candidate
        is still slot 5, and a read allocation granted then would take it, so port 0 and the read would own one slot.
@@ -785,6 +785,66 @@ plan and the note, before its RTL was written.
        walker's output comes from its header register and the job, and a chunk is opened only when the segment
        register is free. The measured size is given in doc/synthesis.rst ("Cells of kh_ptrwalk by module").
      - ``make synth SYNTH_TOPS=kh_ptrwalk KH_BUILD=small NUM_CORES=1``, ``ptrwalk``, ``ptrwalk_seed2``
+
+Chunk gate of kh_ptrwalk
+------------------------
+
+A walker now opens a chunk only when the entries it holds cover it, or when its list has nothing more to give,
+and it reads SGL descriptors ahead into a queue of 64 decoded entries while it waits at the gate
+(doc/units/kh_ptrwalk.rst). The design note was reviewed by a reviewer who had only the requirements, the plan and
+the documents, before its RTL was written. PT-4 was found by the new entry-wait check of ``ptrwalk`` on the first
+RTL, and it was present in the earlier gate as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 8 26 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PT-1
+     - A Write with 512 SGL data blocks of 64 bytes in one Last Segment that starts 10h into a 128-byte block.
+       Groups of 7 and then 8 descriptors bring the reservations to 63, the next group of 8 does not fit the
+       66 places, and 63 blocks do not cover the 4096-byte chunk. If the gate waited for 66 reservations it would
+       wait for ever, and every walker could be taken this way.
+     - hang
+     - A group is also cut at the places left, so the reservations reach 66 when the chunk needs more. A chunk that
+       still is not covered opens when no read is in flight and no place is left, or when the list is finished.
+     - ``ptrwalk`` (64-byte blocks in one segment from 10h, and from an aligned list with 4160-byte chunks, both
+       directions, which must open covered, and 1-byte blocks, which must open short)
+   * - PT-2
+     - A 4104-byte chunk can need 66 entries of at least 64 bytes (a block of 4105 bytes, then 65 blocks of 64),
+       one more than the note stated, so it would open short of entries.
+     - low
+     - Every place counts: the 64 queue places and the 2 head queue places hold 66 reserved entries besides the
+       current one. Only a good link gives its place back, when it is decoded.
+     - ``ptrwalk`` (that command on every walker at once, which must open covered)
+   * - PT-3
+     - A link dropped at decode would hide its own errors (a chained PRP list pointer with an offset, a misplaced
+       or misaligned segment descriptor), so the command would walk on through memory read from a bad pointer.
+     - high if built so
+     - Only a good link is dropped. A link that fails a check is decoded as a bad entry in its place in the queue,
+       its list unit does not follow it, and the walker reports it when it reaches it, after every segment before
+       it.
+     - ``ptrwalk`` (every PRP and SGL error on Reads whose walker waits 3,000 cycles at its gate for a ready
+       chunk, so the bad link is decoded long before the walker reaches it)
+   * - PT-4
+     - Two list reads of a walker return in the opposite order. The bytes of the younger group were counted at its
+       arrival, so the gate could open a chunk whose next entries were still in the older group, and the walker
+       then waited for host memory inside the chunk.
+     - medium
+     - The list unit counts the bytes of a group that returns first apart, and adds them when the older group is
+       complete. The slot of such a group is not reused until then.
+     - ``ptrwalk`` (a walker waiting inside a chunk that opened covered, for an entry that is in none of the rows,
+       the decode or the queue, fails the test)
+
+The rule now holds for chunks of data blocks of 64 bytes or more, which need at most 66 entries. L-2 is fixed for
+them, DR2-1 to DR2-6 and L-1 still hold as reviewed (the lock and pass rules of the channels are unchanged), and
+DR2-7 is closed by a count of 21 bits. ``ptrwalk`` runs one SGL walk of one 64-byte block per segment beside three
+PRP walks in each direction and fails when the mean PRP latency grows by 480 cycles or more, and
+``top_sgl_walk_latency_64`` does the same at the top level.
 
 Storage of kh_cmdctx
 --------------------

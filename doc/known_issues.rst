@@ -294,10 +294,11 @@ Weaknesses found by reasoning or by probes
        tag 8 had chunk 0 ready at cycle 15,560 and got a walker at 69,508, after tags 33 and 35, whose contexts
        opened near cycle 33,000. Its READY slots stay out of use all that time.
    * - kh_ptrwalk
-     - A chunk that needs more SGL descriptors than a walker may hold (data blocks shorter than about 1 KiB with one
-       per segment, or a chunk spread over more than about 4 segments) is opened before all of them are read. The
-       walker then holds its segment channel through each further list read. Toward the buffer the other walkers
-       wait with it, and toward the host their end marks pass but their chunks wait.
+     - A chunk that needs more than 66 SGL entries besides its current one (data blocks shorter than 64 bytes on
+       average) is opened when the walker's 66 places are full, before all of its descriptors are read. The walker
+       then holds its segment channel through each further list read. Toward the buffer the other walkers wait
+       with it, and toward the host their end marks pass but their chunks wait. Chunks of 64-byte blocks or longer
+       are covered before they open (``ptrwalk``, ``top_sgl_walk_latency_64``).
    * - kh_ptrwalk
      - ``rd_chunk_ready_o`` depends on the offered chunk's walker and tag, and ``walk_job_ready_o`` on
        ``pm_ctl_i.drain`` and ``clr_i``, and ``rel_rd_ready_o`` and ``rel_wr_ready_o`` are ``~clr_i``, so these readies

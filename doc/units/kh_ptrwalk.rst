@@ -17,11 +17,14 @@ Module               Job
 kh_ptrwalk           job dispatch, output channels, bind, event and AR
                      arbitration, R input register
 kh_ptrwalk_rows      list beat rows of every walker, arrival decode, entry
-                     reads into the walkers' head queues
+                     reads toward the walkers' queues
 kh_ptrwalk_walker    one walker: job, head queue, chunk gate, segment
                      generator
 kh_ptrwalk_list      list fetch of one walker: seed entries, group sizing,
-                     AR, row records and the read pointer
+                     AR offer, row records, the read pointer and the byte
+                     count in list order
+kh_ptrwalk_queue     entry queues of all walkers in one register file, and
+                     the refill of their head queues
 kh_ptrwalk_defs_pkg  entry types, descriptor decode and queue sizes
 kh_ptrwalk_prp_lane  place of one PRP list entry in an R beat
 ==================== ========================================================
@@ -64,12 +67,26 @@ round-robin per segment. A walker offers its segment straight from its walk
 state, and the output register of each channel is the one register on the way.
 A walker that stops withdraws a segment that was offered but not taken.
 
-To keep a walker from holding a channel while it waits for host memory, a
-walker opens a chunk only when the bytes of the entries it holds (the rest of
-the current one and those in its queue) cover the chunk, or when its list
-fetch has stopped: no read is in flight and none may be issued, because every
-entry the command needs has been read or because it holds more than 4
-entries.
+A walker never holds a channel while it waits for host memory. It opens a
+chunk only when the bytes of the entries it holds cover the chunk, so every
+entry the chunk needs has arrived before its first segment is sent. The
+entries held are the rest of the current one and every entry that has arrived
+in list order, in the rows, in the decode stages, in the walker's queue or in
+its head queue. An SGL walker that waits at an uncovered gate reads ahead
+until its entries cover the chunk. Releasing a channel inside a chunk is not
+an option, because kh_dmard and kh_dmawr take segments in order on one channel
+and each serves one chunk at a time, so a segment of another walker could
+block the channel in front of the rest of the chunk.
+
+The gate also opens when no list read is in flight and none can be issued,
+because every entry the command needs has been read or because all 66 places
+of the walker are taken. In the first case the entries held are all there is,
+and a short SGL is reported inside the chunk without a list read. The second
+case arises only for a chunk that needs more than 66 entries besides the
+current one, which cannot happen with data blocks of 64 bytes or more (a 4160
+or 4104-byte chunk then needs at most 66). Such a chunk opens short of
+entries, and the walker then holds its channel while it waits for each further
+list read.
 
 Reads
 -----
@@ -127,37 +144,46 @@ PRP entries are read in groups of at most 8 (64 bytes) and SGL descriptors in
 groups of at most 8 (128 bytes). A group ends at the next 64-byte or 128-byte
 boundary, at the end of the list page or segment, and at the last entry the
 command needs, so nothing past the transfer is read. A walker reads the next
-group only while it holds 4 entries or fewer (entries queued or reserved for a
+group while it holds 4 entries or fewer (entries queued or reserved for a
 read in flight), so about 512 cycles of data at full rate are in hand when a
-read starts, and no list is read further ahead. The first group of a new list
-page or segment follows the arrival of the entry that points to it.
+read starts. An SGL walker also reads the next group while the entries that
+have arrived do not cover the chunk that it is sending or waiting to open.
+No list is read further ahead. The first group of a new list page or segment
+follows the arrival of the entry that points to it.
 
-A walker counts at most 16 entries as reserved or held, and has at most two
+A walker reserves at most 66 places, the 64 of its queue and the 2 of its
+head queue, and a group is also cut at the places left. It has at most two
 reads in flight. ARID [2:0] is the walker and a group bit. Space for a group
 is reserved before its AR is issued, so R is never held back (``r_ready`` is
-always 1).
+always 1). The two reads may return in either order. The bytes of a read
+that returns before the older one are counted for the gate only when the
+older one is complete, and its group slot is not reused until then.
 
 Each R beat is written as it came into a row of one register file
 (``kh_rf_1r1w``, 32 rows of 256 bits, 8 rows per walker), at the row that the
 group reserved for that beat, in whatever order the beats of different reads
 arrive. A row record in flops marks the lanes of the row that belong to the
 group and the arrival of its beat. A group takes at most 2 rows (PRP) or 4
-(SGL), and because every reserved row holds an entry still to be read and a
-group is issued only while 4 entries or fewer are in hand, 8 rows always
-suffice. At arrival the beat is also decoded once for the data bytes of its
-entries (the chunk gate below counts them) and for a link entry, whose
-address starts the next group.
+(SGL), and it is issued only when its rows are free. At arrival the beat is
+also decoded once for the data bytes of its entries (the chunk gate counts
+them) and for a link entry, whose address starts the next group.
 
-The walker takes its entries from a head queue of 2 entries. The read pointer
-of each walker asks for its next entry when its row has arrived and the head
-queue has room for it, counting reads in flight. One read per cycle is
-granted round-robin over the walkers. The row is read in the grant cycle, the
-entry's lane is picked into a register in the next, and it is decoded into the
-walker's head queue in the cycle after, so an entry reaches the walker 3
-cycles after its grant. Link entries pass through the queue as well and are
-skipped by the walker. The entries of the command itself (PRP1, PRP2 when it
-is a page, the SGL descriptor of the command) go straight into the head queue
-in the two cycles before the walk starts.
+Entries leave the rows in list order, one per cycle over all walkers, granted
+round-robin, while the walker's queue has room for them, counting those on
+the way. The row is read in the grant cycle, the entry's lane is picked into a
+register in the next, and it is decoded in the cycle after and written into
+the walker's queue. The queues of all walkers are one register file
+(``kh_rf_1r1w``, 256 entries of 107 bits, four ``fakeregfile_128x64``
+macros), with a write pointer, a read pointer and a count per walker. A good
+link entry is not queued and gives its place back when it is decoded. A link
+that fails a check is queued as a bad entry, so the walker reports it when it
+reaches it. A second round-robin read per cycle moves each walker's entries
+from its queue into its head queue of 2 entries, counting the read in flight,
+and only entries written in an earlier cycle are read. An entry reaches the
+walker 5 cycles after its row grant when its queue is empty. The entries of
+the command itself (PRP1, PRP2 when it is a page, the SGL descriptor of the
+command) go straight into the head queue in the two cycles before the walk
+starts.
 
 Every R beat is registered at the unit's input before it is routed by ARID and
 decoded, so the decode starts from a flop. This adds one cycle to each list
@@ -166,10 +192,12 @@ AR stage of kh_ptrwalk, which takes a group only when it is empty, is the one
 register before the host read multiplexer. With that stage, the AR register of
 the multiplexer, its R register and this one, a refill takes 484 cycles at 480
 cycles of host latency, and the first entry of the
-group reaches the walker 4 cycles after its beat, against the 512 cycles of
+group reaches the walker 6 cycles after its beat, against the 512 cycles of
 data that 4 entries hold at full rate. A clear empties the register, the read
-stages, the head queues and the row records. The register file has no reset,
-and a row is read only after its record marks a beat written since.
+stages, the queues, the head queues and the row records, and a job start
+empties its walker's queue. The register files have no reset. A row is read
+only after its record marks a beat written since, and a queue entry only
+after it was written for the current job.
 
 Errors, cancel and drain
 ------------------------
@@ -219,15 +247,17 @@ Limits
 * SGL segments must be 16-byte aligned. A segment descriptor that points to
   an address with a nonzero offset in its low 4 bits is reported as Invalid
   SGL Segment Descriptor.
-* A chunk that needs more SGL descriptors than a walker may hold (more than
-  about 4, for example data blocks shorter than 1 KiB with one per segment, or
-  a chunk that spans more segments than that) is opened before all of its
-  descriptors are read. The walker then holds its channel while it waits for
-  each further list read, and the other walkers wait with it.
+* A chunk that needs more than 66 SGL entries besides the current one (data
+  blocks shorter than 64 bytes on average) opens when the walker's 66 places
+  are full, before all of its descriptors are read. The walker then holds its
+  channel while it waits for each further list read, and the other walkers
+  wait with it.
 * The drop segment (``len`` 0) must be understood by kh_dmawr.
-* The four walkers share one row read per cycle. A walker uses an entry at
-  most every 3 cycles, so with four walkers on SGL descriptors of one beat or
-  less each a walker can wait up to 3 cycles for its next entry.
+* The four walkers share one row read and one queue read per cycle, and a link
+  entry takes a row read as well. A walker uses an entry at most every 3
+  cycles, so with four walkers on SGL descriptors of one per segment a walker
+  can wait several cycles inside a chunk for its next entry, although it has
+  arrived.
 * ``rd_chunk_ready_o`` depends on the offered chunk's walker and tag, and
   ``walk_job_ready_o`` on ``pm_ctl_i.drain`` and ``clr_i``, so neither comes
   from the unit's own flops alone.
@@ -262,7 +292,19 @@ also checks that nothing of another walker enters a chunk toward the buffer,
 and that only end marks of walkers that have sent a segment enter a chunk
 toward the host.
 
+In the default build, further phases run with list data after 480 cycles. One
+SGL walk of one 64-byte block per segment runs beside three walkers of 16 KiB
+PRP walks, in each direction, and the test fails when the mean PRP latency
+grows by 480 cycles or more against the same PRP walks alone. Chunks at the
+limit (64-byte blocks in one segment from 10h into a 128-byte block, the same
+with 4160-byte chunks, and 4104-byte chunks of 66 entries on every walker)
+must all open covered, and chunks of 1-byte blocks must open short. Every PRP
+and SGL error is run on Reads whose walker waits 3,000 cycles at its gate. In
+every phase a walker that waits inside a chunk that opened covered, for an
+entry that is in none of its rows, decode stages or queue, fails the test.
+
 ``top_sgl_walk_latency`` (default build) runs 4 KiB PRP Reads on three queues
 alone and then beside 16 KiB SGL Reads of one 1 KiB data block per segment,
 and fails when the mean PRP completion latency grows by one host read latency
-(480 cycles) or more.
+(480 cycles) or more. ``top_sgl_walk_latency_64`` does the same beside 8 KiB
+SGL Reads of one 64-byte data block per segment.
