@@ -2290,8 +2290,9 @@ void test_sgl_short(Bench& b) {
   finish(b);
 }
 
-// PRP Read latency with and without an SGL Read of one descriptor per segment
-void test_sgl_walk_latency(Bench& b) {
+// PRP Read latency with and without an SGL Read of one descriptor per segment,
+// each descriptor a block of the given shape, sgl_blocks 512-byte blocks long
+void sgl_walk_latency(Bench& b, SglPieces sgl_shape, uint32_t sgl_blocks, const char* label) {
   Setup s;
   s.queues.clear();
   for (uint16_t q = 1; q <= 4; ++q) s.queues.push_back({q, 32, 32, q, 0});
@@ -2306,7 +2307,7 @@ void test_sgl_walk_latency(Bench& b) {
   auto measure = [&](bool with_sgl, double* mean, uint64_t* worst) {
     std::vector<uint64_t> latency;
     std::map<uint16_t, unsigned> made;
-    const SglPieces shape = SglPieces::Blocks1K;
+    const SglPieces shape = sgl_shape;
     auto make_prp = [&](uint16_t q, Pending& p) {
       if (!make_short_sgl(b, 100, nullptr, 0, 8, 8, p)) return false;
       const uint64_t start = b.cycle;
@@ -2324,7 +2325,7 @@ void test_sgl_walk_latency(Bench& b) {
       }
       if (with_sgl && b.driver.outstanding(1) == 0 && !b.driver.sq_full(1)) {
         Pending p;
-        if (make_short_sgl(b, 100, &shape, 1, 32, 32, p)) b.driver.submit(1, std::move(p), true);
+        if (make_short_sgl(b, 100, &shape, 1, sgl_blocks, sgl_blocks, p)) b.driver.submit(1, std::move(p), true);
       }
       b.step();
       if (b.cycle - begin > 4000000) {
@@ -2346,7 +2347,7 @@ void test_sgl_walk_latency(Bench& b) {
   double alone = 0, beside = 0;
   uint64_t alone_worst = 0, beside_worst = 0;
   measure(false, &alone, &alone_worst);
-  b.phase("the same PRP Reads beside 16 KiB SGL Reads of one 1 KiB descriptor per segment");
+  b.phase(format("the same PRP Reads beside %s", label));
   measure(true, &beside, &beside_worst);
   std::printf("[%10llu] MEASURE PRP Read completion latency: %.0f cycles mean (%llu worst) alone, %.0f mean (%llu "
               "worst) beside the SGL walk, growth %.0f, bound %llu (one list read)\n",
@@ -2355,6 +2356,15 @@ void test_sgl_walk_latency(Bench& b) {
   if (beside - alone >= double(list_read))
     Checker::get().fail(b.cycle, format("PRP Read latency grew by %.0f cycles beside the SGL walk", beside - alone));
   finish(b);
+}
+
+void test_sgl_walk_latency(Bench& b) {
+  sgl_walk_latency(b, SglPieces::Blocks1K, 32, "16 KiB SGL Reads of one 1 KiB descriptor per segment");
+}
+
+// Every block of a chunk needs its own list read here, 64 per chunk
+void test_sgl_walk_latency_64(Bench& b) {
+  sgl_walk_latency(b, SglPieces::Blocks64, 16, "8 KiB SGL Reads of one 64-byte descriptor per segment");
 }
 
 const TopTest tests[] = {
@@ -2396,6 +2406,7 @@ const TopTest tests[] = {
     {"msix_unmask_gated", test_msix_unmask_gated},
     {"sgl_short", test_sgl_short},
     {"sgl_walk_latency", test_sgl_walk_latency},
+    {"sgl_walk_latency_64", test_sgl_walk_latency_64},
     {"disable_full", test_disable_full},
     {"disable_parked_flush", test_disable_parked_flush},
     {"disable_parked_flush_reads", test_disable_parked_flush_reads},
