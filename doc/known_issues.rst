@@ -33,9 +33,15 @@ top_perf_seq                     Sequential Reads carry payload on 86.3% of open
                                  85.4% with the two-stage slot allocator of kh_buf, 86.1%
                                  with the tag state pipeline of kh_cmdctx and 88.3% with the
                                  list rows of kh_ptrwalk. Why each of them adds chunk wait
-                                 has not been broken down.
+                                 has not been broken down. With the chunk gate and entry
+                                 queues of kh_ptrwalk (``dv/run_tests.py``, seed 1) the
+                                 Reads stay at 86.3% and the Writes give 94.4% (18,001
+                                 beats over 19,075). Why the Writes moved has not been
+                                 broken down.
 top_perf_seq_lean                Reads at 86.3%, as in the default build, and Writes at
-                                 91.0% (17,342 beats over 19,056).
+                                 91.0% (17,342 beats over 19,056). With the chunk gate of
+                                 kh_ptrwalk (``dv/run_tests.py``, seed 1) the Reads stay at
+                                 86.3% and the Writes give 99.5%.
 ===============================  ==========================================================
 
 Missed targets
@@ -146,8 +152,8 @@ Missed targets
    * - 480 MHz at the ASAP7 slow corner
      - Not shown on the RTL of this release, whose units were synthesized one by one after their tables moved into
        RAMs and never stitched (doc/synthesis.rst, "Tables in RAMs"). Alone, with the port budget, kh_buf misses by
-       47.2 ps (``clr_i`` to ``slot_req_ready_o``) and kh_ptrwalk by 147.9 ps (``pm_ctl_i`` to the walkers' held
-       entries) at the layout size, and kh_regs by 11.9 ps at the full size (``clr_i`` to the doorbell wakes). Each
+       47.2 ps (``clr_i`` to ``slot_req_ready_o``) and kh_ptrwalk by 69.6 ps (``clr_i`` to ``rel_wr_ready_o``,
+       port to port through one inverter, after the drain was registered at its input) at the layout size, and kh_regs by 11.9 ps at the full size (``clr_i`` to the doorbell wakes). Each
        of these paths starts at a flop of kh_pm at the top. The lean build has never been synthesized. Before the
        tables moved, the whole design at the layout size met the clock before placement, with 81.8 ps of setup
        slack and no failing end (``make synth KH_BUILD=small``). The full size was last timed on older RTL and missed by 114.8 ps before placement, the
@@ -176,7 +182,7 @@ Missed targets
        routing: two were stopped after about 1 h 45 min in its first pass, and two were killed when the machine ran
        out of memory. So no unit has a layout of the RTL of this release, and the fast corner, the router DRC count
        and the extracted timing are not known for any of these four. kh_buf, kh_dmard, kh_cmdctx, kh_cpl and
-       kh_media are each above 50,000 cells at the layout size and were not tried, nor was kh_ptrwalk (41,204
+       kh_media are each above 50,000 cells at the layout size and were not tried, nor was kh_ptrwalk (43,920
        cells at the layout size). ``make gates`` passed
        its reset check on the whole-design netlist at the layout size on older RTL. Its top-level test has never run
        on that netlist, because the Verilator build of a netlist of that size takes hours and was stopped twice in
@@ -184,13 +190,14 @@ Missed targets
        types of the 644,022-cell netlist matched the PDK's models in Icarus), when the machine's available memory
        fell to zero beside the layout runs.
    * - About 30,000 cells per unit at the layout size, kh_ptrwalk
-     - Missed. ``make synth SYNTH_TOPS=kh_ptrwalk KH_BUILD=small NUM_CORES=1`` (ABC speed script) gives 41,204
-       cells, 6,246 flops and six ``fakeregfile_32x46`` macros, down from 103,739 cells. The list entries are now in
-       a register file. What is left is mostly per-walker state that is used every cycle: in a hierarchical Yosys
-       run (doc/synthesis.rst) the four walkers hold about 17,500 generic cells, their head queues 1,400, the four
-       list units 10,000 and the unit's own registers and arbiters 3,800. The AR register of each list unit, which
-       the unit's AR stage registers again, and the segment register of each walker, which the output stage
-       registers again, have not been removed.
+     - Missed. ``make synth SYNTH_TOPS=kh_ptrwalk KH_BUILD=small NUM_CORES=1`` (ABC speed script) gives 43,920
+       cells, 5,925 flops, six ``fakeregfile_32x46`` and four ``fakeregfile_128x64`` macros. Removing the AR
+       register of each list unit and the segment register of each walker took it from 41,204 to 40,173 cells,
+       and the entry queues and read-ahead of the chunk gate added 3,747 (doc/synthesis.rst, "Registers and chunk
+       gate of kh_ptrwalk"). What is left is mostly per-walker state that is used in every cycle: in a
+       hierarchical Yosys run the four walkers hold about 17,700 generic cells, the four list units 13,200, the
+       head and ready queues 1,900 and the unit's own registers and arbiters 3,800. Each of these tables has 4
+       entries, one per walker, so the storage rule keeps them in flops.
    * - CI within about half an hour
      - Missed. One run of ``.ci/run`` on a clean clone on 8 cores took 2,612 s, of which ``make test`` took 2,135 s,
        with lint, elab and formal in its background (doc/build.rst). From its CPU time the same run would take about
@@ -212,7 +219,7 @@ Features not built
    * - Tables in RAM
      - The main tables of kh_regs, kh_cmdctx, kh_buf, kh_dmard, kh_ptrwalk and kh_cpl are in register files
        (doc/synthesis.rst, "Tables in RAMs"), but kh_cmdctx (62,869 cells), kh_buf (63,574), kh_dmard (60,532)
-       and kh_ptrwalk (41,204) are still above the 30,000 cells that one layout takes at the layout size
+       and kh_ptrwalk (43,920) are still above the 30,000 cells that one layout takes at the layout size
        (``make synth SYNTH_TOPS=<unit> KH_BUILD=small``), and none of them is split into submodules for layout.
        kh_media (56,995, older RTL) was not changed. In kh_cmdctx the valid bits of the CID table, the
        cancelled-Write marks and the 512-way round robin over Reads waiting for a walker are still flops, and
@@ -300,7 +307,9 @@ Weaknesses found by reasoning or by probes
        with it, and toward the host their end marks pass but their chunks wait. Chunks of 64-byte blocks or longer
        are covered before they open (``ptrwalk``, ``top_sgl_walk_latency_64``).
    * - kh_ptrwalk
-     - ``rd_chunk_ready_o`` depends on the offered chunk's walker and tag, and ``walk_job_ready_o`` on
+     - With the port budget, ``clr_i`` to ``rel_wr_ready_o`` and ``rel_rd_ready_o`` fail by 69.6 ps and 15.7 ps at
+       the layout size, because those readies are ``~clr_i``. At the top ``clr_i`` comes from a flop of kh_pm.
+       ``rd_chunk_ready_o`` depends on the offered chunk's walker and tag, and ``walk_job_ready_o`` on
        ``pm_ctl_i.drain`` and ``clr_i``, and ``rel_rd_ready_o`` and ``rel_wr_ready_o`` are ``~clr_i``, so these readies
        are not from the unit's own flops alone. A skid buffer on
        the ready chunks would delay them by a cycle against the 4-cycle window in which a stopping walker still takes
@@ -308,8 +317,11 @@ Weaknesses found by reasoning or by probes
        job offered in the first cycle after reset only in the second cycle, which ``ptrwalk`` checks against. It
        was therefore left as it is.
    * - kh_ptrwalk
-     - In the lean build the SGL logic of the walker is elaborated and tied off by ``Cfg.sgl_en``, not left out by
-       a generate block, so synthesis removes it only by constant propagation.
+     - In the lean build the SGL logic of the walker and of the list unit is elaborated and tied off by
+       ``Cfg.sgl_en``, not left out by a generate block, so synthesis removes it only by constant propagation.
+       The entry queues keep 64 places per walker in the lean build too, although a PRP walk never reserves more
+       than 12, so the lean build carries the four ``fakeregfile_128x64`` macros that only SGL needs. The lean
+       build has not been synthesized.
    * - kh_dmard
      - At the layout size the 8 read tags are fewer than the 16 that a reserve of 2 for each of the 8 streams needs,
        so no reserve is kept there and the shared pool has no limit (RO-6 in doc/design_review.rst). With the drain

@@ -1711,6 +1711,69 @@ the abort of a walker and the pop of its head entry to ``held_q``, and two
 from ``clr_i`` to ``rel_wr_ready_o`` and ``rel_rd_ready_o``, as before. The worst path between flops is the page frame
 increment of a walker (``cur_pfn_q`` to ``cur_pfn_next_q``).
 
+Registers and chunk gate of kh_ptrwalk
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three registers that only repeated another register were removed, and the
+drain was registered where it enters the unit (doc/units/kh_ptrwalk.rst). A
+list unit now offers its AR straight from its fetch pointer into the AR stage
+of kh_ptrwalk, and a walker offers its segment straight from its walk state
+into the output register of its channel. The chunk gate then got the entry
+queues of 64 places per walker in one register file, the read-ahead at the
+gate and the byte count in list order. No other table of the unit has more
+than 16 entries (the row records and the group records are per walker and
+read in every cycle), so nothing else moved into a RAM wrapper. The figures
+below come from ``make synth SYNTH_TOPS=kh_ptrwalk KH_BUILD=small
+NUM_CORES=1`` (ABC speed script), each on a snapshot of the RTL of its row,
+and from the hierarchical run of ``syn/hier_stat.tcl`` with ``-D
+KH_SMALL_BUILD``, whose cells are Yosys's generic gates.
+
+=========================  =======  ======  ===========================  ========  =======  ============
+RTL                        Cells    Flops   Macros                       WNS (ps)  Failing  Flop to flop
+                                                                                   ends     WNS (ps)
+=========================  =======  ======  ===========================  ========  =======  ============
+before                     41,204   6,246   6 ``fakeregfile_32x46``      -147.9    11       317.7
+registers removed          40,173   5,570   6 ``fakeregfile_32x46``      -112.0    2        321.5
+chunk gate and queues      43,920   5,925   6 ``fakeregfile_32x46``,     -69.6     2        157.9
+                                            4 ``fakeregfile_128x64``
+=========================  =======  ======  ===========================  ========  =======  ============
+
+The first row is the run described above. The second run took 199 s of
+synthesis (RTL digest ``5648820f80ea``) and the third 360 s (``0251c825eb95``).
+In both, the two failing ends are ``clr_i`` to ``rel_wr_ready_o`` and
+``rel_rd_ready_o``, port to port through one inverter, and no path from
+``pm_ctl_i`` is among the worst any more. The area of the third is 7,448.3 um2,
+of which the macros take 1,595.2 um2. Its worst path between flops runs from
+the R input register through the arrival decode and the byte count in list
+order to ``held_q``.
+
+================================  ===============  ===============  ===============
+Module (layout size, generic)     Before           Registers        Chunk gate
+                                                   removed          and queues
+================================  ===============  ===============  ===============
+``kh_ptrwalk`` (own logic)        3,760 / 872      3,763 / 873      3,775 / 873
+``kh_ptrwalk_rows``               2,183 / 124      2,215 / 124      2,222 / 124
+``kh_ptrwalk_queue``              none             none             709 / 84
+``kh_ptrwalk_walker`` (4, own)    17,550 / 3,187   17,212 / 2,808   17,675 / 2,832
+``kh_ptrwalk_list`` (4, with      10,520 / 1,240   10,611 / 964     13,236 / 1,164
+its PRP lanes)
+``kh_fifo`` (4 head, 4 ready)     1,912 / 1,168    1,912 / 1,168    1,912 / 1,168
+round-robin arbiters              155 / 20         155 / 20         155 / 20
+the whole unit                    36,080 / 6,611   35,868 / 5,957   39,684 / 6,265
+================================  ===============  ===============  ===============
+
+Each cell gives generic cells and flops. The AR register of each list unit
+was 276 flops of the four, and the segment register of each walker 95 flops
+of each, but the selects in front of the output registers stayed, so the
+generic cells fell by only 212. The chunk gate added about 650 cells to each
+list unit (the two byte counts of a group that returns first, the cut of a
+group at the places left and the row check at issue), and the queue module
+709.
+The four walkers' own logic, about 17,500 generic cells, is still the
+largest part: the job (268 bits), the chunk header, the current entry and
+the segment, chunk and byte counters, all read in every cycle. The unit is
+still about 14,000 cells above the 30,000 of one layout.
+
 BAR0 intake of kh_regs
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1929,8 +1992,9 @@ kh_buf        130,598   -150.1 ps (``clr_i`` to ``slot_req_ready_o``)
 
 So kh_sqarb, kh_pi, kh_dmawr and kh_regs are within the size of one layout,
 and the six largest units are not, even at the layout size. kh_ptrwalk has since
-moved its list entries into a register file and is 41,204 cells at the
-layout size (see "Cells of kh_ptrwalk by module"). The whole
+moved its list entries into a register file and is 43,920 cells at the
+layout size with the entry queues of its chunk gate (see "Registers and chunk
+gate of kh_ptrwalk"). The whole
 design at the layout size (631,742 cells) has no layout.
 
 Gate-level runs
