@@ -585,7 +585,7 @@ and the runner reports it apart.
      - lean build
 
 Every top-level test except ``top_sgl``, ``top_pi``, ``top_sgl_short``, ``top_sgl_walk_latency``,
-``top_sgl_list_error``, ``top_pi_errors`` and the ``top_cover_pi`` and ``top_cover_sgl`` tests also runs in the lean
+``top_sgl_walk_latency_64``, ``top_sgl_list_error``, ``top_pi_errors`` and the ``top_cover_pi`` and ``top_cover_sgl`` tests also runs in the lean
 build as ``top_NAME_lean``. The random tests ``top_random_prp``, ``top_qd512``, ``top_sgl``, ``top_pi`` and
 ``top_media_errors`` also run on seeds 2 and 3 as ``top_NAME_seed2`` and ``top_NAME_seed3`` (``top_NAME_lean_seed2``
 and ``top_NAME_lean_seed3`` in the lean build). ``top_reset_storm``, ``top_reset_reads`` and ``top_abort_storm`` run
