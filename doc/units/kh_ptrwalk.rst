@@ -179,7 +179,10 @@ link entry is not queued and gives its place back when it is decoded. A link
 that fails a check is queued as a bad entry, so the walker reports it when it
 reaches it. A second round-robin read per cycle moves each walker's entries
 from its queue into its head queue of 2 entries, counting the read in flight,
-and only entries written in an earlier cycle are read. An entry reaches the
+and only entries written in an earlier cycle are read, because the register
+file returns the old word on a read of a word written in the same cycle. An
+assertion keeps a model of each queue in entry order and checks every entry
+read against it. An entry reaches the
 walker 5 cycles after its row grant when its queue is empty. The entries of
 the command itself (PRP1, PRP2 when it is a page, the SGL descriptor of the
 command) go straight into the head queue in the two cycles before the walk

@@ -131,6 +131,35 @@ module kh_ptrwalk_queue
       reset_i[w] |-> !(push_i && push_walker_i == IdxW'(w)) && !busy_o[w]);
   end
 
+  // Keep a model of each queue in entry order, so that every entry read is the
+  // one written for it in an earlier cycle
+  ent_t shadow[NumWalkers][$];
+  ent_t shadow_out_q;
+  logic shadow_miss_q;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || clr_i) begin
+      for (int w = 0; w < NumWalkers; w++) shadow[w].delete();
+      shadow_miss_q <= 1'b0;
+    end else begin
+      shadow_miss_q <= 1'b0;
+      if (rd_take) begin
+        if (shadow[rd_idx].size() == 0) begin
+          shadow_miss_q <= 1'b1;
+        end else begin
+          shadow_out_q <= shadow[rd_idx].pop_front();
+        end
+      end
+      for (int w = 0; w < NumWalkers; w++) begin
+        if (reset_i[w]) shadow[w].delete();
+      end
+      if (push_i && !reset_i[push_walker_i]) shadow[push_walker_i].push_back(push_ent_i);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    out_valid_q |-> !shadow_miss_q && out_ent_o == shadow_out_q);
+
   // One read per cycle, granted only where asked
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt & req));
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_take |-> req[rd_idx]);
