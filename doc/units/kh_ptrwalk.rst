@@ -148,7 +148,9 @@ group while it holds 4 entries or fewer (entries queued or reserved for a
 read in flight), so about 512 cycles of data at full rate are in hand when a
 read starts. An SGL walker also reads the next group while the entries that
 have arrived do not cover the chunk that it is sending or waiting to open.
-No list is read further ahead. The first group of a new list page or segment
+Such a read can bring descriptors past the chunk's last one, up to two
+groups, but never past the entries the command needs. No list is read further
+ahead. The first group of a new list page or segment
 follows the arrival of the entry that points to it.
 
 A walker reserves at most 66 places, the 64 of its queue and the 2 of its
@@ -182,8 +184,8 @@ from its queue into its head queue of 2 entries, counting the read in flight,
 and only entries written in an earlier cycle are read, because the register
 file returns the old word on a read of a word written in the same cycle. An
 assertion keeps a model of each queue in entry order and checks every entry
-read against it. An entry reaches the
-walker 5 cycles after its row grant when its queue is empty. The entries of
+read against it. An entry reaches the walker 5 cycles after its row grant
+when its queue is empty. The entries of
 the command itself (PRP1, PRP2 when it is a page, the SGL descriptor of the
 command) go straight into the head queue in the two cycles before the walk
 starts.
