@@ -844,7 +844,11 @@ The rule now holds for chunks of data blocks of 64 bytes or more, which need at 
 them, DR2-1 to DR2-6 and L-1 still hold as reviewed (the lock and pass rules of the channels are unchanged), and
 DR2-7 is closed by a count of 21 bits. ``ptrwalk`` runs one SGL walk of one 64-byte block per segment beside three
 PRP walks in each direction and fails when the mean PRP latency grows by 480 cycles or more, and
-``top_sgl_walk_latency_64`` does the same at the top level.
+``top_sgl_walk_latency_64`` does the same at the top level. Run by ``dv/run_tests.py`` against the RTL before the
+change (``--rtl-dir``), the unit phase toward the buffer measured a growth of 7,404 cycles and the top-level test
+19,293 cycles, and both failed. On this RTL the unit phases give -5.8 and 31.6 cycles (seed 1) and the top-level test 272
+cycles. The 272 cycles are taken to be the time for which the SGL walker holds the channel while it sends the 64
+segments of a covered chunk, which was reasoned from the design and not traced.
 
 Storage of kh_cmdctx
 --------------------
