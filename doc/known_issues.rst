@@ -33,11 +33,14 @@ top_perf_seq                     Sequential Reads carry payload on 86.3% of open
                                  85.4% with the two-stage slot allocator of kh_buf, 86.1%
                                  with the tag state pipeline of kh_cmdctx and 88.3% with the
                                  list rows of kh_ptrwalk. Why each of them adds chunk wait
-                                 has not been broken down. With the chunk gate and entry
-                                 queues of kh_ptrwalk (``dv/run_tests.py``, seed 1) the
-                                 Reads stay at 86.3% and the Writes give 94.4% (18,001
-                                 beats over 19,075). Why the Writes moved has not been
-                                 broken down.
+                                 has not been broken down. Runs of ``dv/run_tests.py``
+                                 (seed 1) give Writes of 98.1% on the RTL before the
+                                 kh_ptrwalk changes of this branch, 93.3% with its
+                                 repeated registers removed alone, and 94.4% (18,001
+                                 beats over 19,075) with the chunk gate as well. The
+                                 Reads stay at 86.3% in all three. Why the register
+                                 changes cost the Writes 4.8 points has not been broken
+                                 down.
 top_perf_seq_lean                Reads at 86.3%, as in the default build, and Writes at
                                  91.0% (17,342 beats over 19,056). With the chunk gate of
                                  kh_ptrwalk (``dv/run_tests.py``, seed 1) the Reads stay at
