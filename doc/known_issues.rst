@@ -35,8 +35,8 @@ top_perf_seq                     Sequential Reads carry payload on 86.3% of open
                                  list rows of kh_ptrwalk. Why each of them adds chunk wait
                                  has not been broken down. Runs of ``dv/run_tests.py``
                                  (seed 1) give Writes of 98.1% on the RTL before the
-                                 kh_ptrwalk changes of this branch, 93.3% with its
-                                 repeated registers removed alone, and 94.4% (18,001
+                                 repeated registers of kh_ptrwalk were removed, 93.3%
+                                 with that change alone, and 94.4% (18,001
                                  beats over 19,075) with the chunk gate as well. The
                                  Reads stay at 86.3% in all three. Why the register
                                  changes cost the Writes 4.8 points has not been broken
