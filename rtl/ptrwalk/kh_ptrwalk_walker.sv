@@ -47,7 +47,15 @@ module kh_ptrwalk_walker
     input  row_rsp_t             row_rsp_i,
     input  follow_t              follow_i,
     input  logic     [HeldW-1:0] held_add_i,
-    input  ent_t                 push_ent_i,
+    input  logic                 link_drop_i,
+
+    // Entry queue
+    input  logic                 queue_valid_i,
+    input  ent_t                 queue_ent_i,
+    input  logic [QueueCntW-1:0] queue_count_i,
+    input  logic                 queue_busy_i,
+    output logic                 queue_en_o,
+    output logic [ HeadCntW-1:0] head_count_o,
 
     // Errors
     output logic       evt_valid_o,
@@ -121,8 +129,8 @@ module kh_ptrwalk_walker
   // Head queue
   // --------------------------------------------------------------------------
 
-  // The entries of the command and the list entries read from the rows enter a
-  // short queue, and the walk takes them at its head
+  // The entries of the command and the list entries from the walker's queue
+  // enter a short queue, and the walk takes them at its head
   logic [UsedW-1:0] used_q;
   logic head_valid;
   ent_t head;
@@ -140,8 +148,8 @@ module kh_ptrwalk_walker
   assign job_start = job_valid_i & (state_q == StIdle);
   assign seed_push = ((state_q == StSeed) & (seed_count != '0) |
                       (state_q == StSeed2) & (seed_count == 2'd2)) & ~abort;
-  assign head_push = seed_push | row_rsp_i.push;
-  assign head_in = seed_push ? seed[(state_q==StSeed2)?1 : 0] : push_ent_i;
+  assign head_push = seed_push | queue_valid_i;
+  assign head_in = seed_push ? seed[(state_q==StSeed2)?1 : 0] : queue_ent_i;
 
   kh_fifo #(
       .T    (ent_t),
@@ -169,7 +177,6 @@ module kh_ptrwalk_walker
   logic [31:0] ref_tag_q;
   logic in_chunk_q;
   kh_chunk_hdr_t hdr_q;
-  logic hdr_job_q;
   kh_chunk_hdr_t hdr_view;
   ent_kind_e cur_kind_q;
   logic cur_sgl_end_q;
@@ -178,16 +185,11 @@ module kh_ptrwalk_walker
   logic [PageOffW-1:0] cur_off_q;
   logic [31:0] cur_rem_q;
   logic [RemW-1:0] len_q;
-  logic seg_valid_q;
-  kh_seg_t seg_q;
-  logic seg_free;
   logic hold_valid;
   kh_rd_chunk_t hold;
   logic hold_pop;
   logic hold_ready;
   logic chunk_take;
-
-  assign seg_free = ~seg_valid_q | seg_ready_i;
 
   // Segment length
   logic [RemW-1:0] calc_page;
@@ -268,6 +270,7 @@ module kh_ptrwalk_walker
   logic [31:0] first_len;
   logic [HeldW-1:0] held_seed;
   logic fetch_quiet;
+  logic [HeldW-1:0] held_add;
 
   assign first_len = 32'(PageBytes) - 32'(job_q.dptr1[PageOffW-1:0]);
 
@@ -277,6 +280,30 @@ module kh_ptrwalk_walker
   logic rd_en;
 
   assign rd_en = (state_q inside {StLoad, StChunk, StCalc, StEmit}) & ~cancel_q & ~drain_i;
+  assign queue_en_o = rd_en;
+  assign head_count_o = head_count;
+
+  // Read SGL descriptors ahead while the held entries do not cover the chunk
+  // being sent or waited for. PRP walks never need it, because 5 list entries
+  // cover any chunk. It is registered, because a group issued a cycle late or
+  // one more group of the command costs nothing.
+  logic [RemW-1:0] need_bytes;
+  logic covered;
+  logic ahead_q;
+  logic [HeldW-1:0] held_q;
+
+  assign need_bytes = in_chunk_q ? chunk_rem_q : chunk_bytes;
+  assign covered = (32'(held_q) + cur_rem_q) >= 32'(need_bytes);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_q <= 1'b0;
+    end else if (clr_i || job_start) begin
+      ahead_q <= 1'b0;
+    end else begin
+      ahead_q <= sgl_mode & ~covered & (state_q inside {StLoad, StChunk, StCalc, StEmit});
+    end
+  end
 
   kh_ptrwalk_list #(
       .Cfg  (Cfg),
@@ -292,14 +319,17 @@ module kh_ptrwalk_walker
       .pages_i      (pages_q),
       .seed_i       ((state_q == StSeed) && !abort),
       .fetch_en_i   ((state_q inside {StLoad, StChunk, StCalc, StEmit}) && !abort),
+      .ahead_i      (ahead_q),
       .used_i       (used_q),
       .alloc_count_o(alloc_count),
       .seed_count_o (seed_count),
       .seed_o       (seed),
       .held_seed_o  (held_seed),
       .quiet_o      (fetch_quiet),
+      .held_add_i   (held_add_i),
+      .held_add_o   (held_add),
       .rd_en_i      (rd_en),
-      .head_count_i (head_count),
+      .queue_count_i(queue_count_i),
       .row_req_o    (row_req_o),
       .row_rsp_i    (row_rsp_i),
       .follow_i     (follow_i),
@@ -312,19 +342,19 @@ module kh_ptrwalk_walker
 
   assign fetch_err = row_rsp_i.fetch_err;
 
-  // Count the entries reserved and not yet taken
+  // Count the entries reserved and not yet taken. A link entry gives its place
+  // back when it is decoded, because it never enters the queue.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       used_q <= '0;
     end else if (clr_i || job_start) begin
       used_q <= '0;
     end else begin
-      used_q <= used_q + UsedW'(alloc_count) - UsedW'(pop);
+      used_q <= used_q + UsedW'(alloc_count) - UsedW'(pop) - UsedW'(link_drop_i);
     end
   end
 
-  // Count the data bytes waiting in the queue
-  logic [HeldW-1:0] held_q;
+  // Count the data bytes of the entries held
   logic [HeldW-1:0] held_sub;
 
   assign held_sub = pop ? HeldW'(held_len(head.kind, head.len)) : '0;
@@ -335,15 +365,18 @@ module kh_ptrwalk_walker
     end else if (clr_i || job_start) begin
       held_q <= '0;
     end else begin
-      held_q <= held_q + held_seed + held_add_i - held_sub;
+      held_q <= held_q + held_seed + held_add - held_sub;
     end
   end
 
   // Open a chunk only once it can be sent without waiting for a list read, so a
-  // walker that waits for host memory does not hold a segment channel
+  // walker that waits for host memory does not hold a segment channel. A chunk
+  // that needs more entries than the walker can reserve opens when every place
+  // is taken, and is then sent short of entries.
   logic chunk_go;
+  logic short_q;
 
-  assign chunk_go = fetch_quiet | ((32'(held_q) + cur_rem_q) >= 32'(chunk_bytes));
+  assign chunk_go = covered | fetch_quiet;
 
   // Walk state
   logic load_ok;
@@ -356,8 +389,8 @@ module kh_ptrwalk_walker
   assign load_ok = (head.kind == EntData || head.kind == EntBucket) && !load_empty;
   assign load_rem = head.len;
   assign unsent_chunk = read_chunks & in_chunk_q & (chunk_rem_q == hdr_q.host_bytes);
-  assign hold_pop = (state_q == StChunk) & ~abort & read_chunks & hold_valid & chunk_go & seg_free |
-                    (state_q == StDrop) & seg_free & ~unsent_chunk & hold_valid;
+  assign hold_pop = (state_q == StChunk) & ~abort & read_chunks & hold_valid & chunk_go |
+                    (state_q == StDrop) & seg_ready_i & ~unsent_chunk & hold_valid;
 
   // Raise an error event
   logic err_raise;
@@ -377,7 +410,7 @@ module kh_ptrwalk_walker
         err_raise = 1'b1;
         err_sc = ScSglDataLenInvalid;
       end
-    end else if (state_q == StEmit && seg_free && !abort && emit_ent_done && !emit_last &&
+    end else if (state_q == StEmit && seg_ready_i && emit_ent_done && !emit_last &&
                  cur_sgl_end_q) begin
       err_raise = 1'b1;
       err_sc = ScSglDataLenInvalid;
@@ -401,6 +434,7 @@ module kh_ptrwalk_walker
       chunk_idx_q <= '0;
       ref_tag_q <= '0;
       in_chunk_q <= 1'b0;
+      short_q <= 1'b0;
       cur_kind_q <= EntData;
       cur_sgl_end_q <= 1'b0;
       cur_pfn_q <= '0;
@@ -408,10 +442,7 @@ module kh_ptrwalk_walker
       cur_off_q <= '0;
       cur_rem_q <= '0;
       len_q <= '0;
-      seg_valid_q <= 1'b0;
-      seg_q <= '0;
       hdr_q <= '0;
-      hdr_job_q <= 1'b0;
     end else if (clr_i) begin
       state_q <= StIdle;
       cancel_q <= 1'b0;
@@ -428,6 +459,7 @@ module kh_ptrwalk_walker
       chunk_idx_q <= '0;
       ref_tag_q <= '0;
       in_chunk_q <= 1'b0;
+      short_q <= 1'b0;
       cur_kind_q <= EntData;
       cur_sgl_end_q <= 1'b0;
       cur_pfn_q <= '0;
@@ -435,16 +467,10 @@ module kh_ptrwalk_walker
       cur_off_q <= '0;
       cur_rem_q <= '0;
       len_q <= '0;
-      seg_valid_q <= 1'b0;
-      seg_q <= '0;
       hdr_q <= '0;
-      hdr_job_q <= 1'b0;
     end else begin
       cur_pfn_next_q <= cur_pfn_q + 1'b1;
       cancel_q <= (state_q != StIdle) & cancel_i[job_q.tag];
-      if (seg_ready_i) begin
-        seg_valid_q <= 1'b0;
-      end
       if (bind_ready_i) begin
         bind_q <= 1'b0;
       end
@@ -476,6 +502,7 @@ module kh_ptrwalk_walker
             chunk_idx_q <= '0;
             ref_tag_q <= job_i.ref_tag;
             in_chunk_q <= 1'b0;
+            short_q <= 1'b0;
           end
         end
         StSize: begin
@@ -508,12 +535,10 @@ module kh_ptrwalk_walker
           end
         end
         StChunk: begin
-          // The header shows on the segment output, so it waits for the segment
-          // register to be free
-          if (!abort && (!read_chunks || hold_valid) && chunk_go && seg_free) begin
+          if (!abort && (!read_chunks || hold_valid) && chunk_go) begin
             in_chunk_q <= 1'b1;
+            short_q <= ~covered;
             chunk_rem_q <= chunk_bytes;
-            hdr_job_q <= 1'b1;
             hdr_q <= '0;
             hdr_q.chunk <= chunk_idx_q;
             hdr_q.last_chunk <= ~chunk_full | (cmd_rem_q == 32'(chunk_host));
@@ -529,20 +554,9 @@ module kh_ptrwalk_walker
           state_q <= StEmit;
         end
         StEmit: begin
-          if (seg_free) begin
-            seg_valid_q <= 1'b1;
-            seg_q <= '0;
-            seg_q.tag <= job_q.tag;
-            seg_q.walker <= WalkerW'(Index);
-            seg_q.pfn <= cur_pfn_q;
-            seg_q.offset <= cur_off_q;
-            seg_q.len <= len_q;
-            seg_q.bit_bucket <= (cur_kind_q == EntBucket);
-            seg_q.chunk_start <= (chunk_rem_q == hdr_q.host_bytes);
-            seg_q.chunk_end <= emit_chunk_end;
-            seg_q.last <= emit_last;
-            cmd_rem_q <= cmd_rem_q - 32'(len_q);
-            cur_rem_q <= cur_rem_q - 32'(len_q);
+          if (seg_ready_i) begin
+            cmd_rem_q   <= cmd_rem_q - 32'(len_q);
+            cur_rem_q   <= cur_rem_q - 32'(len_q);
             chunk_rem_q <= chunk_rem_q - len_q;
             // A bit bucket has no address, so it stays at zero
             if (cur_kind_q == EntBucket) begin
@@ -555,6 +569,7 @@ module kh_ptrwalk_walker
             end
             if (emit_chunk_end) begin
               in_chunk_q  <= 1'b0;
+              short_q     <= 1'b0;
               chunk_idx_q <= chunk_idx_q + 1'b1;
               ref_tag_q   <= ref_tag_q + ref_step;
             end
@@ -581,51 +596,22 @@ module kh_ptrwalk_walker
         StDrop: begin
           // Hand back each ready chunk that never started so its slot is freed,
           // the one already taken for a chunk without a segment first
-          if (seg_free) begin
-            if (unsent_chunk) begin
+          if (unsent_chunk) begin
+            if (seg_ready_i) begin
               in_chunk_q <= 1'b0;
-              seg_valid_q <= 1'b1;
-              seg_q <= '0;
-              seg_q.tag <= job_q.tag;
-              seg_q.walker <= WalkerW'(Index);
-              seg_q.chunk_start <= 1'b1;
-              seg_q.chunk_end <= 1'b1;
-              hdr_q.drop <= 1'b1;
-            end else if (hold_valid) begin
-              seg_valid_q <= 1'b1;
-              seg_q <= '0;
-              seg_q.tag <= job_q.tag;
-              seg_q.walker <= WalkerW'(Index);
-              seg_q.chunk_start <= 1'b1;
-              seg_q.chunk_end <= 1'b1;
-              hdr_job_q <= 1'b0;
-              hdr_q <= '0;
-              hdr_q.chunk <= hold.chunk;
-              hdr_q.last_chunk <= hold.last_chunk;
-              hdr_q.slot <= hold.slot;
-              hdr_q.drop <= 1'b1;
-            end else if (!chunk_take) begin
-              // A chunk taken in this cycle is still dropped before the end mark
-              state_q <= StMark;
             end
+          end else if (!hold_valid && !chunk_take) begin
+            // A chunk taken in this cycle is still dropped before the end mark
+            state_q <= StMark;
           end
         end
         StMark: begin
-          // Hold the end mark until the error event has left the unit, because
-          // kh_cmdctx must see a command's error before its last done event
-          if (seg_free && !evt_q && !evt_held_i) begin
-            seg_valid_q <= 1'b1;
-            seg_q <= '0;
-            seg_q.tag <= job_q.tag;
-            seg_q.walker <= WalkerW'(Index);
-            seg_q.end_mark <= 1'b1;
-            hdr_job_q <= 1'b0;
-            hdr_q <= '0;
+          if (seg_ready_i) begin
             state_q <= StWaitRel;
           end
         end
         StWaitRel: begin
-          if ((rel_q || rel_i) && !list_busy && !bind_q && !evt_q) begin
+          if ((rel_q || rel_i) && !list_busy && !queue_busy_i && !bind_q && !evt_q) begin
             state_q <= StIdle;
           end
         end
@@ -653,46 +639,86 @@ module kh_ptrwalk_walker
   assign unused_fields = ^{job_q.ref_tag, job_q.num_chunks, hold.walker, hold.tag};
 
   assign free_o = (state_q == StIdle) & ~clr_i;
-  // Show the header of the chunk with the segment. Tag, walker, direction and
+  // Build the header of the offered segment. Tag, walker, direction and
   // firmware slot are the job's in every header, drops and end marks included.
+  logic hdr_job;
+
   always_comb begin
     hdr_view = hdr_q;
+    hdr_job  = 1'b1;
+    if (state_q == StMark) begin
+      hdr_view = '0;
+      hdr_job  = 1'b0;
+    end else if (state_q == StDrop && !unsent_chunk) begin
+      hdr_view = '0;
+      hdr_view.chunk = hold.chunk;
+      hdr_view.last_chunk = hold.last_chunk;
+      hdr_view.slot = hold.slot;
+      hdr_job = 1'b0;
+    end
+    hdr_view.drop = (state_q == StDrop);
     hdr_view.tag = job_q.tag;
     hdr_view.walker = WalkerW'(Index);
     hdr_view.fw_slot = job_q.fw_slot;
     hdr_view.to_host = job_q.to_host;
-    hdr_view.fmt = hdr_job_q ? job_q.fmt : '0;
-    hdr_view.pract = hdr_job_q & job_q.pract;
-    hdr_view.prchk = hdr_job_q ? job_q.prchk : '0;
-    hdr_view.app_tag = hdr_job_q ? job_q.app_tag : '0;
-    hdr_view.app_mask = hdr_job_q ? job_q.app_mask : '0;
+    hdr_view.fmt = hdr_job ? job_q.fmt : '0;
+    hdr_view.pract = hdr_job & job_q.pract;
+    hdr_view.prchk = hdr_job ? job_q.prchk : '0;
+    hdr_view.app_tag = hdr_job ? job_q.app_tag : '0;
+    hdr_view.app_mask = hdr_job ? job_q.app_mask : '0;
   end
 
+  // Offer the segment from the walk state. The output stage of kh_ptrwalk is
+  // the only register on the way, and a stop withdraws an offer not yet taken.
   always_comb begin
-    seg_o = seg_q;
+    seg_o = '0;
+    seg_o.tag = job_q.tag;
+    seg_o.walker = WalkerW'(Index);
     seg_o.hdr = hdr_view;
+    unique case (state_q)
+      StEmit: begin
+        seg_o.pfn = cur_pfn_q;
+        seg_o.offset = cur_off_q;
+        seg_o.len = len_q;
+        seg_o.bit_bucket = (cur_kind_q == EntBucket);
+        seg_o.chunk_start = (chunk_rem_q == hdr_q.host_bytes);
+        seg_o.chunk_end = emit_chunk_end;
+        seg_o.last = emit_last;
+      end
+      StDrop: begin
+        seg_o.chunk_start = 1'b1;
+        seg_o.chunk_end   = 1'b1;
+      end
+      StMark: begin
+        seg_o.end_mark = 1'b1;
+      end
+      default: begin
+      end
+    endcase
   end
-  assign seg_valid_o = seg_valid_q;
+
+  // Hold the end mark until the error event has left the unit, because
+  // kh_cmdctx must see a command's error before its last done event
+  assign seg_valid_o = (state_q == StEmit) & ~abort |
+                       (state_q == StDrop) & (unsent_chunk | hold_valid) |
+                       (state_q == StMark) & ~evt_q & ~evt_held_i;
   assign bind_valid_o = bind_q;
   assign tag_o = job_q.tag;
   assign evt_valid_o = evt_q;
   assign evt_status_o = evt_status_q;
-  assign busy_o = (state_q != StIdle) | seg_valid_q | list_busy | bind_q | evt_q;
+  assign busy_o = (state_q != StIdle) | list_busy | queue_busy_i | bind_q | evt_q;
 
 `ifndef SYNTHESIS
-  // Outputs hold until taken or cleared
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
-    seg_valid_o && !seg_ready_i |=> seg_valid_o && $stable(
-      seg_o
-  ));
+  // Segments are taken only when offered
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seg_ready_i |-> seg_valid_o);
 
   // Reserved entries never overflow, and the head queue always has room
   assert property (@(posedge clk_i) disable iff (!rst_ni) used_q <= UsedW'(Slots));
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i || job_start)
     head_push |-> head_ready);
 
-  // Seeds never meet an entry read from the rows
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(seed_push && row_rsp_i.push));
+  // Seeds never meet an entry from the queue
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(seed_push && queue_valid_i));
 
   // A new job only lands on an idle walker
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_i |-> state_q == StIdle);
@@ -700,6 +726,11 @@ module kh_ptrwalk_walker
   // The end mark waits for the error event
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
     seg_valid_o && seg_o.end_mark |-> !evt_q && !evt_held_i);
+
+  // Inside a chunk that opened covered, the held entries still cover the rest
+  // of it, so the walker never waits for a list read there
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    in_chunk_q && !short_q && state_q inside {StLoad, StCalc, StEmit} |-> covered);
 
   // Release only after the end mark
   assert property (@(posedge clk_i) disable iff (!rst_ni) rel_i |-> state_q == StWaitRel);

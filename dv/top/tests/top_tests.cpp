@@ -2291,8 +2291,9 @@ void test_sgl_short(Bench& b) {
   finish(b);
 }
 
-// PRP Read latency with and without an SGL Read of one descriptor per segment
-void test_sgl_walk_latency(Bench& b) {
+// PRP Read latency with and without an SGL Read of one descriptor per segment,
+// each descriptor a block of the given shape, sgl_blocks 512-byte blocks long
+void sgl_walk_latency(Bench& b, SglPieces sgl_shape, uint32_t sgl_blocks, const char* label) {
   Setup s;
   s.queues.clear();
   for (uint16_t q = 1; q <= 4; ++q) s.queues.push_back({q, 32, 32, q, 0});
@@ -2307,7 +2308,7 @@ void test_sgl_walk_latency(Bench& b) {
   auto measure = [&](bool with_sgl, double* mean, uint64_t* worst) {
     std::vector<uint64_t> latency;
     std::map<uint16_t, unsigned> made;
-    const SglPieces shape = SglPieces::Blocks1K;
+    const SglPieces shape = sgl_shape;
     auto make_prp = [&](uint16_t q, Pending& p) {
       if (!make_short_sgl(b, 100, nullptr, 0, 8, 8, p)) return false;
       const uint64_t start = b.cycle;
@@ -2325,7 +2326,7 @@ void test_sgl_walk_latency(Bench& b) {
       }
       if (with_sgl && b.driver.outstanding(1) == 0 && !b.driver.sq_full(1)) {
         Pending p;
-        if (make_short_sgl(b, 100, &shape, 1, 32, 32, p)) b.driver.submit(1, std::move(p), true);
+        if (make_short_sgl(b, 100, &shape, 1, sgl_blocks, sgl_blocks, p)) b.driver.submit(1, std::move(p), true);
       }
       b.step();
       if (b.cycle - begin > 4000000) {
@@ -2347,7 +2348,7 @@ void test_sgl_walk_latency(Bench& b) {
   double alone = 0, beside = 0;
   uint64_t alone_worst = 0, beside_worst = 0;
   measure(false, &alone, &alone_worst);
-  b.phase("the same PRP Reads beside 16 KiB SGL Reads of one 1 KiB descriptor per segment");
+  b.phase(format("the same PRP Reads beside %s", label));
   measure(true, &beside, &beside_worst);
   std::printf("[%10llu] MEASURE PRP Read completion latency: %.0f cycles mean (%llu worst) alone, %.0f mean (%llu "
               "worst) beside the SGL walk, growth %.0f, bound %llu (one list read)\n",
@@ -2483,6 +2484,15 @@ void test_sgl_list_stall(Bench& b) {
   finish(b);
 }
 
+void test_sgl_walk_latency(Bench& b) {
+  sgl_walk_latency(b, SglPieces::Blocks1K, 32, "16 KiB SGL Reads of one 1 KiB descriptor per segment");
+}
+
+// Every block of a chunk needs its own list read here, 64 per chunk
+void test_sgl_walk_latency_64(Bench& b) {
+  sgl_walk_latency(b, SglPieces::Blocks64, 16, "8 KiB SGL Reads of one 64-byte descriptor per segment");
+}
+
 const TopTest tests[] = {
     {"first_cycle", test_first_cycle},
     {"registers", test_registers},
@@ -2523,6 +2533,7 @@ const TopTest tests[] = {
     {"msix_unmask_gated", test_msix_unmask_gated},
     {"sgl_short", test_sgl_short},
     {"sgl_walk_latency", test_sgl_walk_latency},
+    {"sgl_walk_latency_64", test_sgl_walk_latency_64},
     {"sgl_list_stall", test_sgl_list_stall},
     {"disable_full", test_disable_full},
     {"disable_parked_flush", test_disable_parked_flush},
