@@ -51,11 +51,14 @@ pi/kh_pi_pack.sv
 pi/kh_pi_rd.sv
 pi/kh_pi_wr.sv
 media/kh_media.sv
+media/kh_media_alloc.sv
+media/kh_media_fill.sv
 media/kh_media_ctx.sv
 media/kh_media_issue.sv
 media/kh_media_ops.sv
 media/kh_media_out.sv
 media/kh_media_regs.sv
+media/kh_media_sts.sv
 cpl/kh_cpl.sv
 cpl/kh_cpl_post.sv
 irq/kh_irq.sv

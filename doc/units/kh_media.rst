@@ -14,8 +14,11 @@ each media phase to kh_cmdctx.
 ================  ===========================================================
 Module            Job
 ================  ===========================================================
-kh_media          job intake, allocation, fills, status intake, request stream,
-                  cancel drain
+kh_media          job intake, allocation answers, request stream, cancel
+                  drain
+kh_media_alloc    pick of the next read allocation
+kh_media_fill     fill queue
+kh_media_sts      status intake, status mapping and the READY scrub
 kh_media_ctx      context state, tag map and counters
 kh_media_issue    job table and request builder
 kh_media_ops      slot operations toward kh_buf

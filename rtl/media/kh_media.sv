@@ -79,7 +79,6 @@ module kh_media
   localparam int unsigned Win = Cfg.rd_lookahead;
   localparam int unsigned WinW = $clog2(Win);
   localparam int unsigned SlotCntW = $clog2(Cfg.slots + 1);
-  localparam int unsigned OpenCap = Cfg.rd_slot_cap - Cfg.walker_reserve;
   localparam int unsigned NumTags = Cfg.num_tags;
 
   // Context kinds
@@ -88,45 +87,11 @@ module kh_media
   localparam logic [1:0] KindDsm = 2'd2;
   localparam logic [1:0] KindSingle = 2'd3;
 
-  // Read window entries
-  localparam logic [1:0] WinWait = 2'd1;
-  localparam logic [1:0] WinReady = 2'd2;
-
   typedef struct packed {
     logic [CtxW-1:0]   ctx;
     logic [ChunkW-1:0] chunk;
     logic [SlotW-1:0]  slot;
   } issue_t;
-
-  // Back-end status to NVMe status
-  function automatic kh_status_t map_status(kh_media_code_e code);
-    kh_status_t st;
-    st = '0;
-    unique case (code)
-      MediaOk: st = StatusOk;
-      MediaWriteFault: begin
-        st.sct = SctMedia;
-        st.sc  = ScWriteFault;
-      end
-      MediaUnrecoveredRead: begin
-        st.sct = SctMedia;
-        st.sc  = ScUnrecoveredRead;
-      end
-      MediaDeallocated: begin
-        st.sct = SctMedia;
-        st.sc  = ScDeallocated;
-      end
-      MediaAccessDenied: begin
-        st.sct = SctMedia;
-        st.sc  = ScAccessDenied;
-      end
-      default: begin
-        st.sct = SctGeneric;
-        st.sc  = ScInternalError;
-      end
-    endcase
-    return st;
-  endfunction
 
   // --------------------------------------------------------------------------
   // Context table
@@ -161,8 +126,15 @@ module kh_media
   logic [31:0] outstanding_q;
   logic ctx_busy;
   logic drain;
+  logic [NumCtx-1:0] ctx_read;
+  logic [NumCtx-1:0] ctx_single;
 
   assign drain = pm_ctl_i.drain;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx_kind
+    assign ctx_read[c]   = (kind_q[c] == KindRead);
+    assign ctx_single[c] = (kind_q[c] == KindSingle);
+  end
 
   // --------------------------------------------------------------------------
   // Job intake
@@ -321,34 +293,25 @@ module kh_media
   // Read slot allocation
   // --------------------------------------------------------------------------
 
-  // held_q counts the slots the chunker holds, so that a command without a
-  // walker never asks for a slot the buffer would only grant inside the reserve
-  logic [NumCtx-1:0] alloc_cand;
-  logic [NumCtx-1:0] alloc_cand_bound;
-  logic [NumCtx-1:0] alloc_req;
-  logic [NumCtx-1:0] alloc_gnt;
-
-  for (genvar c = 0; c < NumCtx; c++) begin : g_alloc_cand
-    logic [ChunkW-1:0] ahead;
-    assign ahead = alloc_next_q[c] - deliver_next_q[c];
-    assign alloc_cand[c] = valid_q[c] && (kind_q[c] == KindRead) && !cxl_q[c] &&
-        (alloc_next_q[c] < chunks_q[c]) && (32'(ahead) < Win) &&
-        (bound_q[c] || (32'(held_q) < OpenCap));
-    assign alloc_cand_bound[c] = alloc_cand[c] && bound_q[c];
-  end
-
-  assign alloc_req = drain ? '0 : ((|alloc_cand_bound) ? alloc_cand_bound : alloc_cand);
-  assign alloc_any = |alloc_req;
-
-  kh_rr_arb #(
-      .N(NumCtx)
-  ) u_alloc_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (alloc_req),
-      .gnt_o    (alloc_gnt),
-      .gnt_idx_o(alloc_ctx),
-      .advance_i(alloc_load)
+  kh_media_alloc #(
+      .Cfg   (Cfg),
+      .NumCtx(NumCtx)
+  ) u_alloc (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clr_i         (clr_i),
+      .drain_i       (drain),
+      .valid_i       (valid_q),
+      .read_i        (ctx_read),
+      .cxl_i         (cxl_q),
+      .bound_i       (bound_q),
+      .chunks_i      (chunks_q),
+      .alloc_next_i  (alloc_next_q),
+      .deliver_next_i(deliver_next_q),
+      .held_i        (held_q),
+      .any_o         (alloc_any),
+      .ctx_o         (alloc_ctx),
+      .load_i        (alloc_load)
   );
 
   // Answer: a slot for the next chunk, or back to the buffer after a cancel
@@ -371,58 +334,52 @@ module kh_media
   // Filled slots
   // --------------------------------------------------------------------------
 
-  // A fill whose job has not arrived yet goes to the back of the queue, so
-  // fills of other commands pass it. In a drain every fill is freed at once,
-  // because no job is taken and no new request is sent then.
   fill_t fill_head;
   logic fill_head_valid;
-  logic fill_pop;
-  logic fill_rotate;
-  logic fill_in_ready;
-  logic [2:0] fill_count;
   logic [CtxW-1:0] fill_ctx;
   logic fill_hit;
   logic fill_cxl;
-  logic fill_free;
   logic fill_issue;
   logic issue_gnt_fill;
-  logic fill_fifo_push;
-  fill_t fill_fifo_in;
+  logic [NumCtx-1:0] ctx_write;
 
-  assign fill_ctx = map_ctx_q[fill_head.tag];
-  assign fill_hit = map_valid_q[fill_head.tag] &&
-      ((kind_q[fill_ctx] == KindWrite) || (kind_q[fill_ctx] == KindDsm));
-  assign fill_cxl = cancel_i[fill_head.tag] || (fill_hit && cxl_q[fill_ctx]);
-  assign fill_free = fill_cxl || drain;
-  assign fill_issue = fill_head_valid && fill_hit && !fill_free;
-  assign op_want[SrcFill] = fill_head_valid && fill_free;
-  assign op_code[SrcFill] = SlotFree;
-  assign op_slot[SrcFill] = fill_head.slot;
-  assign op_tag[SrcFill] = fill_head.tag;
-  assign op_ctx[SrcFill] = fill_ctx;
-  assign op_entry[SrcFill] = '0;
-  assign fill_rotate = fill_head_valid && !fill_hit && !fill_free && (fill_count > 3'd1) &&
-      fill_in_ready;
-  assign fill_pop = (fill_issue && issue_gnt_fill) || op_gnt[SrcFill] || fill_rotate;
-  assign fill_fifo_push = fill_rotate || (fill_valid_i && fill_in_ready);
-  assign fill_fifo_in = fill_rotate ? fill_head : fill_i;
-  assign fill_ready_o = fill_in_ready && !fill_rotate;
+  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx_write
+    assign ctx_write[c] = (kind_q[c] == KindWrite) || (kind_q[c] == KindDsm);
+  end
 
-  kh_fifo #(
-      .T    (fill_t),
-      .Depth(4)
-  ) u_fill_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clr_i      (clr_i),
-      .in_valid_i (fill_fifo_push),
-      .in_ready_o (fill_in_ready),
-      .in_data_i  (fill_fifo_in),
-      .out_valid_o(fill_head_valid),
-      .out_ready_i(fill_pop),
-      .out_data_o (fill_head),
-      .count_o    (fill_count)
+  kh_media_fill #(
+      .fill_t (fill_t),
+      .NumCtx (NumCtx),
+      .NumTags(NumTags)
+  ) u_fill (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (clr_i),
+      .drain_i     (drain),
+      .cancel_i    (cancel_i),
+      .fill_i      (fill_i),
+      .fill_valid_i(fill_valid_i),
+      .fill_ready_o(fill_ready_o),
+      .map_valid_i (map_valid_q),
+      .map_ctx_i   (map_ctx_q),
+      .write_i     (ctx_write),
+      .cxl_i       (cxl_q),
+      .head_o      (fill_head),
+      .head_valid_o(fill_head_valid),
+      .ctx_o       (fill_ctx),
+      .hit_o       (fill_hit),
+      .cxl_o       (fill_cxl),
+      .issue_o     (fill_issue),
+      .issue_gnt_i (issue_gnt_fill),
+      .free_o      (op_want[SrcFill]),
+      .free_gnt_i  (op_gnt[SrcFill])
   );
+
+  assign op_code[SrcFill]  = SlotFree;
+  assign op_slot[SrcFill]  = fill_head.slot;
+  assign op_tag[SrcFill]   = fill_head.tag;
+  assign op_ctx[SrcFill]   = fill_ctx;
+  assign op_entry[SrcFill] = '0;
 
   // --------------------------------------------------------------------------
   // Requests to build
@@ -545,103 +502,68 @@ module kh_media
   end
 
   // --------------------------------------------------------------------------
-  // Status intake
+  // Status intake and READY scrub
   // --------------------------------------------------------------------------
 
-  kh_media_sts_t sts_head;
   logic sts_head_valid;
-  logic sts_pop;
-  logic sts_in_ready;
-  logic [TagW-1:0] sts_tag;
   logic [CtxW-1:0] sts_ctx;
-  logic sts_hit;
   logic sts_read;
   logic [WinW-1:0] sts_entry;
   logic sts_ok;
-  logic sts_need_op;
   logic sts_set_ready;
   logic sts_take;
   logic sts_stray;
+  kh_status_t sts_status;
+  logic scrub_want;
+  logic [CtxW-1:0] scrub_ctx;
+  logic [WinW-1:0] scrub_entry;
 
-  kh_fifo #(
-      .T    (kh_media_sts_t),
-      .Depth(4)
-  ) u_sts_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clr_i      (clr_i),
-      .in_valid_i (msts_tvalid_i),
-      .in_ready_o (sts_in_ready),
-      .in_data_i  (kh_media_sts_t'(msts_tdata_i)),
-      .out_valid_o(sts_head_valid),
-      .out_ready_i(sts_pop),
-      .out_data_o (sts_head),
-      .count_o    ()
+  kh_media_sts #(
+      .NumCtx (NumCtx),
+      .Win    (Win),
+      .NumTags(NumTags)
+  ) u_sts (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clr_i          (clr_i),
+      .drain_i        (drain),
+      .msts_tdata_i   (msts_tdata_i),
+      .msts_tvalid_i  (msts_tvalid_i),
+      .msts_tready_o  (msts_tready_o),
+      .map_valid_i    (map_valid_q),
+      .map_ctx_i      (map_ctx_q),
+      .valid_i        (valid_q),
+      .read_i         (ctx_read),
+      .single_i       (ctx_single),
+      .cxl_i          (cxl_q),
+      .issued_i       (issued_q),
+      .stat_i         (stat_q),
+      .win_st_i       (win_st_q),
+      .win_slot_i     (win_slot_q),
+      .sts_valid_o    (sts_head_valid),
+      .sts_want_o     (op_want[SrcSts]),
+      .sts_op_o       (op_code[SrcSts]),
+      .sts_slot_o     (op_slot[SrcSts]),
+      .sts_tag_o      (op_tag[SrcSts]),
+      .sts_ctx_o      (sts_ctx),
+      .sts_entry_o    (sts_entry),
+      .sts_gnt_i      (op_gnt[SrcSts]),
+      .sts_take_o     (sts_take),
+      .sts_stray_o    (sts_stray),
+      .sts_read_o     (sts_read),
+      .sts_set_ready_o(sts_set_ready),
+      .sts_ok_o       (sts_ok),
+      .sts_status_o   (sts_status),
+      .scrub_want_o   (scrub_want),
+      .scrub_slot_o   (op_slot[SrcScrub]),
+      .scrub_ctx_o    (scrub_ctx),
+      .scrub_entry_o  (scrub_entry)
   );
 
-  assign msts_tready_o = sts_in_ready;
-
-  // Only the window index of the chunk number is needed to find the entry
-  logic unused_sts_fields;
-  assign unused_sts_fields = ^{sts_head.rsvd, sts_head.chunk[ChunkW-1:WinW],
-                               sts_head.slot[7:SlotW]};
-
-  assign sts_tag = sts_head.tag[TagW-1:0];
-  assign sts_ctx = map_ctx_q[sts_tag];
-  assign sts_read = (kind_q[sts_ctx] == KindRead);
-  assign sts_entry = sts_head.chunk[WinW-1:0];
-  assign sts_hit = (sts_head.tag[15:TagW] == '0) && map_valid_q[sts_tag] &&
-      (issued_q[sts_ctx] != stat_q[sts_ctx]) &&
-      (!sts_read || ((win_st_q[sts_ctx][sts_entry] == WinWait) &&
-                     (win_slot_q[sts_ctx][sts_entry] == sts_head.slot[SlotW-1:0])));
-  assign sts_ok = (sts_head.code == MediaOk);
-  assign sts_need_op = sts_hit && (kind_q[sts_ctx] != KindSingle);
-  assign sts_set_ready = sts_read && sts_ok && !cxl_q[sts_ctx];
-  assign op_want[SrcSts] = sts_head_valid && sts_need_op;
-  assign op_code[SrcSts] = sts_set_ready ? SlotSetReady : SlotFree;
-  assign op_slot[SrcSts] = sts_head.slot[SlotW-1:0];
-  assign op_tag[SrcSts] = sts_tag;
-  assign op_ctx[SrcSts] = sts_ctx;
-  assign op_entry[SrcSts] = sts_entry;
-  assign sts_pop = sts_head_valid && (!sts_need_op || op_gnt[SrcSts]);
-  assign sts_take = sts_pop && sts_hit;
-  assign sts_stray = sts_pop && !sts_hit;
-
-  // --------------------------------------------------------------------------
-  // Cancel and drain scrub of READY slots
-  // --------------------------------------------------------------------------
-
-  // In a drain the READY slots of every Read go back to the buffer, because no
-  // walker takes them and an allocation may be waiting at the read cap for one.
-  // Delivery loads nothing in a drain, so the scrub never meets a slot that is
-  // being handed to a walker.
-
-  logic [NumCtx-1:0] scrub_cand;
-  logic [  CtxW-1:0] scrub_ctx;
-  logic [  WinW-1:0] scrub_entry;
-
-  for (genvar c = 0; c < NumCtx; c++) begin : g_scrub_cand
-    logic [Win-1:0] ready_bits;
-    for (genvar e = 0; e < Win; e++) begin : g_bits
-      assign ready_bits[e] = (win_st_q[c][e] == WinReady);
-    end
-    assign scrub_cand[c] = valid_q[c] && (cxl_q[c] || drain) && (|ready_bits);
-  end
-
-  always_comb begin
-    scrub_ctx   = '0;
-    scrub_entry = '0;
-    for (int c = NumCtx - 1; c >= 0; c--) begin
-      if (scrub_cand[c]) scrub_ctx = CtxW'(c);
-    end
-    for (int e = Win - 1; e >= 0; e--) begin
-      if (win_st_q[scrub_ctx][e] == WinReady) scrub_entry = WinW'(e);
-    end
-  end
-
-  assign op_want[SrcScrub]  = |scrub_cand;
+  assign op_ctx[SrcSts]     = sts_ctx;
+  assign op_entry[SrcSts]   = sts_entry;
+  assign op_want[SrcScrub]  = scrub_want;
   assign op_code[SrcScrub]  = SlotFree;
-  assign op_slot[SrcScrub]  = win_slot_q[scrub_ctx][scrub_entry];
   assign op_tag[SrcScrub]   = tag_q[scrub_ctx];
   assign op_ctx[SrcScrub]   = scrub_ctx;
   assign op_entry[SrcScrub] = scrub_entry;
@@ -742,7 +664,7 @@ module kh_media
       .sts_free_i      (sts_read && !sts_set_ready),
       .sts_entry_i     (sts_entry),
       .sts_err_i       (!sts_ok),
-      .sts_status_i    (map_status(sts_head.code)),
+      .sts_status_i    (sts_status),
       .ready_i         (setready_done),
       .ready_ctx_i     (ready_ctx),
       .ready_entry_i   (ready_entry),
@@ -821,9 +743,9 @@ module kh_media
   logic work;
 
   assign work = (outstanding_q != '0) || ops_busy || evt_valid_o || (|evt_cand) ||
-      rd_chunk_valid_o || sts_head_valid || (|scrub_cand) ||
+      rd_chunk_valid_o || sts_head_valid || scrub_want ||
       ctx_busy || rb_rsp_o.rvalid || issue_head_valid || issue_busy || single_valid_q ||
-      fill_head_valid || (|alloc_req) || (!drain && dlv_any);
+      fill_head_valid || alloc_any || (!drain && dlv_any);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -838,7 +760,7 @@ module kh_media
 
   logic unused_sts;
   assign unused_sts = msts_tlast_i ^ (^pm_ctl_i.stop_fetch) ^ pm_ctl_i.flr ^ pm_ctl_i.quiesced ^
-      (^alloc_gnt);
+      fill_head.last_chunk;
 
   // --------------------------------------------------------------------------
   // Assertions

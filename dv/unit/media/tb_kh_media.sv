@@ -985,11 +985,11 @@ module tb_kh_media;
       for (int k = 0; k < 12; k++) send_fill(87, k);
     join_none
     repeat (400) @(posedge clk_i);
-    if (dut.fill_count != 3'd4 || cmds[87].fills_sent == 12)
+    if (dut.u_fill.fill_count != 3'd4 || cmds[87].fills_sent == 12)
       $fatal(
           1,
           "fill queue holds %0d with %0d of 12 fills taken, so the case was not reached",
-          dut.fill_count,
+          dut.u_fill.fill_count,
           cmds[87].fills_sent
       );
     rb_read(12'h010, stray_before);
