@@ -81,8 +81,27 @@ the chunk's last segment, so a chunk may hold any number of segments (an SGL
 of 1-byte data blocks gives one segment per byte). Once started, the drain
 stays with the chunk and reads the context's bursts in issue order, one beat
 per cycle, each once its burst is complete, and sends a header beat followed
-by the chunk's data beats. Between chunks it picks the next context
-round-robin, so the drain can switch streams at every chunk boundary.
+by the chunk's data beats. The drain can switch streams at every chunk
+boundary.
+
+Between chunks the drain picks, round robin, among the contexts that can
+start a chunk and whose head chunk is fully issued, that is whose chunk-end
+burst has been issued. Only when none of them can start does it pick, round
+robin, any context that can start. A dropped context, which only throws its
+bursts away, counts as fully issued. Each context counts its chunk-end bursts
+that are issued and not yet drained (3 bits, at most 5: four queued chunk
+headers and the chunk being drained). The count steps up at the issue of a
+burst with ``chunk_end`` and down when the drain, or the throw-away of a
+dropped context, pops one, so the pick always sees the pop of the previous
+chunk's last burst. Because bursts drain in issue order, a count above zero
+means that the head chunk is fully issued. Without this preference the drain
+could lock onto a chunk whose later bursts were not yet issued while complete
+bursts of chunks that it would take later held every shared tag, and that
+chunk would then issue through the 2 tags its context keeps, one pair per host
+latency. The preference cannot starve the one chunk that is still arriving:
+``seg_i`` stays with that chunk's walker, so the other contexts hold a fixed
+number of queued chunks, which drain, and the incomplete chunk is then the only
+one that can start.
 
 Each context keeps its first two bursts in flops with what the drain needs of
 them (last beat, first lane, byte counts of the first and last beats, chunk
@@ -105,7 +124,8 @@ has not yet arrived. Two rules make sure these always come:
 * Each context keeps 2 tags for itself. Bursts are issued and drained in
   order, so when the drain waits for a burst that is not yet issued, every
   earlier burst of its context has been drained and both reserved tags are
-  free.
+  free. This holds at the default size only. At the layout size no reserve
+  is kept (see Limits).
 
 A complete chunk therefore drains without anything from ``seg_i``, and an
 incomplete chunk gets its segments because ``seg_i`` is locked to its walker

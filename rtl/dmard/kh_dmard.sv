@@ -407,6 +407,9 @@ module kh_dmard
   logic                       credit;
   logic [NumStreams-1:0]      head_ready;
   logic [NumStreams-1:0]      start_req;
+  logic [NumStreams-1:0]      start_pref;
+  logic [NumStreams-1:0]      start_pick;
+  logic [NumStreams-1:0][2:0] issued_ends_q;
   logic [NumStreams-1:0]      start_gnt;
   logic                       start_any;
   logic                       op_valid;
@@ -433,14 +436,19 @@ module kh_dmard
     // A finished burst of a dropped stream is thrown away instead.
     assign start_req[s] = active_q[s] & head_ready[s] &
                           ((dropping[s] & pop_ok[s]) | (~dropping[s] & hdr_valid[s] & credit));
+    // Prefer a head chunk whose last burst is issued, so that a chunk still
+    // issuing is started only when no other can be
+    assign start_pref[s] = start_req[s] & (dropping[s] | (issued_ends_q[s] != '0));
   end
+
+  assign start_pick = (|start_pref) ? start_pref : start_req;
 
   kh_rr_arb #(
       .N(NumStreams)
   ) u_drain_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (start_req & {NumStreams{~lock_q}}),
+      .req_i    (start_pick & {NumStreams{~lock_q}}),
       .gnt_o    (start_gnt),
       .gnt_idx_o(start_idx),
       .advance_i(start_any)
@@ -534,6 +542,29 @@ module kh_dmard
           lock_q <= 1'b0;
         end else begin
           flush_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count the chunk-end bursts of each stream that are issued and not yet
+  // drained. Bursts drain in issue order, so a nonzero count means that the
+  // head chunk is fully issued.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_ends_q <= '0;
+    end else if (clr_i) begin
+      issued_ends_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NumStreams; s++) begin
+        logic inc;
+        logic dec;
+        inc = issue_burst && issue_chunk_end && (issue_idx == StreamW'(s));
+        dec = pop_valid && (pop_stream == StreamW'(s)) && head_chunk_end[s];
+        if (inc && !dec) begin
+          issued_ends_q[s] <= issued_ends_q[s] + 1'b1;
+        end else if (dec && !inc) begin
+          issued_ends_q[s] <= issued_ends_q[s] - 1'b1;
         end
       end
     end
@@ -805,6 +836,17 @@ module kh_dmard
   // it is still due when its tag is given again
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pop_valid |-> list_count[pop_stream] != '0 && tag_done[list_head[pop_stream]]);
+
+  // The chunk-end count never wraps, and a stream is freed with none left
+  for (genvar s = 0; s < NumStreams; s++) begin : g_ends_asrt
+    assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+      pop_valid && (pop_stream == StreamW'(s)) && head_chunk_end[s] |-> issued_ends_q[s] != '0)
+    else $error("stream %0d drained a chunk end that was not counted", s);
+    assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+      issue_burst && issue_chunk_end && (issue_idx == StreamW'(s)) |-> issued_ends_q[s] != 3'd7);
+    assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+      stream_free[s] |-> issued_ends_q[s] == '0);
+  end
 
   // A chunk starts with its first burst
   assert property (@(posedge clk_i) disable iff (!rst_ni)
