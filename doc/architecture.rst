@@ -151,8 +151,9 @@ abort sets the tag's cancel bit, which stops every issue point for that tag whil
 Data moves in chunks of 4 KiB of buffer data, each held in one slot. On a Write, kh_ptrwalk turns the data pointers
 into host segments, kh_dmard reads them in bursts of up to 512 bytes and reorders the responses, kh_pi splits off or
 generates the protection information, and port 0 of kh_buf fills a slot and hands it to kh_media, which sends the
-media request. On a Read, kh_media requests chunks ahead, the back end fills their slots, and kh_media gives the ready
-chunks to the command's walker in order. kh_dmawr then reads each slot through port 1 and kh_pi, and writes the data to
+media request. On a Read, kh_media requests chunk 0 as soon as it takes the job, and up to 8 chunks ahead once the
+command holds a walker. The back end fills their slots, and kh_media gives the ready chunks to the command's walker in
+order. kh_dmawr then reads each slot through port 1 and kh_pi, and writes the data to
 the host.
 
 kh_cpl stages each completion by tag, serves the CQs that have entries and room in turn, and writes up to eight
@@ -164,7 +165,8 @@ Power and resets
 
 kh_pm raises a unit's clock-enable request while the unit is busy or offered a transfer, and drops it 4 cycles after
 both end. A cancel is a per-tag level, not a transfer, so kh_media is also woken while a cancelled command waits for
-its media phase, because it reads the cancel bits only while its clock runs. The function mask and MSI-X enable are levels as
+its media phase, because it reads the cancel bits only while its clock runs. It also counts the chunks that it has
+delivered until port 1 of kh_buf takes them, so it stays busy while that count is not zero. The function mask and MSI-X enable are levels as
 well, so kh_irq is woken while a pending bit of a vector that its own mask bit does not hold meets an open function.
 The top level masks every ready output of a gated unit with its enable, so that no transfer is accepted on
 an edge the unit does not receive. A controller reset or FLR drains every issued transfer, waits for firmware's

@@ -427,6 +427,7 @@ module kh_nvme
   kh_chunk_rd_t chunk_rd;
   logic chunk_rd_valid;
   logic chunk_rd_ready;
+  logic host_read;
 
   // Slots
   kh_slot_fill_t slot_fill;
@@ -833,6 +834,7 @@ module kh_nvme
       .rd_chunk_o          (rd_chunk),
       .rd_chunk_valid_o    (rd_chunk_valid),
       .rd_chunk_ready_i    (rd_chunk_ready),
+      .host_read_i         (host_read),
       .fill_i              (slot_fill),
       .fill_valid_i        (slot_fill_valid),
       .fill_ready_o (slot_fill_ready_raw),
@@ -983,6 +985,9 @@ module kh_nvme
 
   assign s_msts_tready_o = msts_tready_raw & port_en[UnitMedia];
 
+  // Tell kh_media that port 1 took a chunk that a walker had from it
+  assign host_read = chunk_rd_valid & chunk_rd_ready & ~chunk_rd.hdr.fw_slot;
+
   // Host R and B toward a gated client
   localparam kh_unit_e RdClientUnit[3] = '{UnitDmard, UnitSqarb, UnitPtrwalk};
   localparam kh_unit_e WrClientUnit[2] = '{UnitDmawr, UnitCpl};
@@ -1043,7 +1048,7 @@ module kh_nvme
       bs_req.w_valid | bs_req.ar_valid | win_req[ApbWinBuf].valid;
   assign unit_wake[UnitPi] = dmard_beat_valid | p1_beat_valid;
   assign unit_wake[UnitMedia] = media_job_valid | walker_bind_valid | slot_fill_valid |
-      slot_rsp_valid | s_msts_tvalid_i | win_req[ApbWinMedia].valid | media_cancel;
+      slot_rsp_valid | s_msts_tvalid_i | win_req[ApbWinMedia].valid | media_cancel | host_read;
   assign unit_wake[UnitCpl] = cq_db | cq_cfg_valid | cpl_req_valid | win_req[ApbWinCpl].valid;
   // The function mask and MSI-X enable are levels, not transfers, so kh_irq is
   // also woken while they let a pending bit of an unmasked vector through
@@ -1060,6 +1065,20 @@ module kh_nvme
     assert property (@(posedge clk_i) disable iff (!rst_n) unit_busy[u] |-> clk_en[u] || dft_test_en_i)
     else $error("unit %0d busy with its clock off", u);
   end
+
+  // kh_media sends an allocation for a Read without a walker only when kh_buf
+  // can grant it at once, so it never waits for the host or the back end
+  localparam int unsigned OpenAllocWait = 32;
+
+  assert property (@(posedge clk_i) disable iff (!rst_n || unit_clr)
+    slot_req_valid && slot_req_ready && (slot_req.op == SlotAllocRead) && !slot_req.has_walker |->
+    ##[1:OpenAllocWait] slot_rsp_valid)
+  else $error("allocation without a walker waited in kh_buf");
+
+  // kh_media counts every chunk that it delivers until port 1 takes it, so its
+  // clock must be on for every such chunk read
+  assert property (@(posedge clk_i) disable iff (!rst_n) host_read |-> clk_en[UnitMedia] || dft_test_en_i)
+  else $error("chunk read by port 1 with the clock of kh_media off");
 `endif
 
 endmodule

@@ -66,13 +66,49 @@ Read chunks
 
 A read context may allocate chunk ``alloc_next`` while that chunk exists and
 fewer than 8 chunks are between ``deliver_next`` and ``alloc_next``.
-Contexts that hold a walker (after ``walker_bind``) win over the others. A
-context without a walker asks only while the read slots that kh_media holds
-are fewer than 88 (read cap minus walker reserve). kh_buf grants such an
-allocation only below the same limit, and kh_media keeps one allocation in
-flight, so a waiting allocation is always granted once the slots delivered to
-walkers drain. On the answer the chunk's window entry records the slot and
-the chunk goes to the request builder.
+Contexts that hold a walker (after ``walker_bind``) win over the others, and
+allocate their chunks from 1 onward once they are bound. A context without a
+walker allocates only its chunk 0, the chunk that its walk job waits for, so
+kh_media holds at most 4 x 8 + 20 x 1 = 52 read slots at the default size
+(one walker context with chunks left per walker, 24 Read contexts). A
+cancelled walker command can hold its MEDIA slots for one more back-end
+latency after its walker has moved on, so the figure can be passed briefly.
+
+kh_buf takes one allocation into a pending register, and kh_media sends the
+next one only after the answer. A chunk 0 allocation is therefore sent only
+when kh_buf is sure to grant it at once, because one that waited would hold
+every walker allocation behind it. The two conditions are:
+
+================================================  =========================
+Condition                                         Meaning
+================================================  =========================
+held + delivered + 4 < 88                         the read class is below
+                                                  the open limit
+held + delivered + 4 + written + 4 + 4 < 128      a slot is FREE beyond
+                                                  every slot that the read,
+                                                  write and firmware paths
+                                                  may take meanwhile
+================================================  =========================
+
+``held`` is the read slots in the window entries of every context,
+``delivered`` the Read chunks handed to walkers that kh_buf port 1 has not
+yet taken (``host_read_i``, one pulse per chunk read that is not a firmware
+slot, drops included), and ``written`` the write and DSM slots that kh_media
+has taken as fills and not yet freed. The first 4 covers the chunk reads that
+port 1 has taken and not yet freed (two in its skid, the chunk it reads and
+the one it has moved ahead), the second the write slots that kh_media does not
+see (the slot held for port 0, the one it fills and two in its fill queue),
+and the third the firmware cap. At the layout size the limits are 8 and 16
+and the firmware cap is 2. A free of a chunk just read can still be in
+kh_buf's allocator when the skid takes another, so a chunk 0 allocation can
+wait there a few cycles, never for the host or the back end. kh_nvme asserts
+that it is answered within 32 cycles. kh_media keeps ``busy_o`` high while
+``delivered`` is not zero, because a pulse of ``host_read_i`` in a cycle
+without a clock edge would be lost, and the top level also wakes the unit
+with it.
+
+On the answer the chunk's window entry records the slot and the chunk goes
+to the request builder.
 
 A status with code OK sends ``SlotSetReady``, and the entry becomes ready
 when kh_buf takes that operation. Any other code frees the slot. A chunk is
@@ -203,7 +239,10 @@ cancelled command, and so is each slot that becomes READY when its status
 returns during the drain. The delivery register loads nothing then, so the
 scrub never meets a slot that is being handed to a walker. Freeing them also
 answers an allocation of a command with a walker that waits in kh_buf at the
-read cap, because kh_media holds nearly all of the read class in that case.
+read cap. At the layout size the walker commands alone can fill the read
+class. At the default size kh_media holds at most 52 read slots, so the cap
+is reached only with delivered chunks that port 1 has not yet freed, and the
+slots that kh_media frees answer the allocation all the same.
 The answer is dropped like any request built in a drain, and the slot goes
 back at once. Statuses, slot operations and events go on, and ``busy_o``
 counts all of them, the delivery register and the scrub.
@@ -300,11 +339,22 @@ stopped                        statuses due; the walker model stops taking
                                chunks 8 cycles into the drain: busy low, no
                                chunk offered and no MEDIA or READY read slot
                                left, then clear and traffic
-drain at the read cap          88 slots held by unbound Reads and 8 by a
-                               bound one, and a second bound Read's
-                               allocation waiting at the cap of 96: the
-                               allocation answered, busy low, no read slot
-                               left, then clear and traffic
+drain at the read cap          20 Reads without a walker holding chunk 0 and
+                               4 walker Reads, with 45 delivered chunks kept
+                               from port 1, so that the read class is at its
+                               cap of 96 with 51 slots held by kh_media (52 is
+                               the most it can hold) and a walker allocation
+                               waiting: the allocation answered, busy low, no
+                               read slot left, then clear and traffic
+chunk 0 held back              port 1 held until a walker Read has 84 chunks
+                               out: a new Read without a walker allocates
+                               nothing while the walker Read still gets its
+                               allocations, then allocates once port 1 goes on
+no free slot                   write class at its cap, two Reads holding chunk
+                               0 and four walker Reads fill the buffer with a
+                               walker allocation waiting: a new Read without a
+                               walker allocates nothing until write statuses
+                               free slots
 reset and clear                reset and clear in mid-traffic, a window read
                                in the first cycle after reset, traffic again
                                afterwards, busy low at the end
@@ -314,6 +364,10 @@ rate (``media_rate``)          back-end latency 480 to 1,920 cycles and a
                                at QD 128 keep the host side busy at least
                                90% and 85% of 20,000 cycles
 =============================  =============================================
+
+In every part the stand-in buffer fails the test if an allocation without a
+walker would have to wait for the open limit or for a free slot, and an
+allocation without a walker past chunk 0 fails it as well.
 
 The rate part models only kh_media and an ideal host side, so it shows that
 the chunker and the slot pool do not limit the targets. The targets

@@ -33,6 +33,7 @@ module kh_media
     output rd_chunk_t       rd_chunk_o,
     output logic            rd_chunk_valid_o,
     input  logic            rd_chunk_ready_i,
+    input  logic            host_read_i,
 
     // Slots
     input  fill_t     fill_i,
@@ -293,6 +294,17 @@ module kh_media
   // Read slot allocation
   // --------------------------------------------------------------------------
 
+  // A write slot goes back to kh_buf from the fill queue, as a dropped request
+  // or on its status. One slot operation is granted per cycle.
+  logic wr_free;
+  logic alloc_busy;
+  logic dlv_done;
+  logic [CtxW-1:0] built_ctx;
+  logic sts_read;
+
+  assign wr_free = op_gnt[SrcFill] || (op_gnt[SrcDrop] && !ctx_read[built_ctx]) ||
+      (op_gnt[SrcSts] && !sts_read);
+
   kh_media_alloc #(
       .Cfg   (Cfg),
       .NumCtx(NumCtx)
@@ -309,6 +321,11 @@ module kh_media
       .alloc_next_i  (alloc_next_q),
       .deliver_next_i(deliver_next_q),
       .held_i        (held_q),
+      .dlv_done_i    (dlv_done),
+      .host_read_i   (host_read_i),
+      .fill_take_i   (fill_valid_i && fill_ready_o),
+      .wr_free_i     (wr_free),
+      .busy_o        (alloc_busy),
       .any_o         (alloc_any),
       .ctx_o         (alloc_ctx),
       .load_i        (alloc_load)
@@ -386,11 +403,8 @@ module kh_media
   // --------------------------------------------------------------------------
 
   issue_t issue_in;
-  issue_t issue_head;
   logic   issue_in_ready;
   logic   issue_push;
-  logic   issue_head_valid;
-  logic   issue_head_ready;
 
   // Allocation answers first, then fills, then single-request jobs
   assign issue_gnt_rsp  = issue_in_ready;
@@ -412,28 +426,12 @@ module kh_media
     end
   end
 
-  kh_fifo #(
-      .T    (issue_t),
-      .Depth(4)
-  ) u_issue_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clr_i      (clr_i),
-      .in_valid_i (issue_push),
-      .in_ready_o (issue_in_ready),
-      .in_data_i  (issue_in),
-      .out_valid_o(issue_head_valid),
-      .out_ready_i(issue_head_ready),
-      .out_data_o (issue_head),
-      .count_o    ()
-  );
-
-  kh_media_req_t built_req;
-  logic built_valid;
-  logic built_ready;
-  logic [CtxW-1:0] built_ctx;
-  logic built_has_slot;
+  logic [TagW-1:0] built_tag;
+  logic [WinW-1:0] built_entry;
+  logic [SlotW-1:0] built_slot;
   logic issue_busy;
+  logic req_sent;
+  logic drop_done;
 
   kh_media_issue #(
       .Cfg   (Cfg),
@@ -443,63 +441,37 @@ module kh_media
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .clr_i           (clr_i),
+      .drain_i         (drain),
+      .cancel_i        (cancel_i),
+      .cxl_i           (cxl_q),
       .job_we_i        (job_take),
       .job_ctx_i       (free_ctx_q),
       .job_i           (media_job_i),
-      .in_valid_i      (issue_head_valid),
-      .in_ready_o      (issue_head_ready),
-      .in_ctx_i        (issue_head.ctx),
-      .in_chunk_i      (issue_head.chunk),
-      .in_slot_i       (issue_head.slot),
-      .out_valid_o     (built_valid),
-      .out_ready_i     (built_ready),
-      .out_req_o       (built_req),
+      .in_valid_i      (issue_push),
+      .in_ready_o      (issue_in_ready),
+      .in_ctx_i        (issue_in.ctx),
+      .in_chunk_i      (issue_in.chunk),
+      .in_slot_i       (issue_in.slot),
       .out_ctx_o       (built_ctx),
-      .out_slot_valid_o(built_has_slot),
+      .out_tag_o       (built_tag),
+      .out_entry_o     (built_entry),
+      .out_slot_o      (built_slot),
+      .drop_want_o     (op_want[SrcDrop]),
+      .drop_gnt_i      (op_gnt[SrcDrop]),
+      .drop_done_o     (drop_done),
+      .mreq_tdata_o    (mreq_tdata_o),
+      .mreq_tlast_o    (mreq_tlast_o),
+      .mreq_tvalid_o   (mreq_tvalid_o),
+      .mreq_tready_i   (mreq_tready_i),
+      .sent_o          (req_sent),
       .busy_o          (issue_busy)
   );
 
-  // --------------------------------------------------------------------------
-  // Request stream
-  // --------------------------------------------------------------------------
-
-  // A request is dropped before its first beat if its command was cancelled
-  // or a drain has begun. Once the first beat is offered it is sent, because a
-  // stream beat cannot be withdrawn.
-  logic beat1_q;
-  logic offered_q;
-  logic req_drop;
-  logic req_sent;
-  logic drop_done;
-
-  assign req_drop = built_valid && !beat1_q && !offered_q &&
-      (drain || cxl_q[built_ctx] || cancel_i[built_req.tag[TagW-1:0]]);
-  assign op_want[SrcDrop] = req_drop && built_has_slot;
-  assign op_code[SrcDrop] = SlotFree;
-  assign op_slot[SrcDrop] = built_req.slot[SlotW-1:0];
-  assign op_tag[SrcDrop] = built_req.tag[TagW-1:0];
-  assign op_ctx[SrcDrop] = built_ctx;
-  assign op_entry[SrcDrop] = built_req.chunk[WinW-1:0];
-  assign drop_done = req_drop && (!built_has_slot || op_gnt[SrcDrop]);
-
-  assign mreq_tvalid_o = built_valid && !req_drop;
-  assign mreq_tdata_o = beat1_q ? built_req[2*MediaW-1:MediaW] : built_req[MediaW-1:0];
-  assign mreq_tlast_o = beat1_q;
-  assign req_sent = mreq_tvalid_o && mreq_tready_i && !beat1_q;
-  assign built_ready = (mreq_tvalid_o && mreq_tready_i && beat1_q) || drop_done;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat1_q   <= 1'b0;
-      offered_q <= 1'b0;
-    end else if (clr_i) begin
-      beat1_q   <= 1'b0;
-      offered_q <= 1'b0;
-    end else begin
-      if (mreq_tvalid_o && mreq_tready_i) beat1_q <= !beat1_q;
-      offered_q <= mreq_tvalid_o && !mreq_tready_i && !beat1_q;
-    end
-  end
+  assign op_code[SrcDrop]  = SlotFree;
+  assign op_slot[SrcDrop]  = built_slot;
+  assign op_tag[SrcDrop]   = built_tag;
+  assign op_ctx[SrcDrop]   = built_ctx;
+  assign op_entry[SrcDrop] = built_entry;
 
   // --------------------------------------------------------------------------
   // Status intake and READY scrub
@@ -507,7 +479,6 @@ module kh_media
 
   logic sts_head_valid;
   logic [CtxW-1:0] sts_ctx;
-  logic sts_read;
   logic [WinW-1:0] sts_entry;
   logic sts_ok;
   logic sts_set_ready;
@@ -574,7 +545,6 @@ module kh_media
 
   logic dlv_load;
   logic [CtxW-1:0] dlv_ctx;
-  logic dlv_done;
   logic [CtxW-1:0] dlv_ctx_q;
   logic dlv_any;
   logic evt_load;
@@ -658,7 +628,7 @@ module kh_media
       .sent_i          (req_sent),
       .drop_i          (drop_done),
       .drop_read_i     (drop_read),
-      .drop_entry_i    (built_req.chunk[WinW-1:0]),
+      .drop_entry_i    (built_entry),
       .sts_i           (sts_take),
       .sts_ctx_i       (sts_ctx),
       .sts_free_i      (sts_read && !sts_set_ready),
@@ -744,8 +714,8 @@ module kh_media
 
   assign work = (outstanding_q != '0) || ops_busy || evt_valid_o || (|evt_cand) ||
       rd_chunk_valid_o || sts_head_valid || scrub_want ||
-      ctx_busy || rb_rsp_o.rvalid || issue_head_valid || issue_busy || single_valid_q ||
-      fill_head_valid || alloc_any || (!drain && dlv_any);
+      ctx_busy || rb_rsp_o.rvalid || issue_busy || single_valid_q ||
+      fill_head_valid || alloc_any || alloc_busy || (!drain && dlv_any);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

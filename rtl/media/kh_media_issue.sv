@@ -6,41 +6,88 @@ module kh_media_issue
     parameter kh_cfg_t Cfg = kh_pkg::KhCfg,
     parameter type job_t = kh_pkg::kh_media_job_t,
     parameter int unsigned NumCtx = 32,
-    localparam int unsigned CtxW = $clog2(NumCtx)
+    localparam int unsigned CtxW = $clog2(NumCtx),
+    localparam int unsigned WinW = $clog2(Cfg.rd_lookahead)
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic clr_i,
+    input logic drain_i,
+
+    // Cancel bits by tag and by context
+    input logic [Cfg.num_tags-1:0] cancel_i,
+    input logic [      NumCtx-1:0] cxl_i,
 
     // Job table writes
     input logic            job_we_i,
     input logic [CtxW-1:0] job_ctx_i,
     input job_t            job_i,
 
-    // Requests to build
+    // Requests to build, through a queue of 4
     input  logic              in_valid_i,
     output logic              in_ready_o,
     input  logic [  CtxW-1:0] in_ctx_i,
     input  logic [ChunkW-1:0] in_chunk_i,
     input  logic [ SlotW-1:0] in_slot_i,
 
-    // Built requests, before the stream
-    output logic                     out_valid_o,
-    input  logic                     out_ready_i,
-    output kh_media_req_t            out_req_o,
-    output logic          [CtxW-1:0] out_ctx_o,
-    output logic                     out_slot_valid_o,
-    output logic                     busy_o
+    // Built request at the head of the stream
+    output logic [  CtxW-1:0] out_ctx_o,
+    output logic [  TagW-1:0] out_tag_o,
+    output logic [  WinW-1:0] out_entry_o,
+    output logic [ SlotW-1:0] out_slot_o,
+
+    // Drop of the head before its first beat, and the free of its slot
+    output logic drop_want_o,
+    input  logic drop_gnt_i,
+    output logic drop_done_o,
+
+    // Request stream
+    output logic [MediaW-1:0] mreq_tdata_o,
+    output logic              mreq_tlast_o,
+    output logic              mreq_tvalid_o,
+    input  logic              mreq_tready_i,
+    output logic              sent_o,
+    output logic              busy_o
 );
 
   localparam int unsigned OutDepth = 2;
   localparam int unsigned CreditW = $clog2(OutDepth + 3);
 
   typedef struct packed {
+    logic [CtxW-1:0]   ctx;
+    logic [ChunkW-1:0] chunk;
+    logic [SlotW-1:0]  slot;
+  } queued_t;
+
+  typedef struct packed {
     logic [CtxW-1:0] ctx;
     logic            has_slot;
     kh_media_req_t   req;
   } out_t;
+
+  // --------------------------------------------------------------------------
+  // Issue queue
+  // --------------------------------------------------------------------------
+
+  queued_t queue_head;
+  logic queue_valid;
+  logic queue_ready;
+
+  kh_fifo #(
+      .T    (queued_t),
+      .Depth(4)
+  ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clr_i),
+      .in_valid_i (in_valid_i),
+      .in_ready_o (in_ready_o),
+      .in_data_i  ('{ctx: in_ctx_i, chunk: in_chunk_i, slot: in_slot_i}),
+      .out_valid_o(queue_valid),
+      .out_ready_i(queue_ready),
+      .out_data_o (queue_head),
+      .count_o    ()
+  );
 
   // --------------------------------------------------------------------------
   // Job table
@@ -54,9 +101,9 @@ module kh_media_issue
   logic [$bits(job_t)-1:0] ram_rdata_raw;
   logic take;
 
-  assign take = in_valid_i && in_ready_o;
+  assign take = queue_valid && queue_ready;
   assign ram_en = job_we_i || take;
-  assign ram_addr = job_we_i ? job_ctx_i : in_ctx_i;
+  assign ram_addr = job_we_i ? job_ctx_i : queue_head.ctx;
   assign ram_rdata = job_t'(ram_rdata_raw);
 
   // The namespace format beyond the block size, and in the lean build the PI
@@ -80,9 +127,10 @@ module kh_media_issue
 
   // Reserve space in the output FIFO for each request in the pipeline
   logic [CreditW-1:0] credit_q;
+  logic out_valid;
   logic out_pop;
 
-  assign in_ready_o = !job_we_i && (credit_q != '0) && !clr_i;
+  assign queue_ready = !job_we_i && (credit_q != '0) && !clr_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -115,9 +163,9 @@ module kh_media_issue
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      s1_ctx_q   <= in_ctx_i;
-      s1_chunk_q <= in_chunk_i;
-      s1_slot_q  <= in_slot_i;
+      s1_ctx_q   <= queue_head.ctx;
+      s1_chunk_q <= queue_head.chunk;
+      s1_slot_q  <= queue_head.slot;
     end
   end
 
@@ -262,17 +310,52 @@ module kh_media_issue
       .in_valid_i (s2_valid_q),
       .in_ready_o (out_in_ready),
       .in_data_i  (out_in),
-      .out_valid_o(out_valid_o),
-      .out_ready_i(out_ready_i),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_pop),
       .out_data_o (out_head),
       .count_o    ()
   );
 
-  assign out_pop = out_valid_o && out_ready_i;
-  assign out_req_o = out_head.req;
   assign out_ctx_o = out_head.ctx;
-  assign out_slot_valid_o = out_head.has_slot;
-  assign busy_o = s1_valid_q || s2_valid_q || out_valid_o;
+  assign out_tag_o = out_head.req.tag[TagW-1:0];
+  assign out_entry_o = out_head.req.chunk[WinW-1:0];
+  assign out_slot_o = out_head.req.slot[SlotW-1:0];
+
+  // --------------------------------------------------------------------------
+  // Request stream
+  // --------------------------------------------------------------------------
+
+  // A request is dropped before its first beat if its command was cancelled
+  // or a drain has begun. Once the first beat is offered it is sent, because a
+  // stream beat cannot be withdrawn.
+  logic beat1_q;
+  logic offered_q;
+  logic req_drop;
+
+  assign req_drop = out_valid && !beat1_q && !offered_q &&
+      (drain_i || cxl_i[out_head.ctx] || cancel_i[out_head.req.tag[TagW-1:0]]);
+  assign drop_want_o = req_drop && out_head.has_slot;
+  assign drop_done_o = req_drop && (!out_head.has_slot || drop_gnt_i);
+
+  assign mreq_tvalid_o = out_valid && !req_drop;
+  assign mreq_tdata_o = beat1_q ? out_head.req[2*MediaW-1:MediaW] : out_head.req[MediaW-1:0];
+  assign mreq_tlast_o = beat1_q;
+  assign sent_o = mreq_tvalid_o && mreq_tready_i && !beat1_q;
+  assign out_pop = (mreq_tvalid_o && mreq_tready_i && beat1_q) || drop_done_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat1_q   <= 1'b0;
+      offered_q <= 1'b0;
+    end else if (clr_i) begin
+      beat1_q   <= 1'b0;
+      offered_q <= 1'b0;
+    end else begin
+      if (mreq_tvalid_o && mreq_tready_i) beat1_q <= !beat1_q;
+      offered_q <= mreq_tvalid_o && !mreq_tready_i && !beat1_q;
+    end
+  end
+  assign busy_o = queue_valid || s1_valid_q || s2_valid_q || out_valid;
 
 `ifndef SYNTHESIS
   // Space was reserved for every request that reaches the FIFO
@@ -284,13 +367,8 @@ module kh_media_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s1_valid_q && per_chunk |-> s1_chunk_q < ram_rdata.num_chunks);
 
-  // Input handshake
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
-    in_valid_i && !in_ready_o |=> in_valid_i && $stable(
-      in_ctx_i
-  ) && $stable(
-      in_chunk_i
-  ));
+  // A request is pushed only into room
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i) in_valid_i |-> in_ready_o);
 `endif
 
 endmodule

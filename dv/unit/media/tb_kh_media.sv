@@ -7,6 +7,10 @@ module tb_kh_media;
   localparam int unsigned Slots = Cfg.slots;
   localparam int unsigned WatchdogCycles = 600000;
   localparam int unsigned OpenCap = Cfg.rd_slot_cap - Cfg.walker_reserve;
+  localparam int unsigned Walkers = Cfg.walkers;
+  localparam int unsigned RdCtxCap = 24;
+  // Chunks that kh_media counts as taken by port 1 and not yet freed
+  localparam int HostReadSlack = 4;
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
@@ -30,6 +34,7 @@ module tb_kh_media;
   kh_rd_chunk_t rd_chunk;
   logic rd_chunk_valid;
   logic rd_chunk_ready;
+  logic host_read;
   kh_slot_fill_t fill;
   logic fill_valid;
   logic fill_ready;
@@ -74,6 +79,7 @@ module tb_kh_media;
       .rd_chunk_o         (rd_chunk),
       .rd_chunk_valid_o   (rd_chunk_valid),
       .rd_chunk_ready_i   (rd_chunk_ready),
+      .host_read_i        (host_read),
       .fill_i             (fill),
       .fill_valid_i       (fill_valid),
       .fill_ready_o       (fill_ready),
@@ -187,6 +193,13 @@ module tb_kh_media;
     return -1;
   endfunction
 
+  function automatic int free_count();
+    int n;
+    n = 0;
+    for (int s = 0; s < Slots; s++) if (pool[s] == PFree) n++;
+    return n;
+  endfunction
+
   function automatic void pool_free(int s);
     if (pool[s] == PRdMedia || pool[s] == PRdReady || pool[s] == PDelivered) rd_count--;
     if (pool[s] == PWr) wr_count--;
@@ -277,6 +290,12 @@ module tb_kh_media;
           if (!cmds[t].active) $fatal(1, "allocation for tag %0d without a command", t);
           if (slot_req.has_walker && !cmds[t].bound)
             $fatal(1, "allocation for tag %0d claims a walker it does not hold", t);
+          if (!slot_req.has_walker && cmds[t].allocs != 0)
+            $fatal(1, "allocation %0d of tag %0d without a walker, only chunk 0 may be", cmds[t].allocs,
+                   t);
+          if (!slot_req.has_walker && rd_count >= int'(OpenCap))
+            $fatal(1, "allocation of tag %0d without a walker sent with %0d read slots in use", t,
+                   rd_count);
           alloc_q.push_back('{tag: t, walker: slot_req.has_walker});
           alloc_log.push_back(t);
           cmds[t].allocs++;
@@ -307,7 +326,11 @@ module tb_kh_media;
       slot_rsp_valid = 1'b0;
       if (!rst_ni || clr_i || alloc_q.size() == 0 || hold_rsp) continue;
       a = alloc_q[0];
-      if (rd_count >= Cfg.rd_slot_cap || (!a.walker && rd_count >= OpenCap)) continue;
+      // kh_media offers a Read without a walker only when the buffer can grant it
+      if (!a.walker && (rd_count >= int'(OpenCap) || free_count() == 0))
+        $fatal(1, "allocation of tag %0d without a walker waits: %0d read slots, %0d free", a.tag,
+               rd_count, free_count());
+      if (rd_count >= Cfg.rd_slot_cap) continue;
       if (!rate_mode && $urandom_range(99) < 30) continue;
       s = pool_take(PRdMedia, a.tag);
       if (s < 0) continue;
@@ -506,19 +529,28 @@ module tb_kh_media;
     end
   end
 
-  // Chunks handed to the walker are read and freed later, as port 1 would
+  // Chunks handed to the walker are read and freed later, one per cycle, as port 1 would. The
+  // chunk read is reported to kh_media in the cycle after the slot is freed. A held port 1 takes
+  // nothing, so that the slots delivered to walkers stay in the read class.
+  bit port1_hold;
+
   initial begin
+    host_read = 1'b0;
     forever begin
+      bit freed;
       @(posedge clk_i);
-      if (!rst_ni) continue;
-      for (int s = 0; s < Slots; s++) begin
-        if (pool[s] == PDelivered && (rate_mode ? cycle >= drain_done_at[s] : $urandom_range(
-                99
-            ) < 5)) begin
-          pool[s] = PRdReady;
-          pool_free(s);
+      freed = 1'b0;
+      if (rst_ni && !clr_i && !port1_hold) begin
+        for (int s = 0; s < Slots; s++) begin
+          if (!freed && pool[s] == PDelivered && (rate_mode ? cycle >= drain_done_at[s] :
+                                                     $urandom_range(99) < 5)) begin
+            pool[s] = PRdReady;
+            pool_free(s);
+            freed = 1'b1;
+          end
         end
       end
+      host_read <= freed;
     end
   end
 
@@ -658,15 +690,16 @@ module tb_kh_media;
     sem_bind.put(1);
   endtask
 
-  // Fill a write slot as port 0 would, waiting for a slot under the cap
+  // Fill a write slot as port 0 would, waiting for a slot under the cap. Only the
+  // fill on the port holds a slot that kh_media has not seen, as in kh_buf.
   task automatic send_fill(int tag, int chunk);
     int s;
+    sem_fill.get(1);
     s = -1;
     while (s < 0) begin
       if (wr_count < Cfg.wr_slot_cap) s = pool_take(PWr, tag);
       if (s < 0) @(posedge clk_i);
     end
-    sem_fill.get(1);
     @(negedge clk_i);
     fill.tag = TagW'(tag);
     fill.chunk = ChunkW'(chunk);
@@ -766,6 +799,7 @@ module tb_kh_media;
     have_beat0 = 1'b0;
     hold_rsp = 1'b0;
     walker_stop = 1'b0;
+    port1_hold = 1'b0;
     job_cancelled = 1'b0;
     sem_job = new(1);
     sem_bind = new(1);
@@ -1164,36 +1198,167 @@ module tb_kh_media;
     $display("[%0d] drain with chunks ready after the walkers stopped: ok", cycle);
   endtask
 
-  // The read class is at its cap with every slot held by kh_media, and an
-  // allocation of a command with a walker waits at the cap when the drain begins
+  // The read class is at its cap and an allocation of a command with a walker
+  // waits there when the drain begins. A Read without a walker holds only its
+  // chunk 0, so kh_media holds at most 4 x 8 + 20 = 52 read slots, and the cap of
+  // 96 is reached only with chunks that walkers took and port 1 has not yet
+  // freed. Port 1 is held here so that those stay in the class. The drain must
+  // free the READY slots of every Read, the waiting chunk 0 slots among them, to
+  // answer the allocation.
   task automatic test_drain_read_cap();
     logic [31:0] held;
-    lat_min = 3000;
-    lat_max = 3000;
+    int max_held;
+    int base;
+    int n;
+    lat_min = 20;
+    lat_max = 60;
     rd_chunk_pct = 100;
-    for (int t = 110; t < 121; t++) send_job(t, OpcRead, 8 * 16 - 1, 1'b0, 0);
-    while (rd_count < int'(OpenCap)) @(posedge clk_i);
-    send_job(121, OpcRead, 8 * 16 - 1, 1'b0, 0);
-    send_bind(121, 0);
-    send_job(122, OpcRead, 8 * 16 - 1, 1'b0, 0);
-    send_bind(122, 1);
-    repeat (200) @(posedge clk_i);
+    port1_hold = 1'b1;
+    for (int t = 110; t < 110 + RdCtxCap - Walkers; t++) send_job(t, OpcRead, 8 * 16 - 1, 1'b0, 0);
+    for (int t = 110; t < 110 + RdCtxCap - Walkers; t++) while (!cmds[t].c0_seen) @(posedge clk_i);
+    for (int w = 0; w < Walkers; w++) begin
+      send_job(140 + w, OpcRead, 8 * 64 - 1, 1'b0, 0);
+      send_bind(140 + w, w);
+    end
+    // Leave the walker commands one chunk short of full windows at the cap
+    base = delivered_total;
+    while (delivered_total - base < int'(Cfg.rd_slot_cap) - int'(Cfg.rd_lookahead) * Walkers -
+                                    (RdCtxCap - Walkers) + 1)
+    @(posedge clk_i);
+    rd_chunk_pct = 0;
+    n = 0;
+    while (!(rd_count == int'(Cfg.rd_slot_cap) && alloc_q.size() == 1 && alloc_q[0].walker)) begin
+      @(posedge clk_i);
+      n++;
+      if (n > 20000)
+        $fatal(1, "%0d read slots in the pool, %0d allocations waiting, so the case was not reached",
+               rd_count, alloc_q.size());
+    end
+    repeat (100) @(posedge clk_i);
     rb_read(12'h020, held);
-    if (rd_count != int'(Cfg.rd_slot_cap) || held != Cfg.rd_slot_cap || alloc_q.size() != 1 ||
+    max_held = int'(Cfg.rd_lookahead) * Walkers + RdCtxCap - Walkers;
+    if (rd_count != int'(Cfg.rd_slot_cap) || int'(held) > max_held || alloc_q.size() != 1 ||
         !alloc_q[0].walker)
       $fatal(
           1,
-          "%0d read slots in the pool, READ_SLOTS %0d, %0d allocations waiting, so the case was not reached",
+          "%0d read slots in the pool, READ_SLOTS %0d (at most %0d), %0d allocations waiting",
           rd_count,
           held,
+          max_held,
           alloc_q.size()
       );
-    $display("[%0d] drain with %0d read slots held and an allocation waiting at the cap", cycle,
-             held);
+    $display("[%0d] drain with %0d read slots in use, %0d held by kh_media, and an allocation waiting at the cap",
+             cycle, rd_count, held);
+    // A stopping walker still takes the chunk that was loaded before the drain.
+    // Port 1 goes on only once the allocation is answered, so that only the
+    // slots that kh_media frees in the drain can answer it.
+    rd_chunk_pct = 100;
+    fork
+      begin
+        while (!pm_ctl.drain) @(posedge clk_i);
+        while (alloc_q.size() != 0) @(posedge clk_i);
+        port1_hold = 1'b0;
+      end
+    join_none
     drain_walkers_stop("drain at the read cap", 8);
     send_job(123, OpcFlush, 0, 1'b0, 0);
     check_quiet("drain at the read cap");
     $display("[%0d] drain with an allocation waiting at the read cap: ok", cycle);
+  endtask
+
+  // A Read without a walker asks for its chunk 0 only while kh_buf's read class
+  // is sure to be below the open limit, counting the chunks that a walker took
+  // and port 1 has not yet read. Port 1 is held until a walker command has 84
+  // chunks out, so that no such allocation may go, and a new Read must then wait
+  // while the walker command still gets its allocations below the cap.
+  task automatic test_unbound_hold();
+    int allocs_before;
+    int n;
+    lat_min = 20;
+    lat_max = 60;
+    rd_chunk_pct = 100;
+    port1_hold = 1'b1;
+    send_job(150, OpcRead, 8 * 120 - 1, 1'b0, 0);
+    send_bind(150, 0);
+    while (cmds[150].delivered < int'(OpenCap) - HostReadSlack) @(posedge clk_i);
+    send_job(151, OpcRead, 8 * 4 - 1, 1'b0, 0);
+    allocs_before = cmds[150].allocs;
+    repeat (400) @(posedge clk_i);
+    if (cmds[151].allocs != 0)
+      $fatal(1, "Read without a walker allocated with %0d chunks out at the walker", cmds[150].delivered);
+    if (cmds[150].allocs == allocs_before) $fatal(1, "walker command got no allocation while the other Read waited");
+    $display("[%0d] Read without a walker held back with %0d chunks out, walker command allocated %0d more",
+             cycle, cmds[150].delivered, cmds[150].allocs - allocs_before);
+    port1_hold = 1'b0;
+    n = 0;
+    while (!cmds[151].c0_seen) begin
+      @(posedge clk_i);
+      n++;
+      if (n > 20000) $fatal(1, "Read without a walker never allocated after port 1 went on");
+    end
+    send_bind(151, 1);
+    check_quiet("Read without a walker held back");
+    $display("[%0d] chunk 0 allocation held back while walker chunks are out: ok", cycle);
+  endtask
+
+  // Write slots at their cap, two Reads without a walker holding chunk 0 and
+  // four walker Reads take every slot, with one walker allocation waiting for a
+  // free slot. The read class is far below the open limit, but a Read without a
+  // walker must still not be offered, because it would wait in front of the
+  // walker allocation until a write status frees a slot.
+  task automatic test_free_slots();
+    int n;
+    lat_min = 3000;
+    lat_max = 3000;
+    rd_chunk_pct = 0;
+    send_job(180, OpcRead, 8 * 4 - 1, 1'b0, 0);
+    send_job(181, OpcRead, 8 * 4 - 1, 1'b0, 0);
+    while (cmds[180].allocs == 0 || cmds[181].allocs == 0) @(posedge clk_i);
+    for (int t = 160; t < 172; t++) begin
+      fork
+        automatic int tt = t;
+        run_write(tt, 8 * 8 - 1, 1'b0);
+      join_none
+    end
+    while (wr_count < int'(Cfg.wr_slot_cap)) @(posedge clk_i);
+    for (int w = 0; w < Walkers; w++) begin
+      send_job(172 + w, OpcRead, 8 * 20 - 1, 1'b0, 0);
+      send_bind(172 + w, w);
+    end
+    n = 0;
+    while (!(free_count() == 0 && alloc_q.size() == 1 && alloc_q[0].walker)) begin
+      @(posedge clk_i);
+      n++;
+      if (n > 2000)
+        $fatal(1, "%0d free slots, %0d allocations waiting, so the case was not reached",
+               free_count(), alloc_q.size());
+    end
+    send_job(176, OpcRead, 7, 1'b0, 0);
+    repeat (200) @(posedge clk_i);
+    if (cmds[176].allocs != 0) $fatal(1, "Read without a walker offered with no free slot");
+    $display("[%0d] no free slot, %0d read slots, walker allocation of tag %0d waiting", cycle,
+             rd_count, alloc_q[0].tag);
+    while (cmds[176].allocs == 0) @(posedge clk_i);
+    $display("[%0d] Read without a walker allocated after the writes freed slots", cycle);
+    lat_min = 20;
+    lat_max = 200;
+    rd_chunk_pct = 100;
+    fork
+      begin
+        while (!cmds[180].c0_seen) @(posedge clk_i);
+        send_bind(180, 0);
+      end
+      begin
+        while (!cmds[181].c0_seen) @(posedge clk_i);
+        send_bind(181, 1);
+      end
+      begin
+        while (!cmds[176].c0_seen) @(posedge clk_i);
+        send_bind(176, 2);
+      end
+    join
+    check_quiet("no free slot");
+    $display("[%0d] walker allocations first while no slot is free: ok", cycle);
   endtask
 
   // Random mix with backpressure everywhere
@@ -1356,6 +1521,8 @@ module tb_kh_media;
     test_drain_offered();
     test_drain_walker_stop();
     test_drain_read_cap();
+    test_unbound_hold();
+    test_free_slots();
     if ($test$plusargs("rate")) begin
       test_rate("sequential 128 KiB QD 32", 32, 255, 90);
       test_rate("random 4 KiB QD 128", 128, 7, 85);
