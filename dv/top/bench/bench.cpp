@@ -77,25 +77,32 @@ void IdleBreakdown::report(uint64_t cycle, bool r_channel, uint64_t open, uint64
   const char* const* names = r_channel ? ArCauseNames : WCauseNames;
   const uint64_t idle_cycles = open > beats ? open - beats : 0;
   const double scale = open ? 100.0 / double(open) : 0.0;
-  std::printf("[%10llu] BREAKDOWN host %s: %llu idle of %llu open cycles (%.1f%%)\n", (unsigned long long)cycle,
-              r_channel ? "R" : "W", (unsigned long long)idle_cycles, (unsigned long long)open,
+  std::printf("[%10llu] BREAKDOWN host %s: %llu payload and %llu idle of %llu open cycles (%.1f%% and %.1f%%)\n",
+              (unsigned long long)cycle, r_channel ? "R" : "W", (unsigned long long)beats,
+              (unsigned long long)idle_cycles, (unsigned long long)open, scale * double(beats),
               scale * double(idle_cycles));
+  std::printf("[%10llu]   %-56s %7s  %s\n", (unsigned long long)cycle, "idle cause", "cycles", "share of open cycles");
+
+  // Print every cause with cycles, and keep the largest
   uint64_t sum = 0;
+  uint64_t largest = 0;
+  const char* largest_name = "none";
+  auto line = [&](const char* name, uint64_t n) {
+    sum += n;
+    if (n > largest) {
+      largest = n;
+      largest_name = name;
+    }
+    std::printf("[%10llu]   %-56s %7llu  %5.2f%%\n", (unsigned long long)cycle, name, (unsigned long long)n,
+                scale * double(n));
+  };
   for (unsigned i = 1; i < NumCauses; ++i) {
-    sum += counts[i];
-    if (counts[i] == 0) continue;
-    std::printf("[%10llu]   %-56s %7llu  %5.2f%%\n", (unsigned long long)cycle, names[i],
-                (unsigned long long)counts[i], scale * double(counts[i]));
+    if (counts[i] != 0) line(names[i], counts[i]);
   }
-  if (r_channel) {
-    sum += r_backpressure;
-    std::printf("[%10llu]   %-56s %7llu  %5.2f%%\n", (unsigned long long)cycle, "R backpressure from the design",
-                (unsigned long long)r_backpressure, scale * double(r_backpressure));
-  }
-  const uint64_t other = r_channel ? r_other : w_other;
-  sum += other;
-  std::printf("[%10llu]   %-56s %7llu  %5.2f%%\n", (unsigned long long)cycle, "other", (unsigned long long)other,
-              scale * double(other));
+  if (r_channel) line("R backpressure from the design", r_backpressure);
+  line("other", r_channel ? r_other : w_other);
+  std::printf("[%10llu] BREAKDOWN host %s: largest cause \"%s\", %.2f%% of open cycles\n", (unsigned long long)cycle,
+              r_channel ? "R" : "W", largest_name, scale * double(largest));
   if (sum != idle_cycles)
     Checker::get().fail(cycle, format("host %s idle breakdown adds up to %llu, not %llu idle cycles",
                                       r_channel ? "R" : "W", (unsigned long long)sum,
