@@ -1301,19 +1301,16 @@ module tb_kh_media;
     $display("[%0d] chunk 0 allocation held back while walker chunks are out: ok", cycle);
   endtask
 
-  // Write slots at their cap, two Reads without a walker holding chunk 0 and
-  // four walker Reads take every slot, with one walker allocation waiting for a
-  // free slot. The read class is far below the open limit, but a Read without a
-  // walker must still not be offered, because it would wait in front of the
-  // walker allocation until a write status frees a slot.
+  // Write slots at their cap and four walker Reads with full windows take every
+  // slot, so no allocation is waiting. The read class is far below the open
+  // limit, but a Read without a walker must still not be offered, because it
+  // would wait in kh_buf until a write status frees a slot, and the walker
+  // allocations that follow would wait behind it.
   task automatic test_free_slots();
     int n;
     lat_min = 3000;
     lat_max = 3000;
     rd_chunk_pct = 0;
-    send_job(180, OpcRead, 8 * 4 - 1, 1'b0, 0);
-    send_job(181, OpcRead, 8 * 4 - 1, 1'b0, 0);
-    while (cmds[180].allocs == 0 || cmds[181].allocs == 0) @(posedge clk_i);
     for (int t = 160; t < 172; t++) begin
       fork
         automatic int tt = t;
@@ -1326,7 +1323,7 @@ module tb_kh_media;
       send_bind(172 + w, w);
     end
     n = 0;
-    while (!(free_count() == 0 && alloc_q.size() == 1 && alloc_q[0].walker)) begin
+    while (!(free_count() == 0 && alloc_q.size() == 0)) begin
       @(posedge clk_i);
       n++;
       if (n > 2000)
@@ -1336,29 +1333,17 @@ module tb_kh_media;
     send_job(176, OpcRead, 7, 1'b0, 0);
     repeat (200) @(posedge clk_i);
     if (cmds[176].allocs != 0) $fatal(1, "Read without a walker offered with no free slot");
-    $display("[%0d] no free slot, %0d read slots, walker allocation of tag %0d waiting", cycle,
-             rd_count, alloc_q[0].tag);
+    $display("[%0d] no free slot, %0d read and %0d write slots, Read without a walker held back",
+             cycle, rd_count, wr_count);
     while (cmds[176].allocs == 0) @(posedge clk_i);
     $display("[%0d] Read without a walker allocated after the writes freed slots", cycle);
     lat_min = 20;
     lat_max = 200;
     rd_chunk_pct = 100;
-    fork
-      begin
-        while (!cmds[180].c0_seen) @(posedge clk_i);
-        send_bind(180, 0);
-      end
-      begin
-        while (!cmds[181].c0_seen) @(posedge clk_i);
-        send_bind(181, 1);
-      end
-      begin
-        while (!cmds[176].c0_seen) @(posedge clk_i);
-        send_bind(176, 2);
-      end
-    join
+    while (!cmds[176].c0_seen) @(posedge clk_i);
+    send_bind(176, 0);
     check_quiet("no free slot");
-    $display("[%0d] walker allocations first while no slot is free: ok", cycle);
+    $display("[%0d] Read without a walker held back while no slot is free: ok", cycle);
   endtask
 
   // Random mix with backpressure everywhere
