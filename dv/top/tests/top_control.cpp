@@ -460,14 +460,25 @@ void test_parked_flush(Bench& b, bool flr, bool writes) {
 constexpr uint16_t MediaOutstanding = 0x401C;
 constexpr uint16_t MediaReadSlots = 0x4020;
 constexpr uint16_t BufClassCount = 0x3010;
+// A Read without a walker allocates only its chunk 0, so kh_media holds at most 4 walker commands with their
+// lookahead and 20 more Read contexts with one chunk each
+#ifdef KH_SMALL_BUILD
+constexpr uint32_t MediaReadMax = 4 * 2 + 20;
+constexpr uint32_t ReadClassCap = 12;
+#else
+constexpr uint32_t MediaReadMax = 4 * 8 + 20;
 constexpr uint32_t ReadClassCap = 96;
+#endif
 
 // CC.EN to 0 (or an FLR) in the middle of 128 KiB sequential Reads at QD 32 over 4 queues, with the back end at
 // several microseconds. The walkers carry Reads when the drain begins, the chunks they wait for are still at the
 // back end, and their statuses return after the walkers have stopped. With cap set, the drain begins only once
-// the read class of kh_buf is at its cap of 96 with every slot held by kh_media, which is past the 88 that commands
-// without a walker may take. No delivered slot is then left to free, so an allocation for a command with a walker
-// that waits at the cap is answered only if kh_media frees slots in the drain.
+// kh_media holds the most read slots that it can hold (MediaReadMax, 52), with a request outstanding. The read
+// class of kh_buf can no longer reach its cap of 96 through kh_media alone, so this is the nearest state to the
+// cap that the default size reaches. At the layout size the walker commands alone reach the cap of 12, and there
+// the drain begins once the read class is at its cap with a request outstanding. kh_media must then free every
+// READY slot of every Read in the drain, the waiting Reads' chunk 0 among them, so that an allocation waiting at
+// the cap is answered, and the statuses that return in the drain must not leave a slot behind.
 void test_drain_reads(Bench& b, bool flr, bool cap) {
   Checker& check = Checker::get();
   Setup s;
@@ -477,7 +488,7 @@ void test_drain_reads(Bench& b, bool flr, bool cap) {
   b.backend.config.latency_min = (cap ? 4 : 3) * CyclesPerMicrosecond;
   b.backend.config.latency_max = (cap ? 8 : 6) * CyclesPerMicrosecond;
 
-  b.phase(cap ? "128 KiB sequential Reads, QD 32 over 4 queues, back end at 4 to 8 us, until the read class is full"
+  b.phase(cap ? "128 KiB sequential Reads, QD 32 over 4 queues, back end at 4 to 8 us, until the read slots are at their limit"
               : "128 KiB sequential Reads, QD 32 over 4 queues, back end at 3 to 6 us");
   Traffic t;
   t.queues = {1, 2, 3, 4};
@@ -507,8 +518,14 @@ void test_drain_reads(Bench& b, bool flr, bool cap) {
     slots = apb_read(b, MediaReadSlots);
     outstanding = apb_read(b, MediaOutstanding);
     const bool moving = b.host.write_bursts > bursts_before;
-    if (cap)
-      reached = (classes & 0xFF) == ReadClassCap && slots == ReadClassCap && outstanding != 0;
+    if (slots > MediaReadMax) check.fail(b.cycle, format("kh_media holds %u read slots, above %u", slots, MediaReadMax));
+    if (cap) {
+#ifdef KH_SMALL_BUILD
+      reached = (classes & 0xFF) == ReadClassCap && outstanding != 0;
+#else
+      reached = slots == MediaReadMax && outstanding != 0;
+#endif
+    }
     else
       reached = moving && slots != 0 && outstanding >= 8 && b.backend.in_flight() >= 8;
   }
@@ -517,7 +534,7 @@ void test_drain_reads(Bench& b, bool flr, bool cap) {
               (unsigned long long)b.cycle, slots, classes, outstanding, b.backend.in_flight(),
               (unsigned long long)(b.host.write_bursts - bursts_before));
   if (!reached) {
-    check.fail(b.cycle, cap ? "the read class never reached its cap with every read slot held by kh_media"
+    check.fail(b.cycle, cap ? "kh_media never held its most read slots with a request outstanding"
                             : "no point with Read data moving and chunk requests at the back end");
     return;
   }
