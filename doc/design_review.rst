@@ -25,7 +25,8 @@ MX-3 as failing tests of kh_irq and of the top level. Their fixes made a message
 when its offer starts and added a wake source to the clock gating rule. The move of the tables into RAMs was reviewed
 twice: the plan's storage rules by a reviewer with the requirements and the plan (SA-1 to SA-7), and the detailed
 storage design of each changed unit from its design note by one reviewer with the requirements, the plan and the
-notes (the last six sections, with the cases that the unit tests found on the first RTL). Each row gives the failing case, its
+notes (the storage sections, with the cases that the unit tests found on the first RTL). The sequential payload
+changes were reviewed from their note in the same way (SQ-1 to SQ-4, last section). Each row gives the failing case, its
 severity, the fix now in the design, and the test or run that covers it. A test that fails today is listed in
 doc/known_issues.rst, and the row then stands on its unit test alone.
 
@@ -133,7 +134,8 @@ doc/known_issues.rst, and the row then stands on its unit test alone.
      - No back-end latency was given, so the read lookahead and the read slot pool could not be checked.
      - low
      - Back-end latency is uniform between 1 and 4 us. A lookahead of 8 chunks on 4 walker commands covers 4,096
-       cycles, and 88 usable read slots cover about 23 us.
+       cycles. Since a Read without a walker allocates only its chunk 0 (SQ-1 to SQ-4), kh_media holds at most 52
+       read slots, which cover about 13.9 us.
      - ``media_rate`` (kh_media with 1 to 4 us back-end latency)
    * - R2-1
      - All I/O tags are in use and a completed fetch of eight Reads from SQ 5 waits in its fetch slot. SQ 5's earlier
@@ -232,8 +234,9 @@ doc/known_issues.rst, and the row then stands on its unit test alone.
        inside the chunk, so the channel toward the buffer is held for a host read latency and the drain, which has
        started the chunk, idles while other streams hold complete chunks.
      - low
-     - The chunk gate applies to PRP walks as well. The drain does not prefer complete chunks over the one
-       incomplete chunk, because with the gate a chunk is opened only with its entries in hand.
+     - The chunk gate applies to PRP walks as well. The drain now prefers chunks whose last burst is issued (see
+       the sequential payload changes below), and the one incomplete chunk starts once no other chunk can, which
+       the segment channel lock bounds.
      - ``ptrwalk``, ``top_random_prp``
    * - DR2-2
      - A 4104-byte chunk that starts 3000 bytes into a 4 KiB SGL data block is not covered by its first
@@ -366,8 +369,12 @@ doc/known_issues.rst, and the row then stands on its unit test alone.
      - In a drain kh_media frees the READY slots of every Read, including those whose status returns during the
        drain, the way it does for a cancelled command. Because delivery loads nothing in a drain, the scrub never
        meets a slot that is being handed to a walker. The waiting allocation is then answered and its request
-       dropped.
-     - ``media`` (drain at the read cap), ``top_disable_reads_cap``, ``top_flr_reads_cap``, both builds
+       dropped. Since a Read without a walker allocates only its chunk 0, kh_media holds at most 52 read slots at
+       the default size, and the cap is reached there only with chunks delivered to walkers that port 1 has not
+       yet freed. The case as written is therefore reachable only at the layout size (SQ-3), and the fix stays.
+     - ``media`` (drain at the read cap, re-derived: 51 slots held by kh_media and 45 delivered chunks kept from
+       port 1), ``top_disable_reads_cap`` and ``top_flr_reads_cap`` (re-derived: drain with kh_media at its 52
+       read slots), both builds
    * - DR3-4
      - In a drain a Read's last status returns with an error. kh_cmdctx takes the error event, sets the cancel bit
        and goes idle, and kh_media has nothing outstanding, so kh_pm sees two idle cycles and raises the reset
@@ -947,3 +954,66 @@ design answers.
        derived (``kh_buffer_cfg``) and checked at elaboration. The layout size is 8 banks of 256 rows with caps
        12, 12 and 2 and a reserve of 4.
      - ``top_mixed_small`` (every I/O tag held, all 16 slots in use, every completion and data byte checked)
+
+Sequential payload changes
+--------------------------
+
+Three changes for the sequential payload target were reviewed from their design note by a reviewer who had only the
+requirements, the plan, the documents and the note, before their RTL was written: a Read without a walker allocates
+only its chunk 0, kh_dmard's drain prefers a stream whose head chunk is fully issued, and kh_media sends an allocation
+for a command without a walker only when kh_buf can grant it at once. The reviewer found SQ-1 to SQ-3. SQ-4 was found
+by reasoning after the note was written, and its fix was added to the note before the review. The rows DR-15, DR2-1
+and DR3-3 above were restated for these changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 8 26 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SQ-1
+     - At the layout size 12 write slots wait for their status, walker Read A holds one MEDIA slot and port 1
+       holds three, so all 16 slots are in use while the read class is at 4, below the open limit of 8. kh_media
+       sends chunk 0 of Read C, which waits in kh_buf's pending register for a free slot, and A's next allocation
+       waits behind it until the host or the back end frees a slot. The same happens at the default size with 96
+       write slots waiting.
+     - medium
+     - kh_media also counts the write and DSM slots that it holds (from the fill to the free) and sends a chunk 0
+       allocation only while the slots that the read, write and firmware paths may hold leave a FREE slot:
+       held + delivered + 4 + written + 4 + firmware cap below the slot count. kh_buf is not changed. kh_nvme
+       asserts that an allocation without a walker is answered within 32 cycles.
+     - ``media`` (no free slot: write class at its cap and four walker Reads fill the buffer, and the stand-in
+       buffer fails any allocation without a walker that it cannot grant at once; it fails on a copy of the RTL
+       without the free-slot condition), the kh_nvme assertion in every top-level test
+   * - SQ-2
+     - At the layout size (8 read tags, no per-stream reserve) streams B and C issue bursts of chunks whose last
+       bursts are not issued, the drain starts stream A on its one complete burst, and B takes the freed tag. A
+       cannot issue the burst that the drain waits for. The note had stated DR-3 as holding with the new pick.
+     - medium
+     - None in this change. The pick does not make the case worse, and DR-3 holds at the default size only, as
+       RO-6 and doc/known_issues.rst already state. A reserve of 2 tags that only bursts of the chunk the drain
+       is locked on may take would close it, and is not built.
+     - none (``dmard_small`` reports its reserve check as not run)
+   * - SQ-3
+     - With chunk 0 only, the re-derived read-cap tests drain with 52 slots held by kh_media and no allocation
+       waiting at the cap, so no top-level test drains at the read cap in the configuration that still needs the
+       scrub of DR3-3.
+     - low
+     - Layout-size forms of the two tests drain once the read class is at its cap of 12 with a request
+       outstanding. They do not reach the state in which only the scrub can answer the allocation, because port 1
+       still frees delivered chunks in the drain: a copy of the RTL that scrubs only cancelled Reads passes them,
+       and a precondition of all 12 read slots held by kh_media was not reached in 300,000 cycles. The case rests
+       on the ``media`` unit test, which fails on that copy.
+     - ``media`` (drain at the read cap), ``top_disable_reads_cap_small``, ``top_flr_reads_cap_small`` (drain at
+       the cap only)
+   * - SQ-4
+     - A walker takes the last chunks of a Read at low load, kh_media releases the context and goes idle, and the
+       chunk reads reach port 1 while kh_media's clock is off. The pulses that count them are lost, the count of
+       delivered chunks stays high, and at the layout size two such losses stop every later chunk 0 allocation.
+     - high
+     - kh_media reports busy while its count of delivered chunks is not zero, and the top level also wakes it
+       on each pulse. kh_nvme asserts that kh_media's clock is enabled in every cycle with a pulse.
+     - the kh_nvme assertion in every top-level test, ``top_idle_power``

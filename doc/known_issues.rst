@@ -12,30 +12,16 @@ Failing tests
 ===============================  ==========================================================
 Test                             Reason
 ===============================  ==========================================================
-top_cmd_rate                     4 KiB Writes complete one command per 130.4 host R cycles
+top_cmd_rate                     4 KiB Writes complete one command per 129.9 host R cycles
                                  not held back, against one per 128 (``make test``). The R
-                                 channel carries 18,972 beats in those 19,034 cycles
-                                 (99.7%). Each command needs its 64-byte SQ entry on that
+                                 channel carries 18,813 beats in those 18,965 cycles
+                                 (99.2%). Each command needs its 64-byte SQ entry on that
                                  channel as well as its 128 payload beats, so the bus
                                  allows one command per 130 cycles at best. 512-byte Reads
-                                 and Writes pass at one command per 47.4 cycles.
-top_cmd_rate_lean                The same figures as the default build, 130.4 and 47.4
-                                 cycles.
-top_perf_seq                     Sequential Reads carry payload on 86.3% of open host W
-                                 cycles (16,385 beats over 18,995), against 90% (``make
-                                 test``), and 12.9% of the open cycles wait for a ready
-                                 chunk from kh_media, because chunks prefetched for commands
-                                 without a walker hold the read slots at the start of the
-                                 window (see the missed target below). Sequential Writes
-                                 pass at 98.1%. Before the tables of kh_buf, kh_cmdctx and
-                                 kh_ptrwalk moved into RAMs the Reads gave 88.8% with 10.4%
-                                 of chunk wait. Runs of each change alone on seed 1 gave
-                                 85.4% with the two-stage slot allocator of kh_buf, 86.1%
-                                 with the tag state pipeline of kh_cmdctx and 88.3% with the
-                                 list rows of kh_ptrwalk. Why each of them adds chunk wait
-                                 has not been broken down.
-top_perf_seq_lean                Reads at 86.3%, as in the default build, and Writes at
-                                 91.0% (17,342 beats over 19,056).
+                                 and Writes pass at one command per 48.2 cycles.
+top_cmd_rate_lean                4 KiB Writes at one command per 130.4 cycles (18,972 R
+                                 beats in 19,034 cycles), and 512-byte Reads and Writes at
+                                 one per 47.4 cycles.
 ===============================  ==========================================================
 
 Missed targets
@@ -48,101 +34,9 @@ Missed targets
    * - Target
      - Status
    * - One command per 128 cycles on 4 KiB Writes
-     - Missed in ``top_cmd_rate`` (``make test``): one per 130.4 cycles in both builds, because the SQ entries
-       share the host R channel with the payload, which bounds the rate at one per 130 cycles. The command path
-       itself sustains one command per 47.4 cycles on 512-byte commands.
-   * - 90% payload on 128 KiB sequential reads and writes
-     - Missed on Reads in ``top_perf_seq`` and ``top_perf_seq_lean`` (``make test``): 86.3% of open host W cycles in
-       both builds, of which 12.9% wait for a ready chunk from kh_media. Writes reach 98.1% and 91.0%. The Reads
-       gave 88.8% on the RTL before the tables moved into RAMs (first table). The figures below are older.
-       In the lean build seeds 2 to 5 give Reads of 86.1%, 85.8%, 83.5% and 86.3% and Writes of 97.4%, 90.1%,
-       96.2% and 97.2% (the binary of ``dv/run_tests.py`` with ``+verilator+seed+N``). The last ``make test`` gave
-       84.9% on the RTL before the BAR0 W ready change of kh_regs. The best Read figure was 90.1%, with seed 1 on
-       the RTL of the previous landing, and it moves by several points with the seed. With the media job store alone (before the BAR0 skids and the drain changes), ``dv/run_tests.py`` runs
-       gave 88.3%, 87.0% and 88.0% with seeds 1 to 3. Runs of ``perf_seq`` with other seeds on the RTL before the media job store
-       (the binary of ``make test`` with ``+verilator+seed+N``, default build), without and with the BAR0 intake
-       skids of kh_regs, gave these Read figures:
-
-       ====  ==============  =============  ===============
-       Seed  Before skids    With skids     Chunk wait with
-                                            skids
-       ====  ==============  =============  ===============
-       1     90.1%           87.0%          12.2%
-       2     84.3%           87.3%          11.9%
-       3     85.4%           87.1%          12.2%
-       6     87.7%           86.5%          12.6%
-       7     84.8%           86.8%          12.3%
-       9     88.7%           88.1%          11.0%
-       mean  86.8%           87.1%
-       ====  ==============  =============  ===============
-
-       The last column is the share of open W cycles that wait for a ready chunk from kh_media. The harness draws
-       the back-end latencies from one random stream that the BAR0 master also draws from, so any change of BAR0
-       timing redraws every later latency.
-
-       The cause is the start of the Read phase, not a steady shortfall. A per-cycle trace of kh_media on
-       ``top_perf_seq`` (``dv/run_tests.py``, default build, seed 1, on the RTL before the BAR0 W ready change,
-       taken with a probe that is not part of the design) shows the host W at 94% of all cycles (about 99% of open cycles) in every 4,000-cycle bin from cycle
-       20,000 until the queues drain, and at 13%, 13%, 6% and 24% in the bins from 4,000 to 20,000. The window runs
-       from 16,108 to 36,108, so nearly all of its chunk-wait cycles fall in its first 3,500 cycles. At the start
-       kh_media opens 24 Read contexts, none with a walker, and commands without a walker may allocate up to 8
-       chunks each while kh_media holds fewer than 88 read slots. About 88 chunk requests therefore reach the back
-       end at once, spread over 24 commands. The back end moves 32 B per cycle, the rate of the host W, and starts
-       its data in order of due time, so these requests keep it busy from about cycle 8,000 to 20,000. The read
-       class of kh_buf is at its cap of 96 in 16,551 of the 20,000 window cycles, so the four walker commands get
-       a slot only when the host frees one of their own chunks. They hold about 15 slots together, 12.3 chunks at
-       the back end and 2.3 ready on average, a lookahead of 4.0 of 8 on average (8 in only 7.7% of the
-       command-cycles), and their new requests wait behind the start-up requests (request to status 2,900 to
-       3,700 cycles for the first walker commands). The 20 commands without a walker meanwhile hold 70.5 READY
-       chunks on average, which no walker can take before the first walker command ends at cycle 32,400. In the
-       window the back end returns 148 chunks and the host takes 126. The lookahead is thus not short; the walker
-       commands never get the slots for it. Neither the media request stream (0 cycles held), the slot channel
-       (0), the job port (0) nor the issue queue limits the rate.
-
-       On that RTL the lean build runs the same cycles in this window (16,138 beats over 19,001 open cycles, 2,716 of them
-       waiting for a chunk). Seeds 2 and 3 give 86.8% and 87.1% in both builds (the binaries of
-       ``dv/run_tests.py`` with ``+verilator+seed+N``).
-
-       Two changes were measured on a modified copy of that RTL (``dv/run_tests.py --rtl-dir``, and the same
-       binary with ``+verilator+seed+N``, default build). Allowing a command without a walker only its first chunk, the
-       one its walk job waits for, gave 99.2%, 94.4% and 99.3% with seeds 1 to 3, with the host W at 94% from
-       cycle 12,000. Raising ``walker_reserve`` from 8 to 32 gave 95.0%, 96.3% and 94.1%, with the start still
-       reaching cycle 17,000. Neither is in the design, because with either one kh_media never holds the whole
-       read class. ``top_disable_reads_cap`` then waits for its state (96 read slots, all held by kh_media, the
-       case of DR3-3 in doc/design_review.rst) until its limit and fails before the drain (READ_SLOTS reads 52
-       after the first change and 58 after the second when it stops). After the first change
-       ``top_flr_reads_cap`` fails the same way, and the ``media`` unit tests stop at their watchdog in the part
-       that waits for the read class to reach the open limit. With the first change the DR3-3 case cannot arise
-       at all (kh_media holds at most 4 x 8 + 20 x 1 = 52 read slots), so taking it means re-deriving those tests
-       and that review row.
-
-       The first change was then carried out in full on a copy of this RTL and its tests. ``top_disable_reads_cap``,
-       ``top_flr_reads_cap`` and the drain part of the ``media`` unit test at the read cap were re-derived to drain
-       with kh_media at the 52 read slots that it can then hold (all READY in the unit test), with the reason in the
-       test and in the review row. With the scrub of READY slots in a drain limited to cancelled commands, as before
-       DR3-3, the re-derived unit part fails. An assertion in kh_media and a check in the unit testbench hold a Read
-       without a walker to its chunk 0. With ``top_perf_seq`` (seed 1 by ``dv/run_tests.py``, seeds 2 and 3 by its
-       binaries) it gives these figures:
-
-       ====  ===============  ================  ===============  ================
-       Seed  Reads, default   Writes, default   Reads, lean      Writes, lean
-       ====  ===============  ================  ===============  ================
-       1     96.9%            96.0%             96.9%            95.8%
-       2     99.2%            93.8%             99.2%            99.1%
-       3     96.5%            94.5%             96.5%            76.1%
-       ====  ===============  ================  ===============  ================
-
-       ``top_perf_rand`` (99.3%, both builds), ``top_cmd_rate`` (132.2 and 47.4 cycles, the same as without it)
-       and the bank ratio do not move, and the re-derived tests and the ``media`` unit tests pass in both builds.
-       ``top_bank_ratio`` gives 1.000x, and 1.016x with PI, in 729,249 cycles against 730,103 without the change,
-       and 1.000x in the lean build. Its default run under ``dv/run_tests.py`` stopped at the test's 600 s
-       wall-clock limit on a loaded machine, so the figure comes from its binary run alone, which took 1,326 s
-       (1,015 s without the change). The
-       change is not in the design, because the lean Writes with seed 3 fall from 90.1% to 76.1%. The loss comes
-       from the read tag weakness of kh_dmard listed below, which the change only sets off through the timing
-       that the Writes start from, but it is a loss of the Write target all the same. The change would also make
-       a single large Read at QD 1 wait one more back-end latency, because a Read that gets a walker would have
-       only its chunk 0 in the buffer. Not every top-level test has been run with it.
+     - Missed in ``top_cmd_rate`` (``make test``): one per 129.9 cycles in the default build and 130.4 in the lean
+       build, because the SQ entries share the host R channel with the payload, which bounds the rate at one per
+       130 cycles. The command path itself sustains one command per 48.2 and 47.4 cycles on 512-byte commands.
    * - 480 MHz at the ASAP7 slow corner
      - Not shown on the RTL of this release, whose units were synthesized one by one after their tables moved into
        RAMs and never stitched (doc/synthesis.rst, "Tables in RAMs"). Alone, with the port budget, kh_buf misses by
@@ -207,8 +101,8 @@ Features not built
    * - Feature
      - Status
    * - Module size
-     - kh_media (about 690 lines of logic) and kh_cmdctx_retire (about 880) are not split at about 600 lines, and
-       kh_regs_ptr is about 816 lines with its assertions.
+     - kh_cmdctx_retire (about 880 lines of logic) is not split at about 600 lines, and kh_regs_ptr is about 816
+       lines with its assertions. kh_media was split into submodules and keeps about 606 lines of logic.
    * - Tables in RAM
      - The main tables of kh_regs, kh_cmdctx, kh_buf, kh_dmard, kh_ptrwalk and kh_cpl are in register files
        (doc/synthesis.rst, "Tables in RAMs"), but kh_cmdctx (62,869 cells), kh_buf (63,574), kh_dmard (60,532)
@@ -230,7 +124,8 @@ Thin margins
    * - Target
      - Margin
    * - None
-     - No target is met with a thin margin. The sequential payload target is missed (see Missed targets).
+     - No target is met with a thin margin. The lowest sequential payload figure is 94.0%, on the default Writes
+       with seed 1 (``top_perf_seq``).
 
 Weaknesses found by reasoning or by probes
 ------------------------------------------
@@ -282,12 +177,16 @@ Weaknesses found by reasoning or by probes
      - The testbench draws the room inputs independently of its media ready, so the take within two cycles that
        kh_media promises for a job of a kind with room is checked only at the top level (assertion in kh_media).
    * - kh_media
-     - An allocation of a command without a walker is issued while kh_media holds fewer than 88 read slots, but
-       kh_buf grants it only while its read class, which also counts the slots delivered to walkers and not yet
-       freed, is below 88. It then waits in kh_buf, and since kh_media keeps one allocation in flight, the walker
-       commands' allocations wait behind it. In the traced ``top_perf_seq`` window (seed 1) three such
-       allocations waited 1,072 to 1,227 cycles each, and walker allocations were held behind them for 2,634
-       cycles.
+     - A Read without a walker allocates only its chunk 0, so a Read that gets a walker has only that chunk in the
+       buffer, and a single large Read at low queue depth waits one more back-end latency for its chunk 1. No test
+       measures the latency of a lone Read.
+   * - kh_media
+     - The conditions under which a Read without a walker asks for its chunk 0 count 4 chunk reads that kh_buf
+       port 1 has taken and not yet freed, and 4 write slots that kh_media does not see, from the skid and fill
+       queue depths of kh_buf. Nothing checks these figures against kh_buf at elaboration, so a deeper queue there
+       would let a chunk 0 allocation wait in kh_buf again. kh_nvme asserts that it is answered within 32 cycles,
+       and the top-level tests run with that assertion. At the layout size the conditions leave room for chunk 0
+       of only a few Reads while walkers hold chunks, which serializes them. It costs rate only.
    * - kh_cmdctx
      - Reads whose chunk 0 is ready are handed to walkers round robin by tag, not by age, so a Read whose chunks
        have been ready longest can wait while newer ones are served. In the traced ``top_perf_seq`` run (seed 1)
@@ -314,35 +213,25 @@ Weaknesses found by reasoning or by probes
        so no reserve is kept there and the shared pool has no limit (RO-6 in doc/design_review.rst). With the drain
        stalled the walkers can take all 8 tags, and the stream that the drain then waits on cannot issue its next
        burst, which is the deadlock of DR-3. No test has hit it. ``dmard_small`` reports its reserve check as not
-       run. A reserve of one tag per stream would keep the rule but leaves one burst in flight per stream.
+       run. A reserve of one tag per stream would keep the rule but leaves one burst in flight per stream. The drain
+       preference for fully issued chunks does not close it (SQ-2). A reserve of 2 tags that only bursts of the
+       chunk the drain is locked on may take would, and has not been built.
    * - kh_dmard
      - The drain design for chunks of any number of segments relies on kh_ptrwalk keeping each chunk together on the
        segment channel. It was reviewed from its design note (DR2-1 to DR2-7 in doc/design_review.rst) and is covered
        by ``dmard`` and ``top_sgl_short``, but it has not been model-checked.
+   * - kh_media
+     - The scrub of READY slots in a drain (DR3-3) is needed only when a walker allocation waits at the read cap and
+       no delivered chunk is left for port 1 to free. Since a Read without a walker allocates only its chunk 0,
+       no top-level test reaches that state: ``top_disable_reads_cap_small`` and ``top_flr_reads_cap_small`` drain
+       at the cap but pass on a copy of the RTL that scrubs only cancelled Reads (SQ-3). The ``media`` unit test
+       reaches it and fails on that copy.
    * - kh_dmard
-     - Sequential Writes can lose host R cycles to read tags held by the wrong chunks. Bursts are issued round robin
-       between streams, but the drain starts, at each chunk boundary, any stream whose head burst is complete, so it
-       can lock onto a chunk whose later bursts are not issued yet while complete bursts of chunks that it will take
-       later hold every shared tag. That chunk then issues through the 2 tags its stream keeps, one pair per host
-       latency, and the R channel idles. In the Writes of ``top_perf_seq`` the probe class "no read tag, drain waits
-       for the burst at its head" takes 8.7% of the open R cycles with seed 3 in the lean build (Writes at 90.1%), and
-       21.7% in the same run with the candidate change of kh_media described under Missed targets (Writes at 76.1%),
-       although that change only moves the timing that the Writes start from. In every other run measured, ten in all,
-       it takes at most 4.7%. These runs used the binaries of ``dv/run_tests.py`` with ``+verilator+seed+N``. The
-       cause was found by reading the RTL against the probe classes, not by a trace. Draining chunks in the order in
-       which their first burst was issued would remove the case, but it changes the drain rules of DR2-1 to DR2-7 and
-       has not been built. A smaller change was measured on a copy of the RTL, together with the chunk-0 change of
-       kh_media: the drain picks, round robin, a stream whose head chunk is fully issued (a count per stream of
-       chunk-end bursts issued and not yet drained), and any startable stream only when none is. The lean Writes with
-       seed 3 then reach 99.0% instead of 76.1%, with the probe class at 0.22%. With seeds 1 to 3 the Writes are
-       96.0%, 93.8% and 97.4% in the default build and 95.8%, 99.1% and 99.0% in the lean build, and the Reads do not
-       move. ``top_cmd_rate``, ``top_perf_rand`` and ``top_bank_ratio`` give the same figures as without it, and the
-       ``dmard`` unit tests pass with it in both builds, as do 13 other lean and 12 other default top-level tests that
-       were run with it. In that default run ``top_host_ooo`` and ``top_data_errors`` stopped at their 900 s
-       wall-clock limit on a loaded machine near cycle 150,000 and have not been run to the end with it, and the
-       read-cap tests ran in their old form and stopped at their precondition, as they do with the chunk-0 change
-       alone. It is not in the design, because it has not been reviewed against DR2-1 to DR2-7 and the rest of the
-       tests have not been run with it.
+     - The drain prefers a stream whose head chunk is fully issued, but once it has started a chunk it stays with
+       it, so a chunk whose later bursts wait for tags can still idle the R channel. In the Writes of
+       ``top_perf_seq`` the probe class "no read tag, drain waits for the burst at its head" takes 0.33% to 4.07% of
+       the open R cycles with seeds 1 to 3 in both builds (4.07% in the default build with seed 1, Writes at 94.0%,
+       against 1.25% and 98.1% before the change).
    * - kh_sqarb
      - An SQ whose CQ has no credit is retried every 64 cycles, so the unit's clock stays on while a CQ is full.
    * - kh_pm

@@ -415,13 +415,15 @@ and the runner reports it apart.
        traffic
      - FLR drain with Reads on the walkers and chunk statuses due
    * - ``top_disable_reads_cap``
-     - the Reads of ``top_disable_reads_inflight`` with the back end at 4 to 8 µs, until CLASS_COUNT shows 96 read
-       slots (the read cap) and READ_SLOTS shows all 96 held by kh_media, then the steps of
-       ``top_disable_reads_inflight``
-     - CC.EN drain with the read class at its cap
+     - the Reads of ``top_disable_reads_inflight`` with the back end at 4 to 8 µs, until READ_SLOTS shows 52, the
+       most that kh_media can hold (four walker Reads with 8 chunks and 20 Reads with chunk 0), with a request
+       outstanding, then the steps of ``top_disable_reads_inflight``. READ_SLOTS above 52 fails the test. At the
+       layout size (``top_disable_reads_cap_small``) it waits instead until CLASS_COUNT shows the read cap of 12
+     - CC.EN drain with kh_media at its read slot limit, and at the layout size with the read class at its cap
    * - ``top_flr_reads_cap``
-     - the fill of ``top_disable_reads_cap``, then the FLR steps of ``top_flr_reads_inflight``
-     - FLR drain with the read class at its cap
+     - the fill of ``top_disable_reads_cap``, then the FLR steps of ``top_flr_reads_inflight``, also at the layout
+       size (``top_flr_reads_cap_small``)
+     - FLR drain with kh_media at its read slot limit, and at the layout size with the read class at its cap
    * - ``top_tag_fill_mixed``
      - 640 4 KiB Reads and Writes, half each, on eight SQs (SQ 128, CQ 256), rung at once, first with host AW held
        off and then with the back end at 120 us: fetching stops only once more than 504 I/O entries are fetched
@@ -587,7 +589,7 @@ and the runner reports it apart.
 Every top-level test except ``top_sgl``, ``top_pi``, ``top_sgl_short``, ``top_sgl_walk_latency``,
 ``top_sgl_list_error``, ``top_pi_errors`` and the ``top_cover_pi`` and ``top_cover_sgl`` tests also runs in the lean
 build as ``top_NAME_lean``. The random tests ``top_random_prp``, ``top_qd512``, ``top_sgl``, ``top_pi`` and
-``top_media_errors`` also run on seeds 2 and 3 as ``top_NAME_seed2`` and ``top_NAME_seed3`` (``top_NAME_lean_seed2``
+``top_media_errors`` and ``top_perf_seq`` also run on seeds 2 and 3 as ``top_NAME_seed2`` and ``top_NAME_seed3`` (``top_NAME_lean_seed2``
 and ``top_NAME_lean_seed3`` in the lean build). ``top_reset_storm``, ``top_reset_reads`` and ``top_abort_storm`` run
 on seeds 1 to 3 in both builds and stop at 1,500,000 cycles in all. The harness takes its seed from
 ``+verilator+seed``, which the runner sets from the ``seed=`` column, and prints it on its first line.
@@ -595,14 +597,15 @@ on seeds 1 to 3 in both builds and stop at 1,500,000 cycles in all. The harness 
 ``make test`` runs the first seed of every random test, and every directed test. The further seeds (every
 ``top_NAME_seed2`` and ``top_NAME_seed3``, in both builds, and ``top_io_basic_small_seed2``) are listed in
 ``dv/regress.txt`` and run by ``make regress``, outside CI, except those of ``top_media_errors``, which stay in
-``make test`` because the media error cover points of both builds are hit only on them. The last ``make regress``
+``make test`` because the media error cover points of both builds are hit only on them, and those of
+``top_perf_seq``, because the sequential payload target is judged on seeds 1 to 3. The last ``make regress``
 ran on 2026-12-21 on the RTL of this release, with the table as it then was (33 rows, the four seeds of
 ``top_media_errors`` among them), and all 33 passed. No test is in both tables, which the runner checks each
 time it reads either one. A release must pass ``make regress`` as well as ``make test``.
 
-Six rows run at the layout size of ``make pnr`` (``KH_SMALL_BUILD``, doc/synthesis.rst) as ``top_NAME_small``:
-``io_basic`` with seeds 1 and 2 (the second as ``top_io_basic_small_seed2``), ``cover_resets``, ``abort``, ``pi``
-and ``sgl``. ``top_small_mixed`` runs at the layout size only. ``top_pi_chunk_end`` runs in the default build only,
+Eight rows run at the layout size of ``make pnr`` (``KH_SMALL_BUILD``, doc/synthesis.rst) as ``top_NAME_small``:
+``io_basic`` with seeds 1 and 2 (the second as ``top_io_basic_small_seed2``), ``cover_resets``, ``abort``, ``pi``,
+``sgl``, ``disable_reads_cap`` and ``flr_reads_cap``. ``top_small_mixed`` runs at the layout size only. ``top_pi_chunk_end`` runs in the default build only,
 and the other tests of the storage rows above also run in the lean build.
 
 Feature matrix
@@ -873,7 +876,10 @@ The performance tests print, after each ``MEASURE`` line, where the idle cycles 
 priority from the host pins inward. An idle W cycle takes the W cause of the same cycle. An idle R cycle takes
 the AR cause of the cycle one host latency earlier, because that is the last AR that could have filled it, so
 this mapping needs a fixed host read latency. The causes, with an ``other`` line, must add up to the idle
-cycles, or the test fails.
+cycles, or the test fails. The first ``BREAKDOWN`` line gives the payload and idle shares of the open cycles, one
+line per cause gives its cycles and share, and the last line names the largest cause. ``top_perf_seq`` runs in
+``make test`` with seeds 1, 2 and 3 in both builds (``top_perf_seq``, ``top_perf_seq_seed2``,
+``top_perf_seq_seed3`` and their ``_lean`` forms).
 
 =========  ====================================================================================================
 Channel    Causes, in priority order

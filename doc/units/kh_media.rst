@@ -350,11 +350,10 @@ chunk 0 held back              port 1 held until a walker Read has 84 chunks
                                out: a new Read without a walker allocates
                                nothing while the walker Read still gets its
                                allocations, then allocates once port 1 goes on
-no free slot                   write class at its cap, two Reads holding chunk
-                               0 and four walker Reads fill the buffer with a
-                               walker allocation waiting: a new Read without a
-                               walker allocates nothing until write statuses
-                               free slots
+no free slot                   write class at its cap and four walker Reads
+                               with full windows fill the buffer: a new Read
+                               without a walker allocates nothing until write
+                               statuses free slots
 reset and clear                reset and clear in mid-traffic, a window read
                                in the first cycle after reset, traffic again
                                afterwards, busy low at the end
@@ -371,4 +370,16 @@ allocation without a walker past chunk 0 fails it as well.
 
 The rate part models only kh_media and an ideal host side, so it shows that
 the chunker and the slot pool do not limit the targets. The targets
-themselves are measured at the top level. A cycle watchdog stops every run.
+themselves are measured at the top level. With the chunk 0 rule the
+sequential Reads of ``top_perf_seq`` (``make test``) give these shares of the
+open host W cycles:
+
+====  ===========  ===========  =====================================
+Seed  Default      Lean         Waiting for a ready chunk, both builds
+====  ===========  ===========  =====================================
+1     99.3%        99.3%        0.00% (12.88% before the change)
+2     98.4%        98.4%        0.82% (11.31% before)
+3     99.2%        99.2%        0.10% (9.79% before)
+====  ===========  ===========  =====================================
+
+Before the change the Reads gave 86.3%, 87.7% and 89.2% in both builds. A cycle watchdog stops every run.
