@@ -963,7 +963,8 @@ requirements, the plan, the documents and the note, before their RTL was written
 only its chunk 0, kh_dmard's drain prefers a stream whose head chunk is fully issued, and kh_media sends an allocation
 for a command without a walker only when kh_buf can grant it at once. The reviewer found SQ-1 to SQ-3. SQ-4 was found
 by reasoning after the note was written, and its fix was added to the note before the review. The rows DR-15, DR2-1
-and DR3-3 above were restated for these changes.
+and DR3-3 above were restated for these changes. The fix of SQ-2 was built from the reviewer's proposal after a layout-size test hung, and its RTL
+was not reviewed.
 
 .. list-table::
    :header-rows: 1
@@ -992,11 +993,13 @@ and DR3-3 above were restated for these changes.
      - At the layout size (8 read tags, no per-stream reserve) streams B and C issue bursts of chunks whose last
        bursts are not issued, the drain starts stream A on its one complete burst, and B takes the freed tag. A
        cannot issue the burst that the drain waits for. The note had stated DR-3 as holding with the new pick.
-     - medium
-     - None in this change. The pick does not make the case worse, and DR-3 holds at the default size only, as
-       RO-6 and doc/known_issues.rst already state. A reserve of 2 tags that only bursts of the chunk the drain
-       is locked on may take would close it, and is not built.
-     - none (``dmard_small`` reports its reserve check as not run)
+     - medium (a hang at the layout size)
+     - At the layout size 2 tags are kept for the chunk that the drain is locked on while it still issues, and
+       any other burst takes a tag only while more than 2 are free, as the reviewer proposed. It was first left
+       out, and ``top_small_mixed`` then hung with every walker held and no completion, which this rule ends.
+       The default size keeps its reserve of 2 tags per stream and is not changed.
+     - ``top_small_mixed`` (it hangs on the RTL without the rule), the other layout-size top-level tests,
+       ``dmard_small`` (whose reserve check still reports the per-stream reserve as not run)
    * - SQ-3
      - With chunk 0 only, the re-derived read-cap tests drain with 52 slots held by kh_media and no allocation
        waiting at the cap, so no top-level test drains at the read cap in the configuration that still needs the

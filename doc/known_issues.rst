@@ -210,12 +210,10 @@ Weaknesses found by reasoning or by probes
        a generate block, so synthesis removes it only by constant propagation.
    * - kh_dmard
      - At the layout size the 8 read tags are fewer than the 16 that a reserve of 2 for each of the 8 streams needs,
-       so no reserve is kept there and the shared pool has no limit (RO-6 in doc/design_review.rst). With the drain
-       stalled the walkers can take all 8 tags, and the stream that the drain then waits on cannot issue its next
-       burst, which is the deadlock of DR-3. No test has hit it. ``dmard_small`` reports its reserve check as not
-       run. A reserve of one tag per stream would keep the rule but leaves one burst in flight per stream. The drain
-       preference for fully issued chunks does not close it (SQ-2). A reserve of 2 tags that only bursts of the
-       chunk the drain is locked on may take would, and has not been built.
+       so 2 tags are kept there for the chunk that the drain is locked on (SQ-2 in doc/design_review.rst). Without
+       it ``top_small_mixed`` hung once the chunk 0 rule of kh_media changed its timing. The rule was built from the
+       review's proposal and its RTL was not reviewed, no unit test checks it directly (``dmard_small`` reports its
+       reserve check as not run), and with it the layout size keeps fewer bursts in flight.
    * - kh_dmard
      - The drain design for chunks of any number of segments relies on kh_ptrwalk keeping each chunk together on the
        segment channel. It was reviewed from its design note (DR2-1 to DR2-7 in doc/design_review.rst) and is covered

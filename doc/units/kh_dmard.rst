@@ -44,7 +44,12 @@ never cross a 512-byte host address boundary, so no burst touches more than
 16 bus words. Each burst takes the lowest free tag, and ARID [5:0] is the tag.
 Each context keeps 2 of the 64 tags for itself and the other 48 are shared.
 The context the drain waits on has drained every burst it issued, so it can
-always use its own two tags to issue its next burst. Issue is one burst per
+always use its own two tags to issue its next burst. At the layout size the
+8 tags cannot hold a reserve per context, and 2 tags are kept instead for the
+chunk that the drain is locked on while it still issues (its chunk-end count
+is zero). Any other burst takes a tag only while more than 2 are free, so
+when the drain waits for a burst of its locked chunk, every earlier burst of
+that chunk is drained and 2 tags are free for it. Issue is one burst per
 cycle at most, through a two-entry AR queue. Once a context has issued a burst
 of a chunk, it keeps the issue slot until the chunk's last burst is issued, as
 long as it can issue. Otherwise issue is round-robin between contexts. A
@@ -124,8 +129,8 @@ has not yet arrived. Two rules make sure these always come:
 * Each context keeps 2 tags for itself. Bursts are issued and drained in
   order, so when the drain waits for a burst that is not yet issued, every
   earlier burst of its context has been drained and both reserved tags are
-  free. This holds at the default size only. At the layout size no reserve
-  is kept (see Limits).
+  free. At the layout size the 2 tags kept for the locked chunk give the
+  same guarantee.
 
 A complete chunk therefore drains without anything from ``seg_i``, and an
 incomplete chunk gets its segments because ``seg_i`` is locked to its walker
@@ -236,8 +241,9 @@ Limits
   walker that waits for a list read inside a chunk holds ``seg_i`` until the
   read returns.
 * At the layout size there are 8 tags, fewer than the 16 that the reserve of
-  2 per context needs. There the shared pool has no limit and the reserve is
-  not kept (see doc/known_issues.rst).
+  2 per context needs, so 2 tags are kept for the locked chunk instead. This
+  rule was added after ``top_small_mixed`` hung with the chunk 0 rule of
+  kh_media, and it was not reviewed as RTL.
 
 Tests
 -----

@@ -101,6 +101,7 @@ module kh_dmard
   kh_chunk_hdr_t                                  hdr_rdata;
   logic          [   StreamW-1:0]                 start_idx;
   logic          [NumStreams-1:0]                 stream_free;
+  logic          [NumStreams-1:0]                 lock_issuing;
 
   // Bursts
   logic                                           pop_valid;
@@ -318,6 +319,7 @@ module kh_dmard
       .active_i          (active_q),
       .open_i            (stream_open),
       .dropping_i        (dropping),
+      .lock_issuing_i    (lock_issuing),
       .seg_head_valid_i  (seg_head_valid),
       .seg_refill_i      (seg_refill),
       .seg_head_i        (seg_head),
@@ -442,6 +444,11 @@ module kh_dmard
   end
 
   assign start_pick = (|start_pref) ? start_pref : start_req;
+
+  // The locked chunk is still issuing while its chunk-end burst is not issued
+  for (genvar s = 0; s < NumStreams; s++) begin : g_lock_issuing
+    assign lock_issuing[s] = lock_q & (lock_stream_q == StreamW'(s)) & (issued_ends_q[s] == '0);
+  end
 
   kh_rr_arb #(
       .N(NumStreams)

@@ -21,6 +21,7 @@ module kh_dmard_issue
     input logic [NumStreams-1:0] active_i,
     input logic [NumStreams-1:0] open_i,
     input logic [NumStreams-1:0] dropping_i,
+    input logic [NumStreams-1:0] lock_issuing_i,
 
     // Segment queue heads
     input  logic       [NumStreams-1:0] seg_head_valid_i,
@@ -57,9 +58,10 @@ module kh_dmard_issue
     output logic [   NumTags-1:0]                 tag_used_o
 );
 
-  // The layout size has fewer tags than the reserves of all streams, and
-  // there the shared pool has no limit (listed in doc/known_issues.rst)
+  // The layout size has fewer tags than the reserves of all streams. There 2
+  // tags are kept for the chunk that the drain is locked on instead.
   localparam int unsigned Reserve = Cfg.rd_tags_per_walker;
+  localparam int unsigned LockReserve = 2;
   localparam bit ReserveFits = (NumStreams * Reserve <= NumTags);
   localparam int unsigned SharedTags = ReserveFits ? NumTags - NumStreams * Reserve : NumTags;
   localparam int unsigned BurstBytes = 512;
@@ -110,6 +112,7 @@ module kh_dmard_issue
 
   burst_t     [NumStreams-1:0]                  burst;
   logic       [NumStreams-1:0]                  tag_ok;
+  logic                                         lock_room;
   logic       [NumStreams-1:0]                  issue_req;
   logic       [NumStreams-1:0]                  arb_req;
   logic                                         hold_q;
@@ -156,8 +159,9 @@ module kh_dmard_issue
     end
 
     // Two tags per stream are kept back so the stream the drain waits on can always issue
-    assign tag_ok[s] = (list_count_q[s] < CountW'(Reserve)) | (shared_used_q < CountW'(SharedTags)) |
-                       ~ReserveFits;
+    assign tag_ok[s] = ReserveFits ? ((list_count_q[s] < CountW'(Reserve)) |
+                                      (shared_used_q < CountW'(SharedTags))) :
+                                     (lock_room | lock_issuing_i[s]);
     assign issue_req[s] = active_i[s] & seg_head_valid_i[s] &
                           (seg_head_i[s].end_mark | dropping_i[s] | (tag_ok[s] & ar_room & tag_avail));
   end
@@ -210,6 +214,25 @@ module kh_dmard_issue
 
   for (genvar s = 0; s < NumStreams; s++) begin : g_seg_pop
     assign seg_pop[s] = issue_gnt[s] & (seg_head_i[s].end_mark | dropping_i[s] | burst[s].whole);
+  end
+
+  // Count the free tags where the lock reserve applies. Only bursts of the
+  // locked chunk may take the last 2, so when the drain waits for a burst of
+  // that chunk, every earlier one is drained and 2 tags are free for it.
+
+  if (!ReserveFits) begin : g_lock_room
+    logic [TagIdW:0] tags_free;
+
+    always_comb begin
+      tags_free = '0;
+      for (int t = 0; t < NumTags; t++) tags_free = tags_free + (TagIdW + 1)'(!tag_used_q[t]);
+    end
+
+    assign lock_room = (32'(tags_free) > LockReserve);
+  end else begin : g_no_lock_room
+    logic unused_lock;
+    assign unused_lock = ^lock_issuing_i;
+    assign lock_room = 1'b0;
   end
 
   // Pick the lowest free tag
