@@ -44,7 +44,12 @@ never cross a 512-byte host address boundary, so no burst touches more than
 16 bus words. Each burst takes the lowest free tag, and ARID [5:0] is the tag.
 Each context keeps 2 of the 64 tags for itself and the other 48 are shared.
 The context the drain waits on has drained every burst it issued, so it can
-always use its own two tags to issue its next burst. Issue is one burst per
+always use its own two tags to issue its next burst. At the layout size the
+8 tags cannot hold a reserve per context, and 2 tags are kept instead for the
+chunk that the drain is locked on while it still issues (its chunk-end count
+is zero). Any other burst takes a tag only while more than 2 are free, so
+when the drain waits for a burst of its locked chunk, every earlier burst of
+that chunk is drained and 2 tags are free for it. Issue is one burst per
 cycle at most, through a two-entry AR queue. Once a context has issued a burst
 of a chunk, it keeps the issue slot until the chunk's last burst is issued, as
 long as it can issue. Otherwise issue is round-robin between contexts. A
@@ -81,8 +86,27 @@ the chunk's last segment, so a chunk may hold any number of segments (an SGL
 of 1-byte data blocks gives one segment per byte). Once started, the drain
 stays with the chunk and reads the context's bursts in issue order, one beat
 per cycle, each once its burst is complete, and sends a header beat followed
-by the chunk's data beats. Between chunks it picks the next context
-round-robin, so the drain can switch streams at every chunk boundary.
+by the chunk's data beats. The drain can switch streams at every chunk
+boundary.
+
+Between chunks the drain picks, round robin, among the contexts that can
+start a chunk and whose head chunk is fully issued, that is whose chunk-end
+burst has been issued. Only when none of them can start does it pick, round
+robin, any context that can start. A dropped context, which only throws its
+bursts away, counts as fully issued. Each context counts its chunk-end bursts
+that are issued and not yet drained (3 bits, at most 5: four queued chunk
+headers and the chunk being drained). The count steps up at the issue of a
+burst with ``chunk_end`` and down when the drain, or the throw-away of a
+dropped context, pops one, so the pick always sees the pop of the previous
+chunk's last burst. Because bursts drain in issue order, a count above zero
+means that the head chunk is fully issued. Without this preference the drain
+could lock onto a chunk whose later bursts were not yet issued while complete
+bursts of chunks that it would take later held every shared tag, and that
+chunk would then issue through the 2 tags its context keeps, one pair per host
+latency. The preference cannot starve the one chunk that is still arriving:
+``seg_i`` stays with that chunk's walker, so the other contexts hold a fixed
+number of queued chunks, which drain, and the incomplete chunk is then the only
+one that can start.
 
 Each context keeps its first two bursts in flops with what the drain needs of
 them (last beat, first lane, byte counts of the first and last beats, chunk
@@ -105,7 +129,8 @@ has not yet arrived. Two rules make sure these always come:
 * Each context keeps 2 tags for itself. Bursts are issued and drained in
   order, so when the drain waits for a burst that is not yet issued, every
   earlier burst of its context has been drained and both reserved tags are
-  free.
+  free. At the layout size the 2 tags kept for the locked chunk give the
+  same guarantee.
 
 A complete chunk therefore drains without anything from ``seg_i``, and an
 incomplete chunk gets its segments because ``seg_i`` is locked to its walker
@@ -216,8 +241,9 @@ Limits
   walker that waits for a list read inside a chunk holds ``seg_i`` until the
   read returns.
 * At the layout size there are 8 tags, fewer than the 16 that the reserve of
-  2 per context needs. There the shared pool has no limit and the reserve is
-  not kept (see doc/known_issues.rst).
+  2 per context needs, so 2 tags are kept for the locked chunk instead. This
+  rule was added after ``top_small_mixed`` hung with the chunk 0 rule of
+  kh_media, and it was not reviewed as RTL.
 
 Tests
 -----
@@ -243,9 +269,31 @@ that stop inside a chunk before their cancel reaches kh_dmard are also
 covered. A clear is pulsed 8 times, 0 to 3 cycles after the last beat of a
 burst, with a new command offered in the first cycle after it. Cancels land
 while a burst of the command is half arrived, and that phase fails if none
-does. ``dmard_small`` runs the same test at the layout size (8 tags), where
+does. Assertions check the chunk-end count of each stream at every pop, at every
+chunk-end issue and when the stream is released. ``dmard_small`` runs the same
+test at the layout size (8 tags), where
 the tag reserve check and the rate check are reported as not run, because 8
 tags can neither hold the reserves nor cover the latency.
+
+With the drain preference, the sequential Writes of ``top_perf_seq`` (``make
+test``) carry payload on these shares of the open host R cycles, where the
+last column is the share of the probe class "no read tag, drain waits for
+the burst at its head":
+
+====  ===========  ===========  ==================================
+Seed  Default      Lean         Drain waits for its head burst
+====  ===========  ===========  ==================================
+1     94.0%        98.5%        4.07% and 1.08%
+2     96.3%        97.3%        2.84% and 2.24%
+3     99.2%        97.4%        0.33% and 1.68%
+====  ===========  ===========  ==================================
+
+On the RTL before this change and the chunk 0 rule of kh_media the same runs
+gave 98.1%, 93.3% and 97.7% in the default build and 91.0%, 97.1% and 97.5%
+in the lean build. Why the default Writes with seed 1 fell from 98.1% to
+94.0% has not been broken down. Their phase now starts at cycle 168,799
+instead of 174,014, because the Reads before it end earlier, so every later
+random draw of the harness falls differently.
 
 ``top_sgl_short`` (default build) runs Reads and Writes whose SGLs hold 4 KiB
 chunks of 64-byte data blocks, 1-byte and odd-length blocks mixed with bit

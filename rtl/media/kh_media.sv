@@ -33,6 +33,7 @@ module kh_media
     output rd_chunk_t       rd_chunk_o,
     output logic            rd_chunk_valid_o,
     input  logic            rd_chunk_ready_i,
+    input  logic            host_read_i,
 
     // Slots
     input  fill_t     fill_i,
@@ -79,7 +80,6 @@ module kh_media
   localparam int unsigned Win = Cfg.rd_lookahead;
   localparam int unsigned WinW = $clog2(Win);
   localparam int unsigned SlotCntW = $clog2(Cfg.slots + 1);
-  localparam int unsigned OpenCap = Cfg.rd_slot_cap - Cfg.walker_reserve;
   localparam int unsigned NumTags = Cfg.num_tags;
 
   // Context kinds
@@ -88,45 +88,11 @@ module kh_media
   localparam logic [1:0] KindDsm = 2'd2;
   localparam logic [1:0] KindSingle = 2'd3;
 
-  // Read window entries
-  localparam logic [1:0] WinWait = 2'd1;
-  localparam logic [1:0] WinReady = 2'd2;
-
   typedef struct packed {
     logic [CtxW-1:0]   ctx;
     logic [ChunkW-1:0] chunk;
     logic [SlotW-1:0]  slot;
   } issue_t;
-
-  // Back-end status to NVMe status
-  function automatic kh_status_t map_status(kh_media_code_e code);
-    kh_status_t st;
-    st = '0;
-    unique case (code)
-      MediaOk: st = StatusOk;
-      MediaWriteFault: begin
-        st.sct = SctMedia;
-        st.sc  = ScWriteFault;
-      end
-      MediaUnrecoveredRead: begin
-        st.sct = SctMedia;
-        st.sc  = ScUnrecoveredRead;
-      end
-      MediaDeallocated: begin
-        st.sct = SctMedia;
-        st.sc  = ScDeallocated;
-      end
-      MediaAccessDenied: begin
-        st.sct = SctMedia;
-        st.sc  = ScAccessDenied;
-      end
-      default: begin
-        st.sct = SctGeneric;
-        st.sc  = ScInternalError;
-      end
-    endcase
-    return st;
-  endfunction
 
   // --------------------------------------------------------------------------
   // Context table
@@ -161,8 +127,15 @@ module kh_media
   logic [31:0] outstanding_q;
   logic ctx_busy;
   logic drain;
+  logic [NumCtx-1:0] ctx_read;
+  logic [NumCtx-1:0] ctx_single;
 
   assign drain = pm_ctl_i.drain;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx_kind
+    assign ctx_read[c]   = (kind_q[c] == KindRead);
+    assign ctx_single[c] = (kind_q[c] == KindSingle);
+  end
 
   // --------------------------------------------------------------------------
   // Job intake
@@ -323,34 +296,41 @@ module kh_media
   // Read slot allocation
   // --------------------------------------------------------------------------
 
-  // held_q counts the slots the chunker holds, so that a command without a
-  // walker never asks for a slot the buffer would only grant inside the reserve
-  logic [NumCtx-1:0] alloc_cand;
-  logic [NumCtx-1:0] alloc_cand_bound;
-  logic [NumCtx-1:0] alloc_req;
-  logic [NumCtx-1:0] alloc_gnt;
+  // A write slot goes back to kh_buf from the fill queue, as a dropped request
+  // or on its status. One slot operation is granted per cycle.
+  logic wr_free;
+  logic alloc_busy;
+  logic dlv_done;
+  logic [CtxW-1:0] built_ctx;
+  logic sts_read;
 
-  for (genvar c = 0; c < NumCtx; c++) begin : g_alloc_cand
-    logic [ChunkW-1:0] ahead;
-    assign ahead = alloc_next_q[c] - deliver_next_q[c];
-    assign alloc_cand[c] = valid_q[c] && (kind_q[c] == KindRead) && !cxl_q[c] &&
-        (alloc_next_q[c] < chunks_q[c]) && (32'(ahead) < Win) &&
-        (bound_q[c] || (32'(held_q) < OpenCap));
-    assign alloc_cand_bound[c] = alloc_cand[c] && bound_q[c];
-  end
+  assign wr_free = op_gnt[SrcFill] || (op_gnt[SrcDrop] && !ctx_read[built_ctx]) ||
+      (op_gnt[SrcSts] && !sts_read);
 
-  assign alloc_req = drain ? '0 : ((|alloc_cand_bound) ? alloc_cand_bound : alloc_cand);
-  assign alloc_any = |alloc_req;
-
-  kh_rr_arb #(
-      .N(NumCtx)
-  ) u_alloc_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (alloc_req),
-      .gnt_o    (alloc_gnt),
-      .gnt_idx_o(alloc_ctx),
-      .advance_i(alloc_load)
+  kh_media_alloc #(
+      .Cfg   (Cfg),
+      .NumCtx(NumCtx)
+  ) u_alloc (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clr_i         (clr_i),
+      .drain_i       (drain),
+      .valid_i       (valid_q),
+      .read_i        (ctx_read),
+      .cxl_i         (cxl_q),
+      .bound_i       (bound_q),
+      .chunks_i      (chunks_q),
+      .alloc_next_i  (alloc_next_q),
+      .deliver_next_i(deliver_next_q),
+      .held_i        (held_q),
+      .dlv_done_i    (dlv_done),
+      .host_read_i   (host_read_i),
+      .fill_take_i   (fill_valid_i && fill_ready_o),
+      .wr_free_i     (wr_free),
+      .busy_o        (alloc_busy),
+      .any_o         (alloc_any),
+      .ctx_o         (alloc_ctx),
+      .load_i        (alloc_load)
   );
 
   // Answer: a slot for the next chunk, or back to the buffer after a cancel
@@ -373,69 +353,60 @@ module kh_media
   // Filled slots
   // --------------------------------------------------------------------------
 
-  // A fill whose job has not arrived yet goes to the back of the queue, so
-  // fills of other commands pass it. In a drain every fill is freed at once,
-  // because no job is taken and no new request is sent then.
   fill_t fill_head;
   logic fill_head_valid;
-  logic fill_pop;
-  logic fill_rotate;
-  logic fill_in_ready;
-  logic [2:0] fill_count;
   logic [CtxW-1:0] fill_ctx;
   logic fill_hit;
   logic fill_cxl;
-  logic fill_free;
   logic fill_issue;
   logic issue_gnt_fill;
-  logic fill_fifo_push;
-  fill_t fill_fifo_in;
+  logic [NumCtx-1:0] ctx_write;
 
-  assign fill_ctx = map_ctx_q[fill_head.tag];
-  assign fill_hit = map_valid_q[fill_head.tag] &&
-      ((kind_q[fill_ctx] == KindWrite) || (kind_q[fill_ctx] == KindDsm));
-  assign fill_cxl = cancel_i[fill_head.tag] || (fill_hit && cxl_q[fill_ctx]);
-  assign fill_free = fill_cxl || drain;
-  assign fill_issue = fill_head_valid && fill_hit && !fill_free;
-  assign op_want[SrcFill] = fill_head_valid && fill_free;
-  assign op_code[SrcFill] = SlotFree;
-  assign op_slot[SrcFill] = fill_head.slot;
-  assign op_tag[SrcFill] = fill_head.tag;
-  assign op_ctx[SrcFill] = fill_ctx;
-  assign op_entry[SrcFill] = '0;
-  assign fill_rotate = fill_head_valid && !fill_hit && !fill_free && (fill_count > 3'd1) &&
-      fill_in_ready;
-  assign fill_pop = (fill_issue && issue_gnt_fill) || op_gnt[SrcFill] || fill_rotate;
-  assign fill_fifo_push = fill_rotate || (fill_valid_i && fill_in_ready);
-  assign fill_fifo_in = fill_rotate ? fill_head : fill_i;
-  assign fill_ready_o = fill_in_ready && !fill_rotate;
+  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx_write
+    assign ctx_write[c] = (kind_q[c] == KindWrite) || (kind_q[c] == KindDsm);
+  end
 
-  kh_fifo #(
-      .T    (fill_t),
-      .Depth(4)
-  ) u_fill_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clr_i      (clr_i),
-      .in_valid_i (fill_fifo_push),
-      .in_ready_o (fill_in_ready),
-      .in_data_i  (fill_fifo_in),
-      .out_valid_o(fill_head_valid),
-      .out_ready_i(fill_pop),
-      .out_data_o (fill_head),
-      .count_o    (fill_count)
+  kh_media_fill #(
+      .fill_t (fill_t),
+      .NumCtx (NumCtx),
+      .NumTags(NumTags)
+  ) u_fill (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (clr_i),
+      .drain_i     (drain),
+      .cancel_i    (cancel_i),
+      .fill_i      (fill_i),
+      .fill_valid_i(fill_valid_i),
+      .fill_ready_o(fill_ready_o),
+      .map_valid_i (map_valid_q),
+      .map_ctx_i   (map_ctx_q),
+      .write_i     (ctx_write),
+      .cxl_i       (cxl_q),
+      .head_o      (fill_head),
+      .head_valid_o(fill_head_valid),
+      .ctx_o       (fill_ctx),
+      .hit_o       (fill_hit),
+      .cxl_o       (fill_cxl),
+      .issue_o     (fill_issue),
+      .issue_gnt_i (issue_gnt_fill),
+      .free_o      (op_want[SrcFill]),
+      .free_gnt_i  (op_gnt[SrcFill])
   );
+
+  assign op_code[SrcFill]  = SlotFree;
+  assign op_slot[SrcFill]  = fill_head.slot;
+  assign op_tag[SrcFill]   = fill_head.tag;
+  assign op_ctx[SrcFill]   = fill_ctx;
+  assign op_entry[SrcFill] = '0;
 
   // --------------------------------------------------------------------------
   // Requests to build
   // --------------------------------------------------------------------------
 
   issue_t issue_in;
-  issue_t issue_head;
   logic   issue_in_ready;
   logic   issue_push;
-  logic   issue_head_valid;
-  logic   issue_head_ready;
 
   // Allocation answers first, then fills, then single-request jobs
   assign issue_gnt_rsp  = issue_in_ready;
@@ -457,28 +428,12 @@ module kh_media
     end
   end
 
-  kh_fifo #(
-      .T    (issue_t),
-      .Depth(4)
-  ) u_issue_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clr_i      (clr_i),
-      .in_valid_i (issue_push),
-      .in_ready_o (issue_in_ready),
-      .in_data_i  (issue_in),
-      .out_valid_o(issue_head_valid),
-      .out_ready_i(issue_head_ready),
-      .out_data_o (issue_head),
-      .count_o    ()
-  );
-
-  kh_media_req_t built_req;
-  logic built_valid;
-  logic built_ready;
-  logic [CtxW-1:0] built_ctx;
-  logic built_has_slot;
+  logic [TagW-1:0] built_tag;
+  logic [WinW-1:0] built_entry;
+  logic [SlotW-1:0] built_slot;
   logic issue_busy;
+  logic req_sent;
+  logic drop_done;
 
   kh_media_issue #(
       .Cfg   (Cfg),
@@ -488,162 +443,100 @@ module kh_media
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .clr_i           (clr_i),
+      .drain_i         (drain),
+      .cancel_i        (cancel_i),
+      .cxl_i           (cxl_q),
       .job_we_i        (job_take),
       .job_ctx_i       (free_ctx_q),
       .job_i           (media_job_i),
-      .in_valid_i      (issue_head_valid),
-      .in_ready_o      (issue_head_ready),
-      .in_ctx_i        (issue_head.ctx),
-      .in_chunk_i      (issue_head.chunk),
-      .in_slot_i       (issue_head.slot),
-      .out_valid_o     (built_valid),
-      .out_ready_i     (built_ready),
-      .out_req_o       (built_req),
+      .in_valid_i      (issue_push),
+      .in_ready_o      (issue_in_ready),
+      .in_ctx_i        (issue_in.ctx),
+      .in_chunk_i      (issue_in.chunk),
+      .in_slot_i       (issue_in.slot),
       .out_ctx_o       (built_ctx),
-      .out_slot_valid_o(built_has_slot),
+      .out_tag_o       (built_tag),
+      .out_entry_o     (built_entry),
+      .out_slot_o      (built_slot),
+      .drop_want_o     (op_want[SrcDrop]),
+      .drop_gnt_i      (op_gnt[SrcDrop]),
+      .drop_done_o     (drop_done),
+      .mreq_tdata_o    (mreq_tdata_o),
+      .mreq_tlast_o    (mreq_tlast_o),
+      .mreq_tvalid_o   (mreq_tvalid_o),
+      .mreq_tready_i   (mreq_tready_i),
+      .sent_o          (req_sent),
       .busy_o          (issue_busy)
   );
 
-  // --------------------------------------------------------------------------
-  // Request stream
-  // --------------------------------------------------------------------------
-
-  // A request is dropped before its first beat if its command was cancelled
-  // or a drain has begun. Once the first beat is offered it is sent, because a
-  // stream beat cannot be withdrawn.
-  logic beat1_q;
-  logic offered_q;
-  logic req_drop;
-  logic req_sent;
-  logic drop_done;
-
-  assign req_drop = built_valid && !beat1_q && !offered_q &&
-      (drain || cxl_q[built_ctx] || cancel_i[built_req.tag[TagW-1:0]]);
-  assign op_want[SrcDrop] = req_drop && built_has_slot;
-  assign op_code[SrcDrop] = SlotFree;
-  assign op_slot[SrcDrop] = built_req.slot[SlotW-1:0];
-  assign op_tag[SrcDrop] = built_req.tag[TagW-1:0];
-  assign op_ctx[SrcDrop] = built_ctx;
-  assign op_entry[SrcDrop] = built_req.chunk[WinW-1:0];
-  assign drop_done = req_drop && (!built_has_slot || op_gnt[SrcDrop]);
-
-  assign mreq_tvalid_o = built_valid && !req_drop;
-  assign mreq_tdata_o = beat1_q ? built_req[2*MediaW-1:MediaW] : built_req[MediaW-1:0];
-  assign mreq_tlast_o = beat1_q;
-  assign req_sent = mreq_tvalid_o && mreq_tready_i && !beat1_q;
-  assign built_ready = (mreq_tvalid_o && mreq_tready_i && beat1_q) || drop_done;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat1_q   <= 1'b0;
-      offered_q <= 1'b0;
-    end else if (clr_i) begin
-      beat1_q   <= 1'b0;
-      offered_q <= 1'b0;
-    end else begin
-      if (mreq_tvalid_o && mreq_tready_i) beat1_q <= !beat1_q;
-      offered_q <= mreq_tvalid_o && !mreq_tready_i && !beat1_q;
-    end
-  end
+  assign op_code[SrcDrop]  = SlotFree;
+  assign op_slot[SrcDrop]  = built_slot;
+  assign op_tag[SrcDrop]   = built_tag;
+  assign op_ctx[SrcDrop]   = built_ctx;
+  assign op_entry[SrcDrop] = built_entry;
 
   // --------------------------------------------------------------------------
-  // Status intake
+  // Status intake and READY scrub
   // --------------------------------------------------------------------------
 
-  kh_media_sts_t sts_head;
   logic sts_head_valid;
-  logic sts_pop;
-  logic sts_in_ready;
-  logic [TagW-1:0] sts_tag;
   logic [CtxW-1:0] sts_ctx;
-  logic sts_hit;
-  logic sts_read;
   logic [WinW-1:0] sts_entry;
   logic sts_ok;
-  logic sts_need_op;
   logic sts_set_ready;
   logic sts_take;
   logic sts_stray;
+  kh_status_t sts_status;
+  logic scrub_want;
+  logic [CtxW-1:0] scrub_ctx;
+  logic [WinW-1:0] scrub_entry;
 
-  kh_fifo #(
-      .T    (kh_media_sts_t),
-      .Depth(4)
-  ) u_sts_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clr_i      (clr_i),
-      .in_valid_i (msts_tvalid_i),
-      .in_ready_o (sts_in_ready),
-      .in_data_i  (kh_media_sts_t'(msts_tdata_i)),
-      .out_valid_o(sts_head_valid),
-      .out_ready_i(sts_pop),
-      .out_data_o (sts_head),
-      .count_o    ()
+  kh_media_sts #(
+      .NumCtx (NumCtx),
+      .Win    (Win),
+      .NumTags(NumTags)
+  ) u_sts (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clr_i          (clr_i),
+      .drain_i        (drain),
+      .msts_tdata_i   (msts_tdata_i),
+      .msts_tvalid_i  (msts_tvalid_i),
+      .msts_tready_o  (msts_tready_o),
+      .map_valid_i    (map_valid_q),
+      .map_ctx_i      (map_ctx_q),
+      .valid_i        (valid_q),
+      .read_i         (ctx_read),
+      .single_i       (ctx_single),
+      .cxl_i          (cxl_q),
+      .issued_i       (issued_q),
+      .stat_i         (stat_q),
+      .win_st_i       (win_st_q),
+      .win_slot_i     (win_slot_q),
+      .sts_valid_o    (sts_head_valid),
+      .sts_want_o     (op_want[SrcSts]),
+      .sts_op_o       (op_code[SrcSts]),
+      .sts_slot_o     (op_slot[SrcSts]),
+      .sts_tag_o      (op_tag[SrcSts]),
+      .sts_ctx_o      (sts_ctx),
+      .sts_entry_o    (sts_entry),
+      .sts_gnt_i      (op_gnt[SrcSts]),
+      .sts_take_o     (sts_take),
+      .sts_stray_o    (sts_stray),
+      .sts_read_o     (sts_read),
+      .sts_set_ready_o(sts_set_ready),
+      .sts_ok_o       (sts_ok),
+      .sts_status_o   (sts_status),
+      .scrub_want_o   (scrub_want),
+      .scrub_slot_o   (op_slot[SrcScrub]),
+      .scrub_ctx_o    (scrub_ctx),
+      .scrub_entry_o  (scrub_entry)
   );
 
-  assign msts_tready_o = sts_in_ready;
-
-  // Only the window index of the chunk number is needed to find the entry
-  logic unused_sts_fields;
-  assign unused_sts_fields = ^{sts_head.rsvd, sts_head.chunk[ChunkW-1:WinW],
-                               sts_head.slot[7:SlotW]};
-
-  assign sts_tag = sts_head.tag[TagW-1:0];
-  assign sts_ctx = map_ctx_q[sts_tag];
-  assign sts_read = (kind_q[sts_ctx] == KindRead);
-  assign sts_entry = sts_head.chunk[WinW-1:0];
-  assign sts_hit = (sts_head.tag[15:TagW] == '0) && map_valid_q[sts_tag] &&
-      (issued_q[sts_ctx] != stat_q[sts_ctx]) &&
-      (!sts_read || ((win_st_q[sts_ctx][sts_entry] == WinWait) &&
-                     (win_slot_q[sts_ctx][sts_entry] == sts_head.slot[SlotW-1:0])));
-  assign sts_ok = (sts_head.code == MediaOk);
-  assign sts_need_op = sts_hit && (kind_q[sts_ctx] != KindSingle);
-  assign sts_set_ready = sts_read && sts_ok && !cxl_q[sts_ctx];
-  assign op_want[SrcSts] = sts_head_valid && sts_need_op;
-  assign op_code[SrcSts] = sts_set_ready ? SlotSetReady : SlotFree;
-  assign op_slot[SrcSts] = sts_head.slot[SlotW-1:0];
-  assign op_tag[SrcSts] = sts_tag;
-  assign op_ctx[SrcSts] = sts_ctx;
-  assign op_entry[SrcSts] = sts_entry;
-  assign sts_pop = sts_head_valid && (!sts_need_op || op_gnt[SrcSts]);
-  assign sts_take = sts_pop && sts_hit;
-  assign sts_stray = sts_pop && !sts_hit;
-
-  // --------------------------------------------------------------------------
-  // Cancel and drain scrub of READY slots
-  // --------------------------------------------------------------------------
-
-  // In a drain the READY slots of every Read go back to the buffer, because no
-  // walker takes them and an allocation may be waiting at the read cap for one.
-  // Delivery loads nothing in a drain, so the scrub never meets a slot that is
-  // being handed to a walker.
-
-  logic [NumCtx-1:0] scrub_cand;
-  logic [  CtxW-1:0] scrub_ctx;
-  logic [  WinW-1:0] scrub_entry;
-
-  for (genvar c = 0; c < NumCtx; c++) begin : g_scrub_cand
-    logic [Win-1:0] ready_bits;
-    for (genvar e = 0; e < Win; e++) begin : g_bits
-      assign ready_bits[e] = (win_st_q[c][e] == WinReady);
-    end
-    assign scrub_cand[c] = valid_q[c] && (cxl_q[c] || drain) && (|ready_bits);
-  end
-
-  always_comb begin
-    scrub_ctx   = '0;
-    scrub_entry = '0;
-    for (int c = NumCtx - 1; c >= 0; c--) begin
-      if (scrub_cand[c]) scrub_ctx = CtxW'(c);
-    end
-    for (int e = Win - 1; e >= 0; e--) begin
-      if (win_st_q[scrub_ctx][e] == WinReady) scrub_entry = WinW'(e);
-    end
-  end
-
-  assign op_want[SrcScrub]  = |scrub_cand;
+  assign op_ctx[SrcSts]     = sts_ctx;
+  assign op_entry[SrcSts]   = sts_entry;
+  assign op_want[SrcScrub]  = scrub_want;
   assign op_code[SrcScrub]  = SlotFree;
-  assign op_slot[SrcScrub]  = win_slot_q[scrub_ctx][scrub_entry];
   assign op_tag[SrcScrub]   = tag_q[scrub_ctx];
   assign op_ctx[SrcScrub]   = scrub_ctx;
   assign op_entry[SrcScrub] = scrub_entry;
@@ -654,7 +547,6 @@ module kh_media
 
   logic dlv_load;
   logic [CtxW-1:0] dlv_ctx;
-  logic dlv_done;
   logic [CtxW-1:0] dlv_ctx_q;
   logic dlv_any;
   logic evt_load;
@@ -740,13 +632,13 @@ module kh_media
       .sent_i          (req_sent),
       .drop_i          (drop_done),
       .drop_read_i     (drop_read),
-      .drop_entry_i    (built_req.chunk[WinW-1:0]),
+      .drop_entry_i    (built_entry),
       .sts_i           (sts_take),
       .sts_ctx_i       (sts_ctx),
       .sts_free_i      (sts_read && !sts_set_ready),
       .sts_entry_i     (sts_entry),
       .sts_err_i       (!sts_ok),
-      .sts_status_i    (map_status(sts_head.code)),
+      .sts_status_i    (sts_status),
       .ready_i         (setready_done),
       .ready_ctx_i     (ready_ctx),
       .ready_entry_i   (ready_entry),
@@ -825,9 +717,9 @@ module kh_media
   logic work;
 
   assign work = (outstanding_q != '0) || ops_busy || evt_valid_o || (|evt_cand) ||
-      rd_chunk_valid_o || sts_head_valid || (|scrub_cand) ||
-      ctx_busy || rb_rsp_o.rvalid || issue_head_valid || issue_busy || single_valid_q ||
-      fill_head_valid || (|alloc_req) || (!drain && dlv_any);
+      rd_chunk_valid_o || sts_head_valid || scrub_want ||
+      ctx_busy || rb_rsp_o.rvalid || issue_busy || single_valid_q ||
+      fill_head_valid || alloc_any || alloc_busy || (!drain && dlv_any);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -842,7 +734,7 @@ module kh_media
 
   logic unused_sts;
   assign unused_sts = msts_tlast_i ^ (^pm_ctl_i.stop_fetch) ^ pm_ctl_i.flr ^ pm_ctl_i.quiesced ^
-      (^alloc_gnt);
+      fill_head.last_chunk;
 
   // --------------------------------------------------------------------------
   // Assertions
