@@ -214,8 +214,8 @@ Features not built
        (doc/synthesis.rst, "Tables in RAMs"), but kh_cmdctx (62,869 cells), kh_buf (63,574), kh_dmard (60,532)
        and kh_ptrwalk (41,204) are still above the 30,000 cells that one layout takes at the layout size
        (``make synth SYNTH_TOPS=<unit> KH_BUILD=small``), and none of them is split into submodules for layout.
-       kh_media (56,995, older RTL) was not changed. In kh_cmdctx the valid bits of the CID table, the
-       cancelled-Write marks and the 512-way round robin over Reads waiting for a walker are still flops, and
+       kh_media (56,995, older RTL) was not changed. In kh_cmdctx the valid bits of the CID table and the
+       cancelled-Write marks are still flops, and
        in kh_cpl the per-CQ pending counts at the full size. The 14 register-file copies that kh_regs keeps for
        kh_sqarb, kh_cpl and the firmware view are read in every cycle, because those readers give no read
        enable.
@@ -288,11 +288,6 @@ Weaknesses found by reasoning or by probes
        commands' allocations wait behind it. In the traced ``top_perf_seq`` window (seed 1) three such
        allocations waited 1,072 to 1,227 cycles each, and walker allocations were held behind them for 2,634
        cycles.
-   * - kh_cmdctx
-     - Reads whose chunk 0 is ready are handed to walkers round robin by tag, not by age, so a Read whose chunks
-       have been ready longest can wait while newer ones are served. In the traced ``top_perf_seq`` run (seed 1)
-       tag 8 had chunk 0 ready at cycle 15,560 and got a walker at 69,508, after tags 33 and 35, whose contexts
-       opened near cycle 33,000. Its READY slots stay out of use all that time.
    * - kh_ptrwalk
      - A chunk that needs more SGL descriptors than a walker may hold (data blocks shorter than about 1 KiB with one
        per segment, or a chunk spread over more than about 4 segments) is opened before all of them are read. The

@@ -196,10 +196,11 @@ error RAM           512 x 15       first error status
 retire queue        512 x 10       tags with both phases done, with their error flag
 walk job RAM        512 x 251      walk job of a Read, Write or DSM until it is sent
 media job RAM       512 x job      media job of an I/O command until kh_media takes it
-order queues        9 x 512 x 10   media jobs by kind and SQ class, ready Write
-                                   and DSM walk jobs (tags)
+order queues        10 x 512 x 10  media jobs by kind and SQ class, ready Write
+                                   and DSM walk jobs, ready Read walk jobs (tags)
 admin entry store   8 x 512        the 64-byte admin entry, by admin tag
-per-tag flops       5 x 512        in flight, cancel, Read ready, Write ready, queued
+per-tag flops       6 x 512        in flight, cancel, Read ready, Write ready, and
+                                   queued in the Read or the Write queue
 fence flops         4 x 504        cancelled-Write mark and the three fence steps,
                                    per I/O tag
 ==================  =============  =====================================================
@@ -288,11 +289,12 @@ from the walk job RAM only if its command is a Write or DSM that still waits
 for a walk job that is ready and is not cancelled, and is dropped otherwise,
 so an entry left by a cancelled command whose tag was reused serves the new
 command early, never before it is ready. A Read walk job becomes ready on
-EvChunk0Ready, and a round-robin arbiter over the ready Reads picks among
-them, because a round robin by tag serves the older Reads, which have more
-chunks ready, better than the order of chunk 0 (``top_perf_seq``). The queue
-head and the Read arbiter take turns for the one read port of the walk job
-RAM. Walk jobs from kh_cmdctx_retire and from firmware transfers are merged
+EvChunk0Ready and is queued then in a Read order queue, so Reads get their
+walk jobs in the order in which their chunk 0 became ready. The Read queue
+follows the rules of the Write queue: a tag is queued at most once, and a
+head whose command is cancelled or no longer waits for its walk job is
+dropped, in a drain too. The two queue heads take turns for the one read
+port of the walk job RAM. Walk jobs from kh_cmdctx_retire and from firmware transfers are merged
 round robin into a two-entry queue.
 
 Events and retire
@@ -329,7 +331,7 @@ Order  Op                           Source
 4      media job dropped            one-entry register
 5      media job taken by kh_media  queue of two; kh_cmdctx_mjob picks and
                                     drops nothing while a job is held
-6      walk job pick                Write queue head or Read round robin
+6      walk job pick                Write or Read queue head
 7      event                        event register
 8      abort                        kh_cmdctx_abort
 =====  ===========================  =========================================
@@ -362,7 +364,7 @@ written for the command on its tag.
 * A Read, Write or DSM that is cancelled or drained before its walk job is
   sent has no host phase, so its host phase is marked done at the S2 that
   finds its media phase done and the command cancelled or a drain running.
-  In a drain, the Read round robin hands each ready Read to the pipeline once
+  In a drain, the Read queue hands each ready Read to the pipeline once
   without sending its job, so a Read whose media phase was done before the
   drain also ends.
 
@@ -385,14 +387,10 @@ Flops per tag      Why they are not in the register file
 =================  =========================================================
 in flight          validity of the entry and ``busy_o``
 cancel             ``cancel_o`` goes to kh_media, kh_buf and the job store
-Read ready         request vector of the Read round robin
+Read ready         read at the Read queue head and written at three places
 Write ready        read at the Write queue head and written at three places
-queued             the Write queue holds one entry per tag
+queued             each walk queue holds one entry per tag
 =================  =========================================================
-
-The round robin over ready Reads is kept instead of a queue, because a round
-robin by tag serves the older Reads, which have more chunks ready, better
-than the order of chunk 0 (``top_perf_seq``).
 
 ``media_cancel_o`` is high while any I/O command in flight whose media job
 kh_media has taken is cancelled and its media phase is not yet done. A count
@@ -571,6 +569,10 @@ cmdctx_retire          phase orders, errors from every source, first error
                        wins, a Read cancelled before or after chunk 0, host
                        and media done of one tag in one cycle, 300 commands
                        finishing while completions are held back
+cmdctx_walk_order      Read walk jobs in the order of chunk 0, with chunk 0
+                       of 8 to 32 Reads arriving in falling tag order while
+                       the walk job output is held, then 300 Reads with
+                       errors after chunk 0 and the output held back
 cmdctx_abort           hit, miss, after completion, earlier error, a queued
                        Write aborted with Writes behind it, the tag reuse
                        race swept over 40 timings with one tag free, and an

@@ -169,6 +169,7 @@ module kh_cmdctx_retire
   logic [NumTags-1:0] rd_ready_q, rd_ready_d;
   logic [NumTags-1:0] wr_ready_q, wr_ready_d;
   logic [NumTags-1:0] queued_q, queued_d;
+  logic [NumTags-1:0] rd_queued_q, rd_queued_d;
   logic [AdmTags-1:0] xbusy_q, xbusy_d;
   logic [AdmTags-1:0] xerr_seen_q, xerr_seen_d;
   kh_status_t                   xerr_q          [AdmTags];
@@ -201,9 +202,14 @@ module kh_cmdctx_retire
   logic                         ab_late;
 
   // Walk job pick
-  logic         [  NumTags-1:0] rd_cand;
-  logic         [  NumTags-1:0] rd_gnt;
-  logic         [     TagW-1:0] rd_idx;
+  logic                         rq_head_valid;
+  logic         [     TagW-1:0] rq_head;
+  logic                         rq_empty;
+  logic                         rq_ok;
+  logic                         rq_drop;
+  logic                         rq_pop;
+  logic                         rq_push;
+  logic                         rd_pick;
   logic                         wq_head_valid;
   logic         [     TagW-1:0] wq_head;
   logic                         wq_empty;
@@ -212,7 +218,6 @@ module kh_cmdctx_retire
   logic                         wq_pop;
   logic                         wq_push;
   logic                         wr_turn_q;
-  logic                         rd_any_q;
   logic                         iss_busy;
   logic                         iss_want;
   logic                         check_want;
@@ -485,20 +490,25 @@ module kh_cmdctx_retire
       .empty_o     (wq_empty)
   );
 
-  // Pick Reads round robin among those whose chunk 0 is ready
-  // The oldest Reads tend to have the most chunks ready, which a round robin
-  // by tag approximates, so they are not served in the order of chunk 0.
-  assign rd_cand = rd_ready_q & ~cancel_q;
+  // Queue Reads in the order their chunk 0 became ready
+  // As in the Write queue, a tag is queued at most once, and a stale entry
+  // left by a cancelled Read serves the tag's next Read once it is ready.
+  assign rq_push = s2_rd_mark && !clr_i &&
+      (!rd_queued_q[s2_op_q.tag] || (rq_pop && rq_head == s2_op_q.tag));
 
-  kh_rr_arb #(
-      .N(NumTags)
-  ) u_c0_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (rd_cand),
-      .gnt_o    (rd_gnt),
-      .gnt_idx_o(rd_idx),
-      .advance_i(take_issue && !iss_write)
+  kh_cmdctx_tagq #(
+      .T    (logic [TagW-1:0]),
+      .Depth(NumTags)
+  ) u_read_order (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (clr_i),
+      .push_i      (rq_push),
+      .push_data_i (s2_op_q.tag),
+      .head_valid_o(rq_head_valid),
+      .head_o      (rq_head),
+      .pop_i       (rq_pop),
+      .empty_o     (rq_empty)
   );
 
   // Issue a walk job, Write queue and Reads in turn
@@ -507,16 +517,22 @@ module kh_cmdctx_retire
   // job is sent, and each ready Read is handed to the pipeline once so that
   // the imply rule can end its host phase.
   assign wq_ok = wr_ready_q[wq_head] && !cancel_q[wq_head];
+  assign rq_ok = rd_ready_q[rq_head] && !cancel_q[rq_head];
+  assign rd_pick = rq_head_valid && rq_ok;
   assign iss_busy = (s1_valid_q && s1_op_q.kind == OpIssue) ||
       (s2_valid_q && s2_op_q.kind == OpIssue);
   assign iss_want = !iss_busy && !c0_valid_q && !pm_ctl_i.drain && !clr_i &&
-      ((wq_head_valid && wq_ok) || (|rd_cand));
-  assign check_want = !iss_busy && pm_ctl_i.drain && !clr_i && (|rd_cand);
-  assign pick_write = wq_head_valid && wq_ok && (!(|rd_cand) || wr_turn_q);
+      ((wq_head_valid && wq_ok) || rd_pick);
+  assign check_want = !iss_busy && pm_ctl_i.drain && !clr_i && rd_pick;
+  assign pick_write = wq_head_valid && wq_ok && (!rd_pick || wr_turn_q);
   assign iss_write = pick_write && !pm_ctl_i.drain;
-  assign c0_idx = iss_write ? wq_head : rd_idx;
+  assign c0_idx = iss_write ? wq_head : rq_head;
   assign wq_drop = wq_head_valid && !wq_ok && !pm_ctl_i.drain && !clr_i;
   assign wq_pop = (take_issue && iss_write) || wq_drop;
+
+  // Drop a Read queue head that was cancelled or whose tag moved on, drain or not
+  assign rq_drop = rq_head_valid && !rq_ok && !clr_i;
+  assign rq_pop = (take_issue && !iss_write) || rq_drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -525,20 +541,6 @@ module kh_cmdctx_retire
       wr_turn_q <= 1'b0;
     end else if (take_issue && !pm_ctl_i.drain) begin
       wr_turn_q <= !pick_write;
-    end
-  end
-
-  // Keep the unit busy in a drain until every ready Read was handed over
-  // The flag is registered so that the drain input does not reach busy_o
-  // through the OR of all tags. It lags the vector by a cycle, which only
-  // holds busy_o for one more cycle.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_any_q <= 1'b0;
-    end else if (clr_i) begin
-      rd_any_q <= 1'b0;
-    end else begin
-      rd_any_q <= |(rd_ready_d & ~cancel_d);
     end
   end
 
@@ -778,6 +780,7 @@ module kh_cmdctx_retire
     rd_ready_d  = rd_ready_q;
     wr_ready_d  = wr_ready_q;
     queued_d    = queued_q;
+    rd_queued_d = rd_queued_q;
     xbusy_d     = xbusy_q;
     xerr_seen_d = xerr_seen_q;
 
@@ -790,7 +793,10 @@ module kh_cmdctx_retire
 
     // Picked or dropped walk jobs
     if (take_issue && !iss_write) begin
-      rd_ready_d[rd_idx] = 1'b0;
+      rd_ready_d[rq_head] = 1'b0;
+    end
+    if (rq_pop) begin
+      rd_queued_d[rq_head] = 1'b0;
     end
     if (wq_pop) begin
       wr_ready_d[wq_head] = 1'b0;
@@ -824,6 +830,9 @@ module kh_cmdctx_retire
     if (wq_push) begin
       queued_d[s2_op_q.tag] = 1'b1;
     end
+    if (rq_push) begin
+      rd_queued_d[s2_op_q.tag] = 1'b1;
+    end
 
     // Firmware transfer start
     if (xs_valid_i) begin
@@ -840,6 +849,7 @@ module kh_cmdctx_retire
       rd_ready_q  <= '0;
       wr_ready_q  <= '0;
       queued_q    <= '0;
+      rd_queued_q <= '0;
       xbusy_q     <= '0;
       xerr_seen_q <= '0;
       mcan_q      <= '0;
@@ -849,6 +859,7 @@ module kh_cmdctx_retire
       rd_ready_q  <= '0;
       wr_ready_q  <= '0;
       queued_q    <= '0;
+      rd_queued_q <= '0;
       xbusy_q     <= '0;
       xerr_seen_q <= '0;
       mcan_q      <= '0;
@@ -858,6 +869,7 @@ module kh_cmdctx_retire
       rd_ready_q  <= rd_ready_d;
       wr_ready_q  <= wr_ready_d;
       queued_q    <= queued_d;
+      rd_queued_q <= rd_queued_d;
       xbusy_q     <= xbusy_d;
       xerr_seen_q <= xerr_seen_d;
       mcan_q      <= mcan_d;
@@ -1103,13 +1115,14 @@ module kh_cmdctx_retire
   // Sink fields that are fixed for I/O commands
   logic unused_fields;
   assign unused_fields = ^{pm_ctl_i.stop_fetch, pm_ctl_i.flr, pm_ctl_i.quiesced, jram_job_i.fw_slot,
-                           jram_job_i.slot, cfifo_count, rd_gnt, sent_in_ready};
+                           jram_job_i.slot, cfifo_count, sent_in_ready};
 
   // During a drain kh_ptrwalk takes no walk job, and the phases of commands in
   // flight are the work of the units that hold them, so only work that moves
-  // on by itself keeps the unit busy. The clear then drops the rest.
+  // on by itself keeps the unit busy. The clear then drops the rest. The Read
+  // queue empties in a drain too, because each ready Read is handed over once.
   assign busy_o = (!pm_ctl_i.drain && ((|inflight_q) || (|xbusy_q) || c0_valid_q || !wq_empty)) ||
-      (pm_ctl_i.drain && rd_any_q) || ev_valid_q || sent_hold_q || drop_hold_q || s1_valid_q ||
+      !rq_empty || ev_valid_q || sent_hold_q || drop_hold_q || s1_valid_q ||
       s2_valid_q || !ret_empty || cp1_valid_q || cp2_valid_q || cpl_req_valid_o;
 
 `ifndef SYNTHESIS
@@ -1187,6 +1200,10 @@ module kh_cmdctx_retire
   // A marked Write or DSM walk job has its tag queued
   assert property (@(posedge clk_i) disable iff (!rst_ni) (wr_ready_q & ~queued_q) == '0);
 
+  // A ready Read that is not cancelled has its tag queued
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rd_ready_q & ~cancel_q & ~rd_queued_q) == '0);
+
   // Reads and Writes are marked on their own vectors
   assert property (@(posedge clk_i) disable iff (!rst_ni) (rd_ready_q & wr_ready_q) == '0);
 
@@ -1213,6 +1230,10 @@ module kh_cmdctx_retire
   // A Write walk queue head that cannot go is dropped within a cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
     wq_head_valid && !wq_ok && !pm_ctl_i.drain |-> wq_pop);
+
+  // A Read queue head that cannot go is dropped, drain or not
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    rq_head_valid && !rq_ok |-> rq_pop);
 `endif
 
 endmodule

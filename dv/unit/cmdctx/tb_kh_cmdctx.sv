@@ -244,6 +244,10 @@ module tb_kh_cmdctx;
   int stat_abort_miss;
   int stat_c0;
   int stat_xfer;
+  // Read walk jobs expected in the order their chunk 0 was taken
+  bit c0_order_on;
+  int c0_order_q[$];
+  int c0_order_checked;
   int reuse_seen;
   int reuse_refused;
   int rate_count;
@@ -1056,6 +1060,17 @@ module tb_kh_cmdctx;
       if (c.cls != ClsRead || c.walk_seen) fail("unexpected read walk job");
       if (!c.c0_acc) fail("read walk job before chunk 0 was ready");
       if (c.c0_after_cancel) fail("read walk job sent after the command was cancelled");
+      // A Read cancelled after its job was picked may still get it
+      if (c0_order_on && !c.cancelled) begin
+        if (c0_order_q.size() == 0) fail($sformatf("read walk job of tag %0d not expected", tag));
+        else if (c0_order_q[0] != tag)
+          fail($sformatf("read walk job of tag %0d sent while tag %0d has been ready longer", tag,
+                         c0_order_q[0]));
+        else begin
+          void'(c0_order_q.pop_front());
+          c0_order_checked++;
+        end
+      end
       check_walk(c, j);
       c.walk_seen = 1'b1;
       stat_c0++;
@@ -1079,12 +1094,21 @@ module tb_kh_cmdctx;
           c.first_err = r.ev.status;
         end
         c.cancelled = 1'b1;
+        if (c0_order_on) begin
+          foreach (c0_order_q[k]) begin
+            if (c0_order_q[k] == c.tag) begin
+              c0_order_q.delete(k);
+              break;
+            end
+          end
+        end
       end
       EvMediaDone: c.media_done_acc = 1'b1;
       EvHostDone: c.host_done_acc = 1'b1;
       EvChunk0Ready: begin
         c.c0_acc = 1'b1;
         if (c.cancelled || drain_m) c.c0_after_cancel = 1'b1;
+        else if (c0_order_on) c0_order_q.push_back(c.tag);
       end
       default: ;
     endcase
@@ -2125,6 +2149,85 @@ module tb_kh_cmdctx;
     if (stat_err < 100) fail("too few errors reported");
   endtask
 
+
+  // Read walk jobs leave in the order their chunk 0 became ready
+  task automatic test_walk_order();
+    Cmd reads[$];
+    int tags[$];
+    int n;
+    int total;
+    m.err_pct = 0;
+    c0_order_on = 1'b1;
+    total = 0;
+
+    $display("walk_order: chunk 0 in falling tag order with the walk job output held");
+    for (int round = 0; round < 4; round++) begin
+      reads.delete();
+      n = 8 + 8 * round;
+      rdy_walk_pct = 0;
+      for (int i = 0; i < n; i++) begin
+        Cmd c;
+        c = m.good_cmd(ClsRead, 1 + (i % 16));
+        c.err_where = 0;
+        c.media_first = 1'b0;
+        c.slow = 1'b0;
+        c.hold = 1'b1;
+        reads.push_back(c);
+        send(c);
+      end
+      wait_sent();
+
+      // Entries that fail a check, such as MDTS, complete at once and are left out
+      foreach (reads[i]) while (!reads[i].media_seen && !reads[i].done) @(posedge clk_i);
+      for (int i = reads.size() - 1; i >= 0; i--) begin
+        if (!reads[i].media_seen) begin
+          reads.delete(i);
+          n--;
+        end
+      end
+
+      // Release chunk 0 from the highest tag down, one at a time
+      reads.rsort(c) with (c.tag);
+      foreach (reads[i]) begin
+        reads[i].hold = 1'b0;
+        while (!reads[i].c0_acc) @(posedge clk_i);
+        wait_cycles(6);
+      end
+      total += n;
+      if (c0_order_q.size() + c0_order_checked != total)
+        fail($sformatf("round %0d: %0d chunk 0 events recorded", round,
+                       c0_order_q.size() + c0_order_checked));
+
+      // Let the walk jobs go, now and then held again
+      rdy_walk_pct = 60;
+      wait_idle();
+      if (c0_order_q.size() != 0) fail($sformatf("%0d read walk jobs not sent", c0_order_q.size()));
+      $display("walk_order: round %0d, %0d read walk jobs in order", round, c0_order_checked);
+    end
+
+    $display("walk_order: new Reads ready while older ones wait, with cancels in the queue");
+    rdy_walk_pct = 20;
+    ev_gap_pct = 10;
+    for (int i = 0; i < 300; i++) begin
+      Cmd c;
+      c = m.good_cmd(ClsRead, $urandom_range(1, 128));
+      if ($urandom_range(9) == 0) begin
+        c.err_where = 2;
+        c.err_count = 1;
+        c.err_a = m.st(SctMedia, ScUnrecoveredRead, 0);
+      end else begin
+        c.err_where = 0;
+      end
+      send(c);
+      if (i % 50 == 49) wait_sent();
+    end
+    wait_idle();
+    if (c0_order_q.size() != 0) fail($sformatf("%0d read walk jobs not sent", c0_order_q.size()));
+    $display("walk_order: %0d read walk jobs checked", c0_order_checked);
+    c0_order_on = 1'b0;
+    check_quiet();
+  endtask
+
   // Abort hit, miss, after completion, an earlier error, and tag reuse
   task automatic test_abort();
     Cmd c;
@@ -2935,6 +3038,7 @@ module tb_kh_cmdctx;
       "tags": test_tags();
       "dispatch": test_dispatch();
       "retire": test_retire();
+      "walk_order": test_walk_order();
       "abort": test_abort();
       "mailbox": test_mailbox();
       "epoch": test_epoch();
