@@ -25,7 +25,9 @@ MX-3 as failing tests of kh_irq and of the top level. Their fixes made a message
 when its offer starts and added a wake source to the clock gating rule. The move of the tables into RAMs was reviewed
 twice: the plan's storage rules by a reviewer with the requirements and the plan (SA-1 to SA-7), and the detailed
 storage design of each changed unit from its design note by one reviewer with the requirements, the plan and the
-notes (the last six sections, with the cases that the unit tests found on the first RTL). Each row gives the failing case, its
+notes (the last six sections, with the cases that the unit tests found on the first RTL). The bounded
+fence that replaced the idle steps of TR-1 to TR-5 was reviewed from its design note in the same way (FE-1 to
+FE-3, last section). Each row gives the failing case, its
 severity, the fix now in the design, and the test or run that covers it. A test that fails today is listed in
 doc/known_issues.rst, and the row then stands on its unit test alone.
 
@@ -176,8 +178,8 @@ doc/known_issues.rst, and the row then stands on its unit test alone.
        the path belongs to no input, or kh_dmard reports host done with its error final beat still queued. The next
        Write on the tag clears the cancel bit and takes the old fill.
      - high
-     - The inputs are the same-cycle busy outputs of kh_pi and kh_buf (their output valids, port 0's chunk, chunk-end
-       and fill queues) and kh_media's fill queue state. kh_nvme has no register between kh_dmard, kh_pi, kh_buf and
+     - The inputs are the same-cycle handshakes of chunk ends into and out of kh_pi, port 0's chunk end pops and
+       hand-offs, and the fills that leave kh_media's fill queue (the same-cycle busy outputs before FE-1 to FE-3). kh_nvme has no register between kh_dmard, kh_pi, kh_buf and
        kh_media on this path. kh_dmard counts every chunk end, error final beats included, until it leaves, and
        reports host done only at zero. kh_nvme asserts that no port 0 chunk header and no fill names an I/O tag that
        is free in the pool.
@@ -193,9 +195,9 @@ doc/known_issues.rst, and the row then stands on its unit test alone.
      - The fence waits for kh_pi and kh_buf to be idle as whole units, read side included, so under mixed traffic
        fenced tags can pile up until the pool runs dry and fetch pauses until the units go idle.
      - low
-     - None yet. There is no hang, because fetch stops, the commands in flight finish and the fence opens. Write-side
-       idle outputs of kh_pi and kh_buf would shorten the wait (listed in doc/known_issues.rst).
-     - ``top_stale_fill``
+     - The fence counts the chunk ends in kh_pi and port 0 and the fills on their way to kh_media, and a batch of
+       fenced tags waits only for the items that were on the path when it started (FE-1 to FE-3).
+     - ``cmdctx_fence``, ``top_stale_fill``
    * - TR-4
      - An admin transfer to a firmware slot is cancelled by an R SLVERR, firmware completes the admin tag early, the
        tag is reused, and the old transfer's end report reaches firmware as the new command's.
@@ -947,3 +949,53 @@ design answers.
        derived (``kh_buffer_cfg``) and checked at elaboration. The layout size is 8 banks of 256 rows with caps
        12, 12 and 2 and a reserve of 4.
      - ``top_mixed_small`` (every I/O tag held, all 16 slots in use, every completion and data byte checked)
+
+Bounded tag fence
+-----------------
+
+The fence was changed to count the chunk ends and fills on the host-to-media
+path instead of waiting for kh_pi and kh_buf to be idle. The change was written
+up as a design note and read by an independent reviewer, who had the
+requirements, the plan, the documents and the note and no RTL, and who worked
+the cases TR-1 to TR-5 through it again. The reviewer found FE-1 to FE-3, which
+are in the design as built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 10 25 15
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - FE-1
+     - The only old chunk end X leaves kh_pi in cycle c, which brings the kh_pi countdown to zero. If the step moves
+       to port 0 in the same cycle, it loads port 0's count without X, the batch is freed two cycles later, and the
+       next Write on the tag clears the cancel bit while X is still in port 0, which hands its slot to kh_media as
+       the new Write's chunk.
+     - high
+     - A step moves in the cycle after its countdown is zero, and loads the next segment's registered count less
+       that segment's exit of the same cycle. The formal harness follows every item that was on the path at a
+       return and fails if its tag leaves the fence before they are gone.
+     - ``cmdctx_fence`` (no tag reused while a chunk end of its cancelled old use is on the path),
+       ``make formal PROOFS=cmdctx_tags``
+   * - FE-2
+     - The counts follow handshakes of other units, but kh_cmdctx's clock can stop between a cancelled Write's
+       retire and its tag's return, while its last chunk end still moves. A missed exit leaves a count too high for
+       good, and a missed entry with a counted exit leaves it too low, so a later batch is freed early.
+     - high
+     - ``busy_o`` stays high while any count is not zero or a tag is fenced, and chunk ends enter kh_pi only while
+       their command or firmware transfer is in flight. kh_nvme asserts that kh_cmdctx's clock runs in every cycle
+       with a count event outside a drain. In a drain an exit at a zero count is ignored, and the clear zeroes the
+       counts with the path.
+     - the kh_nvme clock assertion in every top-level test, ``top_stale_fill``
+   * - FE-3
+     - kh_pi holds a failed chunk's final beat until kh_cmdctx takes its error event, and the event intake can wait
+       for firmware to read XFER_EVT. A tag fenced behind that chunk then waits as long as firmware does, past any
+       bound in cycles.
+     - low
+     - None in the design: the bound of 5,448 cycles is stated over cycles in which the path is not held, and
+       such a hold is one of the excluded cases. The bound in exits, which kh_cmdctx_tags asserts, still holds.
+       Listed in doc/known_issues.rst.
+     - not tested

@@ -27,7 +27,10 @@ top_perf_seq                     Sequential Reads carry payload on 86.3% of open
                                  chunk from kh_media, because chunks prefetched for commands
                                  without a walker hold the read slots at the start of the
                                  window (see the missed target below). Sequential Writes
-                                 pass at 98.1%. Before the tables of kh_buf, kh_cmdctx and
+                                 pass at 95.9% (98.1% before Reads were handed to walkers
+                                 in the order of chunk 0, which leaves the Read window
+                                 unchanged but moves the start of the Writes). Before the
+                                 tables of kh_buf, kh_cmdctx and
                                  kh_ptrwalk moved into RAMs the Reads gave 88.8% with 10.4%
                                  of chunk wait. Runs of each change alone on seed 1 gave
                                  85.4% with the two-stage slot allocator of kh_buf, 86.1%
@@ -35,7 +38,7 @@ top_perf_seq                     Sequential Reads carry payload on 86.3% of open
                                  list rows of kh_ptrwalk. Why each of them adds chunk wait
                                  has not been broken down.
 top_perf_seq_lean                Reads at 86.3%, as in the default build, and Writes at
-                                 91.0% (17,342 beats over 19,056).
+                                 94.9% (18,100 beats over 19,073).
 ===============================  ==========================================================
 
 Missed targets
@@ -53,7 +56,7 @@ Missed targets
        itself sustains one command per 47.4 cycles on 512-byte commands.
    * - 90% payload on 128 KiB sequential reads and writes
      - Missed on Reads in ``top_perf_seq`` and ``top_perf_seq_lean`` (``make test``): 86.3% of open host W cycles in
-       both builds, of which 12.9% wait for a ready chunk from kh_media. Writes reach 98.1% and 91.0%. The Reads
+       both builds, of which 12.9% wait for a ready chunk from kh_media. Writes reach 95.9% and 94.9%. The Reads
        gave 88.8% on the RTL before the tables moved into RAMs (first table). The figures below are older.
        In the lean build seeds 2 to 5 give Reads of 86.1%, 85.8%, 83.5% and 86.3% and Writes of 97.4%, 90.1%,
        96.2% and 97.2% (the binary of ``dv/run_tests.py`` with ``+verilator+seed+N``). The last ``make test`` gave
@@ -386,8 +389,29 @@ Weaknesses found by reasoning or by probes
        reset event only after every unit has been idle for 20 cycles, which covers kh_media's 16-cycle cancel
        scan (DR3-4), but nothing in kh_cmdctx enforces it. An assertion checks that no event is taken in a clear.
    * - kh_cmdctx
-     - A tag of a cancelled Write or DSM waits in a fence until kh_pi and kh_buf have each been idle as whole units,
-       so under steady traffic it can be kept out of the pool until a pause (TR-2).
+     - The tag of a cancelled Write or DSM is free again after at most 40 exits of the path segments that it waits
+       on, which is 5,448 cycles only over cycles in which the path is not held. kh_pi holds the final beat of a
+       failed chunk until kh_cmdctx takes its error event, and that intake can wait for firmware to read XFER_EVT,
+       so a fenced tag behind such a chunk waits as long as firmware does (FE-3). No test holds XFER_EVT full with
+       a fenced tag behind a failed chunk.
+   * - kh_cmdctx
+     - The cycle bound of the fence (5,448 cycles in which the path is not held) is not checked in any test that
+       can hold the path. ``top_abort_storm`` kept one tag fenced for 14,776 cycles with 8 exits and
+       ``top_stale_fill`` one for 51,626 cycles with 3 exits (``python3 dv/run_tests.py``, seed 1). The stall of
+       ``top_stale_fill`` is the held media request stream, which the bound leaves out, but which held cycles
+       make up the wait of ``top_abort_storm`` was not measured. The bound in exits, which kh_cmdctx_tags asserts,
+       held in both.
+   * - kh_cmdctx unit testbench
+     - The path model of the fence test can also run inside ``cmdctx_random`` (``+path``). A lean run of it with
+       seed 1 went out of step with the fence counts during the resets and clears of that test (counts of 1, 1 and
+       1 in kh_cmdctx against 0, 2 and 0 in the model) and stopped with the mailbox empty for 20,000 cycles. The
+       cause, a race of the testbench at a reset or clear or a fault of the counts, was not found, so
+       ``cmdctx_random`` runs without the path model and the counts are not tested across a reset or clear in
+       mid traffic.
+   * - kh_cmdctx
+     - The fence counts of kh_cmdctx can miss chunk ends in a drain, because the unit's clock may stop then. An exit
+       at a zero count is ignored there and the clear zeroes the counts, so this relies on every drain ending in a
+       clear, as kh_pm does.
    * - kh_cmdctx
      - An abort of an admin command is reported as not aborted, so firmware must abort admin commands itself.
    * - kh_cmdctx

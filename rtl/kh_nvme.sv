@@ -161,7 +161,14 @@ module kh_nvme
   logic [NumGated-1:0] clk_en;
   logic [NumGated-1:0] unit_clk;
   logic [NumGated-1:0] unit_busy;
-  logic media_fill_idle;
+  logic media_fill_out;
+  logic media_fill_out_raw;
+  logic p0_end;
+  logic p0_end_raw;
+  logic p0_end_fill;
+  logic p0_end_fill_raw;
+  logic pi_chunk_in;
+  logic pi_chunk_out;
   logic [NumGated-1:0] unit_wake;
 
   kh_rst_sync u_rst_sync (
@@ -655,9 +662,11 @@ module kh_nvme
       .tag_ret_ready_o (tag_ret_ready_raw),
       .cancel_o          (cancel),
       .media_cancel_o    (media_cancel),
-      .pi_idle_i         (!unit_busy[UnitPi]),
-      .buf_idle_i        (!unit_busy[UnitBuf]),
-      .fill_idle_i       (media_fill_idle),
+      .pi_chunk_in_i     (pi_chunk_in),
+      .pi_chunk_out_i    (pi_chunk_out),
+      .buf_chunk_out_i   (p0_end),
+      .buf_fill_out_i    (p0_end_fill),
+      .media_fill_out_i  (media_fill_out),
       .rb_req_i          (win_req[ApbWinCmdctx]),
       .rb_rsp_o          (win_rsp_raw[ApbWinCmdctx]),
       .irq_o             (win_irq[ApbWinCmdctx])
@@ -764,6 +773,8 @@ module kh_nvme
       .fill_o           (slot_fill),
       .fill_valid_o     (slot_fill_valid),
       .fill_ready_i     (slot_fill_ready),
+      .p0_end_o         (p0_end_raw),
+      .p0_end_fill_o    (p0_end_fill_raw),
       .chunk_rd_i       (chunk_rd),
       .chunk_rd_valid_i (chunk_rd_valid),
       .chunk_rd_ready_o (chunk_rd_ready_raw),
@@ -856,7 +867,8 @@ module kh_nvme
       .rb_req_i            (win_req[ApbWinMedia]),
       .rb_rsp_o            (win_rsp_raw[ApbWinMedia]),
       .irq_o               (win_irq[ApbWinMedia]),
-      .fill_idle_o         (media_fill_idle)
+      .fill_idle_o         (),
+      .fill_out_o          (media_fill_out_raw)
   );
 
   kh_cpl #(
@@ -967,6 +979,13 @@ module kh_nvme
   assign rel_wr_ready = rel_wr_ready_raw & port_en[UnitPtrwalk];
   assign seg_rd_ready = seg_rd_ready_raw & port_en[UnitDmard];
   assign dmard_beat_ready = dmard_beat_ready_raw & port_en[UnitPi];
+
+  // Chunk ends and fills counted by the tag fence, each in a cycle in which its unit runs
+  assign pi_chunk_in = dmard_beat_valid && dmard_beat_ready && dmard_beat.last;
+  assign pi_chunk_out = p0_beat_valid && p0_beat_ready && p0_beat.last;
+  assign p0_end = p0_end_raw && port_en[UnitBuf];
+  assign p0_end_fill = p0_end_fill_raw && port_en[UnitBuf];
+  assign media_fill_out = media_fill_out_raw && port_en[UnitMedia];
   assign p1_beat_ready = p1_beat_ready_raw & port_en[UnitPi];
   assign p0_beat_ready = p0_beat_ready_raw & port_en[UnitBuf];
   assign chunk_rd_ready = chunk_rd_ready_raw & port_en[UnitBuf];
@@ -1060,6 +1079,12 @@ module kh_nvme
     assert property (@(posedge clk_i) disable iff (!rst_n) unit_busy[u] |-> clk_en[u] || dft_test_en_i)
     else $error("unit %0d busy with its clock off", u);
   end
+
+  // kh_cmdctx runs in every cycle in which the tag fence counts a chunk end or a fill. A drain may
+  // miss some, and the clear that follows zeroes the counts.
+  assert property (@(posedge clk_i) disable iff (!rst_n || pm_ctl.drain)
+    pi_chunk_in || pi_chunk_out || p0_end || media_fill_out |-> clk_en[UnitCmdctx] || dft_test_en_i)
+  else $error("tag fence event with the clock of kh_cmdctx off");
 `endif
 
 endmodule

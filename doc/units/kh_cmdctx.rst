@@ -119,56 +119,88 @@ meet this through the media phase, which is done only when every sent request
 has its status and none is queued. Fills do not. When a Write or a DSM is
 cancelled, kh_media reports its media phase done once its sent requests have
 their statuses, while chunk ends of the command can still be in kh_pi, in port
-0 of kh_buf or in the fill queues. Such a fill would be counted for the next
-command on the tag.
+0 of kh_buf or on their way to kh_media as fills. Such a fill would be counted
+for the next command on the tag.
 
 A tag whose last use was a Write or DSM with its cancel bit set when it
-retired is therefore held in a fence when kh_cpl returns it. It leaves the
-fence in three steps, each taken in a cycle at or after the step before:
+retired is therefore held in a fence when kh_cpl returns it. The fence
+follows the path in three segments, each of which keeps the order of what
+passes it and has one exit. The unit counts the items in each segment from
+the inputs below, which kh_nvme takes from the handshakes and unit outputs of
+the same cycle, without registers:
 
-=====  ===============================================  =================
-Step   Condition                                        Input
-=====  ===============================================  =================
-1      kh_pi reports no work                            ``pi_idle_i``
-2      kh_buf reports no work                           ``buf_idle_i``
-3      the fill queue of kh_media is empty              ``fill_idle_i``
-=====  ===============================================  =================
+=====================  ====================================  =======================================
+Segment                Enters                                Leaves
+=====================  ====================================  =======================================
+kh_pi, write side      ``pi_chunk_in_i``: a beat with        ``pi_chunk_out_i``: a beat with
+                       ``last`` from kh_dmard                ``last`` to port 0
+port 0 of kh_buf       ``pi_chunk_out_i``                    ``buf_chunk_out_i``: port 0 pops the
+                                                             chunk end (hand-off, free or firmware
+                                                             check)
+fill path              ``buf_fill_out_i``: that pop hands    ``media_fill_out_i``: the fill leaves
+                       the slot on                           kh_media's fill queue, issued or freed
+=====================  ====================================  =======================================
+
+Returned tags are collected in a pending vector and moved through the fence
+as a batch. A batch starts when no batch is in the fence, with the pending
+tags and those returned in the same cycle. Each step loads a countdown with
+its segment's count, less the segment's exit of the same cycle, and waits for
+that many exits. The step moves on in the cycle after its countdown reached
+zero, so an item that left the segment before is already counted in the next
+one. After the fill path the batch is freed into the pool, which is a bitmap
+and takes any number of tags in one cycle.
 
 The steps are enough because kh_dmard reports the host phase of a stream done
-only after the stream's last beat has left it, and a command retires only
-after its host phase. When the tag returns, every beat of the old use is in
-kh_pi, in kh_buf, in a fill queue or gone. Each of these stages keeps stream
-order, so once a stage has been seen empty, the old use's data is past it. The
-fenced tag keeps its cancel bit, which is cleared only when the tag's next
-command commits, so kh_buf and kh_media free any fill of the old use that they
-meet during the fence.
+only after the stream's last chunk end has left it, and a command retires
+only after its host phase. When the tag returns, every chunk end of the old
+use is on the path or gone, and items that enter later are behind it. A
+countdown loaded with a segment's count can only reach zero after every item
+that was in the segment has left it. kh_media moves a fill whose job has not
+arrived to the back of its queue, which is not counted as a leave. A fill of
+a fenced tag never goes round, because its cancel bit is still set, so it is
+freed when it reaches the head, and no fill that arrived after the load can
+leave before it. The fenced tag keeps its cancel bit, which is cleared only
+when the tag's next command commits, so port 0 and kh_media free any chunk of
+the old use that they meet during the fence.
 
-The retire stage keeps one bit per tag, set at commit for a Write or DSM, and
-marks the tag at retire when its cancel bit is set. The tag pool keeps the
-mark per I/O tag and one vector per step. While a tag is fenced and no drain
-runs, ``busy_o`` stays high so that the unit's clock runs to watch the three
-inputs. The clear frees every tag, fenced or not. The three inputs show the
-state of the same cycle, and kh_nvme connects kh_dmard, kh_pi, kh_buf and
-kh_media on this path without registers. The step vectors only ever add the
-arriving tags, and the pool is a bitmap, so any number of tags can leave the
-fence in one cycle. kh_nvme asserts that no port 0 chunk header and no fill
-names an I/O tag that is free in the pool.
+A tag waits for at most the batch ahead of it and its own batch, so it is
+free again after at most 2 x (4 + 8 + 8) = 40 exits of the segments that it
+waits on, plus 8 cycles for the step moves. The counts are asserted to stay
+within 4 chunk ends in kh_pi, 8 in port 0 and 8 fills, and an assertion in
+kh_cmdctx_tags checks the 40 exits and 8 moves for every fenced tag. An exit
+comes at least once per chunk time while the path is not held (136 cycles,
+130 beats of a 4160-byte chunk and its metadata at one beat per cycle), so
+the wait is at most 5,448 cycles in which the path is not held. The path is
+held, and these cycles are not counted, while port 0 waits for a write slot,
+while the head of kh_media's fill queue waits for the media request stream,
+and while kh_pi holds the final beat of a failed chunk until this unit takes
+its error event, which can wait for firmware to read XFER_EVT.
+
+The counts follow other units' handshakes, so this unit must run in every
+cycle in which one of them moves. A Write's chunk ends enter kh_pi while the
+command is in flight, which keeps ``busy_o`` high, and ``busy_o`` stays high
+while any count is not zero or a tag is fenced. kh_nvme asserts that the
+unit's clock runs in every cycle with a count event outside a drain. In a
+drain the clock may stop while the path still moves, so an exit that finds
+its count at zero is ignored there. The clear that ends every drain frees
+every tag, fenced or not, and zeroes the counts with the path.
 
 * A Write aborted while one of its chunks waits as a fill behind fills of
   another command: kh_media reports done without that chunk, the command
   completes with Command Abort Requested, and its tag is fenced. The fill is
   freed in kh_media while the cancel bit is still set, and the tag is free
-  again once kh_buf has been idle and the fill queue empty.
-* A Write cancelled with nothing in flight leaves the fence within three
-  cycles of the path being idle.
+  again once the fills counted ahead of it have left.
+* A Write cancelled with nothing on the path leaves the fence four cycles
+  after its return.
 * A Read, Flush, Write Zeroes, admin command or Write that was not cancelled
   is not fenced. A Write that was not cancelled has a status, and so a fill,
   for every chunk before it is done.
 
-The fence waits for kh_pi and kh_buf as whole units, so under steady traffic a
-fenced tag can wait for a pause. If fenced tags ever took the whole pool, new
-entries would wait, the commands in flight would finish, the units would go
-idle and the fence would open, so the wait is bounded by the work in flight.
+The retire stage keeps one bit per tag, set at commit for a Write or DSM, and
+marks the tag at retire when its cancel bit is set. The tag pool keeps the
+mark per I/O tag, the pending and batch vectors, the three counts and the
+countdown. kh_nvme asserts that no port 0 chunk header and no fill names an
+I/O tag that is free in the pool.
 
 CID table
 ---------
@@ -201,7 +233,7 @@ order queues        10 x 512 x 10  media jobs by kind and SQ class, ready Write
 admin entry store   8 x 512        the 64-byte admin entry, by admin tag
 per-tag flops       6 x 512        in flight, cancel, Read ready, Write ready, and
                                    queued in the Read or the Write queue
-fence flops         4 x 504        cancelled-Write mark and the three fence steps,
+fence flops         3 x 504        cancelled-Write mark, pending and batch vectors,
                                    per I/O tag
 ==================  =============  =====================================================
 
@@ -535,8 +567,8 @@ Tests
 -----
 
 The testbench in ``dv/unit/cmdctx`` drives entries, events from all six
-sources, tag returns with random gaps and the three fence inputs high nine
-cycles in ten, holds back every output at random,
+sources, tag returns with random gaps and the five fence inputs from a model
+of the path, holds back every output at random,
 and serves the window as firmware. Its reference model computes the check
 status, the jobs and the completion of every entry independently from the
 entry and its own copy of the namespace table, and tracks the CID table
@@ -569,6 +601,12 @@ cmdctx_retire          phase orders, errors from every source, first error
                        wins, a Read cancelled before or after chunk 0, host
                        and media done of one tag in one cycle, 300 commands
                        finishing while completions are held back
+cmdctx_fence           1200 Writes and DSM with errors and aborts while other
+                       chunk ends fill the path in most cycles, then 40
+                       cancelled Writes with the path stopped for 2000
+                       cycles; no tag is reused while a chunk end of its
+                       cancelled old use is on the path, and every fenced
+                       tag is free within 5,448 cycles
 cmdctx_walk_order      Read walk jobs in the order of chunk 0, with chunk 0
                        of 8 to 32 Reads arriving in falling tag order while
                        the walk job output is held, then 300 Reads with
@@ -593,7 +631,7 @@ cmdctx_drain           entries refused in a drain, an entry in the
 cmdctx_random(_seed3)  all of the above mixed, with aborts and admin
                        traffic, then a reset in mid traffic and an entry in
                        the first cycle after it
-cmdctx_random_idle     cmdctx_random with the fence inputs drawn from the
+cmdctx_random_idle     cmdctx_random with the path model drawn from the
                        main random stream, which shifts the stimulus
 =====================  ====================================================
 
@@ -606,7 +644,9 @@ Limits
   was given to a new Read would start that Read's walk job early. kh_media
   must send EvChunk0Ready before EvMediaDone of the same command.
 * The tag fence relies on kh_dmard sending the host done of a stream only
-  after the stream's last beat has left it, and on kh_pi and kh_buf keeping
-  stream order. The unit testbench drives the fence inputs at random but does
-  not model which tags are fenced. ``top_stale_fill`` checks the fence at the
-  top level.
+  after the stream's last chunk end has left it, on kh_pi and port 0 keeping
+  stream order and passing every chunk end once, and on a fill of a cancelled
+  tag never going round in kh_media's fill queue. The unit testbench models
+  the three segments as ordered queues and checks that no tag is given to a
+  new command while a chunk end of its cancelled old use is on them.
+  ``top_stale_fill`` checks the fence at the top level.

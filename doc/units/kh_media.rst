@@ -169,9 +169,12 @@ A fill can still arrive after the done event of a cancelled Write or DSM,
 because chunk ends of the command can be in kh_pi or kh_buf when kh_media
 reports done. Such a fill is freed like any fill of a cancelled tag, because
 kh_cmdctx keeps the tag out of its free pool, with its cancel bit set, until
-kh_pi and then kh_buf have been idle and then the fill queue has been empty.
-``fill_idle_o`` reports the empty fill queue for that fence (see Tag return
-after a cancelled Write in kh_cmdctx). An assertion counts the fills of each
+every chunk end and fill that was on the path at its return has left.
+``fill_out_o`` pulses for each fill that leaves the fill queue, issued or
+freed, and not for a fill that goes round to its back, and kh_cmdctx counts
+these for that fence (see Tag return after a cancelled Write in kh_cmdctx).
+``fill_idle_o`` reports the empty fill queue and is used by the unit
+testbench only. An assertion counts the fills of each
 context and checks that a context never takes a fill for a chunk beyond its
 command or more fills than its command has chunks.
 

@@ -42,9 +42,11 @@ module fv_cmdctx_tags
     input logic                   tag_ret_valid_i,
     input logic                   dirty_i,
     input logic        [TagW-1:0] dirty_tag_i,
-    input logic                   pi_idle_i,
-    input logic                   buf_idle_i,
-    input logic                   fill_idle_i
+    input logic                   pi_chunk_in_i,
+    input logic                   pi_chunk_out_i,
+    input logic                   buf_chunk_out_i,
+    input logic                   buf_fill_out_i,
+    input logic                   media_fill_out_i
 );
 
   logic            io_valid;
@@ -73,10 +75,13 @@ module fv_cmdctx_tags
       .tag_ret_ready_o(tag_ret_ready),
       .dirty_i        (dirty_i),
       .dirty_tag_i    (dirty_tag_i),
-      .pi_idle_i      (pi_idle_i),
-      .buf_idle_i     (buf_idle_i),
-      .fill_idle_i    (fill_idle_i),
-      .fence_busy_o   (fence_busy)
+      .pi_chunk_in_i   (pi_chunk_in_i),
+      .pi_chunk_out_i  (pi_chunk_out_i),
+      .buf_chunk_out_i (buf_chunk_out_i),
+      .buf_fill_out_i  (buf_fill_out_i),
+      .media_fill_out_i(media_fill_out_i),
+      .drain_i         (1'b0),
+      .fence_busy_o    (fence_busy)
   );
 
   logic init_q = 1'b1;
@@ -136,58 +141,96 @@ module fv_cmdctx_tags
     end
   end
 
-  // Follow each marked tag from its return through pi, buffer and fill idle,
-  // each seen in a cycle at or after the one before
-  localparam logic [1:0] StepNone = 2'd0;
-  localparam logic [1:0] StepPi = 2'd1;
-  localparam logic [1:0] StepBuf = 2'd2;
-  localparam logic [1:0] StepFill = 2'd3;
+  // Model the three ordered segments of the path by their item counts
+  // A segment gives an item only if it holds one, port 0 hands a fill on only
+  // with a chunk end, and each count stays within what the segment can hold.
+  localparam int unsigned CapPi = 4;
+  localparam int unsigned CapBuf = 8;
+  localparam int unsigned CapFill = 8;
 
-  logic [NumTags-1:0][1:0] step_q;
-  logic [NumTags-1:0][1:0] step_d;
-  logic [NumTags-1:0] model_fenced;
+  logic [3:0] occ_pi_q;
+  logic [3:0] occ_buf_q;
+  logic [3:0] occ_fill_q;
 
   always_comb begin
-    for (int t = 0; t < NumTags; t++) begin
-      step_d[t] = step_q[t];
-      if (step_d[t] == StepPi && pi_idle_i) step_d[t] = StepBuf;
-      if (step_d[t] == StepBuf && buf_idle_i) step_d[t] = StepFill;
-      if (step_d[t] == StepFill && fill_idle_i) step_d[t] = StepNone;
-      if (ret && 32'(tag_ret_i.tag) == t && mark_q[t]) step_d[t] = StepPi;
-      model_fenced[t] = (step_q[t] != StepNone);
-    end
+    if (pi_chunk_in_i) assume (32'(occ_pi_q) < CapPi && !clr_i);
+    if (pi_chunk_out_i) assume (occ_pi_q != '0 && 32'(occ_buf_q) < CapBuf && !clr_i);
+    if (buf_chunk_out_i) assume (occ_buf_q != '0 && !clr_i);
+    if (buf_fill_out_i) assume (buf_chunk_out_i && 32'(occ_fill_q) < CapFill);
+    if (media_fill_out_i) assume (occ_fill_q != '0 && !clr_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_q <= '0;
+      occ_pi_q   <= '0;
+      occ_buf_q  <= '0;
+      occ_fill_q <= '0;
     end else if (clr_i) begin
-      step_q <= '0;
+      occ_pi_q   <= '0;
+      occ_buf_q  <= '0;
+      occ_fill_q <= '0;
     end else begin
-      step_q <= step_d;
+      occ_pi_q   <= occ_pi_q + 4'(pi_chunk_in_i) - 4'(pi_chunk_out_i);
+      occ_buf_q  <= occ_buf_q + 4'(pi_chunk_out_i) - 4'(buf_chunk_out_i);
+      occ_fill_q <= occ_fill_q + 4'(buf_fill_out_i) - 4'(media_fill_out_i);
+    end
+  end
+
+  // Follow the items that may be old for each marked tag
+  // Every item on the path when a marked tag returns may belong to its old
+  // use. Later items enter behind them, so while a segment still holds old
+  // items of the tag, its exit is one of them.
+  logic [NumTags-1:0][3:0] old_pi_q;
+  logic [NumTags-1:0][3:0] old_buf_q;
+  logic [NumTags-1:0][3:0] old_fill_q;
+  logic [NumTags-1:0] model_fenced;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_pi_q   <= '0;
+      old_buf_q  <= '0;
+      old_fill_q <= '0;
+    end else if (clr_i) begin
+      old_pi_q   <= '0;
+      old_buf_q  <= '0;
+      old_fill_q <= '0;
+    end else begin
+      for (int t = 0; t < NumTags; t++) begin
+        if (ret && 32'(tag_ret_i.tag) == t && mark_q[t]) begin
+          old_pi_q[t]   <= occ_pi_q - 4'(pi_chunk_out_i);
+          old_buf_q[t]  <= occ_buf_q + 4'(pi_chunk_out_i) - 4'(buf_chunk_out_i);
+          old_fill_q[t] <= occ_fill_q + 4'(buf_fill_out_i) - 4'(media_fill_out_i);
+        end else begin
+          old_pi_q[t] <= old_pi_q[t] - 4'(pi_chunk_out_i && old_pi_q[t] != '0);
+          old_buf_q[t] <= old_buf_q[t] + 4'(pi_chunk_out_i && old_pi_q[t] != '0) -
+              4'(buf_chunk_out_i && old_buf_q[t] != '0);
+          old_fill_q[t] <= old_fill_q[t] +
+              4'(buf_fill_out_i && old_buf_q[t] != '0) -
+              4'(media_fill_out_i && old_fill_q[t] != '0);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NumTags; t++) begin
+      model_fenced[t] = (old_pi_q[t] != '0) || (old_buf_q[t] != '0) || (old_fill_q[t] != '0);
     end
   end
 
   // Place every tag in the pool's free, offered and fence vectors
   logic [NumTags-1:0] free_all;
   logic [NumTags-1:0] offered;
-  logic [NumTags-1:0] fence_pi;
-  logic [NumTags-1:0] fence_buf;
-  logic [NumTags-1:0] fence_fill;
   logic [NumTags-1:0] fenced;
   logic [NumTags-1:0] placed_once;
 
   assign free_all = {u_dut.io_free_q, u_dut.adm_free_q};
-  assign fence_pi = {u_dut.fence_pi_q, AdmTags'(0)};
-  assign fence_buf = {u_dut.fence_buf_q, AdmTags'(0)};
-  assign fence_fill = {u_dut.fence_fill_q, AdmTags'(0)};
-  assign fenced = fence_pi | fence_buf | fence_fill;
+  assign fenced = {u_dut.pend_q | u_dut.batch_q, AdmTags'(0)};
 
   always_comb begin
     for (int t = 0; t < NumTags; t++) begin
       offered[t] = (io_valid && 32'(io_tag) == t) || (adm_valid && 32'(adm_tag) == t);
-      placed_once[t] = (3'(free_all[t]) + 3'(offered[t]) + 3'(fence_pi[t]) + 3'(fence_buf[t]) +
-                        3'(fence_fill[t]) + 3'(out_q[t])) == 3'd1;
+      placed_once[t] = (3'(free_all[t]) + 3'(offered[t]) + 3'(fenced[t]) + 3'(out_q[t])) == 3'd1;
     end
   end
 
@@ -210,12 +253,12 @@ module fv_cmdctx_tags
     end
   end
 
-  // Count the cycles each tag stays fenced while the whole path is idle
+  // Count the cycles each tag stays fenced while the path is empty
   logic path_idle;
-  logic [NumTags-1:0][2:0] fence_wait_q;
+  logic [NumTags-1:0][3:0] fence_wait_q;
   logic [NumTags-1:0] fence_short;
 
-  assign path_idle = pi_idle_i && buf_idle_i && fill_idle_i;
+  assign path_idle = (occ_pi_q == '0) && (occ_buf_q == '0) && (occ_fill_q == '0) && !pi_chunk_in_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -229,7 +272,7 @@ module fv_cmdctx_tags
 
   always_comb begin
     for (int t = 0; t < NumTags; t++) begin
-      fence_short[t] = (fence_wait_q[t] <= 3'd3);
+      fence_short[t] = (fence_wait_q[t] <= 4'd8);
     end
   end
 
@@ -244,13 +287,13 @@ module fv_cmdctx_tags
                                           !out_q[io_tag] && !fenced[io_tag])) &&
                            (!adm_valid || (32'(adm_tag) < AdmTags && !out_q[adm_tag])));
 
-      // A marked tag stays fenced until pi, buffer and fill idle were seen in order
+      // A marked tag stays fenced while any item that was on the path at its return is still there
       fence_order : assert ((model_fenced & ~fenced) == '0);
 
       // A tag neither held nor fenced is offered after at most one idle cycle
       offer_bound : assert (io_wait_q <= 3'd1 && adm_wait_q <= 3'd1);
 
-      // A fenced tag leaves the fence after three cycles of an idle path
+      // A fenced tag leaves the fence after eight cycles of an empty path
       fence_bound : assert (&fence_short);
     end
   end

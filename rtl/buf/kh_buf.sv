@@ -30,6 +30,8 @@ module kh_buf
     output fill_t fill_o,
     output logic  fill_valid_o,
     input  logic  fill_ready_i,
+    output logic  p0_end_o,
+    output logic  p0_end_fill_o,
 
     // Port 1 chunk reads and host read stream
     input  chunk_rd_t chunk_rd_i,
@@ -273,6 +275,8 @@ module kh_buf
       .err_ready_i (p0_err_ready),
       .err_tag_o   (p0_err_tag),
       .payload_o   (p0_payload),
+      .end_pop_o   (p0_end_o),
+      .end_fill_o  (p0_end_fill_o),
       .busy_o      (p0_busy)
   );
 

@@ -57,6 +57,8 @@ module kh_buf_wport
     input  logic            err_ready_i,
     output logic [TagW-1:0] err_tag_o,
     output logic            payload_o,
+    output logic            end_pop_o,
+    output logic            end_fill_o,
     output logic            busy_o
 );
 
@@ -323,6 +325,10 @@ module kh_buf_wport
   assign end_op = end_granted && !end_head.fw_slot && !op_wait_q && (end_free || fill_in_ready);
   assign fill_push = rsp_valid_i && wait_handoff_q;
   assign end_pop = end_granted && (end_head.fw_slot || (end_op && op_ready_i));
+
+  // Report each chunk end that leaves, and whether it hands its slot on
+  assign end_pop_o = end_pop;
+  assign end_fill_o = end_pop && !end_head.fw_slot && !end_free;
 
   always_ff @(posedge clk_i) begin
     if (end_op && op_ready_i) begin

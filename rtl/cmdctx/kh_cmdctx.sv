@@ -51,10 +51,12 @@ module kh_cmdctx
     output logic [Cfg.num_tags-1:0] cancel_o,
     output logic                    media_cancel_o,
 
-    // Host-to-buffer path seen empty, stage by stage
-    input logic pi_idle_i,
-    input logic buf_idle_i,
-    input logic fill_idle_i,
+    // Chunk ends and fills moving on the host-to-media path
+    input logic pi_chunk_in_i,
+    input logic pi_chunk_out_i,
+    input logic buf_chunk_out_i,
+    input logic buf_fill_out_i,
+    input logic media_fill_out_i,
 
     // Firmware window
     input  kh_rb_req_t rb_req_i,
@@ -328,10 +330,13 @@ module kh_cmdctx
       .tag_ret_ready_o(tag_ret_ready),
       .dirty_i        (dirty),
       .dirty_tag_i    (dirty_tag),
-      .pi_idle_i      (pi_idle_i),
-      .buf_idle_i     (buf_idle_i),
-      .fill_idle_i    (fill_idle_i),
-      .fence_busy_o   (fence_busy)
+      .pi_chunk_in_i   (pi_chunk_in_i),
+      .pi_chunk_out_i  (pi_chunk_out_i),
+      .buf_chunk_out_i (buf_chunk_out_i),
+      .buf_fill_out_i  (buf_fill_out_i),
+      .media_fill_out_i(media_fill_out_i),
+      .drain_i         (pm_ctl_i.drain),
+      .fence_busy_o    (fence_busy)
   );
 
   kh_cmdctx_entry #(
@@ -714,8 +719,8 @@ module kh_cmdctx
   assign unused_fields = ^{ctx_rd_opc, wout_count};
 
   // Walk and media jobs wait for the clear in a drain, because no walker starts and kh_media takes
-  // no job then. Fenced tags keep the clock on to watch the idle inputs, except in a drain, where
-  // the clear frees them.
+  // no job then. The fence keeps the clock on to count the chunk ends on the path, except in a
+  // drain, where the clear frees every tag and zeroes the counts.
   assign busy_o = entry_busy || retire_busy || cid_busy || abort_busy || fw_busy || mjob_busy ||
       (|evt_held_q) || (!pm_ctl_i.drain && (walk_job_valid_o || (|wsrc_valid) || fence_busy));
 

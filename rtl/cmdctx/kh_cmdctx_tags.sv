@@ -25,12 +25,15 @@ module kh_cmdctx_tags
     input  logic        tag_ret_valid_i,
     output logic        tag_ret_ready_o,
 
-    // Cancelled Writes and the host-to-buffer path
+    // Cancelled Writes and the chunk ends and fills of the host-to-media path
     input  logic            dirty_i,
     input  logic [TagW-1:0] dirty_tag_i,
-    input  logic            pi_idle_i,
-    input  logic            buf_idle_i,
-    input  logic            fill_idle_i,
+    input  logic            pi_chunk_in_i,
+    input  logic            pi_chunk_out_i,
+    input  logic            buf_chunk_out_i,
+    input  logic            buf_fill_out_i,
+    input  logic            media_fill_out_i,
+    input  logic            drain_i,
     output logic            fence_busy_o
 );
 
@@ -40,6 +43,20 @@ module kh_cmdctx_tags
   localparam int unsigned IoTags = NumTags - AdmTags;
   localparam int unsigned IoIdxW = (IoTags > 1) ? $clog2(IoTags) : 1;
   localparam int unsigned AdmIdxW = (AdmTags > 1) ? $clog2(AdmTags) : 1;
+
+  // Chunk ends that kh_pi and port 0, and fills that port 0 and kh_media, can hold at once
+  localparam int unsigned CapPi = 4;
+  localparam int unsigned CapBuf = 8;
+  localparam int unsigned CapFill = 8;
+  localparam int unsigned FenceExits = 2 * (CapPi + CapBuf + CapFill);
+  localparam int unsigned OccW = 5;
+
+  typedef enum logic [1:0] {
+    StepIdle,
+    StepPi,
+    StepBuf,
+    StepFill
+  } step_e;
 
   logic [ IoTags-1:0] io_free_q;
   logic [ IoTags-1:0] io_free_d;
@@ -61,17 +78,27 @@ module kh_cmdctx_tags
   logic               ret;
   logic               ret_adm;
 
-  // Fence of tags whose cancelled Write may still have chunks in the host-to-buffer path
+  // Fence of tags whose cancelled Write may still have chunks on the host-to-media path
   logic [ IoTags-1:0] dirty_q;
-  logic [ IoTags-1:0] fence_pi_q;
-  logic [ IoTags-1:0] fence_buf_q;
-  logic [ IoTags-1:0] fence_fill_q;
+  logic [ IoTags-1:0] pend_q;
+  logic [ IoTags-1:0] batch_q;
   logic [ IoTags-1:0] fence_in;
   logic [ IoTags-1:0] fenced;
   logic [ IoTags-1:0] fence_out;
   logic [ IoIdxW-1:0] ret_idx;
   logic [ IoIdxW-1:0] dirty_idx;
   logic               ret_dirty;
+  step_e              step_q;
+  logic [   OccW-1:0] occ_pi_q;
+  logic [   OccW-1:0] occ_buf_q;
+  logic [   OccW-1:0] occ_fill_q;
+  logic [   OccW-1:0] left_q;
+  logic               pi_dec;
+  logic               buf_dec;
+  logic               fill_dec;
+  logic               seg_exit;
+  logic               start;
+  logic               finish;
 
   // Pick free tags round robin, so a returned tag is reused late
   kh_rr_arb #(
@@ -115,7 +142,7 @@ module kh_cmdctx_tags
     if (ret_dirty) fence_in[ret_idx] = 1'b1;
   end
 
-  assign fence_out = fence_fill_q & {IoTags{fill_idle_i}};
+  assign fence_out = finish ? batch_q : '0;
 
   // Update free vectors
   always_comb begin
@@ -135,29 +162,108 @@ module kh_cmdctx_tags
     end
   end
 
-  // Step through kh_pi, kh_buf and the fill queue, each seen empty at or after the step before
+  // Count chunk ends in kh_pi and port 0, and fills between port 0 and kh_media's fill queue head
+  // In a drain the unit's clock may stop while the path still moves, so a count
+  // can miss an entry there. Exits are then ignored at zero, and the clear that
+  // ends every drain zeroes the counts with the path.
+  assign pi_dec = pi_chunk_out_i && (occ_pi_q != '0);
+  assign buf_dec = buf_chunk_out_i && (occ_buf_q != '0);
+  assign fill_dec = media_fill_out_i && (occ_fill_q != '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dirty_q      <= '0;
-      fence_pi_q   <= '0;
-      fence_buf_q  <= '0;
-      fence_fill_q <= '0;
+      occ_pi_q   <= '0;
+      occ_buf_q  <= '0;
+      occ_fill_q <= '0;
     end else if (clr_i) begin
-      dirty_q      <= '0;
-      fence_pi_q   <= '0;
-      fence_buf_q  <= '0;
-      fence_fill_q <= '0;
+      occ_pi_q   <= '0;
+      occ_buf_q  <= '0;
+      occ_fill_q <= '0;
     end else begin
-      if (ret_dirty) dirty_q[ret_idx] <= 1'b0;
-      if (dirty_i) dirty_q[dirty_idx] <= 1'b1;
-      fence_pi_q   <= (fence_pi_q & {IoTags{!pi_idle_i}}) | fence_in;
-      fence_buf_q  <= (fence_buf_q & {IoTags{!buf_idle_i}}) | (fence_pi_q & {IoTags{pi_idle_i}});
-      fence_fill_q <= (fence_fill_q & ~fence_out) | (fence_buf_q & {IoTags{buf_idle_i}});
+      occ_pi_q   <= occ_pi_q + OccW'(pi_chunk_in_i) - OccW'(pi_dec);
+      occ_buf_q  <= occ_buf_q + OccW'(pi_chunk_out_i) - OccW'(buf_dec);
+      occ_fill_q <= occ_fill_q + OccW'(buf_fill_out_i) - OccW'(fill_dec);
     end
   end
 
-  assign fenced = fence_pi_q | fence_buf_q | fence_fill_q;
-  assign fence_busy_o = |fenced;
+  // Exit of the segment that the batch waits on
+  always_comb begin
+    unique case (step_q)
+      StepPi:   seg_exit = pi_dec;
+      StepBuf:  seg_exit = buf_dec;
+      StepFill: seg_exit = fill_dec;
+      default:  seg_exit = 1'b0;
+    endcase
+  end
+
+  // Move a batch of fenced tags through kh_pi, port 0 and the fill path
+  // Each step loads the segment's count, less its exit of the same cycle, and
+  // waits for that many exits. A step moves on in the cycle after its count
+  // reached zero, so that an item that left the segment before is already in
+  // the count of the next one. Arrivals wait in the pending vector for the
+  // next batch.
+  assign start = (step_q == StepIdle) && ((pend_q | fence_in) != '0);
+  assign finish = (step_q == StepFill) && (left_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dirty_q <= '0;
+      pend_q  <= '0;
+      batch_q <= '0;
+      step_q  <= StepIdle;
+      left_q  <= '0;
+    end else if (clr_i) begin
+      dirty_q <= '0;
+      pend_q  <= '0;
+      batch_q <= '0;
+      step_q  <= StepIdle;
+      left_q  <= '0;
+    end else begin
+      if (ret_dirty) dirty_q[ret_idx] <= 1'b0;
+      if (dirty_i) dirty_q[dirty_idx] <= 1'b1;
+      unique case (step_q)
+        StepIdle: begin
+          pend_q <= start ? '0 : pend_q | fence_in;
+          if (start) begin
+            batch_q <= pend_q | fence_in;
+            step_q  <= StepPi;
+            left_q  <= occ_pi_q - OccW'(pi_dec);
+          end
+        end
+        StepPi: begin
+          pend_q <= pend_q | fence_in;
+          if (left_q == '0) begin
+            step_q <= StepBuf;
+            left_q <= occ_buf_q - OccW'(buf_dec);
+          end else begin
+            left_q <= left_q - OccW'(seg_exit);
+          end
+        end
+        StepBuf: begin
+          pend_q <= pend_q | fence_in;
+          if (left_q == '0) begin
+            step_q <= StepFill;
+            left_q <= occ_fill_q - OccW'(fill_dec);
+          end else begin
+            left_q <= left_q - OccW'(seg_exit);
+          end
+        end
+        default: begin
+          pend_q <= pend_q | fence_in;
+          if (finish) begin
+            batch_q <= '0;
+            step_q  <= StepIdle;
+          end else begin
+            left_q <= left_q - OccW'(seg_exit);
+          end
+        end
+      endcase
+    end
+  end
+
+  assign fenced = pend_q | batch_q;
+  assign fence_busy_o = (step_q != StepIdle) || (pend_q != '0) || (occ_pi_q != '0) ||
+      (occ_buf_q != '0) || (occ_fill_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -264,28 +370,86 @@ module kh_cmdctx_tags
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
     (|adm_free_q) && !adm_valid_q |=> adm_valid_q);
 
-  // A tag is in at most one fence step
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (fence_pi_q & fence_buf_q) == '0 && (fence_pi_q & fence_fill_q) == '0 &&
-    (fence_buf_q & fence_fill_q) == '0);
+  // A tag is pending or in the batch, never both
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pend_q & batch_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (step_q == StepIdle) == (batch_q == '0));
 
-  // A marked return enters the fence, and each step waits for its idle input
-  logic path_idle;
-  assign path_idle = pi_idle_i && buf_idle_i && fill_idle_i;
-
+  // A marked return enters the fence and stays there until its batch finishes
   for (genvar t = 0; t < IoTags; t++) begin : g_fence_asrt
     assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
-      ret_dirty && ret_idx == IoIdxW'(t) |=> fence_pi_q[t]);
+      ret_dirty && ret_idx == IoIdxW'(t) |=> fenced[t]);
     assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
-      fence_pi_q[t] && !pi_idle_i |=> fence_pi_q[t]);
-    assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
-      fence_buf_q[t] && !buf_idle_i |=> fence_buf_q[t]);
-    assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
-      fence_fill_q[t] && !fill_idle_i |=> fence_fill_q[t]);
+      fenced[t] && !(finish && batch_q[t]) |=> fenced[t]);
+  end
 
-    // Leave the fence after three cycles of an idle path
+  // Counts stay within what the path can hold, and outside a drain no exit finds its count at zero
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(occ_pi_q) <= CapPi && 32'(occ_buf_q) <= CapBuf && 32'(occ_fill_q) <= CapFill);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i || drain_i)
+    pi_chunk_out_i |-> occ_pi_q != '0)
+  else $error("chunk end left kh_pi with none counted");
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i || drain_i)
+    buf_chunk_out_i |-> occ_buf_q != '0)
+  else $error("chunk end left port 0 with none counted");
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i || drain_i)
+    media_fill_out_i |-> occ_fill_q != '0)
+  else $error("fill left kh_media with none counted");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_fill_out_i |-> buf_chunk_out_i);
+
+  // Bound the wait of a fenced tag in exits of the segments it waits on
+  // A tag waits for at most the batch ahead and its own, and each batch for at
+  // most the three counts it loads. Step moves add four cycles per batch.
+  int unsigned wait_exits[IoTags];
+  int unsigned wait_moves[IoTags];
+  longint unsigned wait_start[IoTags];
+  longint unsigned cycle_count;
+  int unsigned max_exits;
+  longint unsigned max_cycles;
+  int unsigned fenced_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      max_exits <= 0;
+      max_cycles <= 0;
+      fenced_count <= 0;
+      cycle_count <= 0;
+      for (int t = 0; t < IoTags; t++) begin
+        wait_exits[t] <= 0;
+        wait_moves[t] <= 0;
+      end
+    end else begin
+      cycle_count <= cycle_count + 1;
+      if (ret_dirty && !clr_i) fenced_count <= fenced_count + 1;
+      for (int t = 0; t < IoTags; t++) begin
+        if (fence_in[t] || clr_i) begin
+          wait_exits[t] <= 0;
+          wait_moves[t] <= 0;
+          wait_start[t] <= cycle_count;
+        end else if (fenced[t]) begin
+          wait_exits[t] <= wait_exits[t] + 32'(seg_exit && left_q != '0);
+          wait_moves[t] <= wait_moves[t] + 32'((step_q == StepIdle) || left_q == '0);
+          if (finish && batch_q[t] && wait_exits[t] > max_exits) max_exits <= wait_exits[t];
+          if (finish && batch_q[t] && cycle_count - wait_start[t] > max_cycles) begin
+            max_cycles <= cycle_count - wait_start[t];
+          end
+        end
+      end
+    end
+  end
+
+  // Report the longest fence of the run
+  final begin
+    if (fenced_count != 0) begin
+      $display("kh_cmdctx_tags: %0d tags fenced, longest fence %0d exits and %0d cycles", fenced_count,
+               max_exits, max_cycles);
+    end
+  end
+
+  for (genvar t = 0; t < IoTags; t++) begin : g_bound_asrt
     assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
-      fenced[t] && path_idle ##1 path_idle [* 2] |=> !fenced[t]);
+      fenced[t] |-> wait_exits[t] <= FenceExits && wait_moves[t] <= 8)
+    else $error("fenced tag %0d waited %0d exits and %0d moves", t + AdmTags, wait_exits[t],
+                wait_moves[t]);
   end
 `endif
 

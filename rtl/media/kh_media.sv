@@ -66,7 +66,8 @@ module kh_media
     output logic    irq_o,
 
     // Fill queue empty, for the tag fence of kh_cmdctx
-    output logic fill_idle_o
+    output logic fill_idle_o,
+    output logic fill_out_o
 );
 
   // Command contexts, split between reads and the other opcodes so that
@@ -835,6 +836,9 @@ module kh_media
 
   assign busy_o = busy_q || work;
   assign fill_idle_o = !fill_head_valid;
+
+  // A fill leaves the queue, issued or freed; a rotation is not a leave
+  assign fill_out_o = fill_pop && !fill_rotate;
 
   logic unused_sts;
   assign unused_sts = msts_tlast_i ^ (^pm_ctl_i.stop_fetch) ^ pm_ctl_i.flr ^ pm_ctl_i.quiesced ^

@@ -909,6 +909,43 @@ void test_stale_fill(Bench& b) {
   finish(b);
 }
 
+// Writes keep the host-to-media path busy while some of them are aborted. The fence of kh_cmdctx
+// must give every aborted Write's tag back within its bound in exits, which kh_cmdctx_tags asserts,
+// and never to a new command while a chunk end of the old use is on the path, which kh_nvme asserts.
+void test_fence_bound(Bench& b) {
+  Setup s;
+  if (!bring_up(b, s)) return;
+  b.phase("4-chunk Writes at QD 32 with one of the last 32 aborted every 400 cycles");
+  std::vector<uint16_t> recent;
+  unsigned sent = 0, aborts = 0, hits = 0, next_report = 100;
+  const unsigned total = 600;
+  const uint64_t start = b.cycle;
+  while (sent < total && b.ok() && b.cycle - start < 3000000) {
+    while (sent < total && b.driver.outstanding(1) < 32 && !b.driver.sq_full(1)) {
+      Pending p = write_command(b, 4 * (sent % 1000), 4);
+      p.also_allowed.push_back(st::AbortRequested);
+      recent.push_back(p.command.cid);
+      if (recent.size() > 32) recent.erase(recent.begin());
+      b.driver.submit(1, std::move(p));
+      ++sent;
+    }
+    b.run(400);
+    Completion result;
+    const uint16_t cid = recent[b.rng.below(uint32_t(recent.size()))];
+    if (admin(b, AdmAbort, 0, 1u | (uint32_t(cid) << 16), 0, 0, st::Success, &result)) {
+      ++aborts;
+      if (!(result.dw0 & 1)) ++hits;
+    }
+    if (sent >= next_report) {
+      b.phase(format("%u Writes sent, %u aborts, %u of them hit", sent, aborts, hits));
+      next_report += 100;
+    }
+  }
+  b.run_until([&] { return b.driver.outstanding() == 0; }, 600000, "all Writes");
+  if (hits < 20) Checker::get().fail(b.cycle, format("only %u aborts hit a Write in flight", hits));
+  finish(b);
+}
+
 void test_media_errors(Bench& b) {
   Setup s;
   if (!bring_up(b, s)) return;
@@ -2369,6 +2406,7 @@ const TopTest tests[] = {
     {"host_ooo", test_host_ooo},
     {"flush_two_sq", test_flush_two_sq},
     {"stale_fill", test_stale_fill},
+    {"fence_bound", test_fence_bound},
     {"media_errors", test_media_errors},
     {"prp_list_error", test_prp_list_error},
     {"data_errors", test_data_errors},

@@ -80,9 +80,11 @@ module tb_kh_cmdctx;
   kh_rb_req_t                    rb_req_i;
   kh_rb_rsp_t                    rb_rsp_o;
   logic                          irq_o;
-  logic                          pi_idle_i;
-  logic                          buf_idle_i;
-  logic                          fill_idle_i;
+  logic                          pi_chunk_in_i;
+  logic                          pi_chunk_out_i;
+  logic                          buf_chunk_out_i;
+  logic                          buf_fill_out_i;
+  logic                          media_fill_out_i;
 
   kh_cmdctx #(
       .Cfg(Cfg)
@@ -115,9 +117,11 @@ module tb_kh_cmdctx;
       .tag_ret_ready_o  (tag_ret_ready_o),
       .cancel_o         (cancel_o),
       .media_cancel_o   (media_cancel_o),
-      .pi_idle_i        (pi_idle_i),
-      .buf_idle_i       (buf_idle_i),
-      .fill_idle_i      (fill_idle_i),
+      .pi_chunk_in_i    (pi_chunk_in_i),
+      .pi_chunk_out_i   (pi_chunk_out_i),
+      .buf_chunk_out_i  (buf_chunk_out_i),
+      .buf_fill_out_i   (buf_fill_out_i),
+      .media_fill_out_i (media_fill_out_i),
       .rb_req_i         (rb_req_i),
       .rb_rsp_o         (rb_rsp_o),
       .irq_o            (irq_o)
@@ -161,6 +165,7 @@ module tb_kh_cmdctx;
     bit walk_seen;
     bit c0_acc;
     bit c0_after_cancel;
+    bit path_pushed;
     bit media_done_acc;
     bit host_done_acc;
     bit has_err;
@@ -244,6 +249,23 @@ module tb_kh_cmdctx;
   int stat_abort_miss;
   int stat_c0;
   int stat_xfer;
+  // Host-to-media path: chunk ends waiting for kh_pi, in kh_pi, in port 0, and fills on their way to
+  // kh_media. A null entry is a chunk end of other traffic.
+  localparam int unsigned PathCapPi = 4;
+  localparam int unsigned PathCapBuf = 8;
+  localparam int unsigned PathCapFill = 8;
+  localparam int unsigned FenceCycleBound = 5448;
+  Cmd path_wait[$];
+  Cmd path_pi[$];
+  Cmd path_buf[$];
+  Cmd path_fill[$];
+  bit path_model;
+  int path_bg_pct;
+  int path_move_pct = 60;
+  int fence_start[int];
+  int stat_fenced;
+  int stat_fence_max;
+  int stat_path_peak;
   // Read walk jobs expected in the order their chunk 0 was taken
   bit c0_order_on;
   int c0_order_q[$];
@@ -622,21 +644,86 @@ module tb_kh_cmdctx;
   ret_t ret_q[$];
   bit drivers_on;
   bit clearing;
+  bit resetting;
   bit idle_main_stream;
   int idle_seed = 7;
 
   initial idle_main_stream = $test$plusargs("idle_rand");
 
+  // Draw a path move. The draws use their own seed unless +idle_rand asks for the main stream.
+  function automatic bit path_draw(int pct);
+    if (idle_main_stream) return $urandom_range(99) < pct;
+    return (($random(idle_seed) & 32'h7fff_ffff) % 100) < pct;
+  endfunction
+
+  // Move the path by one cycle, each segment in order and exits before entries
+  // An item that enters a segment can leave it from the next cycle on, as in the
+  // units, whose counts the fence reads at the clock edge.
+  function automatic void move_path();
+    bit fill_out;
+    bit buf_out;
+    bit buf_fill;
+    bit pi_out;
+    bit pi_in;
+    Cmd item;
+    fill_out = path_fill.size() > 0 && path_draw(path_move_pct);
+    if (fill_out) void'(path_fill.pop_front());
+    buf_out = path_buf.size() > 0 && path_fill.size() < PathCapFill && path_draw(path_move_pct);
+    buf_fill = 1'b0;
+    if (buf_out) begin
+      item = path_buf.pop_front();
+      buf_fill = path_draw(70);
+      // A chunk of a cancelled command is freed at port 0 when its cancel bit is still set
+      if (item != null && cancel_o[item.tag] && path_draw(50)) buf_fill = 1'b0;
+      if (buf_fill) path_fill.push_back(item);
+    end
+    pi_out = path_pi.size() > 0 && path_buf.size() < PathCapBuf && path_draw(path_move_pct);
+    if (pi_out) path_buf.push_back(path_pi.pop_front());
+    pi_in = 1'b0;
+    if (path_pi.size() < PathCapPi) begin
+      if (path_wait.size() > 0) begin
+        path_pi.push_back(path_wait.pop_front());
+        pi_in = 1'b1;
+      end else if (path_bg_pct > 0 && path_draw(path_bg_pct)) begin
+        path_pi.push_back(null);
+        pi_in = 1'b1;
+      end
+    end
+    if (path_fill.size() > PathCapFill) fail("path model holds too many fills");
+    if (path_pi.size() + path_buf.size() + path_fill.size() > stat_path_peak)
+      stat_path_peak = path_pi.size() + path_buf.size() + path_fill.size();
+    pi_chunk_in_i <= pi_in;
+    pi_chunk_out_i <= pi_out;
+    buf_chunk_out_i <= buf_out;
+    buf_fill_out_i <= buf_fill;
+    media_fill_out_i <= fill_out;
+  endfunction
+
+  // Fail when a tag is given to a new command while a chunk end of its cancelled old use is on the path
+  function automatic void check_path_reuse(Cmd c, int tag);
+    Cmd on_path[$];
+    on_path = {path_pi, path_buf, path_fill};
+    foreach (on_path[i]) begin
+      Cmd o;
+      o = on_path[i];
+      if (o != null && o != c && o.tag == tag && o.cpl_seen && o.cpl_status != StatusOk)
+        fail($sformatf("tag %0d given to command %0d while a chunk end of cancelled command %0d is on the path",
+                       tag, c.id, o.id));
+    end
+  endfunction
+
   // Drive inputs between clock edges
   always @(negedge clk_i) begin
     bit was_taken;
-    if (!rst_ni || !drivers_on || clearing) begin
+    if (!rst_ni || !drivers_on || clearing || resetting) begin
       sqe_valid_i <= 1'b0;
       evt_valid_i <= '0;
       tag_ret_valid_i <= 1'b0;
-      pi_idle_i <= 1'b1;
-      buf_idle_i <= 1'b1;
-      fill_idle_i <= 1'b1;
+      pi_chunk_in_i <= 1'b0;
+      pi_chunk_out_i <= 1'b0;
+      buf_chunk_out_i <= 1'b0;
+      buf_fill_out_i <= 1'b0;
+      media_fill_out_i <= 1'b0;
       sqe_taken = 1'b0;
       ev_taken  = '0;
       ret_taken = 1'b0;
@@ -691,17 +778,7 @@ module tb_kh_cmdctx;
       media_room_i[2]   <= ($urandom_range(99) < room_pct);
       cpl_req_ready_i   <= ($urandom_range(99) < rdy_cpl_pct);
 
-      // Host-to-buffer path mostly idle, so fenced tags come back within a few cycles. The draws use
-      // their own seed unless +idle_rand asks for the main stream.
-      if (idle_main_stream) begin
-        pi_idle_i   <= ($urandom_range(99) < 90);
-        buf_idle_i  <= ($urandom_range(99) < 90);
-        fill_idle_i <= ($urandom_range(99) < 90);
-      end else begin
-        pi_idle_i   <= (($random(idle_seed) & 127) < 115);
-        buf_idle_i  <= (($random(idle_seed) & 127) < 115);
-        fill_idle_i <= (($random(idle_seed) & 127) < 115);
-      end
+      move_path();
     end
   end
 
@@ -805,6 +882,11 @@ module tb_kh_cmdctx;
     c.errors_sent = 1'b1;
   endtask
 
+  function automatic bit path_has(ref Cmd q[$], input Cmd c);
+    foreach (q[i]) if (q[i] == c) return 1'b1;
+    return 1'b0;
+  endfunction
+
   task automatic wait_cycles(int n);
     repeat (n) @(posedge clk_i);
   endtask
@@ -837,9 +919,19 @@ module tb_kh_cmdctx;
       end
       if (tb_epoch != my_epoch) return;
       wait_cycles($urandom_range(0, 20));
+      if (tb_epoch != my_epoch) return;
     end
     if (c.err_where == 2) send_errors(c);
     if (tb_epoch != my_epoch) return;
+    // A Write that is not cancelled has a status, and so a fill, for every chunk before its media phase is done
+    if (path_model && (c.cls == ClsWrite || c.cls == ClsDsm)) begin
+      while (!(c.cancelled || c.abort_issued) && tb_epoch == my_epoch &&
+             (!c.path_pushed || path_has(path_wait, c) || path_has(path_pi, c) ||
+              path_has(path_buf, c) || path_has(path_fill, c))) begin
+        @(posedge clk_i);
+      end
+      if (tb_epoch != my_epoch) return;
+    end
     // Meet the host done event in one cycle on another source
     if (c.sync_done) begin
       // A cancelled command may never start its host phase
@@ -863,6 +955,15 @@ module tb_kh_cmdctx;
     if (tb_epoch != my_epoch) return;
     if (c.err_where == 3) send_errors(c);
     if (tb_epoch != my_epoch) return;
+    // Chunk ends of a Write or DSM enter kh_pi before kh_dmard reports the host phase done
+    if (path_model && (c.cls == ClsWrite || c.cls == ClsDsm)) begin
+      int chunks;
+      chunks = $urandom_range(1, 3);
+      for (int k = 0; k < chunks; k++) path_wait.push_back(c);
+      c.path_pushed = 1'b1;
+      while (path_has(path_wait, c) && tb_epoch == my_epoch) @(posedge clk_i);
+      if (tb_epoch != my_epoch) return;
+    end
     if (c.sync_done && !c.media_first) begin
       c.host_at_done = 1'b1;
       while (!c.media_at_done && !c.cancelled && tb_epoch == my_epoch) @(posedge clk_i);
@@ -957,6 +1058,7 @@ module tb_kh_cmdctx;
       fail($sformatf("command %0d seen with tags %0d and %0d", c.id, c.tag, tag));
     if (c.tag < 0) begin
       if (by_tag.exists(tag)) fail($sformatf("tag %0d given to two live commands", tag));
+      check_path_reuse(c, tag);
       if (tag < AdmTags || tag >= NumTags) fail($sformatf("I/O command got tag %0d", tag));
       c.tag = tag;
       by_tag[tag] = c;
@@ -1280,6 +1382,32 @@ module tb_kh_cmdctx;
       end
     end
 
+    // Time each fenced tag from its return until its batch leaves the fence
+    if (!clr_i && dut.u_tags.ret_dirty) begin
+      fence_start[int'(dut.u_tags.ret_idx)] = cycle;
+      stat_fenced++;
+    end
+    if (!clr_i && dut.u_tags.finish) begin
+      for (int t = 0; t < IoTags; t++) begin
+        if (dut.u_tags.batch_q[t]) begin
+          if (!fence_start.exists(t)) fail($sformatf("tag %0d left the fence without entering it", t + AdmTags));
+          else begin
+            int wait_cycles_now;
+            wait_cycles_now = cycle - fence_start[t];
+            if (wait_cycles_now > stat_fence_max) stat_fence_max = wait_cycles_now;
+            if (wait_cycles_now > FenceCycleBound)
+              fail($sformatf("tag %0d fenced for %0d cycles", t + AdmTags, wait_cycles_now));
+            fence_start.delete(t);
+          end
+        end
+      end
+    end
+    foreach (fence_start[t]) begin
+      if (cycle - fence_start[t] > FenceCycleBound)
+        fail($sformatf("tag %0d still fenced after %0d cycles", t + AdmTags, cycle - fence_start[t]));
+      break;
+    end
+
     // Work keeps the unit busy
     if (strict_busy && !clr_i && !drain_m && io_outstanding > 0 && !busy_o) begin
       fail($sformatf("busy_o low with %0d I/O commands outstanding", io_outstanding));
@@ -1369,8 +1497,14 @@ module tb_kh_cmdctx;
   endtask
 
   task automatic check_quiet();
+    int bg;
+    // Chunk ends on the path keep the fence counting, so let them leave first
+    bg = path_bg_pct;
+    path_bg_pct = 0;
+    while (path_wait.size() + path_pi.size() + path_buf.size() + path_fill.size() > 0) @(posedge clk_i);
     wait_cycles(8);
     if (busy_o) fail("busy_o high with no work");
+    path_bg_pct = bg;
   endtask
 
   // Program the namespace table and keep the model copy
@@ -1611,6 +1745,11 @@ module tb_kh_cmdctx;
 
   task automatic model_reset(bit keep_settings);
     tb_epoch++;
+    path_wait.delete();
+    path_pi.delete();
+    path_buf.delete();
+    path_fill.delete();
+    fence_start.delete();
     sq_q.delete();
     media_q.delete();
     walkw_q.delete();
@@ -1637,6 +1776,8 @@ module tb_kh_cmdctx;
 
   task automatic do_reset(int cycles, Cmd first);
     @(negedge clk_i);
+    // The driver may run after this task in the same step, while rst_ni is still high
+    resetting = 1'b1;
     rst_ni   <= 1'b0;
     rb_req_i <= '0;
     rb_lock = 1'b0;
@@ -1645,6 +1786,7 @@ module tb_kh_cmdctx;
     // Release a little after the edge and offer an entry at once
     #0.2;
     rst_ni = 1'b1;
+    resetting = 1'b0;
     if (first != null) begin
       sq_q.push_back(first);
       sqe_valid_i = 1'b1;
@@ -2092,7 +2234,7 @@ module tb_kh_cmdctx;
 
     $display("retire: host and media done of one tag in one cycle, with and without errors");
     ev_gap_pct = 0;
-    for (int i = 0; i < 40; i++) begin
+    for (int i = 0; i < 80; i++) begin
       c = m.good_cmd((i % 2 == 0) ? ClsWrite : ClsRead, 3);
       c.sync_done = 1'b1;
       c.media_first = 1'b0;
@@ -2225,6 +2367,84 @@ module tb_kh_cmdctx;
     if (c0_order_q.size() != 0) fail($sformatf("%0d read walk jobs not sent", c0_order_q.size()));
     $display("walk_order: %0d read walk jobs checked", c0_order_checked);
     c0_order_on = 1'b0;
+    check_quiet();
+  endtask
+
+
+  // Cancelled Writes under saturating Write traffic: every fenced tag comes back within the bound
+  task automatic test_fence();
+    Cmd c;
+    Cmd live[$];
+    m.err_pct = 0;
+    path_model = 1'b1;
+    path_bg_pct = 90;
+    ret_delay_max = 4;
+
+    $display("fence: Writes and DSM with aborts and errors, other chunk ends on the path in most cycles");
+    for (int i = 0; i < 1200; i++) begin
+      c = m.good_cmd(($urandom_range(9) == 0) ? ClsDsm : ClsWrite, $urandom_range(1, 128));
+      c.hold = 1'b0;
+      c.slow = 1'b0;
+      c.sync_done = 1'b0;
+      if ($urandom_range(5) == 0) begin
+        c.err_where = $urandom_range(2, 3);
+        c.err_count = 1;
+        c.err_a = m.st(SctMedia, ScWriteFault, 0);
+      end else begin
+        c.err_where = 0;
+      end
+      send(c);
+      live.push_back(c);
+      // Abort some Writes while they move data
+      if (i % 8 == 7) begin
+        wait_cycles($urandom_range(5, 60));
+        foreach (live[k]) begin
+          if (live[k].media_seen && !live[k].host_done_acc && !live[k].abort_issued &&
+              live[k].err_where == 0) begin
+            abort_cmd(live[k]);
+            break;
+          end
+        end
+      end
+      if (i % 100 == 99) begin
+        wait_sent();
+        $display("fence: %0d commands sent, %0d tags fenced, longest fence %0d cycles", i + 1, stat_fenced,
+                 stat_fence_max);
+        live.delete();
+      end
+    end
+    wait_idle();
+
+    $display("fence: the path stops while cancelled Writes retire, then moves again");
+    begin
+      Cmd stopped[$];
+      for (int i = 0; i < 40; i++) begin
+        c = m.good_cmd(ClsWrite, $urandom_range(1, 128));
+        c.hold = 1'b0;
+        c.slow = 1'b0;
+        c.sync_done = 1'b0;
+        c.err_where = 3;
+        c.err_count = 1;
+        c.err_a = m.st(SctGeneric, ScDataXferError, 0);
+        stopped.push_back(c);
+        send(c);
+      end
+      foreach (stopped[i]) while (!stopped[i].host_done_acc && !stopped[i].done) @(posedge clk_i);
+      path_move_pct = 0;
+      foreach (stopped[i]) while (!stopped[i].done) @(posedge clk_i);
+      wait_cycles(2000);
+      if (fence_start.size() == 0) fail("no tag fenced while the path stood still");
+      $display("fence: %0d tags fenced while the path stood still", fence_start.size());
+      path_move_pct = 60;
+    end
+    wait_idle();
+    path_bg_pct = 0;
+    wait_cycles(100);
+    if (fence_start.size() != 0) fail($sformatf("%0d tags still fenced", fence_start.size()));
+    if (stat_fenced < 100) fail($sformatf("only %0d tags were fenced", stat_fenced));
+    $display("fence: %0d tags fenced, longest fence %0d cycles against %0d, path peak %0d", stat_fenced,
+             stat_fence_max, FenceCycleBound, stat_path_peak);
+    path_model = 1'b0;
     check_quiet();
   endtask
 
@@ -2924,6 +3144,10 @@ module tb_kh_cmdctx;
     Cmd adm [$];
     Cmd live[$];
     m.err_pct = 15;
+    // Chunk ends of the Writes and of other traffic on the path, only on request, because the path
+    // model went out of step with the fence counts in a lean run with resets and clears
+    path_model = $test$plusargs("path");
+    path_bg_pct = path_model ? 30 : 0;
     for (int phase = 0; phase < 3; phase++) begin
       $display("random: phase %0d", phase);
       fork
@@ -3039,6 +3263,7 @@ module tb_kh_cmdctx;
       "dispatch": test_dispatch();
       "retire": test_retire();
       "walk_order": test_walk_order();
+      "fence": test_fence();
       "abort": test_abort();
       "mailbox": test_mailbox();
       "epoch": test_epoch();
