@@ -1221,20 +1221,61 @@ entries per cycle but stay in flops:
 
 Other per-tag tables that stay in flops, and why:
 
-* ``kh_cmdctx_tags``: the free vectors and the three fence steps free any
-  number of tags in one cycle. The cancelled-Write mark (504 bits) is written
-  at one retire and read at one tag return per cycle and qualifies for a
-  register file, but the return would then be decided a cycle later. It was
-  left in flops.
+* ``kh_cmdctx_tags``: the free vectors and the pending and batch vectors of
+  the fence free any number of tags in one cycle. The cancelled-Write mark
+  (504 bits) is written at one retire and read at one tag return per cycle
+  and qualifies for a register file, but the return would then be decided a
+  cycle later. It was left in flops.
 * ``kh_cmdctx_retire``: the in-flight, cancel, Read ready, Write ready and
-  queued vectors (see doc/units/kh_cmdctx.rst for the reason of each).
+  the two queued vectors (see doc/units/kh_cmdctx.rst for the reason of each).
 * ``kh_cmdctx_mjob``: the head of each order queue reads ``cancel_i`` of its
   tag, a 512-way select per queue.
 
-The 512-way round robin over ready Reads in ``kh_cmdctx_retire`` is
-5,491 generic cells at the full size (the same figure as each of the three
-512-way arbiters before). It is kept, because a round robin by tag serves the
-older Reads better than the order of chunk 0 (``top_perf_seq``).
+Ready Reads now wait in an order queue of tags (a ``kh_rf_1r1w`` of 512 x 10)
+instead of a 512-way round robin, which was 5,491 generic cells at the full
+size. The full size was not synthesized after that change. At the layout size
+the change, together with the counted fence of ``kh_cmdctx_tags``, gives these
+figures (``make synth SYNTH_TOPS=kh_cmdctx KH_BUILD=small NUM_CORES=1`` and the
+hierarchical run above):
+
+====================  ==================  ==========================
+Figure                Before              Read queue and fence
+====================  ==================  ==========================
+cells                 62,869              63,008
+flops                 11,855              11,909
+macros                20                  21 (15 fakeregfile_32x46,
+                                          4 fakeram7_256x34,
+                                          2 fakeram7_64x256)
+setup WNS at WC       152.9 ps            217.2 ps (``pm_ctl_i`` to
+                                          ``busy_o``), no failing end
+flop to flop          970.3 ps of slack   979.8 ps of slack
+====================  ==================  ==========================
+
+At 32 tags the round robin was small, so the queue adds a register file and
+saves little. The generic cells of the hierarchical run split as follows at
+the layout size after the change:
+
+=========================  ======  =====
+Module                     Cells   Flops
+=========================  ======  =====
+``kh_cmdctx`` (own logic)  1,081   721
+``kh_cmdctx_abort``        209     41
+``kh_cmdctx_cid``          13,071  1,418
+``kh_cmdctx_ctx``          13      2
+``kh_cmdctx_entry``        3,579   1,836
+``kh_cmdctx_fw``           16,554  5,562
+``kh_cmdctx_mjob``         2,801   476
+``kh_cmdctx_retire``       4,815   1,202
+``kh_cmdctx_tags``         1,319   169
+walk job output queue      830     540
+walk job merge arbiter     8       2
+total                      44,280  11,969
+=========================  ======  =====
+
+The CID table and the firmware window are 67% of the unit at this size and
+hold the two tables listed above. The target of about 30,000 cells is
+therefore still missed, and the move of the CID valid bits and of the admin
+entry store into RAMs was not made.
 
 Run time of the speed script
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
