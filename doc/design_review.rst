@@ -978,8 +978,8 @@ are in the design as built.
      - A step moves in the cycle after its countdown is zero, and loads the next segment's registered count less
        that segment's exit of the same cycle. The formal harness follows every item that was on the path at a
        return and fails if its tag leaves the fence before they are gone.
-     - ``cmdctx_fence`` (no tag reused while a chunk end of its cancelled old use is on the path),
-       ``make formal PROOFS=cmdctx_tags``
+     - ``cmdctx_fence`` (no tag reused while a chunk end of its cancelled old use is on the path; it fails
+       with this fault applied to a copy of the RTL), ``make formal PROOFS=cmdctx_tags``
    * - FE-2
      - The counts follow handshakes of other units, but kh_cmdctx's clock can stop between a cancelled Write's
        retire and its tag's return, while its last chunk end still moves. A missed exit leaves a count too high for

@@ -407,7 +407,8 @@ Weaknesses found by reasoning or by probes
        1 in kh_cmdctx against 0, 2 and 0 in the model) and stopped with the mailbox empty for 20,000 cycles. The
        cause, a race of the testbench at a reset or clear or a fault of the counts, was not found, so
        ``cmdctx_random`` runs without the path model and the counts are not tested across a reset or clear in
-       mid traffic.
+       mid traffic. ``cmdctx_random_idle``, which only moved the path draws onto the main random stream, then
+       repeats ``cmdctx_random``.
    * - kh_cmdctx
      - The fence counts of kh_cmdctx can miss chunk ends in a drain, because the unit's clock may stop then. An exit
        at a zero count is ignored there and the clear zeroes the counts, so this relies on every drain ending in a

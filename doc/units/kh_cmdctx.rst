@@ -601,9 +601,10 @@ cmdctx_retire          phase orders, errors from every source, first error
                        wins, a Read cancelled before or after chunk 0, host
                        and media done of one tag in one cycle, 300 commands
                        finishing while completions are held back
-cmdctx_fence           1200 Writes and DSM with errors and aborts while other
-                       chunk ends fill the path in most cycles, then 40
-                       cancelled Writes with the path stopped for 2000
+cmdctx_fence           Flushes hold all but 4 I/O tags while 1200 Writes
+                       and DSM with errors and aborts run on the rest and
+                       other chunk ends fill the path in most cycles, then
+                       40 cancelled Writes with the path stopped for 2000
                        cycles; no tag is reused while a chunk end of its
                        cancelled old use is on the path, and every fenced
                        tag is free within 5,448 cycles
@@ -631,9 +632,23 @@ cmdctx_drain           entries refused in a drain, an entry in the
 cmdctx_random(_seed3)  all of the above mixed, with aborts and admin
                        traffic, then a reset in mid traffic and an entry in
                        the first cycle after it
-cmdctx_random_idle     cmdctx_random with the path model drawn from the
-                       main random stream, which shifts the stimulus
+cmdctx_random_idle     cmdctx_random with ``+idle_rand``, which draws the
+                       path model from the main random stream; without the
+                       path model it repeats cmdctx_random
 =====================  ====================================================
+
+The following deliberate test bugs were applied to a copy of the RTL, never
+to the design, to show that ``cmdctx_fence`` catches a fence that opens early:
+
+===============================================  ==============================
+Deliberate test bug in kh_cmdctx_tags            Result of ``cmdctx_fence``
+===============================================  ==============================
+batch freed after port 0, fill path skipped      fails: tag reused with a
+                                                 chunk end of its old use on
+                                                 the path
+step moves in the cycle of its last exit, so     fails the same way
+the next count misses that item (FE-1)
+===============================================  ==============================
 
 Limits
 ------

@@ -2375,10 +2375,24 @@ module tb_kh_cmdctx;
   task automatic test_fence();
     Cmd c;
     Cmd live[$];
+    Cmd held[$];
     m.err_pct = 0;
     path_model = 1'b1;
     path_bg_pct = 90;
     ret_delay_max = 4;
+
+    // Hold all but 4 I/O tags with Flushes, so that the Writes reuse their few tags soon after they return
+    $display("fence: Flushes hold all but 4 I/O tags");
+    for (int i = 0; i < IoTags - 4; i++) begin
+      c = m.good_cmd(ClsFlush, 1 + (i % 120));
+      c.err_where = 0;
+      c.hold = 1'b1;
+      held.push_back(c);
+      send(c);
+    end
+    wait_sent();
+    foreach (held[i]) while (!held[i].media_seen) @(posedge clk_i);
+    path_move_pct = 15;
 
     $display("fence: Writes and DSM with aborts and errors, other chunk ends on the path in most cycles");
     for (int i = 0; i < 1200; i++) begin
@@ -2413,6 +2427,8 @@ module tb_kh_cmdctx;
         live.delete();
       end
     end
+    foreach (held[i]) held[i].hold = 1'b0;
+    path_move_pct = 60;
     wait_idle();
 
     $display("fence: the path stops while cancelled Writes retire, then moves again");
