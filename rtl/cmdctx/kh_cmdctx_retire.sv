@@ -471,8 +471,10 @@ module kh_cmdctx_retire
 
   // Queue Write and DSM walk jobs in the order they were marked
   // A tag is queued at most once. A mark for a tag whose old entry is still
-  // queued reuses that entry, which the head check below accepts.
-  assign wq_push = s2_wr_mark && !clr_i &&
+  // queued reuses that entry, which the head check below accepts. The marks
+  // come from the S2 operation, which is held after its pass, so the push also
+  // needs the stage valid.
+  assign wq_push = s2_valid_q && s2_wr_mark && !clr_i &&
       (!queued_q[s2_op_q.tag] || (wq_pop && wq_head == s2_op_q.tag));
 
   kh_cmdctx_tagq #(
@@ -493,7 +495,7 @@ module kh_cmdctx_retire
   // Queue Reads in the order their chunk 0 became ready
   // As in the Write queue, a tag is queued at most once, and a stale entry
   // left by a cancelled Read serves the tag's next Read once it is ready.
-  assign rq_push = s2_rd_mark && !clr_i &&
+  assign rq_push = s2_valid_q && s2_rd_mark && !clr_i &&
       (!rd_queued_q[s2_op_q.tag] || (rq_pop && rq_head == s2_op_q.tag));
 
   kh_cmdctx_tagq #(
