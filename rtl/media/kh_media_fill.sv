@@ -35,7 +35,10 @@ module kh_media_fill
     output logic             issue_o,
     input  logic             issue_gnt_i,
     output logic             free_o,
-    input  logic             free_gnt_i
+    input  logic             free_gnt_i,
+
+    // Fill leaving, issued or freed
+    output logic             out_o
 );
 
   // A fill whose job has not arrived yet goes to the back of the queue, so
@@ -66,6 +69,7 @@ module kh_media_fill
   assign fill_fifo_push = fill_rotate || (fill_valid_i && fill_in_ready);
   assign fill_fifo_in = fill_rotate ? fill_head : fill_i;
   assign fill_ready_o = fill_in_ready && !fill_rotate;
+  assign out_o = fill_pop && !fill_rotate;
 
   kh_fifo #(
       .T    (fill_t),
