@@ -2075,6 +2075,28 @@ and maximum delay
 run time                         12,058 s
 ===============================  ==============
 
+``make pnr PNR_TOP=kh_regs KH_BUILD=small NUM_CORES=3`` passes every check on the RTL at the start of this
+release's changes, with the default utilization and density. Since that run kh_regs has gained one output, the
+report of a CQ head doorbell toward kh_sqarb (the doorbell decode delayed by two registers), which has not
+been laid out.
+Detailed routing took most of the 6,078 s, on a machine shared with test builds and a whole-design synthesis.
+
+===============================  ==============
+Figure                           kh_regs
+===============================  ==============
+standard cells                   19,301
+core area                        5,735.8 um2
+utilization                      43.2%
+router DRC violations            0
+setup slack, WC                  22.9 ps
+hold slack, WC                   35.5 ps
+setup slack, BC                  234.5 ps
+hold slack, BC                   20.2 ps
+signal ports, all with minimum   1,485
+and maximum delay
+run time                         6,078 s
+===============================  ==============
+
 The figures below, for kh_pm and kh_irq, are older. Two units have been placed and routed with the checks of ``syn/pnr.sh`` as
 they are now, each on a copy of the RTL of the previous landing (digest
 ``1c4f37a34221``), with ``NUM_CORES=2`` on a machine with a load average of
