@@ -445,9 +445,12 @@ module kh_dmard
 
   assign start_pick = (|start_pref) ? start_pref : start_req;
 
-  // The locked chunk is still issuing while its chunk-end burst is not issued
+  // The locked chunk is still issuing while its chunk-end burst is not issued.
+  // In the flush cycle that burst is already drained and a zero count belongs
+  // to the next chunk, which must not take a kept tag.
   for (genvar s = 0; s < NumStreams; s++) begin : g_lock_issuing
-    assign lock_issuing[s] = lock_q & (lock_stream_q == StreamW'(s)) & (issued_ends_q[s] == '0);
+    assign lock_issuing[s] = lock_q & ~flush_q & (lock_stream_q == StreamW'(s)) &
+                             (issued_ends_q[s] == '0);
   end
 
   kh_rr_arb #(

@@ -115,6 +115,7 @@ module kh_dmard_issue
   logic                                         lock_room;
   logic       [NumStreams-1:0]                  issue_req;
   logic       [NumStreams-1:0]                  arb_req;
+  logic       [NumStreams-1:0]                  lock_first;
   logic                                         hold_q;
   logic       [   StreamW-1:0]                  hold_stream_q;
   logic       [NumStreams-1:0]                  issue_gnt;
@@ -166,13 +167,21 @@ module kh_dmard_issue
                           (seg_head_i[s].end_mark | dropping_i[s] | (tag_ok[s] & ar_room & tag_avail));
   end
 
+  // Put the locked chunk first at the layout size. Behind a held stream, which
+  // moves the round robin past it on every grant, the burst that the drain
+  // waits for could be passed over for as long as AR backpressure lasts.
+  assign lock_first = ReserveFits ? '0 : (issue_req & lock_issuing_i);
+
   // Stay on a stream until its chunk is fully issued, while it can issue. The
   // drain takes a chunk's bursts in order, so spreading them between other
   // streams' bursts leaves it waiting on late ones while finished bursts hold
-  // their tags.
+  // their tags. A stream that may not take a tag has no request and gives up
+  // the slot in the same cycle.
   // Wait out the refill of the held stream's segment head rather than give its slot away
   always_comb begin
-    if (hold_q && issue_req[hold_stream_q]) begin
+    if (lock_first != '0) begin
+      arb_req = lock_first;
+    end else if (hold_q && issue_req[hold_stream_q]) begin
       arb_req = NumStreams'(1) << hold_stream_q;
     end else if (hold_q && seg_refill_i[hold_stream_q]) begin
       arb_req = '0;
@@ -232,7 +241,7 @@ module kh_dmard_issue
   end else begin : g_no_lock_room
     logic unused_lock;
     assign unused_lock = ^lock_issuing_i;
-    assign lock_room = 1'b0;
+    assign lock_room   = 1'b0;
   end
 
   // Pick the lowest free tag
@@ -499,6 +508,37 @@ module kh_dmard_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(tag_used_q) == listed);
   if (ReserveFits) begin : g_shared_sva
     assert property (@(posedge clk_i) disable iff (!rst_ni) shared_used_q <= CountW'(SharedTags));
+  end else begin : g_lock_sva
+    // The drain waits for a burst of its locked chunk that is not issued yet,
+    // and the burst's segment is at the head or being refilled into it
+    logic [NumStreams-1:0] lock_wait;
+    logic                  lock_wait_any;
+    logic                  lock_issue;
+    logic                  lock_missed_q;
+
+    for (genvar s = 0; s < NumStreams; s++) begin : g_wait
+      assign lock_wait[s] = lock_issuing_i[s] & (list_count_q[s] == '0) & ~dropping_i[s] &
+                            ((seg_head_valid_i[s] & ~seg_head_i[s].end_mark) | seg_refill_i[s]);
+    end
+
+    assign lock_wait_any = |lock_wait;
+    assign lock_issue = issue_burst & lock_wait[issue_idx];
+
+    // Note a cycle with AR room that passed without the burst
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lock_missed_q <= 1'b0;
+      end else if (clr_i || !lock_wait_any || lock_issue) begin
+        lock_missed_q <= 1'b0;
+      end else if (ar_room) begin
+        lock_missed_q <= 1'b1;
+      end
+    end
+
+    // At most one refill cycle, then the burst takes one of the 2 kept tags
+    assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+      lock_wait_any && ar_room && lock_missed_q |-> lock_issue);
+
   end
 `endif
 

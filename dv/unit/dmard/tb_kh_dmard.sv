@@ -13,6 +13,8 @@ module tb_kh_dmard;
   localparam longint unsigned StallLimit = 20000;
   localparam int unsigned Reserve = Cfg.rd_tags_per_walker;
   localparam bit ReserveFits = (Reserve * NumStreams <= Cfg.rd_tags);
+  // Tags kept for the locked chunk where the per-stream reserve does not fit
+  localparam int unsigned LockReserve = 2;
 
   // --------------------------------------------------------------------------
   // Clock, reset and the design
@@ -82,6 +84,7 @@ module tb_kh_dmard;
     int unsigned bytes;
     int unsigned beats;
     int unsigned stream_pos;
+    int unsigned chunk;
   endclass
 
   class Spec;
@@ -96,6 +99,7 @@ module tb_kh_dmard;
     bit do_cancel;
     bit silent_stop;
     bit stop_on_start;
+    int pause_at = -1;
   endclass
 
   class Cmd;
@@ -103,6 +107,10 @@ module tb_kh_dmard;
     int unsigned walker;
     kh_seg_t segs[$];
     Burst bursts[$];
+    Burst plan[$];
+    int unsigned issue_seen;
+    int unsigned hdr_pops;
+    int pause_at = -1;
     int unsigned bursts_total;
     int unsigned bursts_issued;
     int unsigned bursts_back;
@@ -131,7 +139,7 @@ module tb_kh_dmard;
 
   // Cut a segment at 512-byte host boundaries
   function automatic void add_bursts(Cmd c, longint unsigned addr, int unsigned len,
-                                     int unsigned stream_pos);
+                                     int unsigned stream_pos, int unsigned chunk);
     while (len > 0) begin
       Burst b;
       int unsigned room;
@@ -141,7 +149,9 @@ module tb_kh_dmard;
       b.bytes = (len < room) ? len : room;
       b.beats = (int'(addr % 32) + b.bytes + 31) / 32;
       b.stream_pos = stream_pos;
+      b.chunk = chunk;
       c.bursts.push_back(b);
+      c.plan.push_back(b);
       addr += b.bytes;
       len -= b.bytes;
       stream_pos += b.bytes;
@@ -214,7 +224,7 @@ module tb_kh_dmard;
       s.last = (n == p.total - pos);
       if (s.chunk_start) s.hdr = c.chunk_hdr[chunk_idx];
       c.segs.push_back(s);
-      add_bursts(c, page_addr + page_off, n, pos);
+      add_bursts(c, page_addr + page_off, n, pos, chunk_idx);
       for (int unsigned i = 0; i < n; i++) c.data.push_back(mem_byte(page_addr + page_off + i));
       pos += n;
       chunk_pos += n;
@@ -243,6 +253,7 @@ module tb_kh_dmard;
     c.cancel_pending = p.do_cancel | p.silent_stop;
     c.silent_stop = p.silent_stop | p.stop_on_start;
     c.stop_on_start = p.stop_on_start;
+    c.pause_at = p.pause_at;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -280,6 +291,8 @@ module tb_kh_dmard;
   RBurst r_cur;
   RBurst tag_burst[64];
   Cmd chunk_owner;
+  Cmd stream_cmd[NumStreams];
+  bit pause_hold;
   int unsigned cmds_done;
   int unsigned cmds_started;
 
@@ -305,6 +318,13 @@ module tb_kh_dmard;
   int unsigned tags_out;
   longint unsigned r_last_cycle;
   int unsigned cancel_mid_burst;
+  int unsigned kept_issues;
+  int unsigned lock_waits;
+  int unsigned lock_kept;
+  int unsigned lock_sticky;
+  bit lock_wait_open;
+  bit lock_wait_sticky;
+  int unsigned lock_wait_stream;
 
   function automatic void clear_model();
     specs.delete();
@@ -317,6 +337,8 @@ module tb_kh_dmard;
       walker_wait_rel[w] = 1'b0;
     end
     for (int t = 0; t < 64; t++) tag_burst[t] = null;
+    for (int s = 0; s < NumStreams; s++) stream_cmd[s] = null;
+    lock_wait_open = 1'b0;
     seg_owner = -1;
     chunk_lock = -1;
     released_open = 0;
@@ -502,6 +524,105 @@ module tb_kh_dmard;
     if (tags_out > max_tags_out) max_tags_out = tags_out;
   endfunction
 
+  function automatic int unsigned streams_open();
+    return $countones(dut.active_q);
+  endfunction
+
+  function automatic bit walkers_idle();
+    for (int w = 0; w < NumWalkers; w++) if (walker_cmd[w] != null) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // The command whose walker holds back its next segment
+  function automatic Cmd paused_cmd();
+    for (int w = 0; w < NumWalkers; w++) begin
+      Cmd c;
+      c = walker_cmd[w];
+      if (c != null && c.pause_at >= 0 && walker_seg[w] == c.pause_at) return c;
+    end
+    return null;
+  endfunction
+
+  // At the layout size only a burst of the chunk that the drain is locked on
+  // may take one of the last 2 tags. The chunk of each burst comes from the
+  // testbench's own cut, and the locked chunk from the drain's chunk starts.
+  function automatic void check_lock_rule();
+    int unsigned tags_free;
+    int unsigned lock_stream;
+    bit lock_wait;
+    Cmd lock_cmd;
+    tags_free = Cfg.rd_tags - $countones(dut.u_issue.tag_used_q);
+    lock_stream = int'(dut.lock_stream_q);
+    lock_cmd = dut.lock_q ? stream_cmd[lock_stream] : null;
+
+    // Count the chunks that the drain starts on each stream
+    for (int s = 0; s < NumStreams; s++) begin
+      if (dut.hdr_pop[s]) begin
+        if (stream_cmd[s] == null) $fatal(1, "stream %0d starts a chunk before any burst", s);
+        stream_cmd[s].hdr_pops++;
+      end
+    end
+
+    // Look for the drain waiting on a burst of its chunk whose segment is at the head
+    lock_wait = lock_cmd != null && lock_cmd.hdr_pops > 0 &&
+                lock_cmd.issue_seen < lock_cmd.plan.size() &&
+                lock_cmd.plan[lock_cmd.issue_seen].chunk == lock_cmd.hdr_pops - 1 &&
+                dut.u_issue.list_count_q[lock_stream] == 0 && !dut.dropping[lock_stream] &&
+                dut.u_issue.seg_head_valid_i[lock_stream] &&
+                !dut.u_issue.seg_head_i[lock_stream].end_mark;
+    if (lock_wait && !lock_wait_open) begin
+      int unsigned held;
+      held = int'(dut.u_issue.hold_stream_q);
+      lock_wait_open = 1'b1;
+      lock_wait_stream = lock_stream;
+      lock_wait_sticky = (tags_free <= LockReserve) && dut.u_issue.hold_q && held != lock_stream &&
+                         dut.u_issue.seg_head_valid_i[held] && !dut.dropping[held];
+      lock_waits++;
+    end
+
+    // Match the issued burst to its command and chunk
+    if (dut.u_issue.issue_o) begin
+      Cmd c;
+      longint unsigned addr;
+      int unsigned s;
+      addr = dut.u_issue.ar_entry.addr;
+      s = int'(dut.u_issue.issue_stream_o);
+      c = null;
+      foreach (live[t]) begin
+        if (c == null && live[t].issue_seen < live[t].plan.size() &&
+            live[t].plan[live[t].issue_seen].addr == addr)
+          c = live[t];
+      end
+      if (c == null) $fatal(1, "issued burst %016x matches no expected burst", addr);
+      stream_cmd[s] = c;
+      if (tags_free <= LockReserve) begin
+        if (c != lock_cmd || c.hdr_pops == 0 || c.plan[c.issue_seen].chunk != c.hdr_pops - 1)
+          $fatal(
+              1,
+              "tag %0d chunk %0d took a tag with %0d free outside the locked chunk",
+              c.tag,
+              c.plan[c.issue_seen].chunk,
+              tags_free
+          );
+        kept_issues++;
+      end
+      c.issue_seen++;
+    end
+
+    // The waited-for burst leaves in the first cycle with AR room
+    if (lock_wait_open) begin
+      if (dut.u_issue.issue_o && int'(dut.u_issue.issue_stream_o) == lock_wait_stream) begin
+        if (tags_free <= LockReserve) lock_kept++;
+        if (lock_wait_sticky) lock_sticky++;
+        lock_wait_open = 1'b0;
+      end else if (!lock_wait) begin
+        lock_wait_open = 1'b0;
+      end else if (dut.u_issue.ar_room) begin
+        $fatal(1, "stream %0d: burst of the locked chunk not issued with AR room", lock_stream);
+      end
+    end
+  endfunction
+
   // Form one R beat
   function automatic axi_r_t make_r(RBurst rb);
     axi_r_t r;
@@ -599,6 +720,9 @@ module tb_kh_dmard;
         );
       if ($test$plusargs("trace") && rd_req.ar_valid && rd_rsp.ar_ready)
         $display("[%0d] AR %x len %0d id %0d", cycle, rd_req.ar.addr, rd_req.ar.len, rd_req.ar.id);
+      // Check the layout-size tag rule and time the bursts that the drain waits for
+      if (!ReserveFits) check_lock_rule();
+
       // AR taken
       if (rd_req.ar_valid && rd_rsp.ar_ready) begin
         check_ar(rd_req.ar);
@@ -727,7 +851,9 @@ module tb_kh_dmard;
         for (int k = 0; k < NumWalkers; k++) begin
           int w;
           w = (seg_rr + k) % NumWalkers;
-          if (seg_owner < 0 && walker_cmd[w] != null && (chunk_lock < 0 || chunk_lock == w)) begin
+          if (seg_owner < 0 && walker_cmd[w] != null && (chunk_lock < 0 || chunk_lock == w) &&
+              !(pause_hold && walker_cmd[w].pause_at >= 0 &&
+                walker_seg[w] == walker_cmd[w].pause_at)) begin
             seg_owner = w;
             seg_rr = w + 1;
           end
@@ -774,6 +900,15 @@ module tb_kh_dmard;
     end
     repeat (5) @(posedge clk);
     $display("[%0d] %s: done, %0d commands so far", cycle, name, cmds_done);
+    if (!ReserveFits)
+      $display(
+          "[%0d] %s: %0d waits on the locked chunk, %0d took a kept tag, %0d behind a held stream",
+          cycle,
+          name,
+          lock_waits,
+          lock_kept,
+          lock_sticky
+      );
   endtask
 
   task automatic set_knobs(int unsigned lmin, int unsigned lmax, int unsigned rgap,
@@ -856,6 +991,11 @@ module tb_kh_dmard;
     base_seq = 16;
     first_take = 1;
     clear_model();
+    pause_hold  = 1'b0;
+    kept_issues = 0;
+    lock_waits  = 0;
+    lock_kept   = 0;
+    lock_sticky = 0;
     set_knobs(20, 60, 20, 70, 70, 70, 70, 20);
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1037,13 +1177,14 @@ module tb_kh_dmard;
       held = $countones(dut.u_issue.tag_used_q);
       open_streams = $countones(dut.active_q);
       $display("[%0d] %0d streams open, %0d tags held while stalled", cycle, open_streams, held);
-      // The layout size has too few tags to keep a reserve for every stream
+      // The layout size keeps its 2 tags for the locked chunk instead, which
+      // the rule check follows at every issue
       if (!ReserveFits)
         $display(
-            "[%0d] tag reserve check not run: %0d tags for %0d streams",
+            "[%0d] %0d bursts so far took one of the last %0d tags, each in the locked chunk",
             cycle,
-            Cfg.rd_tags,
-            NumStreams
+            kept_issues,
+            LockReserve
         );
       else if (held != Cfg.rd_tags - (NumStreams - open_streams) * Reserve)
         $fatal(
@@ -1056,10 +1197,72 @@ module tb_kh_dmard;
     beat_hold = 1'b0;
     wait_idle("tag reserve");
 
+    // Kept tags: the drain stalled with 8 streams open, then released onto a
+    // chunk whose walker holds back its next segment until the other streams
+    // have taken every tag they may
+    if (!ReserveFits) begin
+      $display("[%0d] kept tags of the locked chunk", cycle);
+      set_knobs(300, 600, 0, 100, 100, 100, 100, 0);
+      lock_waits  = 0;
+      lock_kept   = 0;
+      lock_sticky = 0;
+      for (int round = 0; round < 16 && (lock_kept == 0 || lock_sticky == 0); round++) begin
+        longint unsigned start;
+        Cmd held_back;
+        string lock_state;
+        beat_hold  = 1'b1;
+        pause_hold = 1'b1;
+
+        // Queue seven whole chunks, then open the eighth stream on a chunk that stops
+        for (int i = 0; i < 7; i++) begin
+          add_spec(longint'(800 + 8 * round + i) << 24, 0, 8192, 4096, 0, 0, 0);
+        end
+        start = cycle;
+        while (streams_open() != NumStreams - 1 || specs.size() > 0 || !walkers_idle()) begin
+          @(posedge clk);
+          if (cycle - start > 20000) $fatal(1, "kept tags: seven streams not queued");
+        end
+        add_short_spec(longint'(807 + 8 * round) << 24, 0, 8192, 512, 0);
+        specs[$].pause_at = 3;
+        start = cycle;
+        while (streams_open() != NumStreams || paused_cmd() == null) begin
+          @(posedge clk);
+          if (cycle - start > 20000) $fatal(1, "kept tags: eighth stream not open");
+        end
+        held_back = paused_cmd();
+        repeat (500) @(posedge clk);
+        $display("[%0d] round %0d: %0d streams open, %0d tags held, drain stalled", cycle, round,
+                 streams_open(), $countones(dut.u_issue.tag_used_q));
+
+        // Release the drain and wait for it to run dry on the held-back chunk
+        beat_hold = 1'b0;
+        start = cycle;
+        while (!(dut.lock_q && stream_cmd[int'(dut.lock_stream_q)] == held_back &&
+                 dut.u_issue.list_count_q[dut.lock_stream_q] == 0) && cycle - start < 20000) begin
+          @(posedge clk);
+        end
+        repeat (300) @(posedge clk);
+        if (dut.lock_q && stream_cmd[int'(dut.lock_stream_q)] == held_back) lock_state = "waits on";
+        else lock_state = "is not on";
+        $display("[%0d] round %0d: the drain %s the held-back chunk, %0d tags free", cycle, round,
+                 lock_state, Cfg.rd_tags - $countones(dut.u_issue.tag_used_q));
+        pause_hold = 1'b0;
+        wait_idle("kept tags round");
+      end
+      $display(
+          "[%0d] kept tags: %0d waits on the locked chunk, %0d took a kept tag, %0d behind a held stream",
+          cycle, lock_waits, lock_kept, lock_sticky);
+      if (lock_kept == 0) $fatal(1, "kept tags: no waited-for burst took a kept tag");
+      if (lock_sticky == 0)
+        $fatal(1, "kept tags: no waited-for burst behind a stream holding the issue slot");
+    end
+
     // Rate: 4 KiB commands on four walkers, 480 cycles of latency, no backpressure.
     // The layout size keeps 8 tags, 4 KiB in flight, which cannot cover the latency.
     if (FewTags) begin
       $display("[%0d] rate check not run: %0d read tags", cycle, Cfg.rd_tags);
+      $display("[%0d] %0d bursts took one of the last %0d tags, each in the locked chunk", cycle,
+               kept_issues, LockReserve);
       $display("[%0d] %0d commands checked", cycle, cmds_done);
       $display("TEST PASSED");
       $finish;
