@@ -244,8 +244,17 @@ Weaknesses found by reasoning or by probes
      - At the layout size the 8 read tags are fewer than the 16 that a reserve of 2 for each of the 8 streams needs,
        so 2 tags are kept there for the chunk that the drain is locked on (SQ-2 in doc/design_review.rst). Without
        it ``top_small_mixed`` hung once the chunk 0 rule of kh_media changed its timing. The rule was built from the
-       review's proposal and its RTL was not reviewed, no unit test checks it directly (``dmard_small`` reports its
-       reserve check as not run), and with it the layout size keeps fewer bursts in flight.
+       review's proposal. ``dmard_small`` checks it at every issue and in a phase that makes a waited-for burst
+       take a kept tag, and an assertion bounds that issue, but its RTL has not had an independent review. With
+       the rule the layout size keeps fewer bursts in flight. The bound is asserted at the layout size only.
+   * - kh_media
+     - At the layout size the free-slot condition of the chunk 0 rule reads held + delivered + 4 + written + 4 + 2
+       < 16, so it fails whenever kh_media holds 6 or more write slots, whatever the Reads hold. The write class
+       may hold up to 12. Under a sustained Write stream that keeps 6 or more write slots waiting for their status,
+       a new Read never sends its chunk 0 allocation, gets no walker and can wait without a bound. At the default
+       size the write class cap of 96 stays below the 116 slots that the condition allows for held, delivered and
+       written slots together, so there the wait ends once the Reads with a walker finish. The condition was left
+       as it is, because a fix changes the slot budget that SQ-1 was reviewed against. No test covers the case.
    * - kh_dmard
      - The drain design for chunks of any number of segments relies on kh_ptrwalk keeping each chunk together on the
        segment channel. It was reviewed from its design note (DR2-1 to DR2-7 in doc/design_review.rst) and is covered

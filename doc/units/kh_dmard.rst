@@ -44,18 +44,44 @@ never cross a 512-byte host address boundary, so no burst touches more than
 16 bus words. Each burst takes the lowest free tag, and ARID [5:0] is the tag.
 Each context keeps 2 of the 64 tags for itself and the other 48 are shared.
 The context the drain waits on has drained every burst it issued, so it can
-always use its own two tags to issue its next burst. At the layout size the
-8 tags cannot hold a reserve per context, and 2 tags are kept instead for the
-chunk that the drain is locked on while it still issues (its chunk-end count
-is zero). Any other burst takes a tag only while more than 2 are free, so
-when the drain waits for a burst of its locked chunk, every earlier burst of
-that chunk is drained and 2 tags are free for it. Issue is one burst per
+always use its own two tags to issue its next burst. Issue is one burst per
 cycle at most, through a two-entry AR queue. Once a context has issued a burst
 of a chunk, it keeps the issue slot until the chunk's last burst is issued, as
 long as it can issue. Otherwise issue is round-robin between contexts. A
 chunk's bursts therefore leave together and are complete at about the same
 time, so the drain does not wait on bursts spread between other chunks while
 finished bursts hold their tags.
+
+A context can issue when its head segment is valid, the AR queue has room and
+the tag rule in force lets it take a tag. A context that holds the issue slot
+but may not take a tag has no request, so it gives up the slot in the same
+cycle and takes it back once it can issue again.
+
+Layout size
+~~~~~~~~~~~
+
+At the layout size the 8 tags cannot hold a reserve per context, and 2 tags
+are kept instead for the chunk that the drain is locked on. The rule is:
+
+* A burst of the locked chunk may take any free tag while that chunk still
+  issues, that is while its chunk-end count is zero and the drain is not in
+  the extra cycle that sends the rest of the chunk's final beat. In that cycle
+  the chunk is fully drained, and a zero count belongs to the next chunk.
+* Any other burst takes a tag only while more than 2 are free.
+
+The locked chunk's context also goes ahead of the held context and of the
+round robin. A held context moves the round robin past the others on every
+grant, so without this the burst that the drain waits for could be passed
+over for as long as the host holds AR back.
+
+While the drain waits for a burst of its locked chunk that is not yet issued,
+every earlier burst of the chunk is drained and no tag is freed, because only
+the locked chunk pops. Every other burst was taken with more than 2 free, so
+at least 2 tags are free. If the burst's segment is at the head of the
+context's queue, the burst is issued in the first cycle in which the AR queue
+has room. If the segment is still being read from the segment file, the
+refill takes one more cycle. An assertion in ``kh_dmard_issue`` checks this
+bound of 2 cycles with AR room.
 
 Reorder RAM
 -----------
@@ -130,7 +156,7 @@ has not yet arrived. Two rules make sure these always come:
   order, so when the drain waits for a burst that is not yet issued, every
   earlier burst of its context has been drained and both reserved tags are
   free. At the layout size the 2 tags kept for the locked chunk give the
-  same guarantee.
+  same guarantee (see Layout size above).
 
 A complete chunk therefore drains without anything from ``seg_i``, and an
 incomplete chunk gets its segments because ``seg_i`` is locked to its walker
@@ -243,7 +269,12 @@ Limits
 * At the layout size there are 8 tags, fewer than the 16 that the reserve of
   2 per context needs, so 2 tags are kept for the locked chunk instead. This
   rule was added after ``top_small_mixed`` hung with the chunk 0 rule of
-  kh_media, and it was not reviewed as RTL.
+  kh_media. It is checked by ``dmard_small`` and the assertion above, but its
+  RTL has not had an independent review.
+* The bound on the issue of a waited-for burst is asserted at the layout size
+  only. At the default size the context's own 2 tags guarantee the issue, but
+  the held context and the round robin can put it behind other bursts, so the
+  wait has no bound of a few cycles there.
 
 Tests
 -----
@@ -270,10 +301,38 @@ covered. A clear is pulsed 8 times, 0 to 3 cycles after the last beat of a
 burst, with a new command offered in the first cycle after it. Cancels land
 while a burst of the command is half arrived, and that phase fails if none
 does. Assertions check the chunk-end count of each stream at every pop, at every
-chunk-end issue and when the stream is released. ``dmard_small`` runs the same
-test at the layout size (8 tags), where
-the tag reserve check and the rate check are reported as not run, because 8
-tags can neither hold the reserves nor cover the latency.
+chunk-end issue and when the stream is released.
+
+``dmard_small`` runs the same test at the layout size (8 tags). The rate check
+is reported as not run there, because 8 tags cannot cover the latency. In
+place of the per-context reserve check, the testbench checks the layout-size
+rule at every issue. It finds each burst's command and chunk in its own cut of
+the segments, follows the chunk that the drain starts on each stream, and
+fails if a burst outside the locked chunk takes a tag while 2 or fewer are
+free. It also fails if a waited-for burst whose segment is at the head is not
+issued in the first cycle with AR room. A further phase stalls the drain with
+8 streams open, the eighth on a chunk whose walker holds back its fourth
+segment, and then releases the drain. Once the drain waits on that chunk and
+the other streams have taken their 6 tags, the segment is sent. The phase
+fails unless the burst takes one of the 2 kept tags while another stream holds
+the issue slot at the limit. With seed 1 this happens in the first round, and
+26,780 bursts took one of the last 2 tags over the whole test
+(``dmard_small``).
+
+The test fails on each of two deliberate faults, applied to a copy of the RTL
+and listed here only as test bugs:
+
+================================  =============================================
+Fault                             Failure
+================================  =============================================
+the flush cycle counts as         a burst of the locked stream's next chunk
+issuing (the rule before the      takes a tag with 2 free (rule check)
+flush cycle was excluded)
+a held stream keeps the issue     the waited-for burst is not issued in a
+slot while it may not take a      cycle with AR room (round 0 of the kept-tag
+tag, and the locked chunk does    phase)
+not go first
+================================  =============================================
 
 With the drain preference, the sequential Writes of ``top_perf_seq`` (``make
 test``) carry payload on these shares of the open host R cycles, where the

@@ -289,6 +289,10 @@ Limits
 * The cancel bit of a context is sampled four contexts per cycle, so a
   context sees a new cancel within 8 cycles. The request stream checks
   ``cancel_i`` directly before offering a request.
+* At the layout size the free-slot condition of the chunk 0 rule fails while
+  kh_media holds 6 or more write slots, even with no read slot in use. A
+  sustained Write stream can therefore hold back every new Read without a
+  bound. The case is listed in doc/known_issues.rst.
 
 Tests
 -----
