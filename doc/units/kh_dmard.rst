@@ -316,8 +316,8 @@ segment, and then releases the drain. Once the drain waits on that chunk and
 the other streams have taken their 6 tags, the segment is sent. The phase
 fails unless the burst takes one of the 2 kept tags while another stream holds
 the issue slot at the limit. With seed 1 this happens in the first round, and
-26,780 bursts took one of the last 2 tags over the whole test
-(``dmard_small``).
+30,863 bursts take one of the last 2 tags over the whole test (``make test``,
+test ``dmard_small``).
 
 The test fails on each of two deliberate faults, applied to a copy of the RTL
 and listed here only as test bugs:
