@@ -266,7 +266,15 @@ Weaknesses found by reasoning or by probes
      - An SQ that sleeps on a full CQ is woken by every posting to that CQ, although a posting lowers the free count
        and the outstanding count alike, and by every CQ head doorbell of it, refused ones included. Each wake costs
        one pass of the grant pipeline per sleeping SQ, and the SQ sleeps again if the credit is still zero. A failed
-       fetch wakes every sleeping SQ. The sleep was not given a design review.
+       fetch wakes every sleeping SQ. The design review of the sleep (doc/design_review.rst) worked from its
+       documents.
+   * - kh_sqarb
+     - The conflict check of stage E reads the go bit and CQ left in stage F without its valid bit. A grant whose
+       CQ matches the last grant that issued is therefore cancelled once when stage F is empty, and its SQ requests
+       again, so its fetch starts one pass of the grant pipeline later (an SQ that is served alone meets this on
+       every fetch). It costs latency only. Because such a grant is cancelled before it can go to sleep,
+       ``sqarb_sleep_fetch_error`` puts a fetch of another CQ between the two grants to reach the race with a
+       failed fetch. Seen in a probe of the unit testbench and not fixed.
    * - kh_sqarb
      - Each SQ keeps its CQ id in flops (129 x 8 at full size) with two compares against the room events, so that
        every sleeping SQ is matched in one cycle. The area of this has not been synthesized.

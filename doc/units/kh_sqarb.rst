@@ -89,9 +89,10 @@ set by any event of its CQ, and a marked grant without credit is only cancelled,
 so its SQ requests again and reads the new credit. A head write is visible to a
 grant named in stage C in the same cycle, so stages D, E and F are marked. A
 posting lowers the outstanding count at the end of its cycle, after stage D has
-sampled it, so the same three stages are marked. A queue configuration marks
-every grant in flight from stage C on, because the CQ of the SQ may have
-changed under it.
+sampled it, so the same three stages are marked. A failed fetch takes its
+entries back at the end of its cycle in the same way, and marks the grants in
+stages D, E and F whatever their CQ. A queue configuration marks every grant
+in flight from stage C on, because the CQ of the SQ may have changed under it.
 
 Several SQs on one CQ all wake on one event. The first grant takes the credit
 and the others find none and sleep again. Deleting an SQ ends its sleep, and a
@@ -234,8 +235,9 @@ The testbenches are ``dv/unit/sqarb/tb_sqarb_arb.sv`` and
 ``dv/unit/sqarb/tb_sqarb.sv``. ``tb_sqarb`` takes ``+tb_seed=N`` to pick
 another random stream, ``+nonempty_lag`` to make its pointer file show a head
 write in ``sq_nonempty_i`` and its reads one cycle later than the contract
-allows, ``+case_only`` to run only its first two directed cases and
-``+sleep_only`` to run only the sleep case. Its pointer file model follows the
+allows, ``+case_only`` to run only its first two directed cases,
+``+sleep_only`` to run only the sleep case and ``+fetch_error_only`` to run only
+the failed fetch case of the sleep. Its pointer file model follows the
 kh_regs contract: registered reads, a head write seen two cycles after it, a
 free count that misses the postings of the two cycles before its CQ is named,
 and a CQ head write reported two cycles after the host frees the entries.
@@ -281,6 +283,15 @@ Test                                What it checks
                                     case too, and checks throughout that no SQ
                                     sleeps for more than 48 cycles while the
                                     model gives its CQ credit
+``sqarb_sleep_fetch_error``         SQs 1 and 2 on a CQ with three free entries:
+                                    SQ 1 takes the whole credit and its fetch
+                                    gets SLVERR on the last beat with the grant
+                                    of SQ 2 in stages A to F or asleep, over 8
+                                    runs that must cover stages C to F. SQ 2 is
+                                    fetched within 48 cycles of the failed fetch
+                                    with no head write and no posting, and its
+                                    grant in D, E or F has found no credit.
+                                    ``sqarb`` runs this case too
 ``sqarb_grant_masks_stale_ready``   the protocol model's ``queue_no_grant_mask``
                                     counterexample: one SQ with two entries and
                                     slow read data is fetched exactly once, then

@@ -176,6 +176,12 @@ module tb_sqarb;
   bit debug = 0;
   bit nonempty_lag = 1'b0;
 
+  // Fetch whose last beat waits for a release, and the grant stage it meets
+  int direct_sq = -1;
+  bit direct_release;
+  int fail_stage = -1;
+  bit partner_short;
+
   function automatic logic [SqeW-1:0] entry_data(int q, int pos, int seq);
     logic [SqeW-1:0] d;
     for (int w = 0; w < 16; w++) begin
@@ -287,7 +293,7 @@ module tb_sqarb;
       f.beat = 0;
       f.err = fail_next[q] || (slverr_on && ($urandom_range(24) == 0));
       fail_next[q] = 1'b0;
-      f.err_beat = $urandom_range(2 * f.count - 1);
+      f.err_beat = (q == direct_sq) ? 2 * f.count - 1 : $urandom_range(2 * f.count - 1);
       f.ready_at = cycle +
           ((q == 0) ? admin_latency : (q == slow_sq) ? 300 : $urandom_range(2, 60));
       if (first_ar_q < 0) first_ar_q = q;
@@ -347,12 +353,20 @@ module tb_sqarb;
       int cand[$];
       cand.delete();
       foreach (fetches[i]) begin
-        if (fetches[i].ready_at <= cycle) cand.push_back(i);
+        if (fetches[i].q == direct_sq && fetches[i].beat == 2 * fetches[i].count - 1) begin
+          if (direct_release) begin
+            cand = '{i};
+            break;
+          end
+        end else if (fetches[i].ready_at <= cycle) begin
+          cand.push_back(i);
+        end
       end
-      if (!r_valid_r && cand.size() != 0 && $urandom_range(3) != 0) begin
+      if (!r_valid_r && cand.size() != 0 && (direct_release || $urandom_range(3) != 0)) begin
         int i;
         int row;
         logic [SqeW-1:0] d;
+        direct_release = 1'b0;
         i   = cand[$urandom_range(cand.size()-1)];
         row = fetches[i].idx + fetches[i].beat / 2;
         d   = entry_data(fetches[i].q, row, seq_mem[fetches[i].q][row]);
@@ -551,6 +565,28 @@ module tb_sqarb;
       if (sleep_age[q] > 48)
         $fatal(1, "tb_sqarb: SQ %0d sleeps while CQ %0d has credit %0d", q, sq_cq[q],
                cq_cap[sq_cq[q]] - cq_used[sq_cq[q]] - cq_out[sq_cq[q]]);
+    end
+  end
+
+  // Record where the grant of the partner SQ stands when a direct fetch fails
+  // Stages 0 to 5 are A to F, 6 means asleep and 7 means no grant in flight.
+  always @(negedge clk) begin
+    if (rst_n && direct_sq >= 0 && dut.done_valid && dut.done_err &&
+        int'(dut.done_qid) == direct_sq) begin
+      int partner;
+      partner = direct_sq + 1;
+      fail_stage = 7;
+      if (dut.gnt_valid && int'(dut.gnt_qid) == partner) fail_stage = 0;
+      if (dut.b_valid_q && int'(dut.b_qid_q) == partner) fail_stage = 1;
+      if (dut.c_valid_q && int'(dut.c_qid_q) == partner) fail_stage = 2;
+      if (dut.d_valid_q && int'(dut.d_qid_q) == partner) fail_stage = 3;
+      if (dut.e_valid_q && int'(dut.e_qid_q) == partner) fail_stage = 4;
+      if (dut.f_valid_q && int'(dut.f_qid_q) == partner) fail_stage = 5;
+      if (dut.blocked_q[partner]) fail_stage = 6;
+    end
+    if (rst_n && direct_sq >= 0 && dut.f_valid_q && int'(dut.f_qid_q) == direct_sq + 1 &&
+        dut.f_short_q) begin
+      partner_short = 1'b1;
     end
   end
 
@@ -1001,6 +1037,119 @@ module tb_sqarb;
     $display("tb_sqarb: case sqarb_cq_sleep done");
   endtask
 
+  // A failed fetch returns the credit that a grant of its CQ sampled as zero
+  // SQ 1 takes the whole credit of a CQ with three free entries, and its last
+  // beat returns SLVERR k cycles after SQ 2 rings, which puts the grant of SQ
+  // 2 in each stage in turn. SQ 2 must be fetched without any head write or
+  // posting, since only the failed fetch returns credit. A fetch of SQ 3 on
+  // another CQ passes stage F between the two, because a grant that follows
+  // one of its own CQ through stage F is cancelled as a conflict instead.
+  task automatic sleep_fetch_error();
+    localparam int Runs = 8;
+    localparam int WakeLimit = 48;
+    localparam string StageName[8] = '{
+        "in stage A",
+        "in stage B",
+        "in stage C",
+        "in stage D",
+        "in stage E",
+        "in stage F",
+        "asleep",
+        "without a grant"
+    };
+    bit [7:0] stages_seen;
+    longint start;
+    $display("tb_sqarb: case sqarb_sleep_fetch_error");
+    stages_seen = '0;
+    for (int k = 0; k < Runs; k++) begin
+      int cq;
+      int ars;
+      cq = 40 + k;
+
+      // Fill the CQ credit with one fetch of SQ 1 and hold its last beat
+      fetch_en   = 1'b1;
+      sink_on    = 1'b0;
+      slverr_on  = 1'b0;
+      hold_ret   = 1'b0;
+      traffic_on = 1'b1;
+      cq_cap[cq]  = 3;
+      cq_hold[cq] = 1'b1;
+      direct_sq  = 1;
+      fail_stage = -1;
+      partner_short = 1'b0;
+      create_sq(1, 64, cq, 2, 0);
+      create_sq(2, 64, cq, 2, 0);
+      create_sq(3, 64, cq + 20, 2, 0);
+      fail_next[1] = 1'b1;
+      exp_sizes[1] = '{3};
+      exp_sizes[2] = '{1};
+      @(negedge clk);
+      submit_now(1, 3);
+      start = cycle;
+      while (!(fetches.size() == 1 && fetches[0].q == 1 && fetches[0].beat == 5)) begin
+        @(negedge clk);
+        if (cycle - start > 500) $fatal(1, "tb_sqarb: fetch of SQ 1 did not reach its last beat");
+      end
+      exp_sizes[3] = '{1};
+      submit_now(3, 1);
+      start = cycle;
+      while (exp_sizes[3].size() != 0 || fetch_out[3]) begin
+        @(negedge clk);
+        if (cycle - start > 500) $fatal(1, "tb_sqarb: fetch of SQ 3 did not end");
+      end
+
+      // Ring SQ 2, then release the failing beat k cycles later
+      ars = ar_of_sq[2];
+      submit_now(2, 1);
+      @(posedge clk);
+      repeat (k) @(posedge clk);
+      direct_release = 1'b1;
+      start = cycle;
+      while (fail_stage < 0) begin
+        @(negedge clk);
+        if (cycle - start > 20) $fatal(1, "tb_sqarb: released beat of SQ 1 not taken");
+      end
+
+      // Wait for the fetch of SQ 2 with no head write and no posting
+      start = cycle;
+      while (ar_of_sq[2] == ars) begin
+        @(negedge clk);
+        if (cq_head_wr.valid || cq_post_valid) $fatal(1, "tb_sqarb: room event during the wait");
+        if (cycle - start > WakeLimit) begin
+          $fatal(1,
+                 "tb_sqarb: run %0d, SQ 2 not fetched within %0d cycles of the failed fetch (%s)",
+                 k, WakeLimit, StageName[fail_stage]);
+        end
+      end
+      $display("tb_sqarb: run %0d, SQ 2 %s at the failed fetch, fetched %0d cycles later", k,
+               StageName[fail_stage], cycle - start);
+      stages_seen[fail_stage] = 1'b1;
+      if (fail_stage >= 3 && fail_stage <= 5 && !partner_short) begin
+        $fatal(1, "tb_sqarb: run %0d, SQ 2 %s did not find its credit exhausted", k,
+               StageName[fail_stage]);
+      end
+      if (!halted[1] || !irq) $fatal(1, "tb_sqarb: SQ 1 not halted after its failed fetch");
+
+      // Deliver the entry of SQ 2, then clear
+      sink_on = 1'b1;
+      run_until_delivered_of(2);
+      direct_sq  = -1;
+      traffic_on = 1'b0;
+      fetch_en   = 1'b0;
+      repeat (5) @(negedge clk);
+      clr = 1'b1;
+      @(negedge clk);
+      clr = 1'b0;
+      model_clear();
+      @(negedge clk);
+    end
+    for (int s = 2; s <= 5; s++) begin
+      if (!stages_seen[s])
+        $fatal(1, "tb_sqarb: no run failed the fetch with SQ 2 %s", StageName[s]);
+    end
+    $display("tb_sqarb: case sqarb_sleep_fetch_error done");
+  endtask
+
   task automatic run_until_delivered_of(int q);
     longint start;
     start = cycle;
@@ -1206,6 +1355,11 @@ module tb_sqarb;
       $display("TEST PASSED");
       $finish;
     end
+    if ($test$plusargs("fetch_error_only")) begin
+      sleep_fetch_error();
+      $display("TEST PASSED");
+      $finish;
+    end
     grant_masks_stale_ready();
     refill_back_to_back();
     if ($test$plusargs("case_only")) begin
@@ -1214,6 +1368,7 @@ module tb_sqarb;
     end
     directed_sizes();
     cq_sleep();
+    sleep_fetch_error();
     event_overflow();
 
     // Random traffic with fetch errors, then a reset in mid-traffic
