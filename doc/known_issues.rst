@@ -276,6 +276,10 @@ Weaknesses found by reasoning or by probes
        ``sqarb_sleep_fetch_error`` puts a fetch of another CQ between the two grants to reach the race with a
        failed fetch. Seen in a probe of the unit testbench and not fixed.
    * - kh_sqarb
+     - The kh_nvme assertion that kh_sqarb is clocked for a CQ head write report while an SQ sleeps, and through
+       the delay of a posting, has not been run against a planted fault. By reasoning, the earlier wake on decode
+       alone also met it, because kh_pm holds every enable for at least 2 cycles.
+   * - kh_sqarb
      - Each SQ keeps its CQ id in flops (129 x 8 at full size) with two compares against the room events, so that
        every sleeping SQ is matched in one cycle. The area of this has not been synthesized.
    * - kh_pm

@@ -1083,9 +1083,24 @@ module kh_nvme
   // Wake: a unit's clock is requested while a neighbour offers it a transfer
   // --------------------------------------------------------------------------
 
+  // Delay the CQ head doorbell wake by one cycle
+  logic cq_db_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      cq_db_q <= 1'b0;
+    end else begin
+      cq_db_q <= cq_db;
+    end
+  end
+
   // A CQ head doorbell wakes kh_sqarb only while one of its SQs sleeps on CQ room
-  assign unit_wake[UnitSqarb] = sq_db | (cq_db & sq_cq_wait) | sq_cfg_valid | cq_post_valid |
-      sq_ret_valid | win_req[ApbWinSqarb].valid;
+  // The wake is repeated in the cycle after decode, so the clock is on when
+  // kh_regs reports the head write two cycles after decode. An SQ that goes to
+  // sleep in the decode cycle is seen only by the second wake, and the busy
+  // grant clocks the unit up to that cycle.
+  assign unit_wake[UnitSqarb] = sq_db | ((cq_db | cq_db_q) & sq_cq_wait) | sq_cfg_valid |
+      cq_post_valid | sq_ret_valid | win_req[ApbWinSqarb].valid;
   assign unit_wake[UnitCmdctx] = sqe_valid | (|evt_valid) | tag_ret_valid |
       win_req[ApbWinCmdctx].valid;
   assign unit_wake[UnitPtrwalk] = walk_job_valid | rd_chunk_valid | rel_rd_valid | rel_wr_valid;
@@ -1112,6 +1127,24 @@ module kh_nvme
     assert property (@(posedge clk_i) disable iff (!rst_n) unit_busy[u] |-> clk_en[u] || dft_test_en_i)
     else $error("unit %0d busy with its clock off", u);
   end
+
+  // kh_sqarb takes a CQ head write report that a sleeping SQ waits for, and
+  // each posting in the two cycles of its delay, with its clock on
+  logic [1:0] cq_post_delay_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      cq_post_delay_q <= '0;
+    end else if (unit_clr) begin
+      cq_post_delay_q <= '0;
+    end else begin
+      cq_post_delay_q <= {cq_post_delay_q[0], cq_post_valid && cq_post_ready};
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    (cq_head_wr.valid && sq_cq_wait) || (|cq_post_delay_q) |-> clk_en[UnitSqarb] || dft_test_en_i)
+  else $error("CQ room event for kh_sqarb with its clock off");
 
   // kh_media sends an allocation for a Read without a walker only when kh_buf
   // can grant it at once, so it never waits for the host or the back end

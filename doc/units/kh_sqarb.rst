@@ -77,11 +77,17 @@ sleeps on the CQ:
 
 A sleeping SQ is not busy, so the clock of the unit stops while a CQ is full.
 ``cq_wait_o`` is high while any SQ sleeps. The top level then wakes the unit on
-every CQ head doorbell at decode, as it does for an SQ tail doorbell, and the
-head write reaches the unit two cycles later. The woken SQ requests in the
-cycle after the head write is reported, which is 4 cycles after the doorbell's
-W handshake. An SQ keeps the CQ id of its last create in flops (``sq_cqid_q``)
-so that every sleeping SQ compares it with the event in the same cycle.
+every CQ head doorbell at decode and again in the cycle after it, and the head
+write reaches the unit two cycles after decode, so the clock is on in that
+cycle without relying on the hold of kh_pm. An SQ that goes to sleep in the
+decode cycle raises ``cq_wait_o`` in time for the second wake, and its grant
+keeps the unit busy until then. A posting keeps ``busy_o`` high through its
+delay. kh_nvme asserts that the unit is clocked in every cycle in which a head
+write is reported while an SQ sleeps, and in both cycles of a posting's delay.
+The woken SQ requests in the cycle after the head write is reported, which is
+4 cycles after the doorbell's W handshake. An SQ keeps the CQ id of its last
+create in flops (``sq_cqid_q``) so that every sleeping SQ compares it with the
+event in the same cycle.
 
 An event can land after a grant sampled its credit but before the grant puts
 its SQ to sleep. Each grant from stage D on therefore carries a mark that is
