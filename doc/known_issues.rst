@@ -116,10 +116,10 @@ Missed targets
        head and ready queues 1,900 and the unit's own registers and arbiters 3,800. Each of these tables has 4
        entries, one per walker, so the storage rule keeps them in flops.
    * - CI within about half an hour
-     - Missed. One run of ``.ci/run`` on a clean clone on 8 cores took 2,612 s, of which ``make test`` took 2,135 s,
-       with lint, elab and formal in its background (doc/build.rst). From its CPU time the same run would take about
-       110 minutes on 2 cores, above the 100 minutes allowed there; no run on 2 cores has been made. The further
-       seeds of the random tests now run in ``make regress``, outside CI, except those of ``top_media_errors``.
+     - Missed on 8 cores. One run of ``.ci/run`` on a clean clone on 8 cores took 2,612 s (doc/build.rst). A run of
+       the same RTL pinned to 2 cores (``taskset -c 0,1``) took 4,995 s and passed, inside the 100 minutes allowed on
+       2 cores. The tests added since then add run time that has not been measured on 2 cores. The further seeds
+       of the random tests run in ``make regress``, outside CI, except those of ``top_media_errors``.
 
 Features not built
 ------------------
@@ -402,11 +402,6 @@ Weaknesses found by reasoning or by probes
        wait). A renamed signal stops the top-level build, but a new encoding would move cycles between causes
        without an error. The R mapping needs a fixed host read latency, and puts every idle R cycle in
        ``other`` without one. The doorbell assertion has not been run against a planted fault.
-   * - kh_buf
-     - The bank of a beat is taken from address bits 4:0 and the metadata rows are sized for 128 slots, whatever
-       ``Cfg.banks`` and ``Cfg.slots`` say. A configuration with fewer than 32 banks puts beats on banks that do not
-       exist (the crossbar's target assertion fails in ``top_io_basic`` at 4 banks), so the layout size keeps 32
-       banks of 256 rows.
    * - kh_sram_sp
      - The address assertion of the RAM wrapper has no reset term, because the wrapper has no reset. In a two-state
        simulation that starts from random values, a clock edge before the reset has acted can therefore find a
