@@ -392,7 +392,8 @@ module kh_media
       .issue_o     (fill_issue),
       .issue_gnt_i (issue_gnt_fill),
       .free_o      (op_want[SrcFill]),
-      .free_gnt_i  (op_gnt[SrcFill])
+      .free_gnt_i  (op_gnt[SrcFill]),
+      .out_o       (fill_out_o)
   );
 
   assign op_code[SrcFill]  = SlotFree;
@@ -732,9 +733,6 @@ module kh_media
 
   assign busy_o = busy_q || work;
   assign fill_idle_o = !fill_head_valid;
-
-  // A fill leaves the queue, issued or freed; a rotation is not a leave
-  assign fill_out_o = fill_pop && !fill_rotate;
 
   logic unused_sts;
   assign unused_sts = msts_tlast_i ^ (^pm_ctl_i.stop_fetch) ^ pm_ctl_i.flr ^ pm_ctl_i.quiesced ^

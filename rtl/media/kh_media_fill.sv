@@ -35,7 +35,8 @@ module kh_media_fill
     output logic             issue_o,
     input  logic             issue_gnt_i,
     output logic             free_o,
-    input  logic             free_gnt_i
+    input  logic             free_gnt_i,
+    output logic             out_o
 );
 
   // A fill whose job has not arrived yet goes to the back of the queue, so
@@ -90,6 +91,9 @@ module kh_media_fill
   assign cxl_o        = fill_cxl;
   assign issue_o      = fill_issue;
   assign free_o       = fill_head_valid && fill_free;
+
+  // A fill leaves the queue, issued or freed; a rotation is not a leave
+  assign out_o = fill_pop && !fill_rotate;
 
 `ifndef SYNTHESIS
   // A free is granted only for a head that asks for one
