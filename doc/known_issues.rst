@@ -308,7 +308,11 @@ Weaknesses found by reasoning or by probes
        (``buf``), because no top-level test makes kh_media send an operation that kh_buf refuses, so at the top
        level kh_media's done events wait only behind operations that kh_buf takes. The firmware chunk case is also
        run at the top level (``top_admin_xfer_slot``), where the data of a good transfer is not read back from
-       the slot. While ``fw_hold_o`` is up every event of kh_dmard waits, not only those of the firmware transfer.
+       the slot. While a firmware chunk is between kh_dmard and the bank RAM, the events of every admin tag from
+       kh_dmard wait, not only those of the transfer, and an I/O event behind them in kh_dmard's single event
+       register waits too. The timings of the top-level case ``top_admin_xfer_slot_load`` (a firmware done right
+       behind an I/O done, or a firmware header still in kh_pi when kh_dmard reports done) are reached by random
+       traffic, and no test measures how often they occur.
    * - kh_buf
      - The write data files and return queues of the crossbar are 32 words deep at every size, the smallest
        ``fakeregfile_32x46``, set in kh_buf and kh_buf_xbar rather than in ``kh_cfg_t``. At the layout size their
@@ -357,7 +361,8 @@ Weaknesses found by reasoning or by probes
        command's errors before the command's last done event. kh_ptrwalk, kh_dmard, kh_dmawr, kh_pi, kh_media and
        port 1 of kh_buf keep that order by construction, and an assertion in kh_cmdctx_retire reports a late error
        in simulation. The unit does not itself hold a retirement back for an error that may still come. kh_buf
-       orders its port 0 errors by holding kh_dmard's events at the top level (``fw_hold_o``), and its refusals
+       orders its port 0 errors by holding the admin events of kh_dmard at the top level (``fw_hold_o`` and a
+       count of firmware headers in kh_pi), and its refusals
        of kh_media operations by answering them only after the error event has been taken.
    * - kh_cpl
      - After a CQ write error, the entries reserved by the failed burst are never written. If firmware writes

@@ -591,6 +591,11 @@ and the runner reports it apart.
        into a slot the tag does not own XFER_EVT shows Internal Error (0006h) and the command completes with it,
        into its own slot with success; then traffic
      - firmware chunk check order
+   * - ``top_admin_xfer_slot_load``
+     - 32 one-beat transfers of command C1h into a slot the tag does not own, each started while 4 KiB Reads and
+       Writes keep 16 commands in flight on each of two queues: XFER_EVT shows Internal Error (0006h) every time,
+       and the kh_nvme assertion on admin done events runs throughout
+     - firmware chunk check order under load
    * - ``top_build_options``
      - a 512+8 PI format taken in the default build and refused in the lean build (OP_STATUS bit 6, old format
        kept), a PI type without metadata refused in both; Reads and Writes on that namespace, SGL data blocks, PRACT
@@ -732,7 +737,7 @@ the lean build leaves out runs in the default build only, and the lean build's r
      - ``top_admin_xfer_error``
      - default, lean
    * - failed slot check of a short firmware transfer into a slot
-     - ``top_admin_xfer_slot``
+     - ``top_admin_xfer_slot``, ``top_admin_xfer_slot_load``
      - default, lean
    * - media errors
      - ``top_media_errors``

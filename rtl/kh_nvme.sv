@@ -152,6 +152,7 @@ module kh_nvme
 
   localparam int unsigned NumQ = Cfg.num_queues;
   localparam int unsigned NumT = Cfg.num_tags;
+  localparam int unsigned FwHdrW = 3;
 
   // --------------------------------------------------------------------------
   // Reset and clocks
@@ -382,6 +383,17 @@ module kh_nvme
   logic dmard_evt_valid;
   logic dmard_evt_ready;
   logic dmard_evt_hold_q;
+  logic dmard_evt_shown_q;
+  logic dmard_evt_admin;
+  logic dmard_evt_held;
+  // Only the firmware flag and tag of a header are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  kh_chunk_hdr_t dmard_hdr;
+  kh_chunk_hdr_t p0_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic fw_hdr_in;
+  logic fw_hdr_out;
+  logic [FwHdrW-1:0] fw_hdr_count_q;
   logic buf_fw_hold;
 
   // Completion path
@@ -985,22 +997,45 @@ module kh_nvme
   assign sqe_ready = sqe_ready_raw & port_en[UnitCmdctx];
   assign evt_ready = evt_ready_raw & {NumEvtSrc{port_en[UnitCmdctx]}};
 
-  // Hold kh_dmard's events while kh_buf holds a firmware chunk that has not
-  // reached its RAM or a check error of one that kh_cmdctx has not taken,
-  // because the host done of a short transfer can leave kh_dmard before
-  // kh_buf sees the header. The hold rises only while no event of kh_dmard
-  // waits, so an offered event is never withdrawn.
+  // Count firmware headers between kh_dmard and port 0
+  assign dmard_hdr = kh_chunk_hdr_t'(dmard_beat.data[$bits(kh_chunk_hdr_t)-1:0]);
+  assign p0_hdr = kh_chunk_hdr_t'(p0_beat.data[$bits(kh_chunk_hdr_t)-1:0]);
+  assign fw_hdr_in = dmard_beat_valid && dmard_beat_ready && (dmard_beat.kind == BeatHdr) &&
+      dmard_hdr.fw_slot;
+  assign fw_hdr_out = p0_beat_valid && p0_beat_ready && (p0_beat.kind == BeatHdr) && p0_hdr.fw_slot;
+
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      dmard_evt_hold_q <= 1'b0;
-    end else begin
-      dmard_evt_hold_q <= buf_fw_hold &&
-          (dmard_evt_hold_q || !evt_valid[EvSrcDmard] || evt_ready[EvSrcDmard]);
+      fw_hdr_count_q <= '0;
+    end else if (unit_clr) begin
+      fw_hdr_count_q <= '0;
+    end else if (fw_hdr_in != fw_hdr_out) begin
+      fw_hdr_count_q <= fw_hdr_in ? fw_hdr_count_q + 1'b1 : fw_hdr_count_q - 1'b1;
     end
   end
 
-  assign evt_valid[EvSrcDmard] = dmard_evt_valid && !dmard_evt_hold_q;
-  assign dmard_evt_ready = evt_ready[EvSrcDmard] && !dmard_evt_hold_q;
+  // Hold the events of admin tags from the cycle after a firmware header
+  // leaves kh_dmard until kh_buf has the chunk's final beat in its bank and
+  // has given up its check error. A transfer's done is offered at the
+  // earliest in the cycle after its final beat leaves, so the hold is up
+  // first. An event offered before the hold rose stays offered.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      dmard_evt_hold_q <= 1'b0;
+      dmard_evt_shown_q <= 1'b0;
+    end else if (unit_clr) begin
+      dmard_evt_hold_q <= 1'b0;
+      dmard_evt_shown_q <= 1'b0;
+    end else begin
+      dmard_evt_hold_q <= fw_hdr_in || (fw_hdr_count_q != '0) || buf_fw_hold;
+      dmard_evt_shown_q <= evt_valid[EvSrcDmard] && !evt_ready[EvSrcDmard];
+    end
+  end
+
+  assign dmard_evt_admin = 32'(evt[EvSrcDmard].tag) < Cfg.admin_tags;
+  assign dmard_evt_held = dmard_evt_hold_q && dmard_evt_admin && !dmard_evt_shown_q;
+  assign evt_valid[EvSrcDmard] = dmard_evt_valid && !dmard_evt_held;
+  assign dmard_evt_ready = evt_ready[EvSrcDmard] && !dmard_evt_held;
   assign tag_ret_ready = tag_ret_ready_raw & port_en[UnitCmdctx];
   assign walk_job_ready = walk_job_ready_raw & port_en[UnitPtrwalk];
   assign rd_chunk_ready = rd_chunk_ready_raw & port_en[UnitPtrwalk];
@@ -1131,6 +1166,58 @@ module kh_nvme
   assert property (@(posedge clk_i) disable iff (!rst_n || pm_ctl.drain)
     pi_chunk_in || pi_chunk_out || p0_end || media_fill_out |-> clk_en[UnitCmdctx] || dft_test_en_i)
   else $error("tag fence event with the clock of kh_cmdctx off");
+
+  // Firmware headers in kh_pi fit the count
+  assert property (@(posedge clk_i) disable iff (!rst_n) fw_hdr_in && !fw_hdr_out |-> ~&fw_hdr_count_q);
+  assert property (@(posedge clk_i) disable iff (!rst_n) fw_hdr_out |-> fw_hdr_in || fw_hdr_count_q != '0);
+
+  // Track the firmware chunk of each admin tag
+  // A chunk is open from its header leaving kh_dmard until port 0 pops its
+  // chunk end, which follows the grant of its final beat. A check error waits
+  // from the check answer until kh_cmdctx takes the event.
+  localparam int unsigned AdmW = $clog2(Cfg.admin_tags);
+
+  logic [Cfg.admin_tags-1:0] fw_open_q;
+  logic [Cfg.admin_tags-1:0] fw_err_q;
+  logic fw_check_fail;
+  logic [TagW-1:0] fw_check_tag;
+  logic [AdmW-1:0] dmard_evt_slot;
+
+  assign fw_check_fail = u_buf.u_wport.check_fail && port_en[UnitBuf];
+  assign fw_check_tag = u_buf.u_wport.tag_q;
+  assign dmard_evt_slot = AdmW'(evt[EvSrcDmard].tag);
+
+  for (genvar t = 0; t < Cfg.admin_tags; t++) begin : g_fw_chunk
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        fw_open_q[t] <= 1'b0;
+        fw_err_q[t]  <= 1'b0;
+      end else if (unit_clr) begin
+        fw_open_q[t] <= 1'b0;
+        fw_err_q[t]  <= 1'b0;
+      end else begin
+        if (fw_hdr_in && (32'(dmard_hdr.tag) == t)) begin
+          fw_open_q[t] <= 1'b1;
+        end else if (p0_end && u_buf.u_wport.end_head.fw_slot &&
+                     (32'(u_buf.u_wport.end_head.tag) == t)) begin
+          fw_open_q[t] <= 1'b0;
+        end
+        if (fw_check_fail && (32'(fw_check_tag) == t)) begin
+          fw_err_q[t] <= 1'b1;
+        end else if (evt_valid[EvSrcBuf] && evt_ready[EvSrcBuf] && (evt[EvSrcBuf].kind == EvError) &&
+                     (32'(evt[EvSrcBuf].tag) == t)) begin
+          fw_err_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // No done of an admin tag reaches kh_cmdctx ahead of its firmware chunk
+  assert property (@(posedge clk_i) disable iff (!rst_n || unit_clr)
+    evt_valid[EvSrcDmard] && evt_ready[EvSrcDmard] &&
+      (evt[EvSrcDmard].kind inside {EvHostDone, EvFwXferDone}) && (32'(evt[EvSrcDmard].tag) < Cfg.admin_tags) |->
+      !fw_open_q[dmard_evt_slot] && !fw_err_q[dmard_evt_slot])
+  else $error("done of admin tag %0d taken before its firmware chunk is in the slot", evt[EvSrcDmard].tag);
 `endif
 
 endmodule

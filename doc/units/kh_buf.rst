@@ -227,10 +227,12 @@ fields.
 ``fw_hold_o`` is high while a firmware header is offered, while a firmware
 chunk has been taken and its final beat has not yet been granted at its
 bank, and while the check error of a firmware chunk has not been taken on
-``evt_o``. The offered header counts because kh_pi holds a few beats, so a
-chunk of one or two beats can leave kh_dmard, which then reports the
-transfer done, before port 0 has taken the header. The top level holds the
-events of kh_dmard toward kh_cmdctx while the hold is up (see Errors).
+``evt_o``. kh_pi holds a few beats, so a chunk of one or two beats can leave
+kh_dmard, which then reports the transfer done, before its header reaches
+port 0. The top level therefore also counts the firmware headers that have
+left kh_dmard and not yet been taken by port 0, and holds the events of admin
+tags from kh_dmard toward kh_cmdctx while that count is not zero or the hold
+is up (see Errors).
 
 Port 1: host reads
 ------------------
@@ -410,13 +412,19 @@ in kh_buf checks each one:
 * A refused set-ready or free from kh_media is taken on ``slot_req`` only
   after its event has been taken, and kh_media sends no done event while it
   holds an operation that kh_buf has not taken.
-* The host done of a firmware transfer comes from kh_dmard. ``fw_hold_o``
-  stays up from the offered header until the check error has been taken and
-  the final beat has been granted, and while it is up the top level passes
-  no new event of kh_dmard to kh_cmdctx. The hold rises only in a cycle in
-  which no event of kh_dmard waits, so an offered event is never withdrawn.
-  XFER_EVT of a transfer into a slot therefore also appears only once the
-  transfer's data is in the RAM.
+* The host done of a firmware transfer comes from kh_dmard. The top level
+  holds the events of admin tags from the cycle after a firmware header
+  leaves kh_dmard's ``beat_o`` until port 0 has taken that header and
+  ``fw_hold_o`` has fallen, that is until the final beat has been granted
+  and the check error has been taken. kh_dmard offers a transfer's
+  ``EvHostDone`` at the earliest in the cycle after the final beat leaves
+  ``beat_o``, which follows the header, so the hold is always up first. An
+  event that was offered before the hold rose stays offered, because it
+  belongs to an earlier transfer whose chunk is already complete. Events of
+  I/O tags are not held. XFER_EVT of a transfer into a slot therefore
+  appears only once the transfer's data is in the RAM, and an assertion in
+  kh_nvme checks that no done event of an admin tag is taken before its
+  firmware chunk has finished.
 
 ``rst_ni`` and ``clr_i`` return every slot to FREE and empty every queue,
 FIFO and pipeline stage. RAM contents are kept. While ``clr_i`` is high no

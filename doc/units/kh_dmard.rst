@@ -203,6 +203,11 @@ has ``last`` and ``err`` set and ``bytes`` = 0, so that kh_buf port 0 frees
 the slot it is filling. Chunks that have not started send nothing. Host done
 follows once every issued burst is back.
 
+At the top level, the events of admin tags can wait while a firmware chunk
+is between ``beat_o`` and the bank RAM of kh_buf (see the errors section of
+kh_buf). kh_dmard has one event register, so an I/O event behind a held
+admin event waits as well.
+
 ``busy_o`` is high while a context is open, a tag is in use, or an AR, beat,
 event or release is waiting.
 

@@ -316,6 +316,44 @@ module kh_nvme_probes
       );
   end
 
+  // Count admin done events of kh_dmard offered before their firmware chunk is in the slot
+  // These are the cases that the hold of admin events exists for. The report splits off those offered right
+  // behind another event of kh_dmard and those whose firmware header was still in kh_pi.
+  localparam int unsigned AdmW = $clog2(Cfg.admin_tags);
+
+  logic probe_dmard_wait_q;
+  logic probe_dmard_valid_q;
+  logic probe_fw_early;
+  logic [AdmW-1:0] probe_fw_tag;
+  int unsigned probe_fw_early_count = 0;
+  int unsigned probe_fw_behind_count = 0;
+  int unsigned probe_fw_in_pi_count = 0;
+
+  assign probe_fw_tag = AdmW'(kh_nvme.evt[EvSrcDmard].tag);
+  assign probe_fw_early = kh_nvme.dmard_evt_valid && !probe_dmard_wait_q &&
+      (kh_nvme.evt[EvSrcDmard].kind == EvHostDone) && (32'(kh_nvme.evt[EvSrcDmard].tag) < Cfg.admin_tags) &&
+      (kh_nvme.fw_open_q[probe_fw_tag] || kh_nvme.fw_err_q[probe_fw_tag]);
+
+  always_ff @(posedge clk_i) begin
+    probe_dmard_wait_q  <= kh_nvme.rst_n && kh_nvme.dmard_evt_valid && !kh_nvme.dmard_evt_ready;
+    probe_dmard_valid_q <= kh_nvme.rst_n && kh_nvme.dmard_evt_valid;
+    if (kh_nvme.rst_n && probe_fw_early) begin
+      probe_fw_early_count <= probe_fw_early_count + 1;
+      if (probe_dmard_valid_q) probe_fw_behind_count <= probe_fw_behind_count + 1;
+      if (kh_nvme.fw_hdr_count_q != '0) probe_fw_in_pi_count <= probe_fw_in_pi_count + 1;
+    end
+  end
+
+  final
+    $display(
+        "probes: %0d admin host done events offered before their firmware chunk was in the slot, %0d of them %s, %0d %s",
+        probe_fw_early_count,
+        probe_fw_behind_count,
+        "right behind another event",
+        probe_fw_in_pi_count,
+        "with the header still in kh_pi"
+    );
+
   // verilator coverage_on
 
 endmodule

@@ -156,6 +156,7 @@ void test_pi_errors(Bench& b);
 void test_build_options(Bench& b);
 void test_admin_xfer_error(Bench& b);
 void test_admin_xfer_slot(Bench& b);
+void test_admin_xfer_slot_load(Bench& b);
 void test_bar_interleave(Bench& b);
 void test_bar_doorbell_busy(Bench& b);
 void test_msix_table_disable(Bench& b);

@@ -381,4 +381,68 @@ void test_admin_xfer_slot(Bench& b) {
   finish(b);
 }
 
+// One-beat transfers from the host into a slot that the tag does not own, each started while walkers finish 4 KiB
+// Writes and the back end fills Read slots on the same banks. The transfer's host done from kh_dmard can then leave
+// right behind an I/O done or while its header waits in kh_pi, and XFER_EVT must still show the Internal Error.
+void test_admin_xfer_slot_load(Bench& b) {
+  Setup s;
+  s.queues = {{1, 64, 64, 1, 2}, {2, 64, 64, 2, 2}};
+  if (!bring_up(b, s)) return;
+  Traffic t;
+  t.queues = {1, 2};
+  t.depth = 16;
+  t.commands = 1u << 30;
+  t.nsid = 2;
+  t.min_blocks = 1;
+  t.max_blocks = 1;
+  t.lba_span = 1u << 12;
+  t.read = 40;
+  t.write = 60;
+  Pump pump(b, t);
+  b.phase("4 KiB Reads and Writes on two queues");
+  pump.run(4000);
+  constexpr int Transfers = 32;
+  int wrong = 0;
+  for (int i = 0; i < Transfers && b.ok(); ++i) {
+    const uint64_t page = b.driver.alloc_page();
+    Pending p;
+    p.admin = true;
+    p.command.opcode = AdmHostToSlot;
+    p.command.cid = b.driver.next_cid();
+    std::memset(p.sqe.data(), 0, 64);
+    p.sqe[0] = AdmHostToSlot;
+    p.sqe[40] = 32;
+    p.sqe[44] = 1;
+    for (int k = 0; k < 8; ++k) p.sqe[24 + k] = uint8_t(page >> (8 * k));
+    p.owned.push_back({page, 32});
+    bool done = false;
+    Status got{};
+    p.done = [&](const Completion& c) {
+      got = c.status;
+      done = true;
+    };
+    const size_t events = b.fw.xfer_status_log.size();
+    if (!b.driver.submit(0, std::move(p))) {
+      Checker::get().fail(b.cycle, "admin SQ full");
+      break;
+    }
+    if (!pump.run_until([&] { return done; }, 400000, "admin completion")) break;
+    const uint32_t status = b.fw.xfer_status_log.size() > events ? b.fw.xfer_status_log.back() : 0;
+    std::printf("[%10llu] transfer %d of %d into a foreign slot: XFER_EVT %04x, completion %s\n",
+                (unsigned long long)b.cycle, i + 1, Transfers, status, got.text().c_str());
+    if (b.fw.xfer_status_log.size() != events + 1 || status != 0x0006 || got != st::InternalError) {
+      Checker::get().fail(b.cycle, format("transfer %d: XFER_EVT %04x and status %s, expected 0006h and %s", i + 1,
+                                          status, got.text().c_str(), st::InternalError.text().c_str()));
+      ++wrong;
+    }
+    b.driver.free_page(page);
+    pump.run(b.rng.below(400));
+  }
+  std::printf("[%10llu] %d of %d transfers reported wrongly\n", (unsigned long long)b.cycle, wrong, Transfers);
+  b.phase("drain the I/O traffic");
+  pump.traffic().commands = pump.submitted();
+  b.run_until([&] { return b.driver.outstanding() == 0; }, 400000, "all commands complete");
+  finish(b);
+}
+
 }  // namespace kh

@@ -2605,6 +2605,7 @@ const TopTest tests[] = {
     {"build_options", test_build_options},
     {"admin_xfer_error", test_admin_xfer_error},
     {"admin_xfer_slot", test_admin_xfer_slot},
+    {"admin_xfer_slot_load", test_admin_xfer_slot_load},
     {"bar_interleave", test_bar_interleave},
     {"bar_doorbell_busy", test_bar_doorbell_busy},
     {"msix_table_disable", test_msix_table_disable},
