@@ -218,6 +218,11 @@ Weaknesses found by reasoning or by probes
        would let a chunk 0 allocation wait in kh_buf again. kh_nvme asserts that it is answered within 32 cycles,
        and the top-level tests run with that assertion. At the layout size the conditions leave room for chunk 0
        of only a few Reads while walkers hold chunks, which serializes them. It costs rate only.
+   * - kh_media
+     - The rule that a done event waits for the slot operations of its command's statuses is checked by an
+       assertion in kh_media, which runs in every ``media`` and top-level test. No ``media`` phase yet refuses
+       the ``SlotFree`` of a Write's last chunk or the ``SlotSetReady`` of a Read's last chunk, or holds
+       ``slot_req`` ready low for a long time, so the rule is not exercised in that state.
    * - kh_ptrwalk
      - A chunk that needs more than 66 SGL entries besides its current one (data blocks shorter than 64 bytes on
        average) is opened when the walker's 66 places are full, before all of its descriptors are read. The walker

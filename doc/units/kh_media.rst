@@ -183,6 +183,17 @@ goes out before its done event. A Read without an error or a cancel sends
 ``EvChunk0Ready`` may still follow the error, or not come at all, so
 kh_cmdctx must ignore it for a cancelled tag.
 
+A done event also waits until every slot operation that the command's
+statuses produced (a ``SlotSetReady`` of a Read chunk or a ``SlotFree`` of a
+Write chunk) has been taken on ``slot_req``, whether that operation is queued,
+offered or being formed in the same cycle. Done events of every command are
+held while any slot operation other than an allocation is queued or offered,
+because kh_buf reports a refused operation with an error event that must
+reach kh_cmdctx first. A status is
+counted one cycle after its operation is formed and the done flag is
+registered once more, so the operation is always open before the done event
+can be loaded. An assertion in kh_media checks this.
+
 Cancel drain
 ------------
 

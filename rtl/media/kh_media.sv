@@ -743,6 +743,12 @@ module kh_media
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // A done event waits for every slot operation of its statuses
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    evt_load && !evt_is_err && !evt_is_c0 |->
+      !ops_open && !(op_gnt[SrcSts] && (op_ctx[SrcSts] == evt_ctx)))
+  else $error("done event of context %0d loaded with a slot operation open", evt_ctx);
+
   // The counts hold every open context
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(rd_ctx_cnt_q) + 32'(other_ctx_cnt_q) == 32'($countones(
