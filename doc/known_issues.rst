@@ -12,30 +12,29 @@ Failing tests
 ===============================  ==========================================================
 Test                             Reason
 ===============================  ==========================================================
-top_cmd_rate                     4 KiB Writes complete one command per 129.9 host R cycles
+top_cmd_rate                     4 KiB Writes complete one command per 132.2 host R cycles
                                  not held back, and 4 KiB Reads at QD 128 over 16 queues
                                  one per 130.0 host W cycles not held back, against one
-                                 per 128 (``make test``). Each Write needs its 64-byte SQ
-                                 entry on the R channel beside its 128 payload beats, so R
-                                 allows one Write per 130 cycles at best. Each Read's
-                                 completion entry shares the W channel with its payload,
-                                 so W allows one Read per 128.5 cycles at best, and 146 of
-                                 the completion bursts carried a single entry. 512-byte
-                                 Reads and Writes pass at one command per 48.2 cycles.
-top_cmd_rate_lean                Writes at 130.4, Reads at 129.2 and 512-byte commands at
-                                 47.4 cycles, for the reasons of the default build.
-top_sgl_list_stall               Three 4 KiB PRP commands beside an SGL walk with one
-                                 64-byte data block per segment take 34,463 cycles on
-                                 average (Reads) against 2,408 alone, and 25,362 against
-                                 2,683 (Writes), because a walker that waits for a list
-                                 read holds the segment channel.
-top_abort_tag_return             After an aborted Write completes, the commands in flight
-                                 return to full depth within 20,028 cycles at worst, and
-                                 in 1 of 60 aborts not while traffic lasts, because the
-                                 tag of a cancelled Write waits in a fence until kh_pi and
-                                 kh_buf are seen idle as whole units.
-top_abort_tag_return_lean        24 of 60 aborts returned to full depth (worst 20,533
-                                 cycles), 36 not while traffic lasted.
+                                 per 128 (``dv/run_tests.py``). Each Write needs its
+                                 64-byte SQ entry on the R channel beside its 128 payload
+                                 beats, so R allows one Write per 130 cycles at best. The
+                                 Writes gave 129.9 on the RTL before this release's unit
+                                 changes, and why they lost 2.3 cycles since has not been
+                                 found. Each Read's completion entry shares the W channel
+                                 with its payload, so W allows one Read per 128.5 cycles
+                                 at best, and all 146 completion bursts carried a single
+                                 entry. 512-byte Reads and Writes pass at one command per
+                                 46.7 cycles.
+top_cmd_rate_lean                Writes at 132.8, Reads at 130.5 and 512-byte commands at
+                                 47.5 cycles, for the reasons of the default build.
+top_sgl_list_stall               Three 4 KiB PRP Reads beside an SGL Read with one 64-byte
+                                 data block per segment take 8,127 cycles on average and
+                                 31,163 at worst, against 2,409 and 2,533 alone, which is
+                                 more than the one list-read latency (480 cycles) allowed.
+                                 The PRP Writes beside an SGL Write pass (growth -28). The
+                                 walker now opens a chunk only once its entries cover it,
+                                 which took the Reads down from 34,463 cycles, but what
+                                 still holds them has not been found.
 ===============================  ==========================================================
 
 Missed targets
@@ -48,11 +47,11 @@ Missed targets
    * - Target
      - Status
    * - One command per 128 cycles on 4 KiB Writes and Reads
-     - Missed in ``top_cmd_rate`` (``make test``): 4 KiB Writes at one per 129.9 cycles (130.4 lean), because the SQ
-       entries share the host R channel with the payload, which bounds the rate at one per 130 cycles, and 4 KiB
-       Reads at one per 130.0 cycles (129.2 lean), because the completion entries share the host W channel with the
-       payload, which bounds the rate at one per 128.5 cycles. The command path itself sustains one command per
-       48.2 cycles on 512-byte commands.
+     - Missed in ``top_cmd_rate`` (``dv/run_tests.py``): 4 KiB Writes at one per 132.2 cycles (132.8 lean), against a
+       bound of one per 130 cycles that the SQ entries on the host R channel set, and 4 KiB Reads at one per 130.0
+       cycles (130.5 lean), against a bound of one per 128.5 cycles that the completion entries on the host W channel
+       set. The Writes reached 129.9 on the RTL before this release's unit changes. The command path itself sustains
+       one command per 46.7 cycles on 512-byte commands.
    * - 480 MHz at the ASAP7 slow corner
      - Shown on the RTL of this release at the layout size only. The stitched design there meets the clock before
        placement, with 183.1 ps of setup slack and no failing end (``make synth KH_BUILD=small SYNTH_JOBS=3
