@@ -1135,3 +1135,104 @@ are in the design as built.
        such a hold is one of the excluded cases. The bound in exits, which kh_cmdctx_tags asserts, still holds.
        Listed in doc/known_issues.rst.
      - not tested
+
+Late review of the sleep, the error order and the layout-size tag reserve
+-------------------------------------------------------------------------
+
+Three changes were built before any review: the sleep of an SQ whose CQ has no credit, the order of kh_buf's internal
+errors ahead of their done events, and the tag reserve of kh_dmard at the layout size with the chunk 0 rule of
+kh_media. A reviewer with the requirements, the plan and the documents, and no RTL, then worked cases through each.
+The findings, and what was done about each, are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 8 26 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - SL-1
+     - SQ 1 and SQ 2 share a CQ. SQ 1's fetch takes the whole credit and its last beat returns SLVERR while SQ 2's
+       grant is in stage D, E or F. The failed fetch returns the credit and wakes only the SQs that are asleep, so
+       SQ 2's grant finds no credit, goes to sleep, and no later event wakes it.
+     - medium
+     - None needed in the RTL: the failed fetch is already one of the events that mark the grants in stages D to
+       F, so such a grant is cancelled rather than put to sleep. The unit document left it out of the mark rule
+       and now names it.
+     - ``sqarb_sleep_fetch_error`` (SQ 2 in stages B to F and asleep; three copies of the RTL, each without the
+       mark of one stage, fail it)
+   * - SL-2
+     - A zero-credit grant goes to sleep in the decode cycle of a CQ head doorbell of its CQ. The doorbell wakes
+       kh_sqarb only while an SQ sleeps, so this one does not, and the head write reaches kh_sqarb two cycles later
+       only if kh_pm still holds its clock enable then.
+     - low
+     - The top level wakes kh_sqarb at the doorbell's decode and again in the next cycle while an SQ sleeps, and
+       postings are counted in ``busy_o`` through their two delay cycles. kh_nvme asserts that kh_sqarb's clock
+       runs when a CQ head write is reported while an SQ sleeps, and in both delay cycles of a posting. The old
+       wiring met the assertion too, through kh_pm's hold, so no failing test shows the case.
+     - the kh_nvme assertion in every top-level test, ``top_cq_full_idle``
+   * - SL-3
+     - The 4-cycle rule for a CQ head doorbell is stated for the request of every SQ that waits on the CQ, but
+       ``top_cq_full_sleep`` measures ``pm_clk_en_o[0]`` with one SQ.
+     - low
+     - No design change. ``top_cq_full_idle`` measures the request bit of both SQs that wait on its CQ. A test with
+       three or more SQs on one CQ has not been written.
+     - ``top_cq_full_idle``
+   * - EO-1
+     - Walker 0 finishes a 4 KiB I/O Write whose EvHostDone waits at kh_cmdctx when the header of walker 1's one-beat
+       firmware transfer reaches port 0. The hold rose only in a cycle in which no event of kh_dmard waited, so
+       the transfer's own EvHostDone, loaded into kh_dmard's event register right behind the I/O done, passed
+       first. XFER_EVT then reports success, and a failed slot check is dropped or lands on the tag's next
+       transfer.
+     - medium
+     - The top level counts the firmware headers that have left kh_dmard and not yet been taken at port 0, and
+       holds the events of admin tags while that count is not zero or ``fw_hold_o`` is up. The hold rises in the
+       cycle after a header leaves, while a transfer's done is offered at least two cycles after its final beat,
+       so the hold is always up first. An event offered before the hold rose stays offered. The clause on waiting
+       events is gone, and I/O events are no longer held. kh_nvme asserts that no done event of an admin tag is
+       taken while its firmware chunk is open or its check error is untaken.
+     - the kh_nvme assertion, ``top_admin_xfer_slot_load`` (both builds); neither this timing nor that of EO-2 was
+       reached by the test on the RTL before the fix, so no run shows the fault
+   * - EO-2
+     - In the default build a firmware header can still be in kh_pi's output skid, behind the final beat of a
+       Write chunk that waits for port 0, when kh_dmard reports the transfer done, so ``fw_hold_o`` is still low.
+     - medium
+     - The fix of EO-1, which starts the hold where the header leaves kh_dmard.
+     - as EO-1; a probe counter in ``top_admin_xfer_slot_load`` shows that no run placed the header in kh_pi
+       at the done
+   * - EO-3
+     - kh_media's done event must wait for every slot operation that its statuses produced, including one formed in
+       the same cycle, and no test has the stand-in buffer refuse an operation.
+     - low
+     - The RTL counts a status one cycle after its operation is granted into the queue and registers the done
+       once more, so the operation is visible before the done can load. The rule is stated in the kh_media
+       document and asserted in kh_media. The unit phase with a refused operation has not been written.
+     - the kh_media assertion in ``media`` and the top-level tests
+   * - RS-1
+     - At the layout size only the chunk that the drain is locked on may take one of the last 2 tags. If a stream
+       that may not take a tag kept the issue slot because it has a segment and AR room, the locked chunk would
+       never issue its next burst and no tag would be freed, the hang of SQ-2.
+     - medium
+     - None needed for the reading: a stream's issue request already includes the tag rule, so a stream that may
+       not take a tag gives up the slot in the same cycle. Its wait was bounded only by the AR backpressure,
+       because grants to other streams and end marks could move the round robin past it, so the locked chunk's
+       stream now goes ahead of the held stream and the round robin at the layout size. The new check then found
+       that in the flush cycle at the end of a chunk a burst of the next chunk could take a kept tag, and that
+       cycle no longer counts as issuing. An assertion in kh_dmard_issue bounds the wait at 2 cycles with AR room.
+     - ``dmard_small`` (two deliberate test faults on copies of the RTL, the flush cycle counted as issuing and the
+       held stream keeping the slot without the priority, each fail it)
+   * - RS-2
+     - No unit test checked the locked-chunk reserve, and ``dmard_small`` reported its reserve check as not run.
+     - low
+     - ``dmard_small`` checks at every issue that no burst outside the locked chunk takes a tag while 2 or fewer
+       are free, and a phase stalls the drain with 8 streams open and then makes the locked chunk's held burst
+       take a kept tag while another stream holds the issue slot.
+     - ``dmard_small``
+   * - RS-3
+     - At the layout size the free-slot condition of the chunk 0 rule fails while Writes hold 6 or more write
+       slots, so a sustained Write stream can keep every new Read from its chunk 0 without a bound.
+     - low (layout size only, a wait)
+     - None yet. A fix changes the slot budget that SQ-1 was reviewed against. Listed in doc/known_issues.rst.
+     - not tested

@@ -1223,19 +1223,19 @@ unchanged).
 ``make synth`` of ``kh_cpl`` alone gives the following. The figures before
 the change are those of the tables above.
 
-==========================================  =======  ======  ======  ========  =======
+===========================================  =======  ======  ======  ========  =======
 Run                                          Cells    Flops   Macros  WNS (ps)  Failing
                                                                                 ends
-==========================================  =======  ======  ======  ========  =======
+===========================================  =======  ======  ======  ========  =======
 layout size before                           61,793   n/a     n/a     50.3      0
-layout size (``make synth SYNTH_TOPS=kh_cpl  25,202   4,705   4       98.6      0
-KH_BUILD=small NUM_CORES=1``, speed script)
+layout size, speed script                    25,202   4,705   4       98.6      0
 full size before (``ABC_AREA=1``)            89,632   13,619  11      205.3     0
-full size (``make synth SYNTH_TOPS=kh_cpl    52,552   6,307   31      40.7      0
-NUM_CORES=1 ABC_AREA=1``, area script)
-==========================================  =======  ======  ======  ========  =======
+full size, area script                       52,552   6,307   31      40.7      0
+===========================================  =======  ======  ======  ========  =======
 
-At the layout size the worst path is ``clr_i`` to ``cpl_req_ready_o`` under
+The layout-size run is ``make synth SYNTH_TOPS=kh_cpl KH_BUILD=small NUM_CORES=1`` and the full-size run
+``make synth SYNTH_TOPS=kh_cpl NUM_CORES=1 ABC_AREA=1``. At the layout size the worst path is ``clr_i`` to
+``cpl_req_ready_o`` under
 the port budget, and the worst path between flops (1,023.7 ps of slack) runs
 from the CQ record to the burst limit in G3. The RTL digest of the run is
 ``542eacbb05cd``. The four macros are the staging table (two 32 x 46 tiles),
@@ -2105,9 +2105,8 @@ they are now, each on a copy of the RTL of the previous landing (digest
 ===============================  ==============  ==============
 Figure                           kh_pm           kh_irq
 ===============================  ==============  ==============
-command                          ``make pnr      ``make pnr
-                                 PNR_TOP=kh_pm``  PNR_TOP=kh_irq
-                                                 KH_BUILD=small``
+``PNR_TOP``                      kh_pm           kh_irq
+``KH_BUILD``                     default         small
 size                             full            layout
 standard cells                   1,091           10,224
 core area                        221.3 um2       2,895.6 um2

@@ -232,7 +232,7 @@ Test                           What it checks
                                does not release, with the first AW held, the
                                second completion takes slot 1 and the third and
                                fourth wait
-``cpl_room_by_one``             CQ 1 of 16 entries with head 8, reserved tail 15
+``cpl_room_by_one``            CQ 1 of 16 entries with head 8, reserved tail 15
                                and five staged completions: a burst of one to
                                the wrap, then four from slot 0; then four
                                staged completions on a full CQ that the host
