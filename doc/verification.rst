@@ -905,17 +905,22 @@ doorbell to kh_sqarb request, worst 3       4 cycles        ``top_idle_power``
 The arbitration figures are not requirement targets. The weight shares for HPW 7, MPW 3 and LPW 1 are 57.1%,
 28.6% and 14.3%, and ``top_arb_wrr`` accepts 10% of each share either way.
 
-The rows below were added after that run and were measured with ``python3 dv/run_tests.py NAME`` on seed 1, in
-both builds where the test runs in both. Each of these tests fails on the RTL of this release.
+The rows below were added after that run. They were first measured with ``python3 dv/run_tests.py NAME`` on seed
+1, in both builds where the test runs in both, on the RTL before this release's unit changes, where each of them
+failed. The last column gives the figures of a run of the same tests on the RTL with those changes, before its
+last three review fixes (the firmware hold, the second kh_sqarb wake and the layout-size tag rule of kh_dmard).
 
-============================================================  ==============  ==========================
-Figure (default build, lean build)                            Target          Measured by
-============================================================  ==============  ==========================
-4 KiB Reads, one per 130.0 and 129.2 cycles                   128 cycles      ``top_cmd_rate``
-PRP Read latency beside the SGL walk, +32,055 mean             below +480      ``top_sgl_list_stall``
-PRP Write latency beside the SGL walk, +22,679 mean            below +480      ``top_sgl_list_stall``
-tag back after an aborted Write, worst 20,028 and 20,533       none given      ``top_abort_tag_return``
-============================================================  ==============  ==========================
+=========================================  ====================  ==============  ====================================
+Figure (default build, lean build)         Before                Target          With the changes
+=========================================  ====================  ==============  ====================================
+4 KiB Reads, cycles per command            130.0 and 129.2       128             130.0 and 130.5 (``top_cmd_rate``)
+PRP Read latency beside the SGL walk,      +32,055               below +480      +5,718, worst +28,630
+mean growth in cycles                                                            (``top_sgl_list_stall``)
+PRP Write latency beside the SGL walk,     +22,679               below +480      -28 (``top_sgl_list_stall``)
+mean growth in cycles
+worst return to full depth after an        20,028 and 20,533     none given      34 and 36, 60 of 60 aborts
+aborted Write, in cycles                                                         (``top_abort_tag_return``)
+=========================================  ====================  ==============  ====================================
 
 ``top_cq_full_sleep`` failed on that RTL in the same way (the request of kh_sqarb stayed high in every hold). With
 the sleep of kh_sqarb on a full CQ it passes in both builds (``python3 dv/run_tests.py``, seed 1): every clock-enable
@@ -925,12 +930,13 @@ W handshake of the head doorbell.
 Note that a Read's completion entries share the host W channel with its payload. A 4 KiB Read needs 128 payload
 beats and its entry needs one beat of a single-entry burst, or half a beat when eight entries go out in one burst,
 so the W channel allows one 4 KiB Read per 128.5 to 129 cycles, and the 4 KiB Read measure of ``top_cmd_rate``
-cannot reach one per 128. In the run above the W channel carried 18,844 beats in 18,984 open cycles, 146 of them
+cannot reach one per 128. In the first run the W channel carried 18,844 beats in 18,984 open cycles, 146 of them
 in completion bursts of one entry each.
 
-In ``top_abort_tag_return`` the level came back to full depth within 20 cycles of every completion B without an
-abort, and after the B of an aborted Write only after thousands of cycles (mean 7,959 and 8,050 cycles), or not at
-all while traffic ran (1 of 60 aborts in the default build, 36 of 60 in the lean build).
+In ``top_abort_tag_return`` on the RTL before the counted fence, the level came back to full depth within 20 cycles
+of every completion B without an abort, and after the B of an aborted Write only after thousands of cycles (mean
+7,959 and 8,050 cycles), or not at all while traffic ran (1 of 60 aborts in the default build, 36 of 60 in the lean
+build). With the counted fence of kh_cmdctx every aborted Write's tag returned within 36 cycles.
 
 ``top_disable_full`` fills the tag pool with Flush and Write Zeroes, whose completions wait for the held-off AW.
 ``top_tag_fill_mixed`` fills it with Reads and Writes, which also hold media contexts and walkers. Because the block
