@@ -423,6 +423,7 @@ module kh_nvme
   kh_rd_chunk_t rd_chunk;
   logic rd_chunk_valid;
   logic rd_chunk_ready;
+  logic [(1<<WalkerW)-1:0] rd_chunk_room;
   kh_seg_t seg_rd;
   logic seg_rd_valid;
   logic seg_rd_ready;
@@ -712,6 +713,7 @@ module kh_nvme
       .rd_chunk_i          (rd_chunk),
       .rd_chunk_valid_i    (rd_chunk_valid),
       .rd_chunk_ready_o (rd_chunk_ready_raw),
+      .rd_chunk_room_o  (rd_chunk_room),
       .seg_rd_o            (seg_rd),
       .seg_rd_valid_o      (seg_rd_valid),
       .seg_rd_ready_i      (seg_rd_ready),
@@ -867,6 +869,7 @@ module kh_nvme
       .rd_chunk_o          (rd_chunk),
       .rd_chunk_valid_o    (rd_chunk_valid),
       .rd_chunk_ready_i    (rd_chunk_ready),
+      .rd_chunk_room_i     (rd_chunk_room),
       .host_read_i         (host_read),
       .fill_i              (slot_fill),
       .fill_valid_i        (slot_fill_valid),

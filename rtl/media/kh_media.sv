@@ -33,6 +33,7 @@ module kh_media
     output rd_chunk_t       rd_chunk_o,
     output logic            rd_chunk_valid_o,
     input  logic            rd_chunk_ready_i,
+    input  logic [(1<<kh_pkg::WalkerW)-1:0] rd_chunk_room_i,
     input  logic            host_read_i,
 
     // Slots
@@ -589,6 +590,7 @@ module kh_media
       .rd_chunk_o      (rd_chunk_o),
       .rd_chunk_valid_o(rd_chunk_valid_o),
       .rd_chunk_ready_i(rd_chunk_ready_i),
+      .rd_chunk_room_i (rd_chunk_room_i),
       .dlv_load_o      (dlv_load),
       .dlv_ctx_o       (dlv_ctx),
       .dlv_done_o      (dlv_done),

@@ -38,6 +38,7 @@ module kh_media_out
     output rd_chunk_t            rd_chunk_o,
     output logic                 rd_chunk_valid_o,
     input  logic                 rd_chunk_ready_i,
+    input  logic [(1<<WalkerW)-1:0] rd_chunk_room_i,
     output logic                 dlv_load_o,
     output logic      [CtxW-1:0] dlv_ctx_o,
     output logic                 dlv_done_o,
@@ -71,7 +72,8 @@ module kh_media_out
   for (genvar c = 0; c < NumCtx; c++) begin : g_dlv_cand
     assign dlv_cand[c] = valid_i[c] && bound_i[c] && !cxl_i[c] &&
         (deliver_next_i[c] < chunks_i[c]) &&
-        (win_st_i[c][deliver_next_i[c][WinW-1:0]] == WinReady);
+        (win_st_i[c][deliver_next_i[c][WinW-1:0]] == WinReady) &&
+        rd_chunk_room_i[walker_i[c]];
   end
 
   kh_rr_arb #(

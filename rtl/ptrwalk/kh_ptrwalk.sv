@@ -33,6 +33,7 @@ module kh_ptrwalk
     input  chunk_t rd_chunk_i,
     input  logic   rd_chunk_valid_i,
     output logic   rd_chunk_ready_o,
+    output logic [(1<<WalkerW)-1:0] rd_chunk_room_o,
 
     // Segments
     output seg_t seg_rd_o,
@@ -164,6 +165,9 @@ module kh_ptrwalk
 
   assign rd_chunk_ready_o = chunk_ready[rd_chunk_i.walker[IdxW-1:0]];
   assign rel_rd_ready_o   = ~clr_i;
+  for (genvar w = NumWalkers; w < (1 << WalkerW); w++) begin : g_room_unused
+    assign rd_chunk_room_o[w] = 1'b1;
+  end
   assign rel_wr_ready_o   = ~clr_i;
 
   for (genvar w = 0; w < NumWalkers; w++) begin : g_walker
@@ -188,6 +192,7 @@ module kh_ptrwalk
         .chunk_valid_i(rd_chunk_valid_i & (rd_chunk_i.walker == WalkerW'(w))),
         .chunk_i      (rd_chunk_i),
         .chunk_ready_o(chunk_ready[w]),
+        .chunk_room_o (rd_chunk_room_o[w]),
         .seg_o        (seg[w]),
         .seg_valid_o  (seg_valid[w]),
         .seg_ready_i  (seg_ready[w]),

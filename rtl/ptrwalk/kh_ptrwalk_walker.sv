@@ -27,6 +27,7 @@ module kh_ptrwalk_walker
     input  logic         chunk_valid_i,
     input  kh_rd_chunk_t chunk_i,
     output logic         chunk_ready_o,
+    output logic         chunk_room_o,
 
     // Segments
     output kh_seg_t seg_o,
@@ -245,6 +246,8 @@ module kh_ptrwalk_walker
                                                         StChunk, StCalc, StEmit, StSettle, StDrop});
   assign chunk_ready_o = chunk_accept & hold_ready & (chunk_i.tag == job_q.tag);
   assign chunk_take = chunk_valid_i & chunk_ready_o;
+  // A place is free for a ready chunk, so kh_media may load one for this walker
+  assign chunk_room_o = hold_ready;
 
   kh_fifo #(
       .T    (kh_rd_chunk_t),

@@ -79,6 +79,7 @@ module tb_kh_media;
       .rd_chunk_o         (rd_chunk),
       .rd_chunk_valid_o   (rd_chunk_valid),
       .rd_chunk_ready_i   (rd_chunk_ready),
+      .rd_chunk_room_i    ('1),
       .host_read_i        (host_read),
       .fill_i             (fill),
       .fill_valid_i       (fill_valid),
