@@ -1236,3 +1236,30 @@ The findings, and what was done about each, are below.
      - low (layout size only, a wait)
      - None yet. A fix changes the slot budget that SQ-1 was reviewed against. Listed in doc/known_issues.rst.
      - not tested
+
+Chunk delivery
+--------------
+
+The case below was found by ``top_sgl_list_stall`` and traced with a probe of the delivery channel. Its fix has
+not been through an independent review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 8 26 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - HL-1
+     - A 16 KiB SGL Read with one 64-byte data block per segment has its chunks 0 and 1 in its walker's two hold
+       places while the walker reads 64 list entries one by one. kh_media loads chunk 2 into its one delivery
+       register, where it stays for about 30,000 cycles, and the ready chunks of three PRP Reads on other
+       walkers wait behind it (8,127 cycles on average against 2,409 alone).
+     - medium
+     - kh_media loads a chunk for delivery only when its walker has a free hold place (``rd_chunk_room``). Only
+       the delivery register fills that place, so a loaded chunk is always taken.
+     - ``top_sgl_list_stall`` (it fails on the RTL before the fix); the unit testbenches tie the new input to 1
+       and do not check it
+

@@ -27,14 +27,6 @@ top_cmd_rate                     4 KiB Writes complete one command per 132.2 hos
                                  46.7 cycles.
 top_cmd_rate_lean                Writes at 132.8, Reads at 130.5 and 512-byte commands at
                                  47.5 cycles, for the reasons of the default build.
-top_sgl_list_stall               Three 4 KiB PRP Reads beside an SGL Read with one 64-byte
-                                 data block per segment take 8,127 cycles on average and
-                                 31,163 at worst, against 2,409 and 2,533 alone, which is
-                                 more than the one list-read latency (480 cycles) allowed.
-                                 The PRP Writes beside an SGL Write pass (growth -28). The
-                                 walker now opens a chunk only once its entries cover it,
-                                 which took the Reads down from 34,463 cycles, but what
-                                 still holds them has not been found.
 ===============================  ==========================================================
 
 Missed targets
@@ -222,6 +214,10 @@ Weaknesses found by reasoning or by probes
        assertion in kh_media, which runs in every ``media`` and top-level test. No ``media`` phase yet refuses
        the ``SlotFree`` of a Write's last chunk or the ``SlotSetReady`` of a Read's last chunk, or holds
        ``slot_req`` ready low for a long time, so the rule is not exercised in that state.
+   * - kh_media
+     - A chunk is delivered only when its walker has a free hold place (HL-1 in doc/design_review.rst). The
+       ``media`` and ``ptrwalk`` unit testbenches tie the new room input to 1 or leave the output open, so only the
+       top-level tests exercise the rule.
    * - kh_ptrwalk
      - A chunk that needs more than 66 SGL entries besides its current one (data blocks shorter than 64 bytes on
        average) is opened when the walker's 66 places are full, before all of its descriptors are read. The walker

@@ -112,8 +112,11 @@ to the request builder.
 
 A status with code OK sends ``SlotSetReady``, and the entry becomes ready
 when kh_buf takes that operation. Any other code frees the slot. A chunk is
-delivered on ``rd_chunk`` when it is the command's next chunk, it is ready
-and the command holds a walker. Delivery of a later chunk waits for an
+delivered on ``rd_chunk`` when it is the command's next chunk, it is ready,
+the command holds a walker and that walker has a free place for a ready chunk
+(``rd_chunk_room_i``). The last condition keeps the one delivery register from
+holding a chunk that its walker cannot take yet, which would stop the chunks
+of every other walker behind it. Delivery of a later chunk waits for an
 earlier one, so the walker sees chunk order although the back end finishes
 chunks in any order. The entry is held until the walker takes the chunk.
 ``EvChunk0Ready`` is sent when chunk 0 becomes ready.

@@ -94,7 +94,9 @@ Reads
 For a Read (``to_host`` = 1 without ``fw_slot``) the walker sends
 ``walker_bind_o`` to kh_media once, and then waits for each chunk's
 ``rd_chunk_i`` before it emits that chunk's first segment. Up to two ready
-chunks are held per walker, and they must arrive in chunk order. A firmware
+chunks are held per walker, and they must arrive in chunk order. The
+walker shows on ``rd_chunk_room_o`` that it has a free place (the hold queue
+is not full), and kh_media delivers a chunk to it only then. A firmware
 transfer names its slot in the job and does not wait.
 
 PRP
