@@ -218,11 +218,6 @@ Weaknesses found by reasoning or by probes
      - A chunk is delivered only when its walker has a free hold place (HL-1 in doc/design_review.rst). The
        ``media`` and ``ptrwalk`` unit testbenches tie the new room input to 1 or leave the output open, so only the
        top-level tests exercise the rule.
-   * - kh_nvme
-     - The simulation-only check that no done event of an admin tag is taken while its firmware chunk is open
-       (EO-1 in doc/design_review.rst) sits in ``rtl/kh_nvme.sv`` under ``ifndef SYNTHESIS`` and reads signals of
-       kh_buf's port 0 by hierarchical name. It belongs in the probe module bound to kh_nvme under ``dv/``, with the
-       other checks that read units' internal signals, and has not been moved.
    * - kh_ptrwalk
      - A chunk that needs more than 66 SGL entries besides its current one (data blocks shorter than 64 bytes on
        average) is opened when the walker's 66 places are full, before all of its descriptors are read. The walker

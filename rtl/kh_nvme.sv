@@ -1206,54 +1206,6 @@ module kh_nvme
   // Firmware headers in kh_pi fit the count
   assert property (@(posedge clk_i) disable iff (!rst_n) fw_hdr_in && !fw_hdr_out |-> ~&fw_hdr_count_q);
   assert property (@(posedge clk_i) disable iff (!rst_n) fw_hdr_out |-> fw_hdr_in || fw_hdr_count_q != '0);
-
-  // Track the firmware chunk of each admin tag
-  // A chunk is open from its header leaving kh_dmard until port 0 pops its
-  // chunk end, which follows the grant of its final beat. A check error waits
-  // from the check answer until kh_cmdctx takes the event.
-  localparam int unsigned AdmW = $clog2(Cfg.admin_tags);
-
-  logic [Cfg.admin_tags-1:0] fw_open_q;
-  logic [Cfg.admin_tags-1:0] fw_err_q;
-  logic fw_check_fail;
-  logic [TagW-1:0] fw_check_tag;
-  logic [AdmW-1:0] dmard_evt_slot;
-
-  assign fw_check_fail = u_buf.u_wport.check_fail && port_en[UnitBuf];
-  assign fw_check_tag = u_buf.u_wport.tag_q;
-  assign dmard_evt_slot = AdmW'(evt[EvSrcDmard].tag);
-
-  for (genvar t = 0; t < Cfg.admin_tags; t++) begin : g_fw_chunk
-    always_ff @(posedge clk_i or negedge rst_n) begin
-      if (!rst_n) begin
-        fw_open_q[t] <= 1'b0;
-        fw_err_q[t]  <= 1'b0;
-      end else if (unit_clr) begin
-        fw_open_q[t] <= 1'b0;
-        fw_err_q[t]  <= 1'b0;
-      end else begin
-        if (fw_hdr_in && (32'(dmard_hdr.tag) == t)) begin
-          fw_open_q[t] <= 1'b1;
-        end else if (p0_end && u_buf.u_wport.end_head.fw_slot &&
-                     (32'(u_buf.u_wport.end_head.tag) == t)) begin
-          fw_open_q[t] <= 1'b0;
-        end
-        if (fw_check_fail && (32'(fw_check_tag) == t)) begin
-          fw_err_q[t] <= 1'b1;
-        end else if (evt_valid[EvSrcBuf] && evt_ready[EvSrcBuf] && (evt[EvSrcBuf].kind == EvError) &&
-                     (32'(evt[EvSrcBuf].tag) == t)) begin
-          fw_err_q[t] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // No done of an admin tag reaches kh_cmdctx ahead of its firmware chunk
-  assert property (@(posedge clk_i) disable iff (!rst_n || unit_clr)
-    evt_valid[EvSrcDmard] && evt_ready[EvSrcDmard] &&
-      (evt[EvSrcDmard].kind inside {EvHostDone, EvFwXferDone}) && (32'(evt[EvSrcDmard].tag) < Cfg.admin_tags) |->
-      !fw_open_q[dmard_evt_slot] && !fw_err_q[dmard_evt_slot])
-  else $error("done of admin tag %0d taken before its firmware chunk is in the slot", evt[EvSrcDmard].tag);
 `endif
 
 endmodule

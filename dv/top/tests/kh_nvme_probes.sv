@@ -29,6 +29,55 @@ module kh_nvme_probes
       !kh_nvme.u_cmdctx.u_tags.io_free_q[32'(p0_hdr.tag)-Cfg.admin_tags])
   else $error("port 0 chunk of tag %0d while the tag is free", p0_hdr.tag);
 
+  // Track the firmware chunk of each admin tag
+  // A chunk is open from its header leaving kh_dmard until port 0 pops its
+  // chunk end, which follows the grant of its final beat. A check error waits
+  // from the check answer until kh_cmdctx takes the event.
+  localparam int unsigned AdmW = $clog2(Cfg.admin_tags);
+
+  logic [Cfg.admin_tags-1:0] fw_open_q;
+  logic [Cfg.admin_tags-1:0] fw_err_q;
+  logic fw_check_fail;
+  logic [TagW-1:0] fw_check_tag;
+  logic [AdmW-1:0] dmard_evt_slot;
+
+  assign fw_check_fail = kh_nvme.u_buf.u_wport.check_fail && kh_nvme.port_en[UnitBuf];
+  assign fw_check_tag = kh_nvme.u_buf.u_wport.tag_q;
+  assign dmard_evt_slot = AdmW'(kh_nvme.evt[EvSrcDmard].tag);
+
+  for (genvar t = 0; t < Cfg.admin_tags; t++) begin : g_fw_chunk
+    always_ff @(posedge clk_i or negedge kh_nvme.rst_n) begin
+      if (!kh_nvme.rst_n) begin
+        fw_open_q[t] <= 1'b0;
+        fw_err_q[t]  <= 1'b0;
+      end else if (kh_nvme.unit_clr) begin
+        fw_open_q[t] <= 1'b0;
+        fw_err_q[t]  <= 1'b0;
+      end else begin
+        if (kh_nvme.fw_hdr_in && (32'(kh_nvme.dmard_hdr.tag) == t)) begin
+          fw_open_q[t] <= 1'b1;
+        end else if (kh_nvme.p0_end && kh_nvme.u_buf.u_wport.end_head.fw_slot &&
+                     (32'(kh_nvme.u_buf.u_wport.end_head.tag) == t)) begin
+          fw_open_q[t] <= 1'b0;
+        end
+        if (fw_check_fail && (32'(fw_check_tag) == t)) begin
+          fw_err_q[t] <= 1'b1;
+        end else if (kh_nvme.evt_valid[EvSrcBuf] && kh_nvme.evt_ready[EvSrcBuf] &&
+                     (kh_nvme.evt[EvSrcBuf].kind == EvError) && (32'(kh_nvme.evt[EvSrcBuf].tag) == t)) begin
+          fw_err_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // No done of an admin tag reaches kh_cmdctx ahead of its firmware chunk
+  assert property (@(posedge clk_i) disable iff (!kh_nvme.rst_n || kh_nvme.unit_clr)
+    kh_nvme.evt_valid[EvSrcDmard] && kh_nvme.evt_ready[EvSrcDmard] &&
+      (kh_nvme.evt[EvSrcDmard].kind inside {EvHostDone, EvFwXferDone}) &&
+      (32'(kh_nvme.evt[EvSrcDmard].tag) < Cfg.admin_tags) |->
+      !fw_open_q[dmard_evt_slot] && !fw_err_q[dmard_evt_slot])
+  else $error("done of admin tag %0d taken before its firmware chunk is in the slot", kh_nvme.evt[EvSrcDmard].tag);
+
   // Stamp doorbell W beats
   // A beat waits in the BAR0 intake skid before kh_regs takes it, so each port
   // handshake is stamped, and the stamp of the beat that kh_regs takes gives
@@ -319,7 +368,6 @@ module kh_nvme_probes
   // Count admin done events of kh_dmard offered before their firmware chunk is in the slot
   // These are the cases that the hold of admin events exists for. The report splits off those offered right
   // behind another event of kh_dmard and those whose firmware header was still in kh_pi.
-  localparam int unsigned AdmW = $clog2(Cfg.admin_tags);
 
   logic probe_dmard_wait_q;
   logic probe_dmard_valid_q;
@@ -332,7 +380,7 @@ module kh_nvme_probes
   assign probe_fw_tag = AdmW'(kh_nvme.evt[EvSrcDmard].tag);
   assign probe_fw_early = kh_nvme.dmard_evt_valid && !probe_dmard_wait_q &&
       (kh_nvme.evt[EvSrcDmard].kind == EvHostDone) && (32'(kh_nvme.evt[EvSrcDmard].tag) < Cfg.admin_tags) &&
-      (kh_nvme.fw_open_q[probe_fw_tag] || kh_nvme.fw_err_q[probe_fw_tag]);
+      (fw_open_q[probe_fw_tag] || fw_err_q[probe_fw_tag]);
 
   always_ff @(posedge clk_i) begin
     probe_dmard_wait_q  <= kh_nvme.rst_n && kh_nvme.dmard_evt_valid && !kh_nvme.dmard_evt_ready;
