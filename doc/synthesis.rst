@@ -319,21 +319,25 @@ cycle after reset. These comparisons were made with probes that are not
 part of ``make gates``, which does not repeat them.
 
 Verilator converts the netlist with the cell modules and inlines every
-cell. Each unit netlist is first copied to the output folder with its cell
-types renamed after the unit (``AO21x1_ASAP7_75t_R_kh_buf``), together with
-a copy of the cell models under the same names, while the glue keeps the
-original names. This is done because the time of the inlining step of Verilator 5.052
+cell. Before that, the script renames the cells of the netlist in groups:
+the first ``GATES_GROUP`` instances of a cell type (1,000 unless set) get
+the type with the suffix ``_0`` (``AO21x1_ASAP7_75t_R_0``), the next ones
+``_1``, and so on over the glue and all twelve units, and one copy of the
+cell model is written under each of these names. The clock gate keeps its
+name. This is done because the time of the inlining step of Verilator 5.052
 grows much faster than the number of instances of one module, counted over
 the whole design. One, two, four and eight copies of the kh_irq netlist
 (8,609 cells each) under one top, sharing the cell models, took 0.6 s,
 4.2 s, 9.9 s and 108.9 s in that step. With cell names of their own, the
 eight copies took 4.4 s there, and the whole conversion 70.3 s instead of
-177.3 s, with a peak of 1.5 GB in both cases. These runs were made on a
-loaded machine, so the times are rough. The cells are not
-flattened by Yosys instead, because the flat netlist needs about twice the
-memory in Verilator: the same eight copies took 113.5 s and 3.0 GB, and
-the netlist of ``kh_buf`` (63,252 cells) 228 s and 2.7 GB against 133 s
-and 1.3 GB with the cells as modules. The C++ is compiled one file at a time
+177.3 s, with a peak of 1.5 GB in both cases. Names per unit alone are not
+enough, because the larger units hold over 60,000 cells each: the netlist of
+kh_buf by itself spent 375 s of a 524 s conversion in the inlining step.
+These runs were made on a loaded machine, so the times are rough. The cells
+are not flattened by Yosys instead, because the flat netlist needs about
+twice the memory in Verilator: the same eight copies took 113.5 s and
+3.0 GB, and the netlist of ``kh_buf`` (63,252 cells) 228 s and 2.7 GB
+against 133 s and 1.3 GB with the cells as modules. The C++ is compiled one file at a time
 (``--output-groups 0``, ``KH_BUILD_JOBS`` compiler jobs, at most ``-O1``) to
 bound the memory of each compiler process. The conversion writes its
 statistics (``--stats``) to ``Vkh_nvme__stats.txt`` in the build folder,
@@ -367,6 +371,8 @@ Variable                  Use
 ``GATES_BUILD_TIMEOUT``   time-out of each build step, 14,400 s unless set
 ``GATES_MIN_MEMORY``      available memory in GB under which a build step
                           is stopped, 3 unless set
+``GATES_GROUP``           instances of a cell type per renamed model,
+                          1,000 unless set
 ``GATES_RESET_TIMEOUT``   time-out of the reset check, 3,600 s unless set
 ``GATES_TEST_TIMEOUT``    time-out of the test, 3,600 s unless set
 ``GATES_PROGRESS``        cycles between the test's progress lines (10,000)

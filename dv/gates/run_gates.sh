@@ -201,22 +201,38 @@ run_test() {
   fi
   echo "gates: $(grep -c '^module' "$cells") cell models, and the clock gate from $(basename "$clock_gate")"
 
-  # Give every unit netlist its own copy of the cell models
-  # Verilator's inlining time grows much faster than the instance count of one module, so the cell names get
-  # the unit's name to keep each count at the size of one unit.
-  local copies="$work/netlist" file name sources_netlist=("$cells")
+  # Rename the cells in groups of at most GATES_GROUP instances of one type
+  # Verilator's inlining time grows much faster than the instance count of one module, so each group of a type gets
+  # its own copy of that cell model. The clock gate is left as it is.
+  local copies="$work/netlist" group=${GATES_GROUP:-1000}
   rm -rf "$copies"
   mkdir -p "$copies"
-  for file in "${netlists[@]}"; do
-    name=$(sed -n 's/^module \(kh_[a-z]*\)(.*/\1/p' "$file" | head -n 1)
-    if [ -z "$name" ] || [ "$name" = kh_nvme ]; then
-      sources_netlist+=("$file")
-      continue
-    fi
-    sed -E "s/^module ([A-Za-z0-9_]+_ASAP7_75t_R)\(/module \1_$name(/" "$cells" >"$copies/cells_$name.v"
-    sed -E "s/^( +[A-Za-z0-9_]+_ASAP7_75t_R) /\1_$name /" "$file" >"$copies/$name.v"
-    sources_netlist+=("$copies/cells_$name.v" "$copies/$name.v")
-  done
+  awk -v group="$group" -v dir="$copies" '
+    FNR == NR {
+      if (/^module /) { name = $2; sub(/\(.*/, "", name) }
+      model[name] = model[name] $0 "\n"
+      next
+    }
+    FNR == 1 { part = dir "/part" ++parts ".v" }
+    /^ +[A-Za-z0-9_]+_ASAP7_75t_R / && ($1 in model) {
+      seen = count[$1]++
+      copy = $1 "_" int(seen / group)
+      used[copy] = $1
+      sub(/[A-Za-z0-9_]+_ASAP7_75t_R /, copy " ")
+    }
+    { print > part }
+    END {
+      for (copy in used) {
+        text = model[used[copy]]
+        sub("module " used[copy] "\\(", "module " copy "(", text)
+        printf "%s", text > dir "/cells.v"
+      }
+    }' "$cells" "${netlists[@]}" || {
+    echo "gates: test $test_name: FAIL, the cells of the netlist could not be renamed"
+    return 1
+  }
+  local sources_netlist=("$copies"/*.v)
+  echo "gates: $(grep -c '^module' "$copies/cells.v") cell models for groups of up to $group instances"
 
   # Convert the netlist, then compile it one file at a time to bound the compiler's memory
   echo "gates: building the harness on the netlist in $obj"
