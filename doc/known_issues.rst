@@ -139,8 +139,8 @@ Features not built
        register files, the rest being its 256-bit selects), kh_dmard (60,532)
        and kh_ptrwalk (43,920) are still above the 30,000 cells that one layout takes at the layout size
        (``make synth SYNTH_TOPS=<unit> KH_BUILD=small``), and none of them is split into submodules for layout.
-       kh_media (56,995, older RTL) was not changed. In kh_cmdctx the valid bits of the CID table, the
-       cancelled-Write marks and the 512-way round robin over Reads waiting for a walker are still flops, and
+       kh_media (56,995, older RTL) was not changed. In kh_cmdctx the valid bits of the CID table and the
+       cancelled-Write marks are still flops, and
        in kh_cpl the per-CQ pending counts at the full size. The 14 register-file copies that kh_regs keeps for
        kh_sqarb, kh_cpl and the firmware view are read in every cycle, because those readers give no read
        enable.
@@ -218,11 +218,6 @@ Weaknesses found by reasoning or by probes
        would let a chunk 0 allocation wait in kh_buf again. kh_nvme asserts that it is answered within 32 cycles,
        and the top-level tests run with that assertion. At the layout size the conditions leave room for chunk 0
        of only a few Reads while walkers hold chunks, which serializes them. It costs rate only.
-   * - kh_cmdctx
-     - Reads whose chunk 0 is ready are handed to walkers round robin by tag, not by age, so a Read whose chunks
-       have been ready longest can wait while newer ones are served. In the traced ``top_perf_seq`` run (seed 1)
-       tag 8 had chunk 0 ready at cycle 15,560 and got a walker at 69,508, after tags 33 and 35, whose contexts
-       opened near cycle 33,000. Its READY slots stay out of use all that time.
    * - kh_ptrwalk
      - A chunk that needs more than 66 SGL entries besides its current one (data blocks shorter than 64 bytes on
        average) is opened when the walker's 66 places are full, before all of its descriptors are read. The walker
@@ -331,8 +326,30 @@ Weaknesses found by reasoning or by probes
        reset event only after every unit has been idle for 20 cycles, which covers kh_media's 16-cycle cancel
        scan (DR3-4), but nothing in kh_cmdctx enforces it. An assertion checks that no event is taken in a clear.
    * - kh_cmdctx
-     - A tag of a cancelled Write or DSM waits in a fence until kh_pi and kh_buf have each been idle as whole units,
-       so under steady traffic it can be kept out of the pool until a pause (TR-2).
+     - The tag of a cancelled Write or DSM is free again after at most 40 exits of the path segments that it waits
+       on, which is 5,448 cycles only over cycles in which the path is not held. kh_pi holds the final beat of a
+       failed chunk until kh_cmdctx takes its error event, and that intake can wait for firmware to read XFER_EVT,
+       so a fenced tag behind such a chunk waits as long as firmware does (FE-3). No test holds XFER_EVT full with
+       a fenced tag behind a failed chunk.
+   * - kh_cmdctx
+     - The cycle bound of the fence (5,448 cycles in which the path is not held) is not checked in any test that
+       can hold the path. ``top_abort_storm`` kept one tag fenced for 14,776 cycles with 8 exits and
+       ``top_stale_fill`` one for 51,626 cycles with 3 exits (``python3 dv/run_tests.py``, seed 1). The stall of
+       ``top_stale_fill`` is the held media request stream, which the bound leaves out, but which held cycles
+       make up the wait of ``top_abort_storm`` was not measured. The bound in exits, which kh_cmdctx_tags asserts,
+       held in both.
+   * - kh_cmdctx unit testbench
+     - The path model of the fence test can also run inside ``cmdctx_random`` (``+path``). A lean run of it with
+       seed 1 went out of step with the fence counts during the resets and clears of that test (counts of 1, 1 and
+       1 in kh_cmdctx against 0, 2 and 0 in the model) and stopped with the mailbox empty for 20,000 cycles. The
+       cause, a race of the testbench at a reset or clear or a fault of the counts, was not found, so
+       ``cmdctx_random`` runs without the path model and the counts are not tested across a reset or clear in
+       mid traffic. ``cmdctx_random_idle``, which only moved the path draws onto the main random stream, then
+       repeats ``cmdctx_random``.
+   * - kh_cmdctx
+     - The fence counts of kh_cmdctx can miss chunk ends in a drain, because the unit's clock may stop then. An exit
+       at a zero count is ignored there and the clear zeroes the counts, so this relies on every drain ending in a
+       clear, as kh_pm does.
    * - kh_cmdctx
      - An abort of an admin command is reported as not aborted, so firmware must abort admin commands itself.
    * - kh_cmdctx

@@ -31,6 +31,8 @@ module kh_buf
     output logic  fill_valid_o,
     input  logic  fill_ready_i,
     output logic  fw_hold_o,
+    output logic  p0_end_o,
+    output logic  p0_end_fill_o,
 
     // Port 1 chunk reads and host read stream
     input  chunk_rd_t chunk_rd_i,
@@ -277,6 +279,8 @@ module kh_buf
       .err_tag_o   (p0_err_tag),
       .payload_o   (p0_payload),
       .fw_open_o   (p0_fw_open),
+      .end_pop_o   (p0_end_o),
+      .end_fill_o  (p0_end_fill_o),
       .busy_o      (p0_busy)
   );
 
