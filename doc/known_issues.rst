@@ -91,21 +91,15 @@ Missed targets
        kh_media are each above 50,000 cells at the layout size and were not tried, nor was kh_ptrwalk (43,920
        cells at the layout size). The gate-level checks are listed in the next row.
    * - Gate-level checks of a release (``make gates``)
-     - Missed. On the stitched netlist of this release at the layout size (416,790 standard cells and 52 RAM
-       macros, from ``make synth KH_BUILD=small``), the reset check fails in Icarus: every control output is known
-       at the end of reset, but from the 8th cycle after it ``m_host_arvalid_o``, ``s_msts_tready_o`` and most bits
-       of ``pm_clk_en_o`` are unknown, and more outputs follow by the 11th. The first unit port to become unknown is
-       ``busy_o`` of kh_cmdctx, in the 3rd cycle after reset. A probe traced it to the walk order push of
-       kh_cmdctx_retire, which is not gated by ``s2_valid_q`` and reads ``inflight_q`` at the unknown tag of the
-       unreset ``s2_op_q``. The RTL gives 0 there, but the netlist's select of ``inflight_q`` gives an unknown value
-       for an unknown tag, so the reset flops ``queued_q`` and the queue's head valid become unknown, and then the
-       clock enables of kh_pm and every gated clock. ``seg_ready_o`` of kh_dmawr becomes unknown in the same cycle
-       and was not traced. The check was stopped about 1,000 cycles after reset, when the machine's available
-       memory fell to 4 GB. The top-level test has not run. Three Verilator builds of the netlist stopped in the
-       conversion, the first two after 33 and 31 minutes in Verilator's inlining step, whose time grows much faster
-       than the number of instances of one cell type, and the third, with a copy of the cell models for each unit,
-       after 6.5 minutes when the machine ran short of memory. The full size and the lean build have no netlist of this RTL, so neither
-       check has run on them (doc/synthesis.rst, "Gate-level runs").
+     - Missed. On the stitched netlist of this release at the layout size (commit 5692e07, RTL digest
+       ``ab8c0c5fab25``, 393,501 standard cells and 81 RAM macros, from ``make synth KH_BUILD=small``), the reset
+       check passes in Icarus. The top-level test has no result on it: its Verilator build was stopped by a memory
+       guard 3 minutes into the conversion, at 7.9 GB, when the machine's available memory fell to 2 GB. On the netlist of the
+       earlier RTL (digest ``cb1520afbbb0``, 416,790 standard cells), with the cells renamed in groups of 1,000
+       instances per type, the Verilator conversion took 478 s and 9.2 GB, the compilation 896 s with 4 jobs, and
+       ``io_basic`` passed in 67 s. That build needs about 9 GB of free memory beside the other jobs of the
+       machine. The full size and the lean build have no netlist of this RTL, so neither check has run on them
+       (doc/synthesis.rst, "Gate-level runs").
    * - About 30,000 cells per unit at the layout size, kh_ptrwalk
      - Missed. ``make synth SYNTH_TOPS=kh_ptrwalk KH_BUILD=small NUM_CORES=1`` (ABC speed script) gives 43,920
        cells, 5,925 flops, six ``fakeregfile_32x46`` and four ``fakeregfile_128x64`` macros. Removing the AR

@@ -569,9 +569,18 @@ is now 32 places deep, the smallest macro, against 8 before.
 Whole design
 ~~~~~~~~~~~~
 
-``make synth KH_BUILD=small SYNTH_JOBS=3 NUM_CORES=1`` (ABC speed script)
-synthesized and timed the stitched design at the layout size on the RTL of
-this release (digest ``cb1520afbbb0``), with the tables in register files and
+``make synth KH_BUILD=small SYNTH_JOBS=3 NUM_CORES=1`` was run on the RTL
+of commit 5692e07 (digest ``ab8c0c5fab25``) for the gate-level checks. It
+took 1,307 s of wall time on a machine with a load average of up to 43, and
+its largest process held 1.8 GB. It gave 393,582 cells, of which 81 RAM
+macros, 58,969 flops and 10 clock gates, an area of 95,362.5 um2 (macros
+43,042.3 um2), a setup WNS of 187.8 ps at WC (``s_buf_wvalid_i`` to
+``s_buf_wready_o``) with no failing end, and 320.2 ps of slack between flops
+(``r_q`` to ``held_q`` in walker 0 of kh_ptrwalk). The figures and the unit
+table below are those of the earlier run.
+
+An earlier run of the same command (ABC speed script) synthesized and
+timed the stitched design at the layout size on the RTL with the digest ``cb1520afbbb0``, with the tables in register files and
 RAMs. The run took 963 s of wall time on a shared machine, of which the
 twelve units took 793 s, three at a time.
 
@@ -2202,7 +2211,86 @@ Gate-level runs
 ~~~~~~~~~~~~~~~
 
 Both checks were run on the stitched netlist of the layout size from the
-run under "Whole design" (RTL digest ``cb1520afbbb0``): the glue and the
+run on commit 5692e07 (RTL digest ``ab8c0c5fab25``) under "Whole design":
+the glue and the twelve unit netlists, 393,501 standard cells and 81 RAM
+macros. The commands were ``make gates KH_BUILD=small
+BUILD_DIR=build/small GATES_CHECKS=reset`` and, at the same time, the same
+with ``GATES_CHECKS=test KH_BUILD_JOBS=5 GATES_MIN_MEMORY=4``, on 8 cores
+shared with other builds and a layout run (a load average of about 40).
+Both runs were watched by a memory guard outside the script that stops a
+run when the machine's available memory falls under 4 GB.
+
+==================  ===========  =============================================
+Check               Result       Time and notes
+==================  ===========  =============================================
+``reset`` (Icarus)  passed       The netlist compiled in 37 s and the
+                                 simulation ran in 47 s. After 8 cycles from
+                                 unknown values 22 control outputs and every
+                                 bit of ``pm_clk_en_o`` were unknown. Every
+                                 control output was known after 16 cycles in
+                                 reset and in every cycle from the 8th to the
+                                 2,000th after it. At most 1,030 of the 1,088
+                                 payload bits stayed unknown. The memory of
+                                 the simulation was not measured.
+``test`` (io_basic  not run      The build was stopped by the outside
+                                 memory guard 3 minutes into the Verilator
+                                 conversion, at 7.9 GB, when the machine's
+                                 available memory fell to 2 GB. No C++ was
+                                 written, so the test has no result on this
+                                 netlist.
+in Verilator)
+==================  ===========  =============================================
+
+In this RTL both walk order pushes of kh_cmdctx_retire are gated by
+``s2_valid_q``, which keeps the unknown tag of the unreset ``s2_op_q`` away
+from the select of ``inflight_q`` that failed the check before (see "Checks
+on the netlist of digest cb1520afbbb0").
+The full size and the lean build were not synthesized on this RTL, so
+neither check has run on them.
+
+Gate-level test on the netlist of digest cb1520afbbb0
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The Verilator build with the cells renamed in groups of 1,000 was first
+tried on the stitched netlist of the layout size from the run under "Whole
+design" (RTL digest ``cb1520afbbb0``, 416,790 standard cells and 52 RAM
+macros). That RTL predates the fix in kh_cmdctx_retire, and the run is only
+a trial of the build. The conversion was started by the test check of
+``dv/gates/run_gates.sh`` with ``KH_BUILD=small``, ``GATES_DIR`` set to the
+netlist folder, ``KH_BUILD_JOBS=4`` and ``GATES_MIN_MEMORY=4``, on 8 cores
+shared with other builds (a load average of 15 to 43). A memory guard
+outside the script stopped the script during the conversion, when the
+machine's available memory fell to 3 GB for a moment, but the conversion
+itself ran on to the end. The compilation and ``io_basic`` were then run by
+hand with the commands and arguments of the script, the compilation in a
+folder in memory because the disk was full at the time.
+
+==========================  ==============================================
+Step                        Result
+==========================  ==============================================
+renaming                    471 cell models for the 72 cell types other
+                            than the clock gate
+conversion                  478 s of wall time, 436 s on the CPU, largest
+                            process 9.2 GB, 40.5 s of it in the inlining
+                            step, 226 MB of C++ in 193 files
+compilation                 896 s with 4 jobs, largest process 0.6 GB,
+                            including two precompiled headers of 168 MB
+``io_basic``, seed 1        passed, 339,897 cycles in 67 s, 63 MB
+==========================  ==============================================
+
+The first compilation stopped when the precompiled header could not be
+written for lack of disk space, and the time above is that of the second.
+Every file includes the root header of the netlist (17 MB), so the
+precompiled header saves much of the compiler's time. Without it, the first
+27 files of the netlist took 7 minutes with 4 jobs, against about 45 in the
+first 2.5 minutes with it, at a similar load.
+
+Checks on the netlist of digest cb1520afbbb0
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before the fix in kh_cmdctx_retire, both checks were run on the stitched
+netlist of the layout size from the run under "Whole design" (RTL digest
+``cb1520afbbb0``): the glue and the
 twelve unit netlists, 416,790 standard cells of 73 types and 52 RAM macros.
 The commands were ``make gates KH_BUILD=small GATES_CHECKS=reset
 GATES_DIR=<build>/synth/kh_nvme_small`` and the same with
@@ -2278,9 +2366,9 @@ The third build used those names. It was stopped by the memory guard after
 available memory under 5 GB. At 3.5 minutes of CPU time it was still in
 the same loop of the inlining step. No build has reached the C++ compiler,
 so the time and memory of the compilation, the speed of the netlist in
-Verilator and the result of ``io_basic`` on it are not known, and whether
-the per-unit names bring the whole conversion within reach has not been
-shown.
+Verilator and the result of ``io_basic`` on it were not known then. The
+groups of 1,000 instances per cell type replaced the per-unit names after
+this run.
 
 Earlier gate-level runs
 ~~~~~~~~~~~~~~~~~~~~~~~
