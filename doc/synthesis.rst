@@ -330,14 +330,18 @@ the whole design. One, two, four and eight copies of the kh_irq netlist
 (8,609 cells each) under one top, sharing the cell models, took 0.6 s,
 4.2 s, 9.9 s and 108.9 s in that step. With cell names of their own, the
 eight copies took 4.4 s there, and the whole conversion 70.3 s instead of
-177.3 s, with a peak of 1.5 GB in both cases. Names per unit alone are not
-enough, because the larger units hold over 60,000 cells each: the netlist of
-kh_buf by itself spent 375 s of a 524 s conversion in the inlining step.
+177.3 s, with a peak of 1.5 GB in both cases. Names per unit were not
+enough for the whole netlist, whose larger units hold over 60,000 cells
+each. A build with them was still in the inlining step after 3.5 minutes of
+CPU time, while the groups of 1,000 took that step down to 40.5 s (see
+"Gate-level runs").
 These runs were made on a loaded machine, so the times are rough. The cells
 are not flattened by Yosys instead, because the flat netlist needs about
 twice the memory in Verilator: the same eight copies took 113.5 s and
 3.0 GB, and the netlist of ``kh_buf`` (63,252 cells) 228 s and 2.7 GB
-against 133 s and 1.3 GB with the cells as modules. The C++ is compiled one file at a time
+against 133 s and 1.3 GB with the cells as modules. At the layout size the
+conversion needs about 9 GB of memory, so leave that much free beside the
+other jobs of the machine. The C++ is compiled one file at a time
 (``--output-groups 0``, ``KH_BUILD_JOBS`` compiler jobs, at most ``-O1``) to
 bound the memory of each compiler process. The conversion writes its
 statistics (``--stats``) to ``Vkh_nvme__stats.txt`` in the build folder,
@@ -2216,7 +2220,7 @@ the glue and the twelve unit netlists, 393,501 standard cells and 81 RAM
 macros. The commands were ``make gates KH_BUILD=small
 BUILD_DIR=build/small GATES_CHECKS=reset`` and, at the same time, the same
 with ``GATES_CHECKS=test KH_BUILD_JOBS=5 GATES_MIN_MEMORY=4``, on 8 cores
-shared with other builds and a layout run (a load average of about 40).
+shared with other builds and a layout run.
 Both runs were watched by a memory guard outside the script that stops a
 run when the machine's available memory falls under 4 GB.
 
