@@ -93,8 +93,9 @@ Missed targets
    * - Gate-level checks of a release (``make gates``)
      - Missed. On the stitched netlist of this release at the layout size (commit 5692e07, RTL digest
        ``ab8c0c5fab25``, 393,501 standard cells and 81 RAM macros, from ``make synth KH_BUILD=small``), the reset
-       check passes in Icarus. The top-level test has no result on it: its Verilator build was stopped by a memory
-       guard 3 minutes into the conversion, at 7.9 GB, when the machine's available memory fell to 2 GB. On the netlist of the
+       check passes in Icarus. The top-level test has no result on it: two Verilator builds were stopped by a memory
+       guard in the conversion, after 3 and 7 minutes at 7.9 and 8.7 GB, when the machine's available memory fell
+       to 2 and 3 GB. On the netlist of the
        earlier RTL (digest ``cb1520afbbb0``, 416,790 standard cells), with the cells renamed in groups of 1,000
        instances per type, the Verilator conversion took 478 s and 9.2 GB, the compilation 896 s with 4 jobs, and
        ``io_basic`` passed in 67 s. That build needs about 9 GB of free memory beside the other jobs of the

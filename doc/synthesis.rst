@@ -2219,9 +2219,8 @@ run on commit 5692e07 (RTL digest ``ab8c0c5fab25``) under "Whole design":
 the glue and the twelve unit netlists, 393,501 standard cells and 81 RAM
 macros. The commands were ``make gates KH_BUILD=small
 BUILD_DIR=build/small GATES_CHECKS=reset`` and, at the same time, the same
-with ``GATES_CHECKS=test KH_BUILD_JOBS=5 GATES_MIN_MEMORY=4``, on 8 cores
-shared with other builds and a layout run.
-Both runs were watched by a memory guard outside the script that stops a
+with ``GATES_CHECKS=test KH_BUILD_JOBS=5 GATES_MIN_MEMORY=4`` (run twice),
+on 8 cores shared with other builds and a layout run. Every run was watched by a memory guard outside the script that stops a
 run when the machine's available memory falls under 4 GB.
 
 ==================  ===========  =============================================
@@ -2236,13 +2235,14 @@ Check               Result       Time and notes
                                  2,000th after it. At most 1,030 of the 1,088
                                  payload bits stayed unknown. The memory of
                                  the simulation was not measured.
-``test`` (io_basic  not run      The build was stopped by the outside
-                                 memory guard 3 minutes into the Verilator
-                                 conversion, at 7.9 GB, when the machine's
-                                 available memory fell to 2 GB. No C++ was
-                                 written, so the test has no result on this
-                                 netlist.
-in Verilator)
+``test`` (io_basic  not run      Two builds were stopped by the outside
+in Verilator)                    memory guard in the Verilator conversion,
+                                 the first after 3 minutes at 7.9 GB, when
+                                 the machine's available memory fell to
+                                 2 GB, and the second, run alone, after 7
+                                 minutes at 8.7 GB, when it fell to 3 GB.
+                                 No C++ was written, so the test has no
+                                 result on this netlist.
 ==================  ===========  =============================================
 
 In this RTL both walk order pushes of kh_cmdctx_retire are gated by
@@ -2272,8 +2272,9 @@ folder in memory because the disk was full at the time.
 ==========================  ==============================================
 Step                        Result
 ==========================  ==============================================
-renaming                    471 cell models for the 72 cell types other
-                            than the clock gate
+renaming                    471 cell models for the 72 cell types
+                            other than the clock gate (445 for the 70 of
+                            the netlist of commit 5692e07)
 conversion                  478 s of wall time, 436 s on the CPU, largest
                             process 9.2 GB, 40.5 s of it in the inlining
                             step, 226 MB of C++ in 193 files
@@ -2287,7 +2288,7 @@ written for lack of disk space, and the time above is that of the second.
 Every file includes the root header of the netlist (17 MB), so the
 precompiled header saves much of the compiler's time. Without it, the first
 27 files of the netlist took 7 minutes with 4 jobs, against about 45 in the
-first 2.5 minutes with it, at a similar load.
+first 2.5 minutes with it, on the same shared machine.
 
 Checks on the netlist of digest cb1520afbbb0
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
