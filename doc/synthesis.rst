@@ -2363,8 +2363,8 @@ sample fell on one instruction of a loop that walks a linked list. Samples
 of a conversion of the kh_buf netlist alone fell on the same instruction
 from its 31st to its 395th second, and its statistics give 375 s of its
 524 s to the inlining step. These
-measurements led to the per-unit cell names described under "Gate-level
-checks".
+measurements led to cell names of their own for each unit, and later to the
+groups described under "Gate-level checks".
 
 The third build used those names. It was stopped by the memory guard after
 6.5 minutes of wall time, at 4.2 GB, when other jobs brought the machine's
