@@ -69,18 +69,14 @@ Missed targets
        port budget: kh_ptrwalk -72.4 ps after its list read register (``make synth SYNTH_TOPS=kh_ptrwalk ABC_AREA=1
        NUM_CORES=1``), both failing ends from ``clr_i``; kh_cmdctx's registered ports have not been measured.
    * - Place and route of a release
-     - Missed after three rounds of layout runs. Layouts are made unit by unit. ``make pnr PNR_TOP=kh_pm`` passes
-       every check of ``syn/pnr.sh`` on the RTL of this release, and ``make pnr PNR_TOP=kh_irq KH_BUILD=small``
-       passed on older RTL (doc/synthesis.rst), and kh_irq has changed since. ``make pnr PNR_TOP=kh_pi
-       KH_BUILD=small`` passes every check on this RTL after its utilization and density were lowered. In the
-       second round, with the port delays referenced to a clock pin of the design, kh_sqarb, kh_pi, kh_dmawr and
-       kh_regs at the layout size met setup and hold at the slow corner after global routing (worst setup slack
-       13.0 ps in kh_regs, worst hold slack 9.7 ps in kh_sqarb, parasitics estimated), but none finished detailed
-       routing: two were stopped after about 1 h 45 min in its first pass, and two were killed when the machine ran
-       out of memory. So no unit has a layout of the RTL of this release, and the fast corner, the router DRC count
-       and the extracted timing are not known for any of these four. kh_buf, kh_dmard, kh_cmdctx, kh_cpl and
-       kh_media are each above 50,000 cells at the layout size and were not tried, nor was kh_ptrwalk (43,920
-       cells at the layout size). The gate-level checks are listed in the next row.
+     - Missed. Layouts are made unit by unit at the layout size (kh_pm at full size), one at a time. ``make pnr``
+       passes every check of ``syn/pnr.sh`` (every net routed, no router DRC violation, positive setup and hold
+       slack at WC and BC, minimum and maximum delays on every port) for kh_pm, kh_pi and kh_irq on the RTL of this
+       release, and for kh_regs on the RTL before its CQ head doorbell report was added (doc/synthesis.rst, "Place
+       and route"). kh_sqarb (22,051 cells), kh_dmawr (28,437) and kh_cpl (25,043) are under the 30,000 cells that
+       one layout takes but were not run on this RTL, for want of machine time, one layout taking one to three
+       hours here. kh_buf (35,722), kh_ptrwalk (44,141), kh_media (57,476), kh_dmard (61,506) and kh_cmdctx
+       (63,309) are above it and have no layout. The gate-level checks are listed in the next row.
    * - Gate-level checks of a release (``make gates``)
      - Missed. On the stitched netlist of this release at the layout size (commit 5692e07, RTL digest
        ``ab8c0c5fab25``, 393,501 standard cells and 81 RAM macros, from ``make synth KH_BUILD=small``), the reset

@@ -2116,7 +2116,27 @@ and maximum delay
 run time                         6,078 s
 ===============================  ==============
 
-The figures below, for kh_pm and kh_irq, are older. Two units have been placed and routed with the checks of ``syn/pnr.sh`` as
+``make pnr PNR_TOP=kh_irq KH_BUILD=small NUM_CORES=3`` passes every check on the RTL of this release, whose
+kh_irq now takes the ring control of its message queue from ``kh_fifo_ctrl``. The run took 3,562 s on a machine
+shared with a CI run and test builds.
+
+===============================  ==============
+Figure                           kh_irq
+===============================  ==============
+standard cells                   9,725
+core area                        3,190.4 um2
+utilization                      42.7%
+router DRC violations            0
+setup slack, WC                  137.0 ps
+hold slack, WC                   38.8 ps
+setup slack, BC                  286.8 ps
+hold slack, BC                   14.9 ps
+signal ports, all with minimum   403
+and maximum delay
+run time                         3,562 s
+===============================  ==============
+
+The figures below, for kh_pm and kh_irq, are older and kept for comparison. Two units have been placed and routed with the checks of ``syn/pnr.sh`` as
 they are now, each on a copy of the RTL of the previous landing (digest
 ``1c4f37a34221``), with ``NUM_CORES=2`` on a machine with a load average of
 10 to 40 on 8 cores. Both pass every check.
