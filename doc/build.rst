@@ -86,7 +86,25 @@ reads, so no kind can be left out. The following keep the total down:
 * the baseline of ``make mutants`` runs all its tests in one call of the
   runner, in the build folder of ``make test``, so it reuses those builds.
 
-The figures below come from one run of ``.ci/run`` on a clean clone of this release's RTL, on an 8-core machine
+The last run of ``.ci/run`` was made on a clean clone of this release, on an 8-core machine with 24 GiB of memory
+(``KH_TEST_JOBS=8``, ``KH_BUILD_JOBS=4``), with a layout run and a gate-level build beside it for part of the time.
+Every target passed, in 1,423 s in all, inside the half hour that CI aims at.
+
+=================  ===========  =============================================
+Target             Time         Note
+=================  ===========  =============================================
+``make lint``      300 s        in the background
+``make test``      1,134 s      289 tests, 287 passed and 2 listed failures
+``make coverage``  9 s          reused the runs of ``make test``
+``make elab``      312 s        in the background
+``make formal``    296 s        in the background
+``make mutants``   277 s        30 rows, 29 killed and 1 waived
+whole run          1,423 s      including the package install
+=================  ===========  =============================================
+
+The runs below were made on the RTL of the previous landing.
+
+The figures below come from one run of ``.ci/run`` on a clean clone of that RTL, on an 8-core machine
 with 24 GiB of memory (``KH_TEST_JOBS=8``, ``KH_BUILD_JOBS=4``), with ``make regress`` (two jobs at ``nice`` 19) and
 a layout run beside it. Lint, elab and formal ran in the background of ``make test`` at a lower priority, so their
 times overlap it. In that run three tests failed that were corrected after it: ``dv_selftest`` did not build,
@@ -110,8 +128,7 @@ Target             Time         Note
 whole run          2,612 s      including the package install
 =================  ===========  =============================================
 
-The whole run took about 44 minutes, so CI misses its aim of half an hour on 8 cores (listed in
-doc/known_issues.rst).
+That run took about 44 minutes.
 
 A second run of ``.ci/run`` was made on a clean clone of the same RTL with the three corrections above, pinned to
 two cores with ``taskset -c 0,1`` (so ``nproc`` gave 2, ``KH_TEST_JOBS=2`` and ``KH_BUILD_JOBS=2``), while the other

@@ -97,11 +97,12 @@ Missed targets
        hierarchical Yosys run the four walkers hold about 17,700 generic cells, the four list units 13,200, the
        head and ready queues 1,900 and the unit's own registers and arbiters 3,800. Each of these tables has 4
        entries, one per walker, so the storage rule keeps them in flops.
-   * - CI within about half an hour
-     - Missed on 8 cores. One run of ``.ci/run`` on a clean clone on 8 cores took 2,612 s (doc/build.rst). A run of
-       the same RTL pinned to 2 cores (``taskset -c 0,1``) took 4,995 s and passed, inside the 100 minutes allowed on
-       2 cores. The tests added since then add run time that has not been measured on 2 cores. The further seeds
-       of the random tests run in ``make regress``, outside CI, except those of ``top_media_errors``.
+   * - CI under 100 minutes on 2 cores
+     - Not measured on this RTL. A run of ``.ci/run`` on a clean clone of this release took 1,423 s on 8 cores, inside
+       the half hour aimed at there (doc/build.rst). A run pinned to 2 cores (``taskset -c 0,1``) of the RTL before
+       this release's unit changes took 4,995 s and passed. The tests of this release took 5,808 s of run time in
+       the 8-core run, against 6,057 s in that 2-core run, but run times under different loads are not a
+       measurement of the 2-core total.
 
 Features not built
 ------------------
