@@ -908,15 +908,14 @@ The arbitration figures are not requirement targets. The weight shares for HPW 7
 
 The rows below were added after that run. They were first measured with ``python3 dv/run_tests.py NAME`` on seed
 1, in both builds where the test runs in both, on the RTL before this release's unit changes, where each of them
-failed. The last column gives the figures of a run of the same tests on the RTL with those changes, before its
-last three review fixes (the firmware hold, the second kh_sqarb wake and the layout-size tag rule of kh_dmard).
+failed. The last column gives the figures of the last ``.ci/run`` of this release (``make test``).
 
 =========================================  ====================  ==============  ====================================
-Figure (default build, lean build)         Before                Target          With the changes
+Figure (default build, lean build)         Before                Target          This release
 =========================================  ====================  ==============  ====================================
 4 KiB Reads, cycles per command            130.0 and 129.2       128             130.0 and 130.5 (``top_cmd_rate``)
-PRP Read latency beside the SGL walk,      +32,055               below +480      +5,718, worst +28,630
-mean growth in cycles                                                            (``top_sgl_list_stall``)
+PRP Read latency beside the SGL walk,      +32,055               below +480      -3 (``top_sgl_list_stall``)
+mean growth in cycles
 PRP Write latency beside the SGL walk,     +22,679               below +480      -28 (``top_sgl_list_stall``)
 mean growth in cycles
 worst return to full depth after an        20,028 and 20,533     none given      34 and 36, 60 of 60 aborts
@@ -937,7 +936,7 @@ in completion bursts of one entry each.
 In ``top_abort_tag_return`` on the RTL before the counted fence, the level came back to full depth within 20 cycles
 of every completion B without an abort, and after the B of an aborted Write only after thousands of cycles (mean
 7,959 and 8,050 cycles), or not at all while traffic ran (1 of 60 aborts in the default build, 36 of 60 in the lean
-build). With the counted fence of kh_cmdctx every aborted Write's tag returned within 36 cycles.
+build). With the counted fence of kh_cmdctx the level came back within 34 and 36 cycles of every aborted Write's B.
 
 ``top_disable_full`` fills the tag pool with Flush and Write Zeroes, whose completions wait for the held-off AW.
 ``top_tag_fill_mixed`` fills it with Reads and Writes, which also hold media contexts and walkers. Because the block
