@@ -3,32 +3,7 @@
 module eqy_kh_cpl_post
   import kh_pkg::*;
 #(
-    localparam kh_cfg_t Cfg = '{
-        num_queues: 2,
-        num_tags: 4,
-        admin_tags: 1,
-        fetch_slots: 2,
-        fetch_max: 2,
-        walkers: 2,
-        rd_tags: 4,
-        rd_tags_per_walker: 1,
-        wr_bursts: 4,
-        banks: 4,
-        bank_rows: 8,
-        slots: 4,
-        rd_slot_cap: 3,
-        wr_slot_cap: 3,
-        fw_slot_cap: 1,
-        walker_reserve: 1,
-        rd_lookahead: 2,
-        vectors: 2,
-        namespaces: 1,
-        mdts_default: 7,
-        cpl_merge: 2,
-        port_queue: 2,
-        pi_en: 1'b0,
-        sgl_en: 1'b0
-    },
+    localparam kh_cfg_t Cfg = fv_pkg::FvCfgBase,
     localparam int unsigned Bursts = 4,
     localparam int unsigned BurstIdxW = $clog2(Bursts),
     localparam int unsigned MergeW = $clog2(Cfg.cpl_merge + 1),

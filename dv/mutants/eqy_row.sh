@@ -27,7 +27,7 @@ top="$module"
 wrapper=()
 if [[ -f "dv/mutants/eqy_$module.sv" ]]; then
   top="eqy_$module"
-  wrapper=("$root/dv/mutants/eqy_$module.sv")
+  wrapper=("$root/dv/formal/fv_pkg.sv" "$root/dv/mutants/eqy_$module.sv")
 fi
 echo "eqy: row $id, $file line $line, module $module, top $top"
 
