@@ -17,9 +17,15 @@ Clock and reset
 
 The block has one clock, ``clk_i``, nominally 480 MHz (2.083 ns), which is the PCIe controller's application
 clock. ``rst_ni`` is an active-low asynchronous reset. It is released to the logic through a two-flop synchronizer,
-so the block accepts transfers from the second rising edge after ``rst_ni`` rises. While the logic is in reset,
-every ready and valid output is low, so no port accepts or offers a transfer. An access that arrives in the first
-cycle after the synchronized reset ends is handled normally.
+and every ready output stays low until the third rising edge after ``rst_ni`` rises has passed, so the first transfer
+is taken at the fourth rising edge at the earliest. While the logic is in reset, every ready and valid output is low,
+so no port accepts or offers a transfer. An access that arrives in the first cycle after the synchronized reset ends
+is handled normally.
+
+A reset forgets every request in flight at once, and the IDs and tags start again from the same values, so a late
+response would be taken for the response to a new request. Assert ``rst_ni`` together with the resets of the PCIe
+controller's application interface and of the back end. Responses to requests issued before the reset must not
+arrive after it.
 
 Ports
 -----
