@@ -231,13 +231,15 @@ waits for its acknowledge. It then clears the I/O queues, tags, buffer slots and
 falls. AQA, ASQ, ACQ, the MSI-X table and the firmware settings are kept. A write to the MSI-X table whose B
 response was sent before the clear is in the table after it, and a table read that is in flight at the clear
 returns the table's data. A PBA read in flight then returns the pending bits from before or after the clear. A media request whose first beat was
-offered before the drain is still sent, and the drain waits until the back end takes it and returns its status. No
-other media request is offered from the start of the drain until the clear.
+offered before the third cycle after the W handshake of the CC write that clears CC.EN is still sent, and the drain
+waits until the back end takes it and returns its status. No other media request is offered from that cycle until
+the clear.
 
 When the host writes a nonzero CC.SHN, CSTS.SHST becomes 01b and firmware is told. Firmware writes the shutdown
 complete bit in its window when it has finished, and CSTS.SHST becomes 10b.
 
-A function-level reset drains the same way and then clears every BAR0 register, the MSI-X table and the PBA as well.
+A function-level reset drains the same way, with the cycle after the first cycle with ``flr_req_i`` high in place of
+the third cycle after the CC write, and then clears every BAR0 register, the MSI-X table and the PBA as well.
 After it, every MSI-X vector control mask bit reads 1, as the PCI Express Base Specification requires. A BAR0 write
 beat accepted before the clear or in its cycle has no effect after it, whether it took effect before the clear or
 was discarded at it (see `BAR0 AXI4 slave`_). A table or PBA read whose beat is waiting for the table at the clear
@@ -334,7 +336,8 @@ abort by firmware                                                     0h/07h Com
 ===================================================================== ==========================================
 
 The first error found for a command is the one reported. PRP Offset Invalid and the three SGL statuses have Do Not
-Retry set, because the same data pointer would fail again, and Data Transfer Error does not. After an error, the
+Retry set, because the same data pointer would fail again, and Data Transfer Error, the PI statuses, the media
+statuses and Command Abort Requested do not. After an error, the
 command's data movement stops, every transfer already issued finishes, and then the command completes. The host memory that an erroneous command writes
 is undefined within the command's own data buffer and untouched elsewhere.
 
@@ -381,6 +384,10 @@ unsignalled entry has waited the vector's aggregation time, counted from the AW 
 every vector whose coalescing is disabled, signals every completion burst. A vector that is masked, by its vector
 control bit, by ``msix_func_mask_i`` or while ``msix_enable_i`` is low, sets its pending bit instead, and its message
 is sent when it is unmasked.
+
+Up to 4 messages, of any vectors, are queued for the port. Behind them each vector has at most one message waiting,
+and a message that the vector would send while one waits is merged into the waiting one. One message can therefore
+report several bursts, and while ``msix_ready_i`` is held low a vector sends at most one message beyond the 4 queued.
 
 Media interface
 ---------------
@@ -1155,8 +1162,8 @@ Window 6: interrupts
      - Any write removes the oldest event.
 
 A write to MSG_COUNT or EVENT answers PSLVERR. THR is written only when byte 0 is strobed and TIME only when bytes 2
-and 3 are both strobed. CD and the event registers ignore the strobes. A THR of 0 sends a message for every
-completion burst. Vector 0 and every vector with its CD bit set are never aggregated.
+and 3 are both strobed. CD and the event registers ignore the strobes. A THR of 0 signals every completion
+burst, as `Interrupts`_ describes. Vector 0 and every vector with its CD bit set are never aggregated.
 
 An interrupt event that names a vector above 128 is not counted and sends no message. Its vector is queued as an
 event (four deep), and the window interrupt level is high while an event is queued or OVF is set. Such an event can
