@@ -401,26 +401,36 @@ Bits      Field   Meaning
 8         fua     Force Unit Access.
 9         dealloc Deallocate (Write Zeroes).
 10        last    This is the command's last chunk.
-11        pi      The namespace carries PI (Write Zeroes must write PI seeded below).
+11        pi      The namespace carries PI (Write Zeroes must write PI seeded below). 0 for Dataset Management.
 15:12     -       Zero.
 31:16     tag     Command tag (0 to 511).
-47:32     chunk   Chunk index within the command.
+47:32     chunk   Chunk index within the command. 0 for Flush, Write Zeroes and Dataset Management, whose one
+                  request has last set.
 55:48     slot    Buffer slot of the chunk (Read, Write, Dataset Management).
 63:56     ns      Namespace index (0 to 7).
-127:64    lba     First LBA of the chunk, or of the range for Flush and Write Zeroes.
-159:128   nblocks Number of logical blocks (not 0's based).
-191:160   reftag  Reference tag of the first block (Write Zeroes with PI).
-207:192   apptag  Application tag (Write Zeroes with PI).
-223:208   appmask Application tag mask.
+127:64    lba     First LBA of the chunk, or of the range for Write Zeroes. Dwords 11:10 of the entry for Flush,
+                  0 for Dataset Management.
+159:128   nblocks Number of logical blocks (not 0's based). 0 for Flush, the number of ranges for Dataset
+                  Management.
+191:160   reftag  Reference tag, dword 14 of the entry, advanced to the chunk's first block for a Read or Write
+                  with PI type 1 or 2.
+207:192   apptag  Application tag, bits 15:0 of dword 15 of the entry.
+223:208   appmask Application tag mask, bits 31:16 of dword 15 of the entry.
 255:224   -       Zero.
 ========= ======= ====================================================================================
+
+The reftag, apptag and appmask fields are given for Read, Write and Write Zeroes, and are 0 for Flush and Dataset
+Management and in the build without PI.
 
 A chunk is 4 KiB of buffer data of one command and always a whole number of blocks. Chunk k of a Read or Write
 starts at LBA SLBA + 8k for 512-byte blocks and SLBA + k for 4096-byte blocks. Flush and Write Zeroes send one
 request for the whole command, and Dataset Management one request that names the slot holding the range list.
 
 A status is one beat: tag in bits 15:0, chunk in bits 31:16, slot in bits 39:32 and the back-end status code in bits
-47:40. The back end returns exactly one status per request, in any order. The codes map to NVMe status as follows.
+47:40. The back end returns exactly one status per request, in any order. A status is taken as its command's when
+its tag has a request without a status, and for a Read only when bits 2:0 of its chunk and bits 6:0 of its slot name
+a chunk of the command that waits for its status. Any other status is counted in STRAY (window 4) and dropped. The
+codes map to NVMe status as follows.
 
 ============ =============================== ===================================
 Code         Meaning                         NVMe status (SCT/SC)
@@ -451,10 +461,10 @@ Address           Contents
 ================= ==================================================================
 
 The slave accepts INCR bursts of 32-byte beats that do not cross 4 KiB. It answers SLVERR, and writes nothing or
-returns zero data, for a beat with a partial write strobe, for a slot that is not waiting for the back end (a write
-slot whose request was sent, or a read slot whose request was sent and whose status has not returned), and for an
-address outside the map. Reads and writes of different slots are independent. Two accesses to the same slot from
-the back end take effect in the order in which their beats are accepted.
+returns zero data, for a beat with a partial write strobe, for a write to any slot but a read slot whose request was
+sent and whose status has not returned, for a read of any slot but a write slot whose request was sent and whose
+status has not returned, and for an address outside the map. Reads and writes of different slots are independent.
+Two accesses to the same slot from the back end take effect in the order in which their beats are accepted.
 
 Firmware windows
 ----------------
@@ -1020,7 +1030,7 @@ Window 4: media
      - STS_COUNT
      - RO
      - 0
-     - Statuses taken.
+     - Statuses taken as a command's, not those counted in STRAY.
    * - 00Ch
      - ERR_COUNT
      - RO
@@ -1030,7 +1040,7 @@ Window 4: media
      - STRAY
      - RO
      - 0
-     - 15:0 statuses that matched no request, 31:16 fills freed for a tag without a context.
+     - 15:0 statuses dropped as stray (see `Media interface`_), 31:16 fills freed for a tag without a context.
    * - 014h
      - FLAGS
      - RW1C

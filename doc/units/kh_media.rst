@@ -163,8 +163,10 @@ In the lean build the PI fields are 0 and no PI logic is built.
 Statuses and events
 -------------------
 
-A status is matched by its tag, and for a Read by its chunk and slot. A
-status that matches nothing is counted in the STRAY register and dropped.
+A status is taken as its command's when its tag has a request without a
+status, and for a Read only when bits 2:0 of its chunk and bits 6:0 of its
+slot name a window entry in the waiting state. Any other status is
+counted in the STRAY register and dropped.
 The first status that is not OK is mapped and reported once as ``EvError``:
 
 =====================  ==========  ==========
