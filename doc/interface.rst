@@ -491,7 +491,9 @@ Window Address      Unit       Contents
 Tag and slot operations from firmware carry the enable epoch in which they were issued, and stale ones are refused,
 so that firmware never touches a tag or slot that a clear has given away.
 
-Every register is 32 bits wide and word aligned. Every APB transfer has at least one wait state. An access to
+Every register is 32 bits wide and word aligned. Every APB transfer has at least one wait state. A read of window 0
+returns the register values of its first access cycle (the first cycle with PSEL and PENABLE high), or of the cycle
+after it when that is the cycle of a clear. An access to
 windows 8 to 15, or to an offset that its window does not list, ends with PSLVERR. Reads of write-only registers
 return zero. A write to a read-only register is ignored, and some windows also answer it with PSLVERR, as each
 subsection says. Write whole words unless the subsection describes partial strobes for that register.
@@ -740,8 +742,9 @@ Window 1: command context
    * - 02Ch
      - XFER_EVT
      - RO
-     - 0
-     - 31 valid, 30:16 status of the oldest ended transfer (same layout as CPL_STATUS), 8:0 tag.
+     - bit 31 is 0
+     - 31 valid, 30:16 status of the oldest ended transfer (same layout as CPL_STATUS), 8:0 tag. Status and tag
+       are meaningful only while valid is set.
    * - 030h
      - XFER_EVT_POP
      - WO
@@ -761,8 +764,9 @@ Window 1: command context
      - ABORT_RESULT
      - RO
      - 0
-     - 0 done, 1 busy, 2 not aborted, 5:4 reason (0 aborted, 1 CID not found, 2 mismatch or not in flight,
-       3 earlier error), 24:16 tag found.
+     - 0 done, 1 busy, 2 not aborted, 5:4 reason (0 aborted, 1 no command with this SQID and CID is in flight,
+       2 the command found completed, or its tag went to another command, before the abort acted, 3 earlier
+       error), 24:16 tag found.
    * - 040h
      - OP_STATUS
      - RW1C
@@ -821,7 +825,10 @@ transfer is refused while another transfer of its tag runs or when its length is
 XFER_GO write that is accepted while the previous completion or transfer has not yet been taken by the unit holds
 the APB transfer with wait states until it is taken. An ABORT_GO write is refused when its epoch is not the current
 one or while an abort is busy. An abort result reports "not aborted" for reasons 1 to 3. With reason 3 the command
-is still cancelled but completes with its earlier error.
+is still cancelled but completes with its earlier error. Reason 1 is also given for a command in flight that is not
+tracked: one that has not yet passed its entry checks, one whose completion is already queued for posting, and one
+fetched while four tracked commands shared its set. At the default size the set is one of 256, bits 7:0 of the CID
+XOR bits 15:8 of the CID XOR the SQID with its nibbles swapped.
 
 Each go write also needs a set-up of its own. CPL_GO acts only when CPL_TAG, CPL_DW0 and CPL_STATUS have each been
 written since the last clear and since the last accepted CPL_GO. XFER_GO needs XFER_CTRL and XFER_LEN written in the
@@ -929,8 +936,9 @@ Window 3: data buffer
    * - 00Ch
      - OP_STATUS
      - RO
-     - 0
-     - 0 busy, 1 last command refused, 2 last command refused as stale, 14:8 slot of the last allocation.
+     - bits 2:0 are 0
+     - 0 busy, 1 last command refused, 2 last command refused as stale, 14:8 slot field of the last slot or beat
+       command that set busy, replaced by the allocated slot when an allocation succeeds.
    * - 010h
      - CLASS_COUNT
      - RO
