@@ -17,9 +17,15 @@ Clock and reset
 
 The block has one clock, ``clk_i``, nominally 480 MHz (2.083 ns), which is the PCIe controller's application
 clock. ``rst_ni`` is an active-low asynchronous reset. It is released to the logic through a two-flop synchronizer,
-so the block accepts transfers from the second rising edge after ``rst_ni`` rises. While the logic is in reset,
-every ready and valid output is low, so no port accepts or offers a transfer. An access that arrives in the first
-cycle after the synchronized reset ends is handled normally.
+and every ready output stays low until the third rising edge after ``rst_ni`` rises has passed, so the first transfer
+is taken at the fourth rising edge at the earliest. While the logic is in reset, every ready and valid output is low,
+so no port accepts or offers a transfer. An access that arrives in the first cycle after the synchronized reset ends
+is handled normally.
+
+A reset forgets every request in flight at once, and the IDs and tags start again from the same values, so a late
+response would be taken for the response to a new request. Assert ``rst_ni`` together with the resets of the PCIe
+controller's application interface and of the back end. Responses to requests issued before the reset must not
+arrive after it.
 
 Ports
 -----
@@ -225,13 +231,15 @@ waits for its acknowledge. It then clears the I/O queues, tags, buffer slots and
 falls. AQA, ASQ, ACQ, the MSI-X table and the firmware settings are kept. A write to the MSI-X table whose B
 response was sent before the clear is in the table after it, and a table read that is in flight at the clear
 returns the table's data. A PBA read in flight then returns the pending bits from before or after the clear. A media request whose first beat was
-offered before the drain is still sent, and the drain waits until the back end takes it and returns its status. No
-other media request is offered from the start of the drain until the clear.
+offered before the third cycle after the W handshake of the CC write that clears CC.EN is still sent, and the drain
+waits until the back end takes it and returns its status. No other media request is offered from that cycle until
+the clear.
 
 When the host writes a nonzero CC.SHN, CSTS.SHST becomes 01b and firmware is told. Firmware writes the shutdown
 complete bit in its window when it has finished, and CSTS.SHST becomes 10b.
 
-A function-level reset drains the same way and then clears every BAR0 register, the MSI-X table and the PBA as well.
+A function-level reset drains the same way, with the cycle after the first cycle with ``flr_req_i`` high in place of
+the third cycle after the CC write, and then clears every BAR0 register, the MSI-X table and the PBA as well.
 After it, every MSI-X vector control mask bit reads 1, as the PCI Express Base Specification requires. A BAR0 write
 beat accepted before the clear or in its cycle has no effect after it, whether it took effect before the clear or
 was discarded at it (see `BAR0 AXI4 slave`_). A table or PBA read whose beat is waiting for the table at the clear
@@ -328,7 +336,8 @@ abort by firmware                                                     0h/07h Com
 ===================================================================== ==========================================
 
 The first error found for a command is the one reported. PRP Offset Invalid and the three SGL statuses have Do Not
-Retry set, because the same data pointer would fail again, and Data Transfer Error does not. After an error, the
+Retry set, because the same data pointer would fail again, and Data Transfer Error, the PI statuses, the media
+statuses and Command Abort Requested do not. After an error, the
 command's data movement stops, every transfer already issued finishes, and then the command completes. The host memory that an erroneous command writes
 is undefined within the command's own data buffer and untouched elsewhere.
 
@@ -376,6 +385,10 @@ every vector whose coalescing is disabled, signals every completion burst. A vec
 control bit, by ``msix_func_mask_i`` or while ``msix_enable_i`` is low, sets its pending bit instead, and its message
 is sent when it is unmasked.
 
+Up to 4 messages, of any vectors, are queued for the port. Behind them each vector has at most one message waiting,
+and a message that the vector would send while one waits is merged into the waiting one. One message can therefore
+report several bursts, and while ``msix_ready_i`` is held low a vector sends at most one message beyond the 4 queued.
+
 Media interface
 ---------------
 
@@ -388,26 +401,36 @@ Bits      Field   Meaning
 8         fua     Force Unit Access.
 9         dealloc Deallocate (Write Zeroes).
 10        last    This is the command's last chunk.
-11        pi      The namespace carries PI (Write Zeroes must write PI seeded below).
+11        pi      The namespace carries PI (Write Zeroes must write PI seeded below). 0 for Dataset Management.
 15:12     -       Zero.
 31:16     tag     Command tag (0 to 511).
-47:32     chunk   Chunk index within the command.
+47:32     chunk   Chunk index within the command. 0 for Flush, Write Zeroes and Dataset Management, whose one
+                  request has last set.
 55:48     slot    Buffer slot of the chunk (Read, Write, Dataset Management).
 63:56     ns      Namespace index (0 to 7).
-127:64    lba     First LBA of the chunk, or of the range for Flush and Write Zeroes.
-159:128   nblocks Number of logical blocks (not 0's based).
-191:160   reftag  Reference tag of the first block (Write Zeroes with PI).
-207:192   apptag  Application tag (Write Zeroes with PI).
-223:208   appmask Application tag mask.
+127:64    lba     First LBA of the chunk, or of the range for Write Zeroes. Dwords 11:10 of the entry for Flush,
+                  0 for Dataset Management.
+159:128   nblocks Number of logical blocks (not 0's based). 0 for Flush, the number of ranges for Dataset
+                  Management.
+191:160   reftag  Reference tag, dword 14 of the entry, advanced to the chunk's first block for a Read or Write
+                  with PI type 1 or 2.
+207:192   apptag  Application tag, bits 15:0 of dword 15 of the entry.
+223:208   appmask Application tag mask, bits 31:16 of dword 15 of the entry.
 255:224   -       Zero.
 ========= ======= ====================================================================================
+
+The reftag, apptag and appmask fields are given for Read, Write and Write Zeroes, and are 0 for Flush and Dataset
+Management and in the build without PI.
 
 A chunk is 4 KiB of buffer data of one command and always a whole number of blocks. Chunk k of a Read or Write
 starts at LBA SLBA + 8k for 512-byte blocks and SLBA + k for 4096-byte blocks. Flush and Write Zeroes send one
 request for the whole command, and Dataset Management one request that names the slot holding the range list.
 
 A status is one beat: tag in bits 15:0, chunk in bits 31:16, slot in bits 39:32 and the back-end status code in bits
-47:40. The back end returns exactly one status per request, in any order. The codes map to NVMe status as follows.
+47:40. The back end returns exactly one status per request, in any order. A status is taken as its command's when
+its tag has a request without a status, and for a Read only when bits 2:0 of its chunk and bits 6:0 of its slot name
+a chunk of the command that waits for its status. Any other status is counted in STRAY (window 4) and dropped. The
+codes map to NVMe status as follows.
 
 ============ =============================== ===================================
 Code         Meaning                         NVMe status (SCT/SC)
@@ -438,10 +461,10 @@ Address           Contents
 ================= ==================================================================
 
 The slave accepts INCR bursts of 32-byte beats that do not cross 4 KiB. It answers SLVERR, and writes nothing or
-returns zero data, for a beat with a partial write strobe, for a slot that is not waiting for the back end (a write
-slot whose request was sent, or a read slot whose request was sent and whose status has not returned), and for an
-address outside the map. Reads and writes of different slots are independent. Two accesses to the same slot from
-the back end take effect in the order in which their beats are accepted.
+returns zero data, for a beat with a partial write strobe, for a write to any slot but a read slot whose request was
+sent and whose status has not returned, for a read of any slot but a write slot whose request was sent and whose
+status has not returned, and for an address outside the map. Reads and writes of different slots are independent.
+Two accesses to the same slot from the back end take effect in the order in which their beats are accepted.
 
 Firmware windows
 ----------------
@@ -468,7 +491,9 @@ Window Address      Unit       Contents
 Tag and slot operations from firmware carry the enable epoch in which they were issued, and stale ones are refused,
 so that firmware never touches a tag or slot that a clear has given away.
 
-Every register is 32 bits wide and word aligned. Every APB transfer has at least one wait state. An access to
+Every register is 32 bits wide and word aligned. Every APB transfer has at least one wait state. A read of window 0
+returns the register values of its first access cycle (the first cycle with PSEL and PENABLE high), or of the cycle
+after it when that is the cycle of a clear. An access to
 windows 8 to 15, or to an offset that its window does not list, ends with PSLVERR. Reads of write-only registers
 return zero. A write to a read-only register is ignored, and some windows also answer it with PSLVERR, as each
 subsection says. Write whole words unless the subsection describes partial strobes for that register.
@@ -717,8 +742,9 @@ Window 1: command context
    * - 02Ch
      - XFER_EVT
      - RO
-     - 0
-     - 31 valid, 30:16 status of the oldest ended transfer (same layout as CPL_STATUS), 8:0 tag.
+     - bit 31 is 0
+     - 31 valid, 30:16 status of the oldest ended transfer (same layout as CPL_STATUS), 8:0 tag. Status and tag
+       are meaningful only while valid is set.
    * - 030h
      - XFER_EVT_POP
      - WO
@@ -738,8 +764,9 @@ Window 1: command context
      - ABORT_RESULT
      - RO
      - 0
-     - 0 done, 1 busy, 2 not aborted, 5:4 reason (0 aborted, 1 CID not found, 2 mismatch or not in flight,
-       3 earlier error), 24:16 tag found.
+     - 0 done, 1 busy, 2 not aborted, 5:4 reason (0 aborted, 1 no command with this SQID and CID is in flight,
+       2 the command found completed, or its tag went to another command, before the abort acted, 3 earlier
+       error), 24:16 tag found.
    * - 040h
      - OP_STATUS
      - RW1C
@@ -798,7 +825,10 @@ transfer is refused while another transfer of its tag runs or when its length is
 XFER_GO write that is accepted while the previous completion or transfer has not yet been taken by the unit holds
 the APB transfer with wait states until it is taken. An ABORT_GO write is refused when its epoch is not the current
 one or while an abort is busy. An abort result reports "not aborted" for reasons 1 to 3. With reason 3 the command
-is still cancelled but completes with its earlier error.
+is still cancelled but completes with its earlier error. Reason 1 is also given for a command in flight that is not
+tracked: one that has not yet passed its entry checks, one whose completion is already queued for posting, and one
+fetched while four tracked commands shared its set. At the default size the set is one of 256, bits 7:0 of the CID
+XOR bits 15:8 of the CID XOR the SQID with its nibbles swapped.
 
 Each go write also needs a set-up of its own. CPL_GO acts only when CPL_TAG, CPL_DW0 and CPL_STATUS have each been
 written since the last clear and since the last accepted CPL_GO. XFER_GO needs XFER_CTRL and XFER_LEN written in the
@@ -906,8 +936,9 @@ Window 3: data buffer
    * - 00Ch
      - OP_STATUS
      - RO
-     - 0
-     - 0 busy, 1 last command refused, 2 last command refused as stale, 14:8 slot of the last allocation.
+     - bits 2:0 are 0
+     - 0 busy, 1 last command refused, 2 last command refused as stale, 14:8 slot field of the last slot or beat
+       command that set busy, replaced by the allocated slot when an allocation succeeds.
    * - 010h
      - CLASS_COUNT
      - RO
@@ -1007,7 +1038,7 @@ Window 4: media
      - STS_COUNT
      - RO
      - 0
-     - Statuses taken.
+     - Statuses taken as a command's, not those counted in STRAY.
    * - 00Ch
      - ERR_COUNT
      - RO
@@ -1017,7 +1048,7 @@ Window 4: media
      - STRAY
      - RO
      - 0
-     - 15:0 statuses that matched no request, 31:16 fills freed for a tag without a context.
+     - 15:0 statuses dropped as stray (see `Media interface`_), 31:16 fills freed for a tag without a context.
    * - 014h
      - FLAGS
      - RW1C
@@ -1149,8 +1180,8 @@ Window 6: interrupts
      - Any write removes the oldest event.
 
 A write to MSG_COUNT or EVENT answers PSLVERR. THR is written only when byte 0 is strobed and TIME only when bytes 2
-and 3 are both strobed. CD and the event registers ignore the strobes. A THR of 0 sends a message for every
-completion burst. Vector 0 and every vector with its CD bit set are never aggregated.
+and 3 are both strobed. CD and the event registers ignore the strobes. A THR of 0 signals every completion
+burst, as `Interrupts`_ describes. Vector 0 and every vector with its CD bit set are never aggregated.
 
 An interrupt event that names a vector above 128 is not counted and sends no message. Its vector is queued as an
 event (four deep), and the window interrupt level is high while an event is queued or OVF is set. Such an event can
