@@ -312,7 +312,7 @@ FUSE not zero, or PSDT reserved, or PSDT SGL in the lean build    0h/02h Invalid
 NSID zero, not a valid namespace, or FFFFFFFFh                    0h/0Bh Invalid Namespace or Format
 PRINFO not allowed by the namespace format                        0h/02h Invalid Field in Command
 PRP1 offset not a multiple of 4                                   0h/13h PRP Offset Invalid
-CID already in flight on the same SQ                              0h/03h Command ID Conflict
+CID of a tracked command in flight on the same SQ (see window 1)  0h/03h Command ID Conflict
 SLBA + NLB beyond the namespace size                              0h/80h LBA Out of Range
 transfer larger than MDTS                                         0h/02h Invalid Field in Command
 ================================================================= ============================================
@@ -399,7 +399,7 @@ Bits      Field   Meaning
 ========= ======= ====================================================================================
 7:0       opcode  NVMe opcode: 02h Read, 01h Write, 00h Flush, 08h Write Zeroes, 09h Dataset Management.
 8         fua     Force Unit Access.
-9         dealloc Deallocate (Write Zeroes).
+9         dealloc Deallocate (Write Zeroes, and Dataset Management with its Deallocate attribute).
 10        last    This is the command's last chunk.
 11        pi      The namespace carries PI (Write Zeroes must write PI seeded below). 0 for Dataset Management.
 15:12     -       Zero.
@@ -427,7 +427,8 @@ starts at LBA SLBA + 8k for 512-byte blocks and SLBA + k for 4096-byte blocks. F
 request for the whole command, and Dataset Management one request that names the slot holding the range list.
 
 A status is one beat: tag in bits 15:0, chunk in bits 31:16, slot in bits 39:32 and the back-end status code in bits
-47:40. The back end returns exactly one status per request, in any order. A status is taken as its command's when
+47:40. The back end returns exactly one status per request, in any order, with the tag, chunk and slot of that
+request. For a Write the slot named by the status is the one freed. A status is taken as its command's when
 its tag has a request without a status, and for a Read only when bits 2:0 of its chunk and bits 6:0 of its slot name
 a chunk of the command that waits for its status. Any other status is counted in STRAY (window 4) and dropped. The
 codes map to NVMe status as follows.
@@ -691,7 +692,7 @@ Window 1: command context
    * - 004h
      - MBOX_HEAD
      - RO
-     - 0
+     - bit 31 is 0
      - 31 valid, 23:16 SQID, 8:0 tag of the oldest admin entry. SQID and tag are meaningful only while valid
        is set.
    * - 008h
@@ -1043,7 +1044,7 @@ Window 4: media
      - ERR_COUNT
      - RO
      - 0
-     - Statuses with a code other than success.
+     - Statuses taken as a command's with a code other than success.
    * - 010h
      - STRAY
      - RO
