@@ -27,6 +27,20 @@ top_cmd_rate                     4 KiB Writes complete one command per 132.2 hos
                                  46.7 cycles.
 top_cmd_rate_lean                Writes at 132.8, Reads at 130.5 and 512-byte commands at
                                  47.5 cycles, for the reasons of the default build.
+top_comb_paths                   ``s_buf_wready_o`` follows ``s_buf_wvalid_i`` in the same
+                                 cycle (2,121 of the 3,000 cycles checked), a combinational
+                                 path that the AXI protocol forbids. No other path was
+                                 found.
+top_comb_paths_lean              The same path as in the default build.
+top_cpl_after_reads              A 40 KiB Write whose first PRP list read (2 beats) gets
+                                 SLVERR on beat 0, with beat 1 held 300 cycles, completes
+                                 with Data Transfer Error, but its completion AW (cycle
+                                 7,702) comes before the held beat (cycle 7,828). After an
+                                 error every transfer already issued must finish before the
+                                 command completes. The Read of the same case and the Read
+                                 with a media error during a 1,500-cycle list read wait
+                                 for their list reads.
+top_cpl_after_reads_lean         The same Write case, at the same cycles.
 ===============================  ==========================================================
 
 Missed targets
@@ -150,6 +164,17 @@ Weaknesses found by reasoning or by probes
 
    * - Unit
      - Weakness
+   * - top-level harness
+     - ``top_comb_paths`` flips one bit of each payload input and no bit of ``flr_req_i``, ``pm_quiesce_req_i``,
+       ``dft_test_en_i`` or ``rst_ni``, so a path from another payload bit or from those inputs is not seen. It
+       compares outputs only, so a flip that changed internal state without changing an output in that cycle
+       would go unnoticed until a later cycle. ``m_host_rready_o``, ``m_host_bready_o`` and ``s_msts_tready_o``
+       stayed high in the whole window, so their inputs were never flipped against a stalled handshake.
+   * - top-level harness
+     - The completion order check ties a host read to its command by address at the AR, from the command's data
+       buffer, its segments or the list entries its walk needs. A list read that lies outside those entries, or a
+       read issued after its command has completed, is tied to no command and only counted (``finish`` prints the
+       count).
    * - top-level storage tests
      - The fetch size is bounded by the free entries of the CQ less the commands fetched for it, so no CQ ever has
        more completions staged than room. ``top_cq_trickle`` reaches the reserved-tail hazard only through fetches

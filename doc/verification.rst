@@ -48,6 +48,8 @@ MSI-X sink           ``dv/top/bench/irq_check.h``        counts messages per vec
 serial stand-in      ``dv/top/bench/fake_nvme.*``        a slow controller that takes one command at a time and keeps
                                                          the rules, used by ``dv_selftest`` and by ``+fake`` to check a
                                                          test or the harness without the RTL
+port path check      ``dv/top/bench/comb_paths.*``       flips one input at a time between clock edges, evaluates the
+                                                         model without an edge and reports every output that follows
 reference model      ``dv/top/model/kh_tlm.*``           entry checks, PRP and SGL walks, chunking, PI insert, strip
                                                          and check (bit-serial CRC-16 T10-DIF), expected host bytes,
                                                          media blocks, media requests and completion status
@@ -110,6 +112,14 @@ command while several Flushes of a namespace are in flight. The driver keeps Flu
 request is refused when every fetched Flush of its namespace already has one, and a successful Flush completion
 must take a request of its namespace whose status has returned. A request that no completion takes is reported at
 the end.
+
+The driver also ties every host read burst to its command, from its address: a data read by the command's data
+buffer or segments, and a PRP list or SGL segment read by the list entries that the command's walk reads. At the AW
+of each completion burst it notes which commands still have a read open, or had one end in that cycle, and when the
+burst's entries are known at WLAST, an entry of such a command is refused. This is the rule of doc/interface.rst
+that a command completes only after every transfer already issued has finished, applied to reads as the first
+invariant applies it to data writes. ``finish`` prints how many entries were checked and how many reads were tied
+to no command (SQ fetches are not counted).
 
 The driver also ties every SLVERR that the host memory model gives on a PRP list or SGL read, a data read or a data
 write to the command that owns the address. Such a command must complete with Data Transfer Error, or with the
@@ -622,6 +632,31 @@ and the runner reports it apart.
        after the B of its completion entry the commands in flight must come back to full depth while the traffic
        goes on (see the choices below)
      - tag return after an abort
+   * - ``top_comb_paths``
+     - 3,000 cycles of Reads, Writes and Flushes on two queues, admin commands with and without data, BAR0 reads and
+       MSI-X table writes, media errors, MSI-X messages, bus master enable and function mask toggles, and
+       backpressure on every port. In every cycle each handshake input, one bit of each payload input and
+       ``bus_master_en_i``, ``msix_enable_i`` and ``msix_func_mask_i`` is flipped alone and the model evaluated
+       without a clock edge. Any output that changes is a combinational path and fails the test, except the paths
+       that the port rules allow (see the choices below). The input is then restored and every output must return.
+       Each handshake input must have been seen at both values, and the states of each handshake are printed
+     - no path from an input to an output
+   * - ``top_cpl_after_reads``
+     - a Read and a Write of 40 KiB whose first PRP list read (2 beats) gets SLVERR on beat 0 while beat 1 is held
+       300 cycles, and a Read of 64 KiB whose list reads take 1,500 cycles and whose chunk 1 fails with an
+       unrecovered read error while a list read is open. Each must complete with its error, and its completion AW
+       must come after the last beat of every list read of the command
+     - completion after every transfer of an erroneous command
+   * - ``top_quiesce_random``
+     - Reads, Writes and Flushes on four SQs (two of them on 16-entry CQs), admin commands, and 16 quiesce
+       requests by the port, by PM_CTRL or by both overlapping, of which some are lowered before the acknowledge.
+       SQ doorbells ring at random offsets within 24 cycles of each request edge, and the head doorbells of the
+       small CQs are held back at random so that they fill. The acknowledge may rise only while a request is high (or
+       was in the cycle before), and then with no fetched I/O command outstanding, no host read, data write or I/O
+       completion write open and the back end idle. It may fall only when the requests are low. While it is high
+       no host AR, data AW, I/O completion AW or media request is taken. Every command completes within 200,000
+       cycles of the last quiesce, and an acknowledge must be seen with a full CQ
+     - quiesce rules under random traffic
 
 Every top-level test except ``top_sgl``, ``top_pi``, ``top_sgl_short``, ``top_sgl_walk_latency``,
 ``top_sgl_list_stall``, ``top_sgl_walk_latency_64``, ``top_sgl_list_error``, ``top_pi_errors`` and the ``top_cover_pi`` and ``top_cover_sgl`` tests also runs in the lean
@@ -1094,6 +1129,16 @@ The model and the harness make these choices. Each is a question for the specifi
   the count is at full depth again, and judges only that this happens while the traffic goes on, which it does for
   at least 50,000 cycles after the last abort. For comparison it prints the same figure after completions without
   an abort.
+* The AMBA AXI and AXI4-Stream protocols forbid combinational paths between the inputs and outputs of an interface,
+  and ``top_comb_paths`` applies this to every output of the block. The AMBA APB Protocol Specification has no such
+  rule, and a completer may decide PREADY, PRDATA and PSLVERR in the access cycle, so a path from an APB input to
+  those three outputs is printed and allowed. doc/interface.rst lets ``msix_enable_i`` and ``msix_func_mask_i``
+  stop an offer from starting in the same cycle, so a path from them to ``msix_valid_o`` is allowed in a cycle
+  whose offer was not already waiting, and fails otherwise. Paths into ``pm_clk_en_o``, ``fw_irq_o``,
+  ``flr_done_o`` and ``pm_quiesce_ack_o`` fail like any other.
+* ``top_quiesce_random`` allows the acknowledge to rise one cycle after the request falls and to fall one cycle
+  after it, because the specification gives no latency for either. PM_CTRL is taken to act from the APB handshake
+  of its write.
 * ``top_sgl_list_stall`` bounds the growth of the PRP latency by one host read latency, the fixed 480 cycles of the
   host model in that test, on the mean and on the worst of 30 commands. Its back end answers in exactly 960
   cycles, so both runs see the same media timing.

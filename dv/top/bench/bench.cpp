@@ -125,6 +125,8 @@ Bench::Bench(DutPort& dut_port, uint64_t seed, bool lean_build)
 
   // Wire the observers
   host.on_read = [this](uint64_t c, uint8_t id, uint64_t a, unsigned n, bool e) { driver.host_read(c, id, a, n, e); };
+  host.track_read_issue = [this](uint64_t c, uint8_t id, uint64_t a, unsigned n) { driver.read_issued(c, id, a, n); };
+  host.track_read_end = [this](uint64_t c, uint8_t id) { driver.read_finished(c, id); };
   host.on_aw = [this](uint64_t c, const WriteBurst& b) { driver.host_aw(c, b); };
   host.on_write = [this](uint64_t c, const WriteBurst& b) { driver.host_write(c, b); };
   host.on_b = [this](uint64_t c, const WriteBurst& b) { driver.host_b(c, b); };
@@ -165,6 +167,7 @@ void Bench::step() {
   apb.drive(pins.apb);
   msix.drive(pins.msix);
   dut.low(pins);
+  if (on_low && pins.ctrl.rst_n) on_low();
 
   // Every ready and valid output stays low while the logic is in reset
   if (!pins.ctrl.rst_n) {
@@ -267,6 +270,7 @@ void Bench::reset(unsigned cycles) {
   pins.ctrl.rst_n = false;
   reset_output_reported = false;
   host.reset();
+  driver.forget_reads();
   backend.reset();
   bar.reset();
   apb.reset();

@@ -117,6 +117,8 @@ class Bench {
 
   // Called at the end of every cycle, for checks of a test that must watch every cycle
   std::function<void()> on_step;
+  // Called after the inputs of a cycle are applied and evaluated, before the clock rises
+  std::function<void()> on_low;
 
   // Declared last, so that it writes the coverage file before the models go
   PlanCover cover;

@@ -300,6 +300,7 @@ bool Driver::submit(uint16_t sqid, Pending p, bool ring) {
   p.slot = q.sq_tail;
   p.serial = q.sq_submitted++;
   p.submit_cycle = now_;
+  p.uid = next_uid_++;
   if (!p.admin) {
     if (p.command.psdt == 0 && p.command.opcode != OpFlush && p.command.opcode != OpWriteZeroes)
       p.list_needed = walk_prp(NoFaultView(host_), p.command.dptr1, p.command.dptr2, model_.stream_bytes(p.command),
@@ -370,9 +371,13 @@ void Driver::step(uint64_t cycle) {
       cq_doorbells_.push_back({cycle, {entry.first, queues_[entry.first].cq_head}});
     }
   }
-  while (!hold_cq_doorbells && !cq_doorbells_.empty() && cq_doorbells_.front().first <= cycle) {
-    const auto item = cq_doorbells_.front().second;
-    cq_doorbells_.pop_front();
+  for (auto it = cq_doorbells_.begin(); !hold_cq_doorbells && it != cq_doorbells_.end() && it->first <= cycle;) {
+    const auto item = it->second;
+    if (held_cqs.count(item.first)) {
+      ++it;
+      continue;
+    }
+    it = cq_doorbells_.erase(it);
     bar_.write32(cq_doorbell(item.first), item.second);
   }
 }
@@ -646,9 +651,88 @@ void Driver::host_read(uint64_t cycle, uint8_t id, uint64_t address, unsigned be
   }
 }
 
+uint64_t Driver::read_owner(uint8_t id, uint64_t address, unsigned beats) {
+  const unsigned client = id >> 6;
+  const uint64_t end = (address & ~uint64_t(31)) + 32ull * beats;
+  if (client == 2) {
+    for (auto& entry : pending_) {
+      const Pending& p = entry.second;
+      const auto& needed = p.command.psdt == 0 ? p.list_needed : p.expect.walk.list_reads;
+      for (const auto& r : needed) {
+        if (address >= r.first && address < r.first + r.second) return p.uid;
+      }
+    }
+    return 0;
+  }
+  if (client != 0) return 0;
+  Pending* p = owner_of(address, 1, nullptr);
+  if (p) return p->uid;
+  for (auto& entry : pending_) {
+    for (const Segment& s : entry.second.expect.walk.segments) {
+      if (!s.bucket && address < s.address + s.length && s.address < end) return entry.second.uid;
+    }
+  }
+  return 0;
+}
+
+void Driver::read_issued(uint64_t cycle, uint8_t id, uint64_t address, unsigned beats) {
+  // SQ fetches belong to no command
+  if ((id >> 6) == 1) {
+    reads_by_id_[id].push_back({0, {id, address, cycle, 0}});
+    return;
+  }
+  const uint64_t uid = read_owner(id, address, beats);
+  const OpenRead read{id, address, cycle, 0};
+  reads_by_id_[id].push_back({uid, read});
+  if (uid) {
+    ++stats.reads_tied;
+    open_reads_[uid].push_back(read);
+  } else {
+    ++stats.reads_untied;
+  }
+}
+
+void Driver::read_finished(uint64_t cycle, uint8_t id) {
+  auto queue = reads_by_id_.find(id);
+  if (queue == reads_by_id_.end() || queue->second.empty()) return;
+  const auto done = queue->second.front();
+  queue->second.pop_front();
+  if (!done.first) return;
+  auto open = open_reads_.find(done.first);
+  if (open == open_reads_.end()) return;
+  auto& list = open->second;
+  for (auto it = list.begin(); it != list.end(); ++it) {
+    if (it->id == id && it->ar_cycle == done.second.ar_cycle && it->address == done.second.address) {
+      list.erase(it);
+      break;
+    }
+  }
+  if (list.empty()) open_reads_.erase(open);
+  // A read that ends in the cycle of a completion AW is still open for it
+  if (ended_cycle_ != cycle) ended_now_.clear();
+  ended_cycle_ = cycle;
+  OpenRead ended = done.second;
+  ended.end_cycle = cycle;
+  ended_now_[done.first] = ended;
+}
+
+void Driver::forget_reads() {
+  open_reads_.clear();
+  reads_by_id_.clear();
+  ended_now_.clear();
+  open_at_aw_.clear();
+}
+
 void Driver::host_aw(uint64_t cycle, const WriteBurst& burst) {
   if (burst.id >> 7) {
     cq_bursts_[{cycle, burst.id}] = {uint16_t(burst.id & 0x7F), 0};
+    // Note the reads still open, checked against the entries at WLAST
+    std::map<uint64_t, OpenRead> open;
+    for (const auto& entry : open_reads_) open[entry.first] = entry.second.front();
+    if (ended_cycle_ == cycle) {
+      for (const auto& entry : ended_now_) open.emplace(entry.first, entry.second);
+    }
+    if (!open.empty()) open_at_aw_[{cycle, burst.id}] = std::move(open);
     return;
   }
   Key key{};
@@ -690,6 +774,7 @@ void Driver::host_write(uint64_t cycle, const WriteBurst& burst) {
   }
   if (!q) {
     check.fail(cycle, format("completion write at %llx is in no CQ", (unsigned long long)burst.address));
+    open_at_aw_.erase({burst.aw_cycle, burst.id});
     return;
   }
   if ((burst.id & 0x7F) != (q->id & 0x7F))
@@ -722,7 +807,29 @@ void Driver::host_write(uint64_t cycle, const WriteBurst& burst) {
     q->write_slot = uint16_t((slot + 1) % q->cq_size);
     if (q->write_slot == 0) q->write_phase = !q->write_phase;
 
+    const Pending* found = nullptr;
     auto it = pending_.find({c.sqid, c.cid});
+    if (it != pending_.end()) found = &it->second;
+    auto conflict = conflicts_.find({c.sqid, c.cid});
+    if (conflict != conflicts_.end() && !conflict->second.empty() && (!found || found->expect.status != c.status))
+      found = &conflict->second.front();
+    if (found) {
+      // Every host read of the command has ended before its completion AW
+      ++stats.order_checks;
+      auto open = open_at_aw_.find({burst.aw_cycle, burst.id});
+      if (open != open_at_aw_.end()) {
+        auto read = open->second.find(found->uid);
+        if (read != open->second.end()) {
+          ++stats.order_failures;
+          const OpenRead& r = read->second;
+          check.fail(cycle, format("SQ %u CID %u: completion AW at %llu while its %s read of %llx (ARID %02x, AR at "
+                                   "%llu) %s", found->sqid, found->command.cid, (unsigned long long)burst.aw_cycle,
+                                   (r.id >> 6) == 2 ? "list" : "data", (unsigned long long)r.address, r.id,
+                                   (unsigned long long)r.ar_cycle,
+                                   r.end_cycle ? "ended only in that cycle" : "had not ended"));
+        }
+      }
+    }
     if (it == pending_.end()) continue;
     Pending& p = it->second;
     if (p.writes_open)
@@ -732,6 +839,7 @@ void Driver::host_write(uint64_t cycle, const WriteBurst& burst) {
       check.fail(cycle, format("SQ %u CID %u: completion AW at %llu, not after the last data B at %llu", p.sqid,
                                p.command.cid, (unsigned long long)burst.aw_cycle, (unsigned long long)p.last_b));
   }
+  open_at_aw_.erase({burst.aw_cycle, burst.id});
 }
 
 void Driver::host_b(uint64_t cycle, const WriteBurst& burst) {

@@ -82,6 +82,7 @@ struct Pending {
   uint16_t sqid = 0;
   uint16_t slot = 0;
   uint64_t serial = 0;  // position in the SQ counted over every lap
+  uint64_t uid = 0;     // unique over the test, ties host reads to the command
   Command command;
   Expectation expect;
   std::vector<Status> also_allowed;  // statuses a random fault may cause
@@ -107,6 +108,11 @@ struct DriverStats {
   uint64_t completed = 0;
   uint64_t errors_expected = 0;
   uint64_t cq_entries = 0;
+  // Completion order against the command's own host reads
+  uint64_t reads_tied = 0;
+  uint64_t reads_untied = 0;
+  uint64_t order_checks = 0;
+  uint64_t order_failures = 0;
 };
 
 class Driver {
@@ -119,6 +125,8 @@ class Driver {
   bool check_data = true;
   // Keep every head doorbell back until release_cq_doorbells
   bool hold_cq_doorbells = false;
+  // Keep the head doorbells of these CQs back; they ring in order once the CQ leaves the set
+  std::set<uint16_t> held_cqs;
   DriverStats stats;
 
   // Called by the bench every cycle after the models sample
@@ -169,6 +177,15 @@ class Driver {
   void host_write(uint64_t cycle, const WriteBurst& burst);
   void host_b(uint64_t cycle, const WriteBurst& burst);
   void bar_w(uint64_t cycle, uint16_t address, uint32_t value);
+  // Every host read burst, tied to its command where its address names one
+  void read_issued(uint64_t cycle, uint8_t id, uint64_t address, unsigned beats);
+  void read_finished(uint64_t cycle, uint8_t id);
+  void forget_reads();
+  // Open reads of a command, by its uid
+  size_t reads_open(uint64_t uid) const {
+    auto it = open_reads_.find(uid);
+    return it == open_reads_.end() ? 0 : it->second.size();
+  }
   void media_request(uint64_t cycle, const MediaRequest& request);
   void media_status(uint64_t cycle, const MediaRequest& request, uint8_t code);
   void media_slot_read(uint64_t cycle, const MediaRequest& request, const std::vector<uint8_t>& data);
@@ -199,6 +216,20 @@ class Driver {
     bool operator<(const Key& o) const { return sqid != o.sqid ? sqid < o.sqid : cid < o.cid; }
   };
   Pending* owner_of(uint64_t address, uint64_t length, Key* key);
+  uint64_t read_owner(uint8_t id, uint64_t address, unsigned beats);
+  struct OpenRead {
+    uint8_t id;
+    uint64_t address;
+    uint64_t ar_cycle;
+    uint64_t end_cycle;  // 0 while open
+  };
+  std::map<uint64_t, std::vector<OpenRead>> open_reads_;  // by uid
+  std::map<uint8_t, std::deque<std::pair<uint64_t, OpenRead>>> reads_by_id_;  // uid (0 for none), in AR order
+  std::map<uint64_t, OpenRead> ended_now_;  // uid to its read that ended in the cycle of ended_cycle_
+  uint64_t ended_cycle_ = 0;
+  // Reads open at each completion AW, by (AW cycle, AWID), then uid
+  std::map<std::pair<uint64_t, uint8_t>, std::map<uint64_t, OpenRead>> open_at_aw_;
+  uint64_t next_uid_ = 1;
   void consume(uint64_t cycle, QueueState& q);
   void check_completion(uint64_t cycle, const Completion& c, Pending& p);
 

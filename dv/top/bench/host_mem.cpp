@@ -132,11 +132,11 @@ void HostMemory::drive(HostPins& pins) {
   if (!r_valid_) {
     std::vector<uint8_t> due;
     for (auto& entry : reads_) {
-      if (!entry.second.empty() && entry.second.front().due <= now_) due.push_back(entry.first);
+      if (!entry.second.empty() && !entry.second.front().waiting(now_)) due.push_back(entry.first);
     }
     int pick = -1;
     if (!config.interleave && current_read_ >= 0) {
-      pick = current_read_;
+      pick = reads_[uint8_t(current_read_)].front().waiting(now_) ? -1 : current_read_;
     } else if (!due.empty()) {
       pick = due[rng_.below(uint32_t(due.size()))];
     }
@@ -154,10 +154,11 @@ void HostMemory::drive(HostPins& pins) {
         r_data_[i] = uint32_t(bytes[4 * i]) | (uint32_t(bytes[4 * i + 1]) << 8) | (uint32_t(bytes[4 * i + 2]) << 16) |
                      (uint32_t(bytes[4 * i + 3]) << 24);
       }
-      if (burst.error) r_data_.fill(0xDEADBEEF);
+      const bool beat_error = burst.error_beats ? ((burst.error_beats >> burst.sent) & 1) != 0 : burst.error;
+      if (beat_error) r_data_.fill(0xDEADBEEF);
       r_id_ = burst.id;
       r_last_ = burst.sent + 1 == burst.beats;
-      r_resp_ = burst.error ? 2 : 0;
+      r_resp_ = beat_error ? 2 : 0;
       r_valid_ = true;
       current_read_ = r_last_ ? -1 : pick;
     }
@@ -213,20 +214,28 @@ void HostMemory::sample(uint64_t cycle, const HostPins& pins, bool bus_master_en
     const uint64_t length = 32ull * (pins.arlen + 1u) - (pins.araddr & 31);
     bool error = range_fault(pins.araddr, length, false);
     if (!error && data_read && rng_.chance(config.read_error)) error = true;
+    uint32_t latency = rng_.range(config.read_latency_min, config.read_latency_max);
+    ReadShape shape;
+    if (shape_read) shape_read(pins.arid, pins.araddr, pins.arlen + 1u, shape);
+    if (shape.latency) latency = shape.latency;
+    if (shape.error_beats) error = true;
     if (error) ++injected_errors;
     ++read_bursts;
-    const uint32_t latency = rng_.range(config.read_latency_min, config.read_latency_max);
-    reads_[pins.arid].push_back({pins.arid, pins.araddr, pins.arlen + 1u, 0, cycle + latency, error});
+    reads_[pins.arid].push_back({pins.arid, pins.araddr, pins.arlen + 1u, 0, cycle + latency, error, shape.error_beats,
+                                 shape.hold_beat, shape.hold_cycles, 0});
     if (on_read) on_read(cycle, pins.arid, pins.araddr, pins.arlen + 1u, error);
+    if (track_read_issue) track_read_issue(cycle, pins.arid, pins.araddr, pins.arlen + 1u);
   }
 
   // R
   if (r_valid_ && pins.rready) {
     ReadBurst& burst = reads_[r_id_].front();
     ++burst.sent;
+    if (int(burst.sent) == burst.hold_beat) burst.hold_until = cycle + burst.hold_cycles;
     if (window_) ++r_beats_;
     if (burst.sent == burst.beats) {
       if (on_read_done) on_read_done(cycle, burst.id, burst.address);
+      if (track_read_end) track_read_end(cycle, burst.id);
       reads_[r_id_].pop_front();
     }
     r_valid_ = false;

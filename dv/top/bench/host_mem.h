@@ -33,6 +33,14 @@ struct ErrorRange {
   bool on_write;
 };
 
+// Per-burst shape of a read, chosen by a test when its AR is taken
+struct ReadShape {
+  uint32_t latency = 0;      // in place of the drawn latency when nonzero
+  uint32_t error_beats = 0;  // SLVERR on these beats only, bit n for beat n
+  int hold_beat = -1;        // this beat follows the one before it by hold_cycles at the earliest
+  uint32_t hold_cycles = 0;
+};
+
 struct WriteBurst {
   uint8_t id = 0;
   uint64_t address = 0;
@@ -60,6 +68,10 @@ class HostMemory : public HostView {
   std::function<void(uint64_t, const WriteBurst&)> on_aw;
   std::function<void(uint64_t, const WriteBurst&)> on_write;  // after WLAST, before memory is updated
   std::function<void(uint64_t, const WriteBurst&)> on_b;
+  std::function<void(uint8_t id, uint64_t address, unsigned beats, ReadShape& shape)> shape_read;
+  // The bench's own accounting of every read burst; tests leave these alone
+  std::function<void(uint64_t, uint8_t, uint64_t, unsigned)> track_read_issue;  // cycle, id, address, beats
+  std::function<void(uint64_t, uint8_t)> track_read_end;                       // cycle, id at the last R beat
 
   // Memory access for the driver and the model
   void write_bytes(uint64_t address, const uint8_t* data, size_t length);
@@ -97,6 +109,11 @@ class HostMemory : public HostView {
     unsigned sent;
     uint64_t due;
     bool error;
+    uint32_t error_beats;
+    int hold_beat;
+    uint32_t hold_cycles;
+    uint64_t hold_until;
+    bool waiting(uint64_t now) const { return due > now || (int(sent) == hold_beat && now < hold_until); }
   };
 
   uint8_t* page(uint64_t address);

@@ -174,5 +174,8 @@ void test_tag_reuse(Bench& b);
 void test_clear_traffic(Bench& b);
 void test_cq_full_sleep(Bench& b);
 void test_abort_tag_return(Bench& b);
+void test_comb_paths(Bench& b);
+void test_cpl_after_reads(Bench& b);
+void test_quiesce_random(Bench& b);
 
 }  // namespace kh

@@ -360,6 +360,11 @@ void finish(Bench& b, bool idle) {
               (unsigned long long)b.driver.stats.completed, (unsigned long long)b.driver.stats.cq_entries,
               (unsigned long long)b.backend.requests,
               (unsigned long long)(b.host.read_bursts + b.host.write_bursts));
+  const DriverStats& d = b.driver.stats;
+  std::printf("[%10llu] completion order: %llu entries checked against %llu host reads tied to their commands "
+              "(%llu data and list reads tied to none), %llu entries written before a read of their command ended\n",
+              (unsigned long long)b.cycle, (unsigned long long)d.order_checks, (unsigned long long)d.reads_tied,
+              (unsigned long long)d.reads_untied, (unsigned long long)d.order_failures);
 }
 
 void set_perf_host(Bench& b) {
@@ -2622,6 +2627,9 @@ const TopTest tests[] = {
     {"clear_traffic", test_clear_traffic},
     {"cq_full_sleep", test_cq_full_sleep},
     {"abort_tag_return", test_abort_tag_return},
+    {"comb_paths", test_comb_paths},
+    {"cpl_after_reads", test_cpl_after_reads},
+    {"quiesce_random", test_quiesce_random},
 };
 
 }  // namespace
