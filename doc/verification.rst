@@ -643,9 +643,10 @@ and the runner reports it apart.
      - no path from an input to an output
    * - ``top_cpl_after_reads``
      - a Read and a Write of 40 KiB whose first PRP list read (2 beats) gets SLVERR on beat 0 while beat 1 is held
-       300 cycles, and a Read of 64 KiB whose list reads take 1,500 cycles and whose chunk 1 fails with an
-       unrecovered read error while a list read is open. Each must complete with its error, and its completion AW
-       must come after the last beat of every list read of the command
+       300 cycles, a Read of 64 KiB whose list reads take 1,500 cycles and whose chunk 1 fails with an unrecovered
+       read error while a list read is open, and a Write of 64 KiB whose list reads take 1,500 cycles and whose
+       first page gets a data read SLVERR while a list read is open. Each must complete with its error, and its
+       completion AW must come after the last beat of every list read of the command
      - completion after every transfer of an erroneous command
    * - ``top_quiesce_random``
      - Reads, Writes and Flushes on four SQs (two of them on 16-entry CQs), admin commands, and 16 quiesce
@@ -747,7 +748,7 @@ the lean build leaves out runs in the default build only, and the lean build's r
      - ``top_msix_agg``
      - default, lean
    * - quiesce and resume
-     - ``top_quiesce``, ``top_quiesce_fw``
+     - ``top_quiesce``, ``top_quiesce_fw``, ``top_quiesce_random``
      - default, lean
    * - controller disable with 512 in flight
      - ``top_disable_full``, ``top_disable``
@@ -764,7 +765,7 @@ the lean build leaves out runs in the default build only, and the lean build's r
      - default, lean
    * - SLVERR on SQ fetch, PRP list, data read, data write, CQ write and the buffer slave
      - ``top_sq_fetch_error``, ``top_prp_list_error``, ``top_data_errors``, ``top_cq_write_error``,
-       ``top_buf_slverr``
+       ``top_buf_slverr``, ``top_cpl_after_reads``
      - default, lean
    * - SLVERR on an SGL segment read
      - ``top_sgl_list_error``

@@ -261,6 +261,47 @@ void test_cpl_after_reads(Bench& b) {
     check.fail(b.cycle, format("completion AW at %llu, not after the end of the list read at %llu",
                                (unsigned long long)entry.aw_cycle, (unsigned long long)list_end));
 
+  // Data read SLVERR on a Write whose list reads take about 1,500 cycles
+  b.phase("Write with a data read SLVERR while its list read takes 1,500 cycles");
+  Pending w;
+  w.command.opcode = OpWrite;
+  w.command.nsid = 1;
+  w.command.slba = 6000;
+  w.command.nlb = 127;
+  w.command.cid = b.driver.next_cid();
+  b.driver.build_pointer(w, b.model.stream_bytes(w.command), PtrMode::Prp, false);
+  b.driver.fill_write_stream(w);
+  list_page = w.command.dptr2 & ~uint64_t(0xFFF);
+  shape = ReadShape{};
+  shape.latency = 1500;
+  shaped = false;
+  list_ar = list_end = 0;
+  const uint64_t first_page = w.command.dptr1 & ~uint64_t(0xFFF);
+  b.host.errors.push_back({first_page + 2048, 32, true, false});
+  uint64_t data_error = 0;
+  auto before_error = b.host.on_read_done;
+  b.host.on_read_done = [&](uint64_t c, uint8_t id, uint64_t address) {
+    if (before_error) before_error(c, id, address);
+    if ((id >> 6) == 0 && address <= first_page + 2048 && address + 512 > first_page + 2048 && !data_error)
+      data_error = c;
+  };
+  entry.arm(1, w.command.cid);
+  const bool write_completed = run_one(b, w, &status);
+  b.run_until([&] { return list_end != 0; }, 4000, "end of the list read");
+  b.host.errors.clear();
+  b.host.on_read_done = before_error;
+  if (!write_completed) return;
+  std::printf("[%10llu] list read AR at %llu, ended at %llu, data SLVERR at %llu, completion AW at %llu, status %s\n",
+              (unsigned long long)b.cycle, (unsigned long long)list_ar, (unsigned long long)list_end,
+              (unsigned long long)data_error, (unsigned long long)entry.aw_cycle, status.text().c_str());
+  if (status != st::DataTransferError)
+    check.fail(b.cycle, format("status %s, expected %s", status.text().c_str(), st::DataTransferError.text().c_str()));
+  if (!shaped || !data_error || data_error < list_ar || (list_end && data_error >= list_end))
+    check.fail(b.cycle, "the data read SLVERR did not arrive while the list read was open, so the case was not reached");
+  if (list_end == 0 || entry.aw_cycle <= list_end)
+    check.fail(b.cycle, format("completion AW at %llu, not after the end of the list read at %llu",
+                               (unsigned long long)entry.aw_cycle, (unsigned long long)list_end));
+
   b.host.shape_read = nullptr;
   b.host.on_read_done = previous_done;
   b.phase("clean traffic afterwards");
