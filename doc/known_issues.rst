@@ -283,6 +283,9 @@ Weaknesses found by reasoning or by probes
    * - kh_sqarb
      - Each SQ keeps its CQ id in flops (129 x 8 at full size) with two compares against the room events, so that
        every sleeping SQ is matched in one cycle. The area of this has not been synthesized.
+   * - kh_sqarb
+     - ``ready_wake_o`` compares all 129 bits of ``sq_nonempty_i`` with the ready set and reaches the enable flop of
+       kh_pm in the same cycle. The timing of this path has not been synthesized.
    * - kh_pm
      - A drain raises its reset event after every unit has been idle for 20 cycles. The count covers the 16 cycles
        in which kh_media may still act on a cancel that kh_cmdctx took (DR3-4), a bound that kh_nvme asserts, and

@@ -27,6 +27,16 @@ the head two cycles after it, so the SQ returns to arbitration only once
 next grant reads the new head. A fetch whose head write never comes (a read
 error or a drain) clears the bit when it ends.
 
+The registered request vector is built from a ready set that is loaded from
+``sq_nonempty_i`` only in cycles in which the unit is clocked, and that holds
+zeros while fetching is not allowed. ``ready_wake_o`` is high while fetching
+is allowed and an SQ is set in ``sq_nonempty_i`` but not in the ready set,
+and the top level wakes the unit on it. An SQ that was rung, or woken from
+its sleep, while fetching was stopped therefore requests once fetching is
+allowed again, even if the clock stopped in between, and needs no further
+doorbell. kh_nvme asserts that the unit is clocked in the cycle after
+``ready_wake_o``.
+
 The admin SQ (qid 0) always wins when it requests. In round-robin mode every
 I/O SQ sits in one ring. In weighted round-robin mode each SQ belongs to the
 class given by ``prio`` at creation (0 urgent, 1 high, 2 medium, 3 low).
@@ -300,8 +310,10 @@ Test                                What it checks
                                     ``sqarb`` runs this case too
 ``sqarb_grant_masks_stale_ready``   the protocol model's ``queue_no_grant_mask``
                                     counterexample: one SQ with two entries and
-                                    slow read data is fetched exactly once, then
-                                    the refill case below
+                                    slow read data is fetched exactly once, and
+                                    ``ready_wake_o`` is high only in the cycle in
+                                    which ``fetch_en_i`` rises, then the refill
+                                    case below
 refill case (in ``sqarb``,          one SQ refilled by exactly one fetch of 8
 ``sqarb_lag`` and                   entries in the cycle after each of 12 head
 ``sqarb_grant_masks_stale_ready``)  writes: 12 fetches of 8, each starting where

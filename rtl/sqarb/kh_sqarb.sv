@@ -15,6 +15,7 @@ module kh_sqarb
     input  logic       rst_ni,
     input  logic       clr_i,
     output logic       busy_o,
+    output logic       ready_wake_o,
     input  kh_pm_ctl_t pm_ctl_i,
     input  logic       fetch_en_i,
 
@@ -861,6 +862,12 @@ module kh_sqarb
   assign busy_o = (|req) || b_valid_q || c_valid_q || d_valid_q || e_valid_q ||
       f_valid_q ||
       fetch_busy || head_wr_valid_q || (|settle_valid_q) || (|post_dly_valid_q) || rb_busy;
+
+  // Ask for a clock while fetch runs and the ready set misses a non-empty SQ
+  // The ready set is loaded only in clocked cycles and holds zeros while fetch
+  // is stopped. A stop that ends with the clock off, or in the last cycle of
+  // its hold, would otherwise leave the SQ unseen until its next doorbell.
+  assign ready_wake_o = run && |(sq_nonempty_i & ~ready_q);
 
 `ifndef SYNTHESIS
   // One fetch per SQ

@@ -25,6 +25,7 @@ module tb_sqarb;
   logic rst_n = 1'b1;
   logic clr = 1'b0;
   logic busy;
+  logic ready_wake;
   kh_pm_ctl_t pm_ctl;
   logic fetch_en;
   kh_qcfg_t sq_cfg;
@@ -61,6 +62,7 @@ module tb_sqarb;
       .rst_ni         (rst_n),
       .clr_i          (clr),
       .busy_o         (busy),
+      .ready_wake_o   (ready_wake),
       .pm_ctl_i       (pm_ctl),
       .fetch_en_i     (fetch_en),
       .sq_cfg_i       (sq_cfg),
@@ -806,8 +808,16 @@ module tb_sqarb;
     traffic_on   = 1'b1;
     while (to_submit[1] != 0) @(negedge clk);
     repeat (5) @(negedge clk);
+    if (ready_wake) $fatal(1, "tb_sqarb: ready_wake_o high while fetch is off");
     ar_of_sq[1] = 0;
     fetch_en = 1'b1;
+
+    // Check the wake of a non-empty SQ that the ready set has not seen
+    #0.1;
+    if (!ready_wake) $fatal(1, "tb_sqarb: ready_wake_o low as fetch starts with SQ 1 non-empty");
+    @(negedge clk);
+    if (ready_wake) $fatal(1, "tb_sqarb: ready_wake_o high after the ready set took SQ 1");
+    $display("tb_sqarb: ready_wake_o high for the one cycle before the ready set took SQ 1");
     run_until_delivered("stale ready case");
     if (ar_of_sq[1] != 1)
       $fatal(1, "tb_sqarb: SQ 1 fetched %0d times for two entries", ar_of_sq[1]);
