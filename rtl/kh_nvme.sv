@@ -342,6 +342,7 @@ module kh_nvme
   logic cq_db;
   kh_ptr_wr_t cq_head_wr;
   logic sq_cq_wait;
+  logic sq_ready_wake;
   logic fetch_en;
 
   // Queue configuration
@@ -622,6 +623,7 @@ module kh_nvme
       .rst_ni          (rst_n),
       .clr_i           (unit_clr),
       .busy_o          (unit_busy[UnitSqarb]),
+      .ready_wake_o    (sq_ready_wake),
       .pm_ctl_i        (pm_ctl),
       .fetch_en_i      (fetch_en),
       .sq_cfg_i        (sq_cfg),
@@ -1138,7 +1140,7 @@ module kh_nvme
   // sleep in the decode cycle is seen only by the second wake, and the busy
   // grant clocks the unit up to that cycle.
   assign unit_wake[UnitSqarb] = sq_db | ((cq_db | cq_db_q) & sq_cq_wait) | sq_cfg_valid |
-      cq_post_valid | sq_ret_valid | win_req[ApbWinSqarb].valid;
+      cq_post_valid | sq_ret_valid | win_req[ApbWinSqarb].valid | sq_ready_wake;
   assign unit_wake[UnitCmdctx] = sqe_valid | (|evt_valid) | tag_ret_valid |
       win_req[ApbWinCmdctx].valid;
   assign unit_wake[UnitPtrwalk] = walk_job_valid | rd_chunk_valid | rel_rd_valid | rel_wr_valid;
@@ -1183,6 +1185,13 @@ module kh_nvme
   assert property (@(posedge clk_i) disable iff (!rst_n)
     (cq_head_wr.valid && sq_cq_wait) || (|cq_post_delay_q) |-> clk_en[UnitSqarb] || dft_test_en_i)
   else $error("CQ room event for kh_sqarb with its clock off");
+
+  // Fetch that runs again after a stop sees every non-empty SQ
+  // kh_sqarb reports an SQ that its ready set misses only while fetch runs, so
+  // its clock must follow in the next cycle for the SQ to be fetched at all.
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    sq_ready_wake |=> clk_en[UnitSqarb] || dft_test_en_i)
+  else $error("non-empty SQ hidden from kh_sqarb with its clock off");
 
   // kh_media sends an allocation for a Read without a walker only when kh_buf
   // can grant it at once, so it never waits for the host or the back end
