@@ -622,6 +622,16 @@ and the runner reports it apart.
        after the B of its completion entry the commands in flight must come back to full depth while the traffic
        goes on (see the choices below)
      - tag return after an abort
+   * - ``top_quiesce_wake``
+     - with the clocks stopped between cases and firmware answering its interrupt only, both through
+       ``pm_quiesce_req_i`` and through PM_CTRL.QUIESCE: three entries rung on SQ 1 while quiesced, one entry rung
+       0 to 11 cycles before the request rises (0 to 12 cycles before the handshake of the PM_CTRL write), and a CQ
+       head doorbell while quiesced that frees CQ 2 (three usable entries) with SQ 2 asleep on it. Nothing is
+       fetched while quiesced and the clock enable of kh_sqarb is low 200 cycles into the quiesce. After the request
+       falls, the first fetch must come within 32 cycles and every command must complete, as the reference model
+       predicts, within 3,000 cycles. The doorbell to request target is checked on every doorbell that the probe
+       counts
+     - resume after a quiesce
 
 Every top-level test except ``top_sgl``, ``top_pi``, ``top_sgl_short``, ``top_sgl_walk_latency``,
 ``top_sgl_list_stall``, ``top_sgl_walk_latency_64``, ``top_sgl_list_error``, ``top_pi_errors`` and the ``top_cover_pi`` and ``top_cover_sgl`` tests also runs in the lean
@@ -712,7 +722,7 @@ the lean build leaves out runs in the default build only, and the lean build's r
      - ``top_msix_agg``
      - default, lean
    * - quiesce and resume
-     - ``top_quiesce``, ``top_quiesce_fw``
+     - ``top_quiesce``, ``top_quiesce_fw``, ``top_quiesce_wake``
      - default, lean
    * - controller disable with 512 in flight
      - ``top_disable_full``, ``top_disable``
@@ -952,6 +962,10 @@ from the handshake at the port, so the wait of the beat in the BAR0 intake of kh
 fetch is stopped (quiesce, drain or disable), a clear runs, or the SQ is disabled, halted, has a fetch in flight or
 waits for CQ credit. ``top_idle_power`` also still prints the older measure, from the doorbell to the rise of
 ``pm_clk_en_o[0]``.
+
+A second assertion of the probes checks in every top-level test that kh_sqarb is clocked in the cycle after any cycle in which fetch
+is allowed and an SQ has entries while it is enabled, not halted, not asleep and without a fetch in flight, however
+long fetch was stopped before.
 
 Idle cycle breakdown
 --------------------

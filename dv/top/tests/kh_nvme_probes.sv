@@ -139,6 +139,14 @@ module kh_nvme_probes
 
   cover property (@(posedge clk_i) disable iff (!kh_nvme.rst_n) |db_fill);
 
+  // SQs that fetch could serve keep the arbiter clocked
+  // While fetch runs, an SQ with entries that is enabled and neither halted,
+  // asleep nor fetching must find kh_sqarb clocked in the next cycle, however
+  // long fetch was stopped before and whatever stopped it.
+  assert property (@(posedge clk_i) disable iff (!kh_nvme.rst_n || kh_nvme.unit_clr)
+    |(kh_nvme.sq_nonempty & ~db_mask) |=> kh_nvme.clk_en[UnitSqarb] || kh_nvme.dft_test_en_i)
+  else $error("SQ with entries that fetch could serve, with the clock of kh_sqarb off");
+
   // Requests of the first 64 SQs, for the latency of a CQ head doorbell
   logic [63:0] probe_sq_req  /*verilator public_flat_rd*/;
 
