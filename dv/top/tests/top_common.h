@@ -177,5 +177,6 @@ void test_abort_tag_return(Bench& b);
 void test_comb_paths(Bench& b);
 void test_cpl_after_reads(Bench& b);
 void test_quiesce_random(Bench& b);
+void test_quiesce_wake(Bench& b);
 
 }  // namespace kh

@@ -2630,6 +2630,7 @@ const TopTest tests[] = {
     {"comb_paths", test_comb_paths},
     {"cpl_after_reads", test_cpl_after_reads},
     {"quiesce_random", test_quiesce_random},
+    {"quiesce_wake", test_quiesce_wake},
 };
 
 }  // namespace
