@@ -136,7 +136,8 @@ void HostMemory::drive(HostPins& pins) {
     }
     int pick = -1;
     if (!config.interleave && current_read_ >= 0) {
-      pick = current_read_;
+      // A burst whose last beat is held keeps the channel without interleaving
+      if (reads_[uint8_t(current_read_)].front().due <= now_) pick = current_read_;
     } else if (!due.empty()) {
       pick = due[rng_.below(uint32_t(due.size()))];
     }
@@ -154,10 +155,11 @@ void HostMemory::drive(HostPins& pins) {
         r_data_[i] = uint32_t(bytes[4 * i]) | (uint32_t(bytes[4 * i + 1]) << 8) | (uint32_t(bytes[4 * i + 2]) << 16) |
                      (uint32_t(bytes[4 * i + 3]) << 24);
       }
-      if (burst.error) r_data_.fill(0xDEADBEEF);
+      const bool beat_error = burst.error && (!burst.error_first_only || burst.sent == 0);
+      if (beat_error) r_data_.fill(0xDEADBEEF);
       r_id_ = burst.id;
       r_last_ = burst.sent + 1 == burst.beats;
-      r_resp_ = burst.error ? 2 : 0;
+      r_resp_ = beat_error ? 2 : 0;
       r_valid_ = true;
       current_read_ = r_last_ ? -1 : pick;
     }
@@ -216,7 +218,10 @@ void HostMemory::sample(uint64_t cycle, const HostPins& pins, bool bus_master_en
     if (error) ++injected_errors;
     ++read_bursts;
     const uint32_t latency = rng_.range(config.read_latency_min, config.read_latency_max);
-    reads_[pins.arid].push_back({pins.arid, pins.araddr, pins.arlen + 1u, 0, cycle + latency, error});
+    ReadShape shape;
+    if (shape_read) shape = shape_read(cycle, pins.arid, pins.araddr, pins.arlen + 1u);
+    reads_[pins.arid].push_back({pins.arid, pins.araddr, pins.arlen + 1u, 0, cycle + latency + shape.delay, error,
+                                 shape.last_delay, shape.error_first_only});
     if (on_read) on_read(cycle, pins.arid, pins.araddr, pins.arlen + 1u, error);
   }
 
@@ -225,6 +230,7 @@ void HostMemory::sample(uint64_t cycle, const HostPins& pins, bool bus_master_en
     ReadBurst& burst = reads_[r_id_].front();
     ++burst.sent;
     if (window_) ++r_beats_;
+    if (burst.last_delay && burst.sent + 1 == burst.beats) burst.due = cycle + burst.last_delay;
     if (burst.sent == burst.beats) {
       if (on_read_done) on_read_done(cycle, burst.id, burst.address);
       reads_[r_id_].pop_front();

@@ -33,6 +33,13 @@ struct ErrorRange {
   bool on_write;
 };
 
+// Shape of one read burst, chosen by a test at its AR
+struct ReadShape {
+  uint32_t delay = 0;       // cycles added to the latency of the first beat
+  uint32_t last_delay = 0;  // cycles the last beat is held after the beat before it
+  bool error_first_only = false;  // a faulted burst answers SLVERR on its first beat only
+};
+
 struct WriteBurst {
   uint8_t id = 0;
   uint64_t address = 0;
@@ -57,6 +64,8 @@ class HostMemory : public HostView {
   // Observers
   std::function<void(uint64_t, uint8_t, uint64_t, unsigned, bool)> on_read;  // cycle, id, address, beats, error
   std::function<void(uint64_t, uint8_t, uint64_t)> on_read_done;  // cycle, id, address at the last R beat
+  // Optional shape of a read burst: cycle, id, address, beats
+  std::function<ReadShape(uint64_t, uint8_t, uint64_t, unsigned)> shape_read;
   std::function<void(uint64_t, const WriteBurst&)> on_aw;
   std::function<void(uint64_t, const WriteBurst&)> on_write;  // after WLAST, before memory is updated
   std::function<void(uint64_t, const WriteBurst&)> on_b;
@@ -97,6 +106,8 @@ class HostMemory : public HostView {
     unsigned sent;
     uint64_t due;
     bool error;
+    uint32_t last_delay;
+    bool error_first_only;
   };
 
   uint8_t* page(uint64_t address);
