@@ -27,7 +27,8 @@ twice: the plan's storage rules by a reviewer with the requirements and the plan
 storage design of each changed unit from its design note by one reviewer with the requirements, the plan and the
 notes (the storage sections, with the cases that the unit tests found on the first RTL). The sequential payload
 changes were reviewed from their note in the same way (SQ-1 to SQ-4), and so was the bounded fence that replaced
-the idle steps of TR-1 to TR-5 (FE-1 to FE-3). Each row gives the failing case, its
+the idle steps of TR-1 to TR-5 (FE-1 to FE-3). The case LR-1, a completion written before the last beat of a list
+read, was found by reasoning, and its fix has not been reviewed. Each row gives the failing case, its
 severity, the fix now in the design, and the test or run that covers it. A test that fails today is listed in
 doc/known_issues.rst, and the row then stands on its unit test alone.
 
@@ -1263,3 +1264,31 @@ not been through an independent review.
      - ``top_sgl_list_stall`` (it fails on the RTL before the fix); the unit testbenches tie the new input to 1
        and do not check it
 
+
+List reads at the end of a command
+----------------------------------
+
+The case below was found by reasoning from the rule of "Entry checks" in doc/interface.rst that every transfer
+already issued finishes before the command completes, and then shown by the top-level tests named with it. Its fix
+has not been through an independent review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 8 26 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - LR-1
+     - A 32 KiB Write whose 2-beat PRP list read answers SLVERR on beat 0 and returns beat 1 300 cycles later, or a
+       40 KiB Read stopped by a media error or an abort while its PRP list or SGL segment read is out. The walker
+       offers its end mark as soon as its error event has left, the done event of the host phase follows it, and
+       the completion entry is written while the host still owes beats of the list read, although the host may
+       reuse the list once it sees the completion.
+     - medium
+     - The walker offers its end mark only when every list read of its own has its last beat, after an error, a
+       cancel, a drain or the normal end of the walk. An assertion in kh_ptrwalk_walker checks it.
+     - ``top_list_slverr_late``, ``top_list_media_error``, ``top_sgl_segment_media_error``, ``top_list_abort``
+       (each fails on the RTL before the fix)

@@ -329,7 +329,8 @@ abort by firmware                                                     0h/07h Com
 
 The first error found for a command is the one reported. PRP Offset Invalid and the three SGL statuses have Do Not
 Retry set, because the same data pointer would fail again, and Data Transfer Error does not. After an error, the
-command's data movement stops, every transfer already issued finishes, and then the command completes. The host memory that an erroneous command writes
+command's data movement stops, every transfer already issued finishes (PRP list and SGL segment reads included), and
+then the command completes. The host memory that an erroneous command writes
 is undefined within the command's own data buffer and untouched elsewhere.
 
 Data pointers and formats

@@ -213,7 +213,9 @@ Host done, errors and cancel
 
 ``EvHostDone`` is sent once per command when its end mark has been taken,
 every burst has been drained and the chunk's final beat has left on
-``beat_o``. An R SLVERR sends ``EvError`` with Data Transfer Error (SCT 0h,
+``beat_o``. A burst is drained, or thrown away in a dropped stream, only after
+its last R beat, SLVERR beats included, so the done event always follows every
+R beat of the command's bursts. An R SLVERR sends ``EvError`` with Data Transfer Error (SCT 0h,
 SC 04h) once for the command, which is then dropped. The error always leaves
 before the command's ``EvHostDone``, because the slave error is registered
 while its burst is still counted in the stream, both events leave through one

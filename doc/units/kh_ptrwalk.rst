@@ -211,26 +211,32 @@ Errors, cancel and drain
 
 On an error the walker raises ``evt_o`` (EvError with the status, DNR set
 except for Data Transfer Error) and stops. An R SLVERR on a list read gives
-Data Transfer Error (SCT 0h, SC 04h) at once. The walker sends its end mark
-only after the event has been taken on ``evt_o``, because the done event of
-the host phase follows the end mark through kh_dmard or kh_dmawr, and
-kh_cmdctx must see a command's error before its last done event. The end mark
-reaches ``seg_rd_o`` or ``seg_wr_o`` two cycles after that handshake at the
-earliest, and an assertion at the end of kh_ptrwalk checks that no end mark is
-offered while its command's event waits. A set ``cancel_i`` bit of the walker's tag, or
-``pm_ctl_i.drain``, stops the walker the same way without an event. The drain is
+Data Transfer Error (SCT 0h, SC 04h) at once. The done event of the host
+phase follows the end mark through kh_dmard or kh_dmawr, and lets the command
+complete. The walker therefore sends its end mark only after the event has
+been taken on ``evt_o``, because kh_cmdctx must see a command's error before
+its last done event, and only after every list read of the walker has its
+last R beat, because the host may reuse the command's PRP lists and SGL
+segments once it sees the completion. The end mark reaches ``seg_rd_o`` or
+``seg_wr_o`` two cycles after the event handshake at the earliest. An
+assertion at the end of kh_ptrwalk checks that no end mark is offered while
+its command's event waits, and one at the end of the walker that none is
+offered while a list read is out. A set ``cancel_i`` bit of the walker's tag, or
+``pm_ctl_i.drain``, stops the walker the same way without an event, and the
+end mark waits for the list reads in the same way. The drain is
 registered where it enters the unit, so the walkers stop one cycle after it
 rises, while ``walk_job_ready_o`` falls with it in the same cycle.
 
 While the end mark waits, a walker that stopped inside a chunk toward the
 buffer keeps ``seg_rd_o`` locked, and kh_dmard waits inside that chunk. The
-wait lasts until kh_cmdctx takes the event, which never depends on kh_dmard or
-kh_ptrwalk. kh_cmdctx sets the tag's cancel bit when it takes the event, so
+wait lasts until kh_cmdctx takes the event and the list reads end. Neither
+depends on kh_dmard or kh_ptrwalk, because list read data is never held back.
+kh_cmdctx sets the tag's cancel bit when it takes the event, so
 kh_dmard may drop the stream on the cancel before the end mark arrives, as it
 does for any cancel. A clear during the wait drops the event, the end mark
-and the walker's state together. Segments already handed on are not withdrawn. Reads still in flight
-are received and thrown away, and the walker becomes free only when they are
-all back. Entries already granted from the rows still reach the head
+and the walker's state together. Segments already handed on are not withdrawn. List beats that arrive after
+the stop, including the later beats of a read whose first beat was SLVERR, are
+received and thrown away. Entries already granted from the rows still reach the head
 queue, which the next job clears, and the walker waits for them as well.
 
 A Read that stops may hold ready chunks whose slots kh_media has handed over.

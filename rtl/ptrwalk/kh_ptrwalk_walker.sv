@@ -701,10 +701,13 @@ module kh_ptrwalk_walker
   end
 
   // Hold the end mark until the error event has left the unit, because
-  // kh_cmdctx must see a command's error before its last done event
+  // kh_cmdctx must see a command's error before its last done event. Hold it
+  // also until every list read has its last beat, because the done event
+  // that follows the end mark lets the command complete, and the host may
+  // then reuse its lists.
   assign seg_valid_o = (state_q == StEmit) & ~abort |
                        (state_q == StDrop) & (unsent_chunk | hold_valid) |
-                       (state_q == StMark) & ~evt_q & ~evt_held_i;
+                       (state_q == StMark) & ~evt_q & ~evt_held_i & ~list_busy;
   assign bind_valid_o = bind_q;
   assign tag_o = job_q.tag;
   assign evt_valid_o = evt_q;
@@ -729,6 +732,10 @@ module kh_ptrwalk_walker
   // The end mark waits for the error event
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
     seg_valid_o && seg_o.end_mark |-> !evt_q && !evt_held_i);
+
+  // No end mark while a list read of the walker is out
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    seg_valid_o && seg_o.end_mark |-> !list_busy);
 
   // Inside a chunk that opened covered, the held entries still cover the rest
   // of it, so the walker never waits for a list read there
