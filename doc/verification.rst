@@ -30,7 +30,9 @@ BAR0 master          ``dv/top/bench/ports.*``            AXI4 master with bursts
 host memory          ``dv/top/bench/host_mem.*``         AXI4 slave on the 256-bit master: out of order by ID,
                                                          interleaved read data, random latency (480 cycles nominal),
                                                          random AR, AW, W and R backpressure, SLVERR by address range
-                                                         or by chance, and the AXI rule checks listed below
+                                                         or by chance, a test's choice of delay, late last beat or
+                                                         SLVERR on the first beat only for a chosen read, and the
+                                                         AXI rule checks listed below
 back end             ``dv/top/bench/backend.*``          takes two-beat media requests, waits 1 to 4 µs, moves slot
                                                          data and PI records through the buffer slave at 32 B per cycle
                                                          each way, keeps the media store, returns one status per
@@ -575,6 +577,28 @@ and the runner reports it apart.
      - SLVERR on the second descriptor of segment 1, 2 or 3 of 16 KiB Reads and Writes of four chained segments: each
        completes with Data Transfer Error; then clean SGL traffic (default build)
      - SGL segment SLVERR
+   * - ``top_list_slverr_late``
+     - 32 KiB Writes (PRP1 page aligned, a 7-entry PRP list) whose 2-beat list read answers SLVERR on beat 0 and
+       holds beat 1 back 300 cycles while the data reads return after the failed beat, then one whose first data
+       read does the same: each completes with Data Transfer Error and DNR clear, and the AW of its completion
+       entry comes after the last R beat of every data and list read of the command; then clean PRP list traffic
+     - list SLVERR with a late beat
+   * - ``top_list_media_error``
+     - 40 KiB Reads through a PRP list whose read takes 1,500 cycles, with an unrecovered read error on chunk 1, 2
+       or 3 that returns while the list read is out: each completes with Unrecovered Read Error after the last R
+       beat of its list read; then clean PRP list traffic
+     - media error with a list read out
+   * - ``top_sgl_segment_media_error``
+     - as ``top_list_media_error``, with the data blocks in a first SGL segment of one 4 KiB data block and a Last
+       Segment of nine, whose reads take 1,500 cycles (default build)
+     - media error with a segment read out
+   * - ``top_list_abort``
+     - 40 KiB Reads through a PRP list, each aborted through ABORT_GO 200 cycles after its 2-beat list read is
+       issued and while it is out (2,500 cycles): each completes with Command Abort Requested, ABORT_RESULT says
+       aborted, and the completion entry's AW follows the last R beat of the list read; then CC.EN to 0 at the
+       same point of another such Read, where CSTS.RDY must fall, and only after the last R beat of the list read;
+       then clean PRP list traffic
+     - abort and drain with a list read out
    * - ``top_pi_errors``
      - on 512+8 type 1 and 4096+8 type 2: PRACT 0 Writes and Reads with every check; a bad guard, application tag
        and reference tag in block 9 (512) or 2 (4096) of three-chunk Writes, the failing chunk kept from media;
@@ -624,7 +648,8 @@ and the runner reports it apart.
      - tag return after an abort
 
 Every top-level test except ``top_sgl``, ``top_pi``, ``top_sgl_short``, ``top_sgl_walk_latency``,
-``top_sgl_list_stall``, ``top_sgl_walk_latency_64``, ``top_sgl_list_error``, ``top_pi_errors`` and the ``top_cover_pi`` and ``top_cover_sgl`` tests also runs in the lean
+``top_sgl_list_stall``, ``top_sgl_walk_latency_64``, ``top_sgl_list_error``, ``top_sgl_segment_media_error``,
+``top_pi_errors`` and the ``top_cover_pi`` and ``top_cover_sgl`` tests also runs in the lean
 build as ``top_NAME_lean``. The random tests ``top_random_prp``, ``top_qd512``, ``top_sgl``, ``top_pi`` and
 ``top_media_errors`` and ``top_perf_seq`` also run on seeds 2 and 3 as ``top_NAME_seed2`` and ``top_NAME_seed3`` (``top_NAME_lean_seed2``
 and ``top_NAME_lean_seed3`` in the lean build). ``top_reset_storm``, ``top_reset_reads`` and ``top_abort_storm`` run
@@ -695,6 +720,10 @@ the lean build leaves out runs in the default build only, and the lean build's r
      - default, lean
    * - abort by ID
      - ``top_abort``, ``top_abort_storm``, ``top_stale_fill``, ``top_abort_tag_return``
+     - default, lean
+   * - completion after every list, segment and data read of a failed or aborted command
+     - ``top_list_slverr_late``, ``top_list_media_error``, ``top_list_abort``, ``top_sgl_segment_media_error``
+       (default build only)
      - default, lean
    * - CQ full with late head doorbells
      - ``top_cq_full_late``

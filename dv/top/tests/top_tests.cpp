@@ -377,6 +377,12 @@ void set_perf_host(Bench& b) {
   b.progress_every = 20000;
 }
 
+// Tests in top_list_inflight.cpp
+void test_list_slverr_late(Bench& b);
+void test_list_media_error(Bench& b);
+void test_sgl_segment_media_error(Bench& b);
+void test_list_abort(Bench& b);
+
 namespace {
 
 // Tests
@@ -2622,6 +2628,10 @@ const TopTest tests[] = {
     {"clear_traffic", test_clear_traffic},
     {"cq_full_sleep", test_cq_full_sleep},
     {"abort_tag_return", test_abort_tag_return},
+    {"list_slverr_late", test_list_slverr_late},
+    {"list_media_error", test_list_media_error},
+    {"sgl_segment_media_error", test_sgl_segment_media_error},
+    {"list_abort", test_list_abort},
 };
 
 }  // namespace
