@@ -218,6 +218,7 @@ void HostMemory::sample(uint64_t cycle, const HostPins& pins, bool bus_master_en
     ReadShape shape;
     if (shape_read) shape_read(pins.arid, pins.araddr, pins.arlen + 1u, shape);
     if (shape.latency) latency = shape.latency;
+    latency += shape.delay;
     if (shape.error_beats) error = true;
     if (error) ++injected_errors;
     ++read_bursts;
@@ -233,6 +234,7 @@ void HostMemory::sample(uint64_t cycle, const HostPins& pins, bool bus_master_en
     ++burst.sent;
     if (int(burst.sent) == burst.hold_beat) burst.hold_until = cycle + burst.hold_cycles;
     if (window_) ++r_beats_;
+    if (burst.last_delay && burst.sent + 1 == burst.beats) burst.due = cycle + burst.last_delay;
     if (burst.sent == burst.beats) {
       if (on_read_done) on_read_done(cycle, burst.id, burst.address);
       if (track_read_end) track_read_end(cycle, burst.id);

@@ -36,6 +36,7 @@ struct ErrorRange {
 // Per-burst shape of a read, chosen by a test when its AR is taken
 struct ReadShape {
   uint32_t latency = 0;      // in place of the drawn latency when nonzero
+  uint32_t delay = 0;        // cycles added to the latency
   uint32_t error_beats = 0;  // SLVERR on these beats only, bit n for beat n
   int hold_beat = -1;        // this beat follows the one before it by hold_cycles at the earliest
   uint32_t hold_cycles = 0;
@@ -65,6 +66,8 @@ class HostMemory : public HostView {
   // Observers
   std::function<void(uint64_t, uint8_t, uint64_t, unsigned, bool)> on_read;  // cycle, id, address, beats, error
   std::function<void(uint64_t, uint8_t, uint64_t)> on_read_done;  // cycle, id, address at the last R beat
+  // Optional shape of a read burst: cycle, id, address, beats
+  std::function<ReadShape(uint64_t, uint8_t, uint64_t, unsigned)> shape_read;
   std::function<void(uint64_t, const WriteBurst&)> on_aw;
   std::function<void(uint64_t, const WriteBurst&)> on_write;  // after WLAST, before memory is updated
   std::function<void(uint64_t, const WriteBurst&)> on_b;

@@ -382,6 +382,12 @@ void set_perf_host(Bench& b) {
   b.progress_every = 20000;
 }
 
+// Tests in top_list_inflight.cpp
+void test_list_slverr_late(Bench& b);
+void test_list_media_error(Bench& b);
+void test_sgl_segment_media_error(Bench& b);
+void test_list_abort(Bench& b);
+
 namespace {
 
 // Tests
@@ -2631,6 +2637,10 @@ const TopTest tests[] = {
     {"cpl_after_reads", test_cpl_after_reads},
     {"quiesce_random", test_quiesce_random},
     {"quiesce_wake", test_quiesce_wake},
+    {"list_slverr_late", test_list_slverr_late},
+    {"list_media_error", test_list_media_error},
+    {"sgl_segment_media_error", test_sgl_segment_media_error},
+    {"list_abort", test_list_abort},
 };
 
 }  // namespace
