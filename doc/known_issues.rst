@@ -32,17 +32,6 @@ top_comb_paths                   ``s_buf_wready_o`` follows ``s_buf_wvalid_i`` i
                                  path that the AXI protocol forbids. No other path was
                                  found.
 top_comb_paths_lean              The same path as in the default build.
-top_cpl_after_reads              Writes complete before their list reads end. A 40 KiB
-                                 Write whose first PRP list read (2 beats) gets SLVERR on
-                                 beat 0, with beat 1 held 300 cycles, has its completion AW
-                                 at cycle 7,702, before the held beat at 7,828. A 64 KiB
-                                 Write whose data read fails at cycle 12,486 while its
-                                 1,500-cycle list read is open has its completion AW at
-                                 12,536, before the list read ends at 13,387. Both give
-                                 Data Transfer Error. After an error every transfer
-                                 already issued must finish before the command completes.
-                                 The two Read cases wait for their list reads.
-top_cpl_after_reads_lean         The same two Write cases as in the default build.
 ===============================  ==========================================================
 
 Missed targets

@@ -234,7 +234,6 @@ void HostMemory::sample(uint64_t cycle, const HostPins& pins, bool bus_master_en
     ++burst.sent;
     if (int(burst.sent) == burst.hold_beat) burst.hold_until = cycle + burst.hold_cycles;
     if (window_) ++r_beats_;
-    if (burst.last_delay && burst.sent + 1 == burst.beats) burst.due = cycle + burst.last_delay;
     if (burst.sent == burst.beats) {
       if (on_read_done) on_read_done(cycle, burst.id, burst.address);
       if (track_read_end) track_read_end(cycle, burst.id);

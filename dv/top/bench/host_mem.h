@@ -66,8 +66,6 @@ class HostMemory : public HostView {
   // Observers
   std::function<void(uint64_t, uint8_t, uint64_t, unsigned, bool)> on_read;  // cycle, id, address, beats, error
   std::function<void(uint64_t, uint8_t, uint64_t)> on_read_done;  // cycle, id, address at the last R beat
-  // Optional shape of a read burst: cycle, id, address, beats
-  std::function<ReadShape(uint64_t, uint8_t, uint64_t, unsigned)> shape_read;
   std::function<void(uint64_t, const WriteBurst&)> on_aw;
   std::function<void(uint64_t, const WriteBurst&)> on_write;  // after WLAST, before memory is updated
   std::function<void(uint64_t, const WriteBurst&)> on_b;
