@@ -969,8 +969,9 @@ A slot or beat command runs while OP_STATUS.busy is set, and a command written d
 command is also refused when its epoch is stale, for an unknown operation, for a beat command on a slot that is not
 FW_OWNED, for a metadata row in the build without PI, for an allocation beyond the firmware slots (4, and 2 at the
 layout size), and for a free of a slot that is not FW_OWNED by the tag in bits 18:10 or that is past the last slot.
-Poll OP_STATUS until busy is clear, and then check bits 1
-and 2. A successful allocation gives its slot in bits 14:8.
+An allocation that finds every slot in use is not refused. It waits, with OP_STATUS.busy set, until a slot is
+freed. Poll OP_STATUS until busy is clear, and then check bits 1 and 2. A successful allocation gives its slot in
+bits 14:8.
 
 Beat commands share the bank ports of the back-end slave with back-end traffic. A beat command ends, and
 OP_STATUS.busy reads 0, within 32 cycles of its BEAT_OP write, whatever the back end issues, as long as the back end

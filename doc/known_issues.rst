@@ -332,6 +332,12 @@ Weaknesses found by reasoning or by probes
        24 tiles and the 9 RAMs make 33 macros in a unit of 35,761 cells, and no layout has placed them yet. The
        return queues grew from 8 to 32 places with this, which lets a read port run further ahead of its consumer.
    * - kh_buf
+     - A firmware allocation whose candidate slot was taken in the cycle before is answered with a retry and is
+       offered again two cycles later. Nothing bounds the number of retries: other allocations, each executed in
+       the cycle before the retry, would keep it waiting as long as they go on. No test measures the wait. The
+       firmware model of the top-level testbench offers a refused allocation again after 200 cycles, so of the
+       top-level tests only ``top_fw_slot_alloc`` fails on a refused firmware allocation.
+   * - kh_buf
      - ``SlotSetReady`` checks the slot's state and class but not its owner tag. kh_media sends it only for a slot
        that its window holds for the status's command, so a status that names another command's slot is dropped
        there, and kh_buf does not check it again.

@@ -244,6 +244,7 @@ module kh_buf_alloc
   assign cur_owner = (owner_we_q && owner_waddr_q == e_idx) ? owner_wdata_q : owner_rdata;
 
   logic cand_ok;
+  logic alloc_cap;
   logic alloc_ok;
   logic do_free;
   logic do_move;
@@ -253,7 +254,9 @@ module kh_buf_alloc
   logic free_legal;
 
   // The candidate is the lowest free slot seen a cycle ago, so it is checked
-  // against the current free map to avoid handing out a slot twice.
+  // against the current free map to avoid handing out a slot twice. A stale or
+  // missing candidate gets a retry, not a refusal, because the map may hold a
+  // free slot that the candidate has not caught up with yet.
   assign cand_ok = cand_valid_q && free_q[cand_q[SlotIdxW-1:0]];
 
   // Free is legal only from the states the freeing path owns
@@ -271,6 +274,7 @@ module kh_buf_alloc
   end
 
   always_comb begin
+    alloc_cap = 1'b0;
     alloc_ok = 1'b0;
     do_alloc = 1'b0;
     do_free = 1'b0;
@@ -280,14 +284,16 @@ module kh_buf_alloc
     move_state = cur_state;
     unique case (e_code_q)
       OpAllocRd: begin
-        alloc_ok = cand_ok && (e_flag_q ? (int'(rd_count_q) < int'(Cfg.rd_slot_cap)) :
-                                          (int'(rd_count_q) < RdOpenCap));
+        alloc_cap = e_flag_q ? (int'(rd_count_q) < int'(Cfg.rd_slot_cap)) :
+            (int'(rd_count_q) < RdOpenCap);
+        alloc_ok = cand_ok && alloc_cap;
         alloc_state = SlotMediaRd;
         ok = alloc_ok && !claim_i;
         do_alloc = ok;
       end
       OpAllocFw: begin
-        alloc_ok = cand_ok && (32'(fw_count_q) < Cfg.fw_slot_cap);
+        alloc_cap = (32'(fw_count_q) < Cfg.fw_slot_cap);
+        alloc_ok = cand_ok && alloc_cap;
         alloc_state = SlotFwOwned;
         ok = alloc_ok && !claim_i;
         do_alloc = ok;
@@ -343,7 +349,7 @@ module kh_buf_alloc
   end
 
   assign rsp_ok_o = ok;
-  assign rsp_retry_o = alloc_ok && claim_i;
+  assign rsp_retry_o = alloc_cap && (claim_i || !cand_ok);
   assign rsp_slot_o = e_is_alloc ? cand_q : e_slot_q;
 
   // --------------------------------------------------------------------------
@@ -534,6 +540,11 @@ module kh_buf_alloc
     resv_valid_q && (do_move || do_free) |-> e_slot_q != resv_slot_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     resv_valid_q |-> 32'(wr_count_q) < Cfg.wr_slot_cap);
+
+  // An allocation under its cap is answered with a slot or a retry, never refused
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    e_op && e_is_alloc |-> (ok || rsp_retry_o) == alloc_cap);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) e_op && rsp_retry_o |-> e_is_alloc && !ok);
 
   // Class counts stay under the caps
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(rd_count_q) <= Cfg.rd_slot_cap);

@@ -197,7 +197,7 @@ module kh_buf_regs
             fw_state_q <= FwOpWait;
           end
         end
-        // An allocation that met port 0's claim is tried again
+        // Offer again an allocation answered with a retry
         FwOpWait: begin
           if (rsp_valid_i && rsp_retry_i) begin
             fw_state_q <= FwAlloc;
@@ -436,6 +436,12 @@ module kh_buf_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_take |=> rb_rsp_o.rvalid);
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
     rsp_valid_i |-> fw_state_q == FwOpWait);
+
+  // An allocation is refused only at the firmware cap
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    rsp_valid_i && (op_code_o == OpAllocFw) && !rsp_ok_i && !rsp_retry_i |->
+      32'(fw_count_i) >= Cfg.fw_slot_cap)
+  else $error("firmware allocation refused with %0d firmware slots in use", fw_count_i);
 `endif
 
 endmodule

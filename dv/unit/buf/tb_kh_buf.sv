@@ -386,6 +386,23 @@ module tb_kh_buf;
     end
   end
 
+  // Firmware allocations that meet a stale candidate, by what took the slot
+  // in the cycle before: another allocation or the slot held for port 0
+  int   fw_stale_alloc;
+  int   fw_stale_held;
+  logic alloc_taken_q;
+  logic held_taken_q;
+
+  always @(posedge clk_i) begin
+    alloc_taken_q <= rst_ni && dut.u_alloc.do_alloc;
+    held_taken_q  <= rst_ni && dut.u_alloc.resv_take;
+    if (rst_ni && dut.u_alloc.e_op && dut.u_alloc.e_code_q == 4'd2 && dut.u_alloc.cand_valid_q &&
+        !dut.u_alloc.cand_ok) begin
+      if (alloc_taken_q) fw_stale_alloc++;
+      if (held_taken_q) fw_stale_held++;
+    end
+  end
+
   // Bank mapping: beat b of slot s sits in bank b mod banks, row s * 128 / banks + b / banks
   localparam int unsigned Banks = Cfg.banks;
   localparam int unsigned RowsPerSlot = BeatsPerSlot / Banks;
@@ -1053,6 +1070,32 @@ module tb_kh_buf;
     join
   endtask
 
+  // A firmware allocation waits while every slot is in use. Two slots are
+  // freed, because the slot held for port 0 may take the first.
+  task automatic fw_alloc_full(ref int held[$]);
+    logic [31:0] st;
+    int fs;
+    rb_write(RegSlotOp, {epoch_now(), 2'b00, 2'd1, 1'b0, 9'd14, 10'd0});
+    repeat (300) @(posedge clk_i);
+    rb_read(RegOpStatus, st);
+    if (!st[0])
+      $fatal(1, "firmware allocation answered with every slot in use: OP_STATUS %08h", st);
+    for (int i = 0; i < 2; i++) begin
+      slot_op(SlotFree, held[0], m_owner[held[0]], 1'b0);
+      model_free(held[0]);
+      void'(held.pop_front());
+    end
+    fw_wait(st);
+    if (st[1]) $fatal(1, "firmware allocation refused once slots were freed: OP_STATUS %08h", st);
+    fs = int'(st[14:8]);
+    model_take(fs, MFw, "firmware alloc");
+    rb_write(RegSlotOp, {epoch_now(), 2'b00, 2'd2, 1'b0, 9'd14, 3'b000, 7'(fs)});
+    fw_wait(st);
+    if (st[1]) $fatal(1, "firmware free refused");
+    model_free(fs);
+    $display("[%0d] firmware allocation waited for a slot with the buffer full: ok", cycle);
+  endtask
+
   task automatic test_caps();
     int slots_rd[$];
     int slots_wr[$];
@@ -1092,6 +1135,7 @@ module tb_kh_buf;
     check_counts("buffer full");
     alloc_blocked(201, 1'b1, slots_wr, s);
     slots_rd.push_back(s);
+    fw_alloc_full(slots_rd);
     foreach (slots_wr[i]) begin
       slot_op(SlotFree, slots_wr[i], m_owner[slots_wr[i]], 1'b0);
       model_free(slots_wr[i]);
@@ -1482,6 +1526,65 @@ module tb_kh_buf;
     check_counts("firmware bound");
   endtask
 
+  // Firmware allocations started 0 to 7 cycles before or after a read
+  // allocation or a port 0 chunk, whose slot leaves the candidate stale. Each
+  // must be answered with a slot, since firmware is under its cap.
+  task automatic test_fw_alloc_race();
+    fw_stale_alloc = 0;
+    fw_stale_held  = 0;
+    for (int i = 0; i < 64; i++) begin
+      logic [31:0] st;
+      wr_chunk_t c;
+      int rs;
+      int fs;
+      int lead;
+      bit use_p0;
+      use_p0 = i[0];
+      lead   = (i >> 1) % 8;
+      rs     = -1;
+      fork
+        begin
+          if (!i[4]) repeat (lead) @(posedge clk_i);
+          rb_write(RegSlotOp, {epoch_now(), 2'b00, 2'd1, 1'b0, 9'd15, 10'd0});
+          fw_wait(st);
+        end
+        begin
+          if (i[4]) repeat (lead) @(posedge clk_i);
+          if (use_p0) begin
+            p0_chunk(16, 0, 16, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0, 0, c);
+            fill_exp.push_back(c);
+          end else begin
+            alloc_read(17, 1'b1, rs);
+          end
+        end
+      join
+      if (st[1] || st[2])
+        $fatal(
+            1,
+            "firmware allocation %0d beside a %s refused: OP_STATUS %08h",
+            i,
+            use_p0 ? "port 0 chunk" : "read allocation",
+            st
+        );
+      fs = int'(st[14:8]);
+      model_take(fs, MFw, "firmware alloc");
+      rb_write(RegSlotOp, {epoch_now(), 2'b00, 2'd2, 1'b0, 9'd15, 3'b000, 7'(fs)});
+      fw_wait(st);
+      if (st[1]) $fatal(1, "firmware free refused");
+      model_free(fs);
+      wait_quiet();
+      if (use_p0) rs = wmedia_q.pop_front();
+      slot_op(SlotFree, rs, m_owner[rs], 1'b0);
+      model_free(rs);
+    end
+    check_counts("firmware allocation race");
+    $display(
+        "[%0d] firmware allocations on a stale candidate: %0d after an allocation, %0d after the held slot: ok",
+        cycle, fw_stale_alloc, fw_stale_held);
+    if (fw_stale_alloc == 0 || fw_stale_held == 0)
+      $fatal(1, "the race did not reach both stale cases");
+  endtask
+
   // --------------------------------------------------------------------------
   // Random traffic on all four ports
   // --------------------------------------------------------------------------
@@ -1582,7 +1685,7 @@ module tb_kh_buf;
       repeat ($urandom_range(50, 400)) @(posedge clk_i);
       rb_write(RegSlotOp, {epoch_now(), 2'b00, 2'd1, 1'b0, 9'd7, 10'd0});
       fw_wait(st);
-      if (st[1]) continue;
+      if (st[1]) $fatal(1, "firmware allocation under traffic refused: OP_STATUS %08h", st);
       slot = int'(st[14:8]);
       model_take(slot, MFw, "firmware alloc");
       rb_write(RegStageBase, 32'hcafe0000 | 32'(slot));
@@ -1843,6 +1946,7 @@ module tb_kh_buf;
     test_activity();
     test_fw_bound();
     test_conflict_rate();
+    test_fw_alloc_race();
 
     // Random traffic with backpressure, errors and firmware
     rnd_fw = 1'b1;
