@@ -157,7 +157,9 @@ Buffer AXI4 slave
 ~~~~~~~~~~~~~~~~~
 
 The signals are ``s_buf_aw*``, ``s_buf_w*``, ``s_buf_b*``, ``s_buf_ar*`` and ``s_buf_r*`` with IDs of 6 bits,
-addresses of 20 bits and 256-bit data. The address map and error rules are given in `Data buffer`_.
+addresses of 20 bits and 256-bit data. The address map and error rules are given in `Data buffer`_. Every ready
+and valid output of the slave comes from flops. W beats enter through a two-place skid buffer, so the slave can
+accept up to two W beats ahead of their AW.
 
 APB4 slave
 ~~~~~~~~~~

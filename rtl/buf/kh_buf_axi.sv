@@ -107,6 +107,13 @@ module kh_buf_axi
     return b;
   endfunction
 
+  // W beat as kept in the skid buffer
+  typedef struct packed {
+    logic [BeatW-1:0] data;
+    logic             full;
+    logic             last;
+  } w_beat_t;
+
   // Map a beat of a burst to its bank and row
   logic [6:0] w_off;
   logic [6:0] r_off;
@@ -132,6 +139,9 @@ module kh_buf_axi
   logic b_err;
   logic w_use_fw;
   logic w_use_good;
+  w_beat_t w_in;
+  w_beat_t w_head;
+  logic w_valid;
 
   assign aw_in = decode(bs_req_i.aw);
 
@@ -151,16 +161,35 @@ module kh_buf_axi
       .count_o    ()
   );
 
+  // Take W through a skid buffer, so that WREADY comes from a flop and not
+  // from WVALID, which an AXI subordinate must not pass through
+  assign w_in.data = bs_req_i.w.data;
+  assign w_in.full = &bs_req_i.w.strb;
+  assign w_in.last = bs_req_i.w.last;
+
+  kh_skid #(
+      .T(w_beat_t)
+  ) u_w_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clr_i),
+      .in_valid_i (bs_req_i.w_valid),
+      .in_ready_o (bs_rsp_o.w_ready),
+      .in_data_i  (w_in),
+      .out_valid_o(w_valid),
+      .out_ready_i(w_push),
+      .out_data_o (w_head)
+  );
+
   assign w_off = aw_head.beat + w_beat_q[6:0];
   assign w_slot = aw_head.meta ? {aw_head.meta_half, w_off[6:1]} : aw_head.slot;
   assign w_last = (w_beat_q == aw_head.len);
   assign w_good = !aw_head.bad && (32'(w_slot) < Cfg.slots) && be_write_ok_i[w_slot[SlotIdxW-1:0]] &&
-      (&bs_req_i.w.strb);
+      w_head.full;
   assign b_credit = (b_out_q != BCntW'(BDepth));
-  assign w_want = aw_valid && bs_req_i.w_valid && (b_credit || !w_last);
+  assign w_want = aw_valid && w_valid && (b_credit || !w_last);
   assign w_push = w_want && !w_use_fw && wr_ready_i;
   assign aw_pop = w_push && w_last;
-  assign bs_rsp_o.w_ready = w_push;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -221,7 +250,7 @@ module kh_buf_axi
   assign wr_meta_o = w_use_fw ? fw_meta_i : aw_head.meta;
   assign wr_slot_o = w_use_fw ? fw_slot_i : w_slot;
   assign wr_beat_o = w_use_fw ? fw_beat_i : (aw_head.meta ? BeatIdxW'(w_off[0]) : w_off);
-  assign wr_data_o = w_use_fw ? fw_data_i : bs_req_i.w.data;
+  assign wr_data_o = w_use_fw ? fw_data_i : w_head.data;
   assign wr_evt_o = w_use_fw || w_last;
   assign wr_side_o = w_side;
   assign fw_wr_ready_o = w_use_fw && wr_ready_i;
@@ -385,7 +414,7 @@ module kh_buf_axi
   assign slverr_o = (b_pop && b_err) ||
       (bs_rsp_o.r_valid && bs_req_i.r_ready && ret_side.err && ret_side.last);
 
-  assign busy_o = aw_valid || ar_valid || bs_rsp_o.b_valid || (b_out_q != '0) || ret_valid_i;
+  assign busy_o = aw_valid || w_valid || ar_valid || bs_rsp_o.b_valid || (b_out_q != '0) || ret_valid_i;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -407,8 +436,17 @@ module kh_buf_axi
   ));
 
   // WLAST matches the burst length
-  assert property (@(posedge clk_i) disable iff (!rst_ni) w_push |-> bs_req_i.w.last == w_last)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_push |-> w_head.last == w_last)
   else $error("back-end WLAST does not match AWLEN");
+
+  // W enters the skid buffer only while it has room, and a beat waiting in it
+  // to enter a burst stays put until it is taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    bs_rsp_o.w_ready |-> !u_w_skid.skid_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    w_valid && !w_push |=> w_valid && $stable(
+      w_head
+  ));
 
   // Count the back-end beats that enter a port while a firmware beat waits
   logic [1:0] fw_wr_passed_q;

@@ -403,6 +403,56 @@ module tb_kh_buf;
     end
   end
 
+  // Flip each handshake input of the back-end port alone halfway between
+  // clock edges, and check that no ready or valid output follows it
+  localparam int AxiInputs = 5;
+  bit axi_probe;
+  int axi_probes;
+  int axi_w_probes;
+
+  function automatic logic [4:0] axi_outputs();
+    return {bs_rsp.aw_ready, bs_rsp.w_ready, bs_rsp.b_valid, bs_rsp.ar_ready, bs_rsp.r_valid};
+  endfunction
+
+  function automatic void axi_flip(int k);
+    case (k)
+      0: bs_req.aw_valid = !bs_req.aw_valid;
+      1: bs_req.w_valid = !bs_req.w_valid;
+      2: bs_req.b_ready = !bs_req.b_ready;
+      3: bs_req.ar_valid = !bs_req.ar_valid;
+      default: bs_req.r_ready = !bs_req.r_ready;
+    endcase
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (axi_probe && rst_ni && !clr_i) begin
+      bit w_open;
+      #0.5;
+      w_open = dut.u_axi.aw_valid && !dut.u_axi.aw_head.bad &&
+          dut.u_axi.be_write_ok_i[dut.u_axi.w_slot[$clog2(Slots)-1:0]];
+      for (int k = 0; k < AxiInputs; k++) begin
+        logic [4:0] settled;
+        logic [4:0] flipped;
+        settled = axi_outputs();
+        axi_flip(k);
+        #0.001;
+        flipped = axi_outputs();
+        axi_flip(k);
+        #0.001;
+        if (flipped != settled)
+          $fatal(
+              1,
+              "back-end input %0d flipped alone moved {aw, w, b, ar, r} handshakes %05b to %05b",
+              k,
+              settled,
+              flipped
+          );
+      end
+      axi_probes++;
+      if (w_open) axi_w_probes++;
+    end
+  end
+
   // Bank mapping: beat b of slot s sits in bank b mod banks, row s * 128 / banks + b / banks
   localparam int unsigned Banks = Cfg.banks;
   localparam int unsigned RowsPerSlot = BeatsPerSlot / Banks;
@@ -1585,6 +1635,46 @@ module tb_kh_buf;
       $fatal(1, "the race did not reach both stale cases");
   endtask
 
+  // Back-end bursts with backpressure while every handshake input is flipped
+  task automatic test_axi_inputs();
+    int rs[$];
+    int ws;
+    wr_chunk_t c;
+    b_ready_pct  = 70;
+    r_ready_pct  = 70;
+    axi_probes   = 0;
+    axi_w_probes = 0;
+    p0_chunk(18, 0, 128, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0, 0, c);
+    fill_exp.push_back(c);
+    wait_quiet();
+    ws = wmedia_q.pop_front();
+    for (int i = 0; i < 2; i++) begin
+      int s;
+      alloc_read(19 + i, 1'b1, s);
+      rs.push_back(s);
+    end
+    axi_probe = 1'b1;
+    fork
+      foreach (rs[i]) be_write_slot(rs[i], 128, 0);
+      be_read_slot(ws, 128, 0);
+    join
+    wait_quiet();
+    axi_probe   = 1'b0;
+    b_ready_pct = 100;
+    r_ready_pct = 100;
+    $display(
+        "[%0d] back-end handshake inputs flipped alone in %0d cycles, %0d with a burst open to W: ok",
+        cycle, axi_probes, axi_w_probes);
+    if (axi_w_probes == 0) $fatal(1, "no probe cycle held a write burst open to W");
+    slot_op(SlotFree, ws, 18, 1'b0);
+    model_free(ws);
+    foreach (rs[i]) begin
+      slot_op(SlotFree, rs[i], 19 + i, 1'b0);
+      model_free(rs[i]);
+    end
+    check_counts("back-end handshakes");
+  endtask
+
   // --------------------------------------------------------------------------
   // Random traffic on all four ports
   // --------------------------------------------------------------------------
@@ -1947,6 +2037,7 @@ module tb_kh_buf;
     test_fw_bound();
     test_conflict_rate();
     test_fw_alloc_race();
+    test_axi_inputs();
 
     // Random traffic with backpressure, errors and firmware
     rnd_fw = 1'b1;
