@@ -50,8 +50,10 @@ Missed targets
        NUM_CORES=1``, doc/synthesis.rst, "Whole design"). The full size and the lean build were not synthesized on
        this RTL. Alone, with the port budget, kh_media (-329.5 ps), kh_ptrwalk (-167.0 ps), kh_cpl (-153.2 ps) and,
        before its crossbar change, kh_buf (-46.7 ps) miss at the layout size, and kh_regs by 11.9 ps at the full size, each on a path from a
-       port to a port that starts at ``clr_i`` or ``pm_ctl_i``, which come from kh_pm at the top. kh_buf now meets the clock alone at the layout size
-       with 64.3 ps of slack (``make synth SYNTH_TOPS=kh_buf KH_BUILD=small NUM_CORES=1``), and kh_ptrwalk, with its
+       port to a port that starts at ``clr_i`` or ``pm_ctl_i``, which come from kh_pm at the top. kh_buf met the clock alone at the layout size
+       with 64.3 ps of slack after its crossbar change, and now misses by 91.0 ps (``make synth SYNTH_TOPS=kh_buf
+       KH_BUILD=small NUM_CORES=1``, 38,226 cells) on ``clr_i`` to ``p0_end_o`` and ``p0_end_fill_o``, the chunk end
+       reports of port 0, which wait for the allocator's grant of the end operation. kh_ptrwalk, with its
        drain registered at its input, misses alone by 69.6 ps on ``clr_i`` to ``rel_wr_ready_o``, port to port through
        one inverter. The full size was last timed on older RTL and missed by 114.8 ps before placement, the
        best full-size figure after two rounds of changes, and it has not been synthesized since. That first whole-design timing
