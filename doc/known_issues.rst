@@ -55,8 +55,10 @@ Missed targets
        NUM_CORES=1``, doc/synthesis.rst, "Whole design"). The full size and the lean build were not synthesized on
        this RTL. Alone, with the port budget, kh_media (-329.5 ps), kh_ptrwalk (-167.0 ps), kh_cpl (-153.2 ps) and,
        before its crossbar change, kh_buf (-46.7 ps) miss at the layout size, and kh_regs by 11.9 ps at the full size, each on a path from a
-       port to a port that starts at ``clr_i`` or ``pm_ctl_i``, which come from kh_pm at the top. kh_buf now meets the clock alone at the layout size
-       with 64.3 ps of slack (``make synth SYNTH_TOPS=kh_buf KH_BUILD=small NUM_CORES=1``), and kh_ptrwalk, with its
+       port to a port that starts at ``clr_i`` or ``pm_ctl_i``, which come from kh_pm at the top. kh_buf met the clock alone at the layout size
+       with 64.3 ps of slack after its crossbar change, and now misses by 91.0 ps (``make synth SYNTH_TOPS=kh_buf
+       KH_BUILD=small NUM_CORES=1``, 38,226 cells) on ``clr_i`` to ``p0_end_o`` and ``p0_end_fill_o``, the chunk end
+       reports of port 0, which wait for the allocator's grant of the end operation. kh_ptrwalk, with its
        drain registered at its input, misses alone by 69.6 ps on ``clr_i`` to ``rel_wr_ready_o``, port to port through
        one inverter. The full size was last timed on older RTL and missed by 114.8 ps before placement, the
        best full-size figure after two rounds of changes, and it has not been synthesized since. That first whole-design timing
@@ -350,6 +352,12 @@ Weaknesses found by reasoning or by probes
        ``fakeregfile_32x46``, set in kh_buf and kh_buf_xbar rather than in ``kh_cfg_t``. At the layout size their
        24 tiles and the 9 RAMs make 33 macros in a unit of 35,761 cells, and no layout has placed them yet. The
        return queues grew from 8 to 32 places with this, which lets a read port run further ahead of its consumer.
+   * - kh_buf
+     - A firmware allocation whose candidate slot was taken in the cycle before is answered with a retry and is
+       offered again two cycles later. Nothing bounds the number of retries: other allocations, each executed in
+       the cycle before the retry, would keep it waiting as long as they go on. No test measures the wait. The
+       firmware model of the top-level testbench offers a refused allocation again after 200 cycles, so of the
+       top-level tests only ``top_fw_slot_alloc`` fails on a refused firmware allocation.
    * - kh_buf
      - ``SlotSetReady`` checks the slot's state and class but not its owner tag. kh_media sends it only for a slot
        that its window holds for the status's command, so a status that names another command's slot is dropped

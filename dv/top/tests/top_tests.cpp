@@ -387,6 +387,7 @@ void test_list_slverr_late(Bench& b);
 void test_list_media_error(Bench& b);
 void test_sgl_segment_media_error(Bench& b);
 void test_list_abort(Bench& b);
+void test_fw_slot_alloc(Bench& b);
 
 namespace {
 
@@ -2641,6 +2642,7 @@ const TopTest tests[] = {
     {"list_media_error", test_list_media_error},
     {"sgl_segment_media_error", test_sgl_segment_media_error},
     {"list_abort", test_list_abort},
+    {"fw_slot_alloc", test_fw_slot_alloc},
 };
 
 }  // namespace

@@ -386,6 +386,73 @@ module tb_kh_buf;
     end
   end
 
+  // Firmware allocations that meet a stale candidate, by what took the slot
+  // in the cycle before: another allocation or the slot held for port 0
+  int   fw_stale_alloc;
+  int   fw_stale_held;
+  logic alloc_taken_q;
+  logic held_taken_q;
+
+  always @(posedge clk_i) begin
+    alloc_taken_q <= rst_ni && dut.u_alloc.do_alloc;
+    held_taken_q  <= rst_ni && dut.u_alloc.resv_take;
+    if (rst_ni && dut.u_alloc.e_op && dut.u_alloc.e_code_q == 4'd2 && dut.u_alloc.cand_valid_q &&
+        !dut.u_alloc.cand_ok) begin
+      if (alloc_taken_q) fw_stale_alloc++;
+      if (held_taken_q) fw_stale_held++;
+    end
+  end
+
+  // Flip each handshake input of the back-end port alone halfway between
+  // clock edges, and check that no ready or valid output follows it
+  localparam int AxiInputs = 5;
+  bit axi_probe;
+  int axi_probes;
+  int axi_w_probes;
+
+  function automatic logic [4:0] axi_outputs();
+    return {bs_rsp.aw_ready, bs_rsp.w_ready, bs_rsp.b_valid, bs_rsp.ar_ready, bs_rsp.r_valid};
+  endfunction
+
+  function automatic void axi_flip(int k);
+    case (k)
+      0: bs_req.aw_valid = !bs_req.aw_valid;
+      1: bs_req.w_valid = !bs_req.w_valid;
+      2: bs_req.b_ready = !bs_req.b_ready;
+      3: bs_req.ar_valid = !bs_req.ar_valid;
+      default: bs_req.r_ready = !bs_req.r_ready;
+    endcase
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (axi_probe && rst_ni && !clr_i) begin
+      bit w_open;
+      #0.5;
+      w_open = dut.u_axi.aw_valid && !dut.u_axi.aw_head.bad &&
+          dut.u_axi.be_write_ok_i[dut.u_axi.w_slot[$clog2(Slots)-1:0]];
+      for (int k = 0; k < AxiInputs; k++) begin
+        logic [4:0] settled;
+        logic [4:0] flipped;
+        settled = axi_outputs();
+        axi_flip(k);
+        #0.001;
+        flipped = axi_outputs();
+        axi_flip(k);
+        #0.001;
+        if (flipped != settled)
+          $fatal(
+              1,
+              "back-end input %0d flipped alone moved {aw, w, b, ar, r} handshakes %05b to %05b",
+              k,
+              settled,
+              flipped
+          );
+      end
+      axi_probes++;
+      if (w_open) axi_w_probes++;
+    end
+  end
+
   // Bank mapping: beat b of slot s sits in bank b mod banks, row s * 128 / banks + b / banks
   localparam int unsigned Banks = Cfg.banks;
   localparam int unsigned RowsPerSlot = BeatsPerSlot / Banks;
@@ -1053,6 +1120,32 @@ module tb_kh_buf;
     join
   endtask
 
+  // A firmware allocation waits while every slot is in use. Two slots are
+  // freed, because the slot held for port 0 may take the first.
+  task automatic fw_alloc_full(ref int held[$]);
+    logic [31:0] st;
+    int fs;
+    rb_write(RegSlotOp, {epoch_now(), 2'b00, 2'd1, 1'b0, 9'd14, 10'd0});
+    repeat (300) @(posedge clk_i);
+    rb_read(RegOpStatus, st);
+    if (!st[0])
+      $fatal(1, "firmware allocation answered with every slot in use: OP_STATUS %08h", st);
+    for (int i = 0; i < 2; i++) begin
+      slot_op(SlotFree, held[0], m_owner[held[0]], 1'b0);
+      model_free(held[0]);
+      void'(held.pop_front());
+    end
+    fw_wait(st);
+    if (st[1]) $fatal(1, "firmware allocation refused once slots were freed: OP_STATUS %08h", st);
+    fs = int'(st[14:8]);
+    model_take(fs, MFw, "firmware alloc");
+    rb_write(RegSlotOp, {epoch_now(), 2'b00, 2'd2, 1'b0, 9'd14, 3'b000, 7'(fs)});
+    fw_wait(st);
+    if (st[1]) $fatal(1, "firmware free refused");
+    model_free(fs);
+    $display("[%0d] firmware allocation waited for a slot with the buffer full: ok", cycle);
+  endtask
+
   task automatic test_caps();
     int slots_rd[$];
     int slots_wr[$];
@@ -1092,6 +1185,7 @@ module tb_kh_buf;
     check_counts("buffer full");
     alloc_blocked(201, 1'b1, slots_wr, s);
     slots_rd.push_back(s);
+    fw_alloc_full(slots_rd);
     foreach (slots_wr[i]) begin
       slot_op(SlotFree, slots_wr[i], m_owner[slots_wr[i]], 1'b0);
       model_free(slots_wr[i]);
@@ -1482,6 +1576,105 @@ module tb_kh_buf;
     check_counts("firmware bound");
   endtask
 
+  // Firmware allocations started 0 to 7 cycles before or after a read
+  // allocation or a port 0 chunk, whose slot leaves the candidate stale. Each
+  // must be answered with a slot, since firmware is under its cap.
+  task automatic test_fw_alloc_race();
+    fw_stale_alloc = 0;
+    fw_stale_held  = 0;
+    for (int i = 0; i < 64; i++) begin
+      logic [31:0] st;
+      wr_chunk_t c;
+      int rs;
+      int fs;
+      int lead;
+      bit use_p0;
+      use_p0 = i[0];
+      lead   = (i >> 1) % 8;
+      rs     = -1;
+      fork
+        begin
+          if (!i[4]) repeat (lead) @(posedge clk_i);
+          rb_write(RegSlotOp, {epoch_now(), 2'b00, 2'd1, 1'b0, 9'd15, 10'd0});
+          fw_wait(st);
+        end
+        begin
+          if (i[4]) repeat (lead) @(posedge clk_i);
+          if (use_p0) begin
+            p0_chunk(16, 0, 16, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0, 0, c);
+            fill_exp.push_back(c);
+          end else begin
+            alloc_read(17, 1'b1, rs);
+          end
+        end
+      join
+      if (st[1] || st[2])
+        $fatal(
+            1,
+            "firmware allocation %0d beside a %s refused: OP_STATUS %08h",
+            i,
+            use_p0 ? "port 0 chunk" : "read allocation",
+            st
+        );
+      fs = int'(st[14:8]);
+      model_take(fs, MFw, "firmware alloc");
+      rb_write(RegSlotOp, {epoch_now(), 2'b00, 2'd2, 1'b0, 9'd15, 3'b000, 7'(fs)});
+      fw_wait(st);
+      if (st[1]) $fatal(1, "firmware free refused");
+      model_free(fs);
+      wait_quiet();
+      if (use_p0) rs = wmedia_q.pop_front();
+      slot_op(SlotFree, rs, m_owner[rs], 1'b0);
+      model_free(rs);
+    end
+    check_counts("firmware allocation race");
+    $display(
+        "[%0d] firmware allocations on a stale candidate: %0d after an allocation, %0d after the held slot: ok",
+        cycle, fw_stale_alloc, fw_stale_held);
+    if (fw_stale_alloc == 0 || fw_stale_held == 0)
+      $fatal(1, "the race did not reach both stale cases");
+  endtask
+
+  // Back-end bursts with backpressure while every handshake input is flipped
+  task automatic test_axi_inputs();
+    int rs[$];
+    int ws;
+    wr_chunk_t c;
+    b_ready_pct  = 70;
+    r_ready_pct  = 70;
+    axi_probes   = 0;
+    axi_w_probes = 0;
+    p0_chunk(18, 0, 128, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0, 0, c);
+    fill_exp.push_back(c);
+    wait_quiet();
+    ws = wmedia_q.pop_front();
+    for (int i = 0; i < 2; i++) begin
+      int s;
+      alloc_read(19 + i, 1'b1, s);
+      rs.push_back(s);
+    end
+    axi_probe = 1'b1;
+    fork
+      foreach (rs[i]) be_write_slot(rs[i], 128, 0);
+      be_read_slot(ws, 128, 0);
+    join
+    wait_quiet();
+    axi_probe   = 1'b0;
+    b_ready_pct = 100;
+    r_ready_pct = 100;
+    $display(
+        "[%0d] back-end handshake inputs flipped alone in %0d cycles, %0d with a burst open to W: ok",
+        cycle, axi_probes, axi_w_probes);
+    if (axi_w_probes == 0) $fatal(1, "no probe cycle held a write burst open to W");
+    slot_op(SlotFree, ws, 18, 1'b0);
+    model_free(ws);
+    foreach (rs[i]) begin
+      slot_op(SlotFree, rs[i], 19 + i, 1'b0);
+      model_free(rs[i]);
+    end
+    check_counts("back-end handshakes");
+  endtask
+
   // --------------------------------------------------------------------------
   // Random traffic on all four ports
   // --------------------------------------------------------------------------
@@ -1582,7 +1775,7 @@ module tb_kh_buf;
       repeat ($urandom_range(50, 400)) @(posedge clk_i);
       rb_write(RegSlotOp, {epoch_now(), 2'b00, 2'd1, 1'b0, 9'd7, 10'd0});
       fw_wait(st);
-      if (st[1]) continue;
+      if (st[1]) $fatal(1, "firmware allocation under traffic refused: OP_STATUS %08h", st);
       slot = int'(st[14:8]);
       model_take(slot, MFw, "firmware alloc");
       rb_write(RegStageBase, 32'hcafe0000 | 32'(slot));
@@ -1843,6 +2036,8 @@ module tb_kh_buf;
     test_activity();
     test_fw_bound();
     test_conflict_rate();
+    test_fw_alloc_race();
+    test_axi_inputs();
 
     // Random traffic with backpressure, errors and firmware
     rnd_fw = 1'b1;
