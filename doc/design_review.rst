@@ -145,7 +145,7 @@ doc/known_issues.rst, and the row then stands on its unit test alone.
      - high
      - The per-SQ count rises by the number of entries at fetch grant, and I/O entries may pass an admin entry that
        waits for a tag.
-     - ``sqarb`` (counts raised at grant), ``cmdctx_tags`` (I/O passes a parked admin entry), ``make model`` (queue_base with Delete SQ)
+     - ``sqarb`` (counts raised at grant), ``cmdctx_tags`` (I/O passes admin entries that wait for a tag), ``make model`` (queue_base with Delete SQ)
    * - R2-2
      - A cancelled Write's filled slot waits in MEDIA behind a backpressured request stream, and is never issued or
        freed. A Read cancelled between the two page segments of a chunk leaves a partly read slot. Slots leak until

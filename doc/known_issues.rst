@@ -283,6 +283,14 @@ Weaknesses found by reasoning or by probes
    * - kh_sqarb
      - Each SQ keeps its CQ id in flops (129 x 8 at full size) with two compares against the room events, so that
        every sleeping SQ is matched in one cycle. The area of this has not been synthesized.
+   * - kh_sqarb
+     - While two or more admin entries wait for an admin tag (for example when firmware holds eight Asynchronous Event
+       Requests and the host sends more admin commands), the second one stays offered on the admin channel. kh_sqarb
+       then reports busy and the offer keeps kh_cmdctx awake, so neither clock is gated until firmware completes an
+       admin command. One waiting admin entry is held in kh_cmdctx and keeps no clock on. The per-kind channels
+       (a second output queue of two entries in kh_sqarb and a second port register in kh_cmdctx, in place of the
+       park register) have not been synthesized, so their area and the timing of the hand-off pick at 480 MHz are
+       not measured.
    * - kh_pm
      - A drain raises its reset event after every unit has been idle for 20 cycles. The count covers the 16 cycles
        in which kh_media may still act on a cancel that kh_cmdctx took (DR3-4), a bound that kh_nvme asserts, and

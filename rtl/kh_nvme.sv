@@ -361,9 +361,9 @@ module kh_nvme
   logic tb_tick;
 
   // Fetch and command path
-  kh_sqe_t sqe;
-  logic sqe_valid;
-  logic sqe_ready;
+  kh_sqe_t [NumSqeKinds-1:0] sqe;
+  logic [NumSqeKinds-1:0] sqe_valid;
+  logic [NumSqeKinds-1:0] sqe_ready;
   kh_walk_job_t walk_job;
   logic walk_job_valid;
   logic walk_job_ready;
@@ -476,7 +476,7 @@ module kh_nvme
   logic sq_cfg_ready_raw;
   logic cq_post_ready_raw;
   logic sq_ret_ready_raw;
-  logic sqe_ready_raw;
+  logic [NumSqeKinds-1:0] sqe_ready_raw;
   logic [NumEvtSrc-1:0] evt_ready_raw;
   logic tag_ret_ready_raw;
   logic walk_job_ready_raw;
@@ -997,7 +997,7 @@ module kh_nvme
   assign sq_cfg_ready = sq_cfg_ready_raw & port_en[UnitSqarb];
   assign cq_post_ready = cq_post_ready_raw & port_en[UnitSqarb];
   assign sq_ret_ready = sq_ret_ready_raw & port_en[UnitSqarb];
-  assign sqe_ready = sqe_ready_raw & port_en[UnitCmdctx];
+  assign sqe_ready = sqe_ready_raw & {NumSqeKinds{port_en[UnitCmdctx]}};
   assign evt_ready = evt_ready_raw & {NumEvtSrc{port_en[UnitCmdctx]}};
 
   // Count firmware headers between kh_dmard and port 0
@@ -1139,7 +1139,7 @@ module kh_nvme
   // grant clocks the unit up to that cycle.
   assign unit_wake[UnitSqarb] = sq_db | ((cq_db | cq_db_q) & sq_cq_wait) | sq_cfg_valid |
       cq_post_valid | sq_ret_valid | win_req[ApbWinSqarb].valid;
-  assign unit_wake[UnitCmdctx] = sqe_valid | (|evt_valid) | tag_ret_valid |
+  assign unit_wake[UnitCmdctx] = (|sqe_valid) | (|evt_valid) | tag_ret_valid |
       win_req[ApbWinCmdctx].valid;
   assign unit_wake[UnitPtrwalk] = walk_job_valid | rd_chunk_valid | rel_rd_valid | rel_wr_valid;
   assign unit_wake[UnitDmard] = seg_rd_valid;

@@ -660,6 +660,14 @@ package kh_pkg;
     logic [QptrW-1:0] sq_pos;
   } kh_sqe_t;
 
+  // Entry channels from kh_sqarb to kh_cmdctx, one per kind
+  typedef enum logic {
+    SqeIo = 1'b0,
+    SqeAdmin = 1'b1
+  } kh_sqe_kind_e;
+
+  localparam int unsigned NumSqeKinds = 2;
+
   // Fetch admission, from kh_sqarb: entries counted against their SQ and CQ
   typedef struct packed {
     logic [QidW-1:0] sqid;

@@ -16,7 +16,7 @@ The unit is split into these modules:
 Module            Job
 ================  ===========================================================
 kh_cmdctx         top, input gating and the walk job merge
-kh_cmdctx_entry   admin park register, entry pipeline, checks and dispatch
+kh_cmdctx_entry   entry pipeline, checks and dispatch
 kh_cmdctx_mjob    media job store, its order queues and class weights
 kh_cmdctx_tagq    order queue of tags in a single-port RAM
 kh_cmdctx_tags    tag pool
@@ -30,18 +30,20 @@ kh_cmdctx_fw      firmware window, mailbox and admin entry store
 Entry pipeline
 --------------
 
-The entry port and each of the six event ports end in a one-place register,
-and each port's ready is a flop. The ready rises only in the cycle after the
-sender offered a transfer, and only if the register will be empty then. For an
-entry it also needs the place the entry will take: an I/O tag offered in the
-next cycle for an I/O entry, or an empty park register for an admin entry. Only
-the held entry takes tags, so that tag is still there when it moves on, and an
-entry is never taken at the port without one. Each port takes at most one
-transfer every two cycles, and every entry and event reaches the logic behind
-it one cycle after its handshake.
+Entries arrive on two ports, one for admin entries (``sqe_i[SqeAdmin]``) and
+one for I/O entries (``sqe_i[SqeIo]``). The two entry ports and each of the six
+event ports end in a one-place register, and each port's ready is a flop. The
+ready rises only in the cycle after the sender offered a transfer, and only if
+the register will be empty then. The I/O port also needs an I/O tag offered in
+the next cycle. Only the held I/O entry takes I/O tags, so that tag is still
+there when it moves on, and an I/O entry is never taken at the port without
+one. An admin entry is taken at its port without a tag and waits for one in its
+register, where it holds up no I/O entry. Each port takes at most one transfer
+every two cycles, and every entry and event reaches the logic behind it one
+cycle after its handshake.
 
-An entry is taken from the register when a tag of its kind is ready and the
-pipeline advances. It then moves through three stages that advance together,
+An entry is taken from its register when a tag of its kind is ready and the
+pipeline advances, the admin entry first when both can go. It then moves through three stages that advance together,
 because the last stage writes the CID table, the context and the outputs in one
 cycle.
 
@@ -62,11 +64,11 @@ taken in the cycle in which S3 inserts the entry ahead of it. The pipeline there
 cycle while entries fail and one every two cycles while they pass, far above
 the one command per 128 cycles that 4 KiB transfers need.
 
-An admin entry (SQ 0) that finds no admin tag is taken into a park register,
-so the I/O entries behind it keep moving and a pending queue delete is never
-held up behind it. A second admin entry waits on the channel until the parked
-one has a tag. The park register does not keep ``busy_o`` high, because the tag
-return that frees it also wakes the unit.
+An entry that waits in its register for a tag does not keep ``busy_o`` high,
+because the tag return that lets it move also wakes the unit. Because each
+kind has its own port and register, a pending queue delete or abort is never
+held up behind I/O entries that wait for I/O tags, and I/O entries keep moving
+while admin entries wait for admin tags.
 
 Checks
 ------
@@ -538,7 +540,7 @@ every input is held off until the first cycle after reset. ``busy_o`` is high
 while an I/O command is in flight between its tag and its retire, while the
 pipeline, a queue, the event stage, the completion path, an abort or a
 firmware transfer holds work, while an event waits in a port register, while
-the entry register holds an entry that can move on, and while a window access
+an entry register holds an entry that can move on, and while a window access
 runs. Admin commands held by firmware, in the mailbox or popped, do not keep it
 high.
 
@@ -547,8 +549,9 @@ cycle on, and no Read walk job is sent. An entry taken in the first drain cycle,
 when the port ready was loaded without the drain, goes down the pipeline with
 its tag like an entry already there. kh_pm raises the drain at least two cycles
 before the clear, so no entry is taken in a clear, and an event is taken in a
-clear only if its sender offered it in the cycle before. The park register
-takes and releases nothing in a drain. An I/O entry that reaches S3 during the drain is completed with Command
+clear only if its sender offered it in the cycle before. An entry held in its
+register when the drain starts still moves into the pipeline once a tag of its
+kind is free, or waits there for the clear. An I/O entry that reaches S3 during the drain is completed with Command
 Aborted due to SQ Deletion, which kh_cpl discards. Commands already
 dispatched finish what was issued, and a phase that completes still reports
 done. kh_media drops the media requests that it had not offered when the drain
@@ -591,9 +594,10 @@ cmdctx_checks          each check and its status at the edges (LBA range,
                        64-bit overflow, MDTS, PRINFO, PRP offset, NSID,
                        duplicate CID on one SQ and not across SQs), then
                        1500 entries with random faults
-cmdctx_tags            all 504 I/O tags in use stalls I/O; the admin
-                       reserve; I/O passing a parked admin entry; a second
-                       admin entry stalling the channel
+cmdctx_tags            all 504 I/O tags in use stalls I/O; an admin entry
+                       passing an I/O entry that waits for a tag; the admin
+                       reserve; I/O entries passing two admin entries that
+                       wait for a tag, the second on its port
 cmdctx_dispatch        800 valid commands of every opcode and format,
                        with the room inputs drawn at random; media jobs
                        of each kind leave in commit order

@@ -3,7 +3,7 @@ kh_sqarb
 
 kh_sqarb chooses which submission queue is fetched next, reads up to eight
 entries of it from host memory in one AXI read, and hands the entries to
-kh_cmdctx one at a time. It also keeps the per-SQ count of commands in flight
+kh_cmdctx one at a time on one channel for admin and one for I/O entries. It also keeps the per-SQ count of commands in flight
 and the per-CQ count of fetched entries that have no completion slot yet,
 which limits how far it fetches ahead of a full CQ.
 
@@ -171,13 +171,21 @@ Hand-off
 --------
 
 When the last beat of a fetch arrives without error, the SQ head is written
-on ``sq_head_wr_o`` and the slot joins the completion order. The hand-off
-serves completed fetches in that order, except that a completed admin fetch
-is taken before any waiting I/O fetch. Each entry is two buffer rows, read in
-two cycles and joined in front of a four-entry output queue, so the hand-off
-rate is one entry every two cycles while no R beat takes the buffer port.
-This is far above the one command per 128 cycles that the bus allows at
-4 KiB. The slot is freed after its last row is read.
+on ``sq_head_wr_o`` and an I/O slot joins the completion order. Entries leave
+on two channels, ``sqe_o[SqeIo]`` and ``sqe_o[SqeAdmin]``, each with its own
+valid and ready and its own output queue (four entries for I/O, two for
+admin), so entries that wait for a tag of one kind never hold up the other
+kind. An I/O cursor serves the completed I/O fetches in completion order and
+an admin cursor serves the admin slot. They share the buffer port entry by
+entry, and the admin cursor goes first. A cursor starts an entry only while
+its output queue has room for it and for the entry that may still be in the
+read pipe, so a cursor whose queue is full gives the port to the other one.
+
+Each entry is two buffer rows, read in consecutive reads (R writes first) and
+joined in front of its output queue, so the hand-off rate is one entry every
+two cycles while no R beat takes the buffer port. This is far above the one
+command per 128 cycles that the bus allows at 4 KiB. The slot is freed after
+its last row is read.
 
 Counts
 ------
@@ -205,7 +213,7 @@ and its entries are handed on.
 During a drain no grant is made, a fetch that completes is dropped without a
 head write, and completed fetches are freed without reading. kh_cmdctx takes
 no entry during a drain and expects an offered entry to stay offered, so the
-entries already in the output queue stay there until the clear and are not
+entries already in the output queues stay there until the clear and are not
 counted in ``busy_o``. ``busy_o`` falls when the issued reads have returned. ``clr_i`` returns all
 control state to reset, including every SQ's enabled bit, while the settings
 in the window are kept.
@@ -263,7 +271,12 @@ Test                                What it checks
                                     boundary, at the CQ credit and at an
                                     arbitration burst of two; admin fetched first
                                     and handed off ahead of I/O fetches not yet
-                                    started; one fetch per SQ, at its head; every
+                                    started; each channel carrying only its own
+                                    kind; admin entries delivered within 1,000
+                                    cycles while the I/O channel is held with 64
+                                    entries waiting, and I/O entries delivered
+                                    while the admin channel is held with 12;
+                                    one fetch per SQ, at its head; every
                                     entry delivered once, in order, with its data,
                                     CQ and index; the CQ credit held at every AR;
                                     R SLVERR halting the SQ with window event, halt

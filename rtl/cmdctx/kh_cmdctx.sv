@@ -17,10 +17,10 @@ module kh_cmdctx
     output logic       busy_o,
     input  kh_pm_ctl_t pm_ctl_i,
 
-    // Fetched entries
-    input  sqe_t sqe_i,
-    input  logic sqe_valid_i,
-    output logic sqe_ready_o,
+    // Fetched entries, one channel per kind
+    input  sqe_t [NumSqeKinds-1:0] sqe_i,
+    input  logic [NumSqeKinds-1:0] sqe_valid_i,
+    output logic [NumSqeKinds-1:0] sqe_ready_o,
 
     // Arbitration settings and SQ classes
     input kh_arb_set_t                           arb_set_i,
@@ -76,7 +76,6 @@ module kh_cmdctx
   logic          [ TagW-1:0]       io_tag;
   logic                            io_tag_take;
   logic                            io_next;
-  logic                            park_next;
   logic                            adm_tag_valid;
   logic          [ TagW-1:0]       adm_tag;
   logic                            adm_tag_take;
@@ -228,8 +227,6 @@ module kh_cmdctx
   // Every input handshake is held off until the first cycle after reset, so no
   // port takes a transfer while the logic behind it is in reset.
   logic                         live_q;
-  logic                         sqe_valid;
-  logic                         sqe_ready;
   logic         [NumEvtSrc-1:0] evt_valid;
   logic         [NumEvtSrc-1:0] evt_ready;
   logic                         tag_ret_valid;
@@ -250,46 +247,51 @@ module kh_cmdctx
   // offered a transfer and the register will be empty. A port whose clock was
   // gated therefore shows ready low when the clock returns. Entries are refused
   // from the cycle after the drain rises, and kh_pm raises the drain at least
-  // two cycles before the clear, so no entry is taken in a clear. An entry is
-  // taken only if the tag or park place it needs is there in the next cycle.
-  // Only the held entry takes tags, so that tag is still offered when it
-  // moves on.
-  logic                 sqe_room;
-  logic                 sqe_held_q;
-  logic                 sqe_held_d;
-  logic                 sqe_port_ready_q;
-  sqe_t                 sqe_q;
-  logic [NumEvtSrc-1:0] evt_held_q;
-  logic [NumEvtSrc-1:0] evt_held_d;
-  logic [NumEvtSrc-1:0] evt_port_ready_q;
-  evt_t [NumEvtSrc-1:0] evt_q;
+  // two cycles before the clear, so no entry is taken in a clear. An I/O entry
+  // is taken only if an I/O tag is there in the next cycle. Only the held entry
+  // takes tags, so that tag is still offered when it moves on. An admin entry
+  // waits for its tag in its own register, which nothing else uses.
+  logic [NumSqeKinds-1:0] sqe_valid;
+  logic [NumSqeKinds-1:0] sqe_ready;
+  logic [NumSqeKinds-1:0] sqe_room;
+  logic [NumSqeKinds-1:0] sqe_held_q;
+  logic [NumSqeKinds-1:0] sqe_held_d;
+  logic [NumSqeKinds-1:0] sqe_port_ready_q;
+  sqe_t [NumSqeKinds-1:0] sqe_q;
+  logic [  NumEvtSrc-1:0] evt_held_q;
+  logic [  NumEvtSrc-1:0] evt_held_d;
+  logic [  NumEvtSrc-1:0] evt_port_ready_q;
+  evt_t [  NumEvtSrc-1:0] evt_q;
 
-  assign sqe_held_d = (sqe_valid_i && sqe_port_ready_q) || (sqe_held_q && !sqe_ready);
-  assign sqe_room   = (sqe_i.sqid == '0) ? !park_next : io_next;
+  assign sqe_held_d = (sqe_valid_i & sqe_port_ready_q) | (sqe_held_q & ~sqe_ready);
+  assign sqe_room[SqeIo] = io_next;
+  assign sqe_room[SqeAdmin] = 1'b1;
   assign evt_held_d = (evt_valid_i & evt_port_ready_q) | (evt_held_q & ~evt_ready);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sqe_held_q <= 1'b0;
-      sqe_port_ready_q <= 1'b0;
+      sqe_held_q <= '0;
+      sqe_port_ready_q <= '0;
       evt_held_q <= '0;
       evt_port_ready_q <= '0;
     end else if (clr_i) begin
-      sqe_held_q <= 1'b0;
-      sqe_port_ready_q <= 1'b0;
+      sqe_held_q <= '0;
+      sqe_port_ready_q <= '0;
       evt_held_q <= '0;
       evt_port_ready_q <= '0;
     end else begin
       sqe_held_q <= sqe_held_d;
-      sqe_port_ready_q <= sqe_valid_i && !sqe_held_d && !pm_ctl_i.drain && sqe_room;
+      sqe_port_ready_q <= sqe_valid_i & ~sqe_held_d & sqe_room & {NumSqeKinds{!pm_ctl_i.drain}};
       evt_held_q <= evt_held_d;
       evt_port_ready_q <= evt_valid_i & ~evt_held_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (sqe_valid_i && sqe_port_ready_q) begin
-      sqe_q <= sqe_i;
+    for (int k = 0; k < NumSqeKinds; k++) begin
+      if (sqe_valid_i[k] && sqe_port_ready_q[k]) begin
+        sqe_q[k] <= sqe_i[k];
+      end
     end
     for (int s = 0; s < NumEvtSrc; s++) begin
       if (evt_valid_i[s] && evt_port_ready_q[s]) begin
@@ -357,7 +359,6 @@ module kh_cmdctx
       .adm_tag_valid_i(adm_tag_valid),
       .adm_tag_i      (adm_tag),
       .adm_tag_take_o (adm_tag_take),
-      .park_next_o    (park_next),
       .ns_valid_i     (ns_valid),
       .ns_size_i      (ns_size),
       .ns_fmt_i       (ns_fmt),
@@ -749,18 +750,24 @@ module kh_cmdctx
   // in a clear only if it was offered in the cycle before, which the drain
   // rules out at the top level.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    clr_i |-> !sqe_ready_o && !tag_ret_ready_o && ((evt_valid_i & evt_ready_o) == '0));
+    clr_i |-> (sqe_ready_o == '0) && !tag_ret_ready_o && ((evt_valid_i & evt_ready_o) == '0));
 
   // No entry is taken once the drain has been seen for a cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni) pm_ctl_i.drain && $past(
       pm_ctl_i.drain
-  ) |-> !sqe_ready_o);
+  ) |-> (sqe_ready_o == '0));
+
+  // An I/O entry is taken at the port only with an I/O tag to take next
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+    sqe_valid_i[SqeIo] && sqe_ready_o[SqeIo] |=> io_tag_valid);
 
   // Senders hold entries and events until taken
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
-    sqe_valid_i && !sqe_ready_o |=> sqe_valid_i && $stable(
-      sqe_i
-  ));
+  for (genvar k = 0; k < NumSqeKinds; k++) begin : g_sqe_asrt
+    assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+      sqe_valid_i[k] && !sqe_ready_o[k] |=> sqe_valid_i[k] && $stable(
+        sqe_i[k]
+    ));
+  end
   for (genvar s = 0; s < NumEvtSrc; s++) begin : g_evt_asrt
     assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
       evt_valid_i[s] && !evt_ready_o[s] |=> evt_valid_i[s] && $stable(

@@ -13,10 +13,10 @@ module kh_cmdctx_entry
     input logic       clr_i,
     input kh_pm_ctl_t pm_ctl_i,
 
-    // Fetched entries
-    input  kh_sqe_t sqe_i,
-    input  logic    sqe_valid_i,
-    output logic    sqe_ready_o,
+    // Fetched entries, one channel per kind
+    input  kh_sqe_t [NumSqeKinds-1:0] sqe_i,
+    input  logic    [NumSqeKinds-1:0] sqe_valid_i,
+    output logic    [NumSqeKinds-1:0] sqe_ready_o,
 
     // Tags
     input  logic            io_tag_valid_i,
@@ -25,7 +25,6 @@ module kh_cmdctx_entry
     input  logic            adm_tag_valid_i,
     input  logic [TagW-1:0] adm_tag_i,
     output logic            adm_tag_take_o,
-    output logic            park_next_o,
 
     // Namespace table and transfer limit
     input logic    [NumNs-1:0]       ns_valid_i,
@@ -175,20 +174,13 @@ module kh_cmdctx_entry
   s3x_t                        s3x_q;
   s3x_t                        s3x_d;
 
-  logic                        park_valid_q;
-  kh_sqe_t                     park_q;
-
   logic                        drain;
   logic                        adv;
   logic                        s3_go;
   logic                        can_load;
-  logic                        park_go;
   logic                        held_moves;
-  logic                        in_adm;
-  logic                        take_park;
   logic                        take_io;
   logic                        take_adm;
-  logic                        to_park;
   logic                        load_s1;
   kh_sqe_t                     load_sqe;
   logic           [  TagW-1:0] load_tag;
@@ -220,26 +212,21 @@ module kh_cmdctx_entry
 
   assign drain = pm_ctl_i.drain;
 
-  // Choose the source of the next entry
-  // An admin entry without a tag waits in the park register, so I/O entries
-  // behind it keep moving and a pending queue delete is never blocked. The
-  // entry at sqe_i was taken at the unit's port before the drain reached it,
-  // so it still goes down the pipeline in a drain. The park register is
-  // frozen in a drain.
-  assign in_adm = (sqe_i.sqid == '0);
+  // Choose the kind of the next entry, admin first
+  // Each kind is taken while a tag of its kind is free, whatever the other
+  // kind waits for. The entries at sqe_i were taken at the unit's port before
+  // the drain reached them, so they still go down the pipeline in a drain.
   assign can_load = adv && lk_gnt_i && !clr_i;
-  assign park_go = park_valid_q && adm_tag_valid_i && !drain;
-  assign take_park = park_go && can_load;
-  assign take_io = sqe_valid_i && !in_adm && io_tag_valid_i && can_load && !park_go;
-  assign take_adm = sqe_valid_i && in_adm && !park_valid_q && adm_tag_valid_i && can_load;
-  assign to_park = sqe_valid_i && in_adm && !park_valid_q && !take_adm && !drain && !clr_i;
-  assign load_s1 = take_park || take_io || take_adm;
+  assign take_adm = sqe_valid_i[SqeAdmin] && adm_tag_valid_i && can_load;
+  assign take_io = sqe_valid_i[SqeIo] && io_tag_valid_i && can_load && !take_adm;
+  assign load_s1 = take_adm || take_io;
 
-  assign sqe_ready_o = take_io || take_adm || to_park;
+  assign sqe_ready_o[SqeIo] = take_io;
+  assign sqe_ready_o[SqeAdmin] = take_adm;
   assign io_tag_take_o = take_io;
-  assign adm_tag_take_o = take_park || take_adm;
-  assign load_sqe = take_park ? park_q : sqe_i;
-  assign load_tag = take_io ? io_tag_i : adm_tag_i;
+  assign adm_tag_take_o = take_adm;
+  assign load_sqe = take_adm ? sqe_i[SqeAdmin] : sqe_i[SqeIo];
+  assign load_tag = take_adm ? adm_tag_i : io_tag_i;
 
   // Look up the CID table as the entry is taken
   assign lk_req_o = load_s1;
@@ -250,31 +237,9 @@ module kh_cmdctx_entry
   assign lk_cap_o = s1_valid_q && adv;
 
   // Store admin entries for firmware
-  assign adm_wr_o = take_park || take_adm;
+  assign adm_wr_o = take_adm;
   assign adm_wr_tag_o = adm_tag_i;
   assign adm_wr_sqe_o = load_sqe.sqe;
-
-  // Hold admin entries that wait for a tag
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      park_valid_q <= 1'b0;
-    end else if (clr_i) begin
-      park_valid_q <= 1'b0;
-    end else if (to_park) begin
-      park_valid_q <= 1'b1;
-    end else if (take_park) begin
-      park_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (to_park) begin
-      park_q <= sqe_i;
-    end
-  end
-
-  // The park register is full in the next cycle
-  assign park_next_o = !clr_i && (to_park || (park_valid_q && !take_park));
 
   // Advance every stage together
   assign adv = !s3_valid_q || s3_go;
@@ -302,7 +267,7 @@ module kh_cmdctx_entry
           sqid: load_sqe.sqid,
           cqid: load_sqe.cqid,
           tag: load_tag,
-          adm: take_park || take_adm,
+          adm: take_adm,
           set: lk_set_i
       };
     end
@@ -604,11 +569,10 @@ module kh_cmdctx_entry
   assign st_read_o = (s3_q.cmd == CmdRead);
   assign st_no_host_o = (s3_q.cmd == CmdFlush) || (s3_q.cmd == CmdZeroes);
 
-  // The park register and an entry that waits for a tag are left out, because
-  // the tag return wakes the unit. Outside a drain a held admin entry can
-  // always move to the park register.
-  assign held_moves = sqe_valid_i && (in_adm ? (!park_valid_q && (adm_tag_valid_i || !drain)) :
-                                               io_tag_valid_i);
+  // An entry that waits for a tag is left out, because the tag return wakes
+  // the unit
+  assign held_moves = (sqe_valid_i[SqeAdmin] && adm_tag_valid_i) ||
+      (sqe_valid_i[SqeIo] && io_tag_valid_i);
   assign busy_o = s1_valid_q || s2_valid_q || s3_valid_q || held_moves;
 
   // Sink fields that the checks do not use
@@ -617,7 +581,8 @@ module kh_cmdctx_entry
                            f1.mptr, f1.cdw2, f1.cdw3, f1.cdw13, f1.cdw14, f1.cdw15, f1.rsvd0,
                            s3_q.nsze[31:0],
                            s3_q.bad_opc, s3_q.lba_lo, s3_q.meta_host, s3_q.blocks, load_sqe.sqid,
-                           load_sqe.cqid, load_sqe.sq_pos, sqe_i.sq_pos, park_q.sq_pos};
+                           load_sqe.cqid, load_sqe.sq_pos, sqe_i[SqeIo].sq_pos,
+                           sqe_i[SqeAdmin].sq_pos};
 
 `ifndef SYNTHESIS
   // Outputs are pushed only from a committing stage into queues with room
@@ -626,13 +591,22 @@ module kh_cmdctx_entry
   assert property (@(posedge clk_i) disable iff (!rst_ni) mbox_push_o |-> mbox_ready_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_valid_o |-> media_valid_o);
 
-  // A taken entry has a tag of its kind
+  // A taken entry has a tag of its kind and comes from its own channel
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_io |-> io_tag_valid_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (take_park || take_adm) |-> adm_tag_valid_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_io && (take_park || take_adm)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_adm |-> adm_tag_valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_io && take_adm));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sqe_valid_i[SqeAdmin] |-> sqe_i[SqeAdmin].sqid == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sqe_valid_i[SqeIo] |-> sqe_i[SqeIo].sqid != '0);
 
-  // Nothing is parked or taken from the park register during a drain
-  assert property (@(posedge clk_i) disable iff (!rst_ni) drain |-> !to_park && !take_park);
+  // An entry with a tag of its kind free waits only for the pipeline, never for
+  // an entry of the other kind that has no tag
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sqe_valid_i[SqeAdmin] && adm_tag_valid_i && can_load |-> take_adm);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sqe_valid_i[SqeIo] && io_tag_valid_i && can_load && !(sqe_valid_i[SqeAdmin] && adm_tag_valid_i)
+    |-> take_io);
 
   // The lookup always has the port when an entry is taken
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_s1 |-> lk_gnt_i);
@@ -641,11 +615,13 @@ module kh_cmdctx_entry
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s3_valid_q |-> (s3_q.adm == (32'(s3_q.tag) < Cfg.admin_tags)));
 
-  // Entry held by the sender until taken
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
-    sqe_valid_i && !sqe_ready_o |=> sqe_valid_i && $stable(
-      sqe_i
-  ));
+  // Entries held by the sender until taken
+  for (genvar k = 0; k < NumSqeKinds; k++) begin : g_sqe_asrt
+    assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
+      sqe_valid_i[k] && !sqe_ready_o[k] |=> sqe_valid_i[k] && $stable(
+        sqe_i[k]
+    ));
+  end
 `endif
 
 endmodule

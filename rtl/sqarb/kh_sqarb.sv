@@ -38,10 +38,10 @@ module kh_sqarb
     output rd_req_t axi_rd_req_o,
     input  rd_rsp_t axi_rd_rsp_i,
 
-    // Entries to kh_cmdctx
-    output sqe_t sqe_o,
-    output logic sqe_valid_o,
-    input  logic sqe_ready_i,
+    // Entries to kh_cmdctx, one channel per kind
+    output sqe_t [NumSqeKinds-1:0] sqe_o,
+    output logic [NumSqeKinds-1:0] sqe_valid_o,
+    input  logic [NumSqeKinds-1:0] sqe_ready_i,
 
     // Arbitration settings and SQ classes, for the dispatch order of kh_cmdctx
     output kh_arb_set_t                           arb_set_o,

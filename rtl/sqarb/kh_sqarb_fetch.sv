@@ -47,10 +47,10 @@ module kh_sqarb_fetch
     output rd_req_t axi_rd_req_o,
     input  rd_rsp_t axi_rd_rsp_i,
 
-    // Entries to kh_cmdctx
-    output sqe_t sqe_o,
-    output logic sqe_valid_o,
-    input  logic sqe_ready_i,
+    // Entries to kh_cmdctx, one channel per kind
+    output sqe_t [NumSqeKinds-1:0] sqe_o,
+    output logic [NumSqeKinds-1:0] sqe_valid_o,
+    input  logic [NumSqeKinds-1:0] sqe_ready_i,
 
     output logic busy_o
 );
@@ -59,7 +59,8 @@ module kh_sqarb_fetch
   localparam int unsigned BeatIdxW = $clog2(2 * Cfg.fetch_max);
   localparam int unsigned EntryIdxW = $clog2(Cfg.fetch_max);
   localparam int unsigned RowW = SlotIdxW + BeatIdxW;
-  localparam int unsigned OutDepth = 4;
+  localparam int unsigned IoDepth = 4;
+  localparam int unsigned AdminDepth = 2;
   localparam logic [2:0] BeatSize32 = 3'd5;
 
   // Per-slot fetch record
@@ -119,24 +120,32 @@ module kh_sqarb_fetch
   logic [$clog2(Slots+1)-1:0] io_count;
   logic io_in_ready;
 
-  // Hand-off
+  // Hand-off cursors for I/O and admin fetches
   logic hs_active_q;
   logic [SlotIdxW-1:0] hs_slot_q;
   logic [EntryIdxW-1:0] hs_entry_q;
+  logic [EntryIdxW-1:0] adm_entry_q;
   logic hs_half_q;
+  logic hs_adm_q;
   logic hs_start;
-  logic hs_from_admin;
+  logic pick_adm;
+  logic pick_io;
+  logic read_adm;
+  logic [SlotIdxW-1:0] read_slot;
+  logic [EntryIdxW-1:0] read_entry;
   logic hs_read;
   logic hs_last_read;
-  logic hs_room;
+  logic [NumSqeKinds-1:0] out_room;
   logic rd_pend_q;
   logic rd_half_q;
+  logic rd_adm_q;
   entry_meta_t rd_meta_q;
   logic [BeatW-1:0] low_q;
-  logic out_push;
-  logic out_in_ready;
+  logic [NumSqeKinds-1:0] out_push;
+  logic [NumSqeKinds-1:0] out_in_ready;
   sqe_t out_in;
-  logic [$clog2(OutDepth+1)-1:0] out_count;
+  logic [$clog2(IoDepth+1)-1:0] io_out_count;
+  logic [$clog2(AdminDepth+1)-1:0] adm_out_count;
   logic out_clr;
 
   // Track reset release
@@ -300,7 +309,7 @@ module kh_sqarb_fetch
       admin_ready_q <= 1'b0;
     end else if (r_final && !r_drop && (r_slot_q == SlotIdxW'(AdminSlot))) begin
       admin_ready_q <= 1'b1;
-    end else if (hs_start && hs_from_admin) begin
+    end else if (hs_last_read && read_adm) begin
       admin_ready_q <= 1'b0;
     end else if (drain_i) begin
       admin_ready_q <= 1'b0;
@@ -311,54 +320,79 @@ module kh_sqarb_fetch
   // Hand-off to kh_cmdctx
   // --------------------------------------------------------------------------
 
-  // Pick the next fetch, admin first
+  // Start the next I/O fetch
   // While the controller drains, completed fetches are popped and freed
   // without reading, so the unit can go idle.
-  assign hs_from_admin = admin_ready_q;
-  assign hs_start = !hs_active_q && (admin_ready_q || io_valid);
-  assign io_pop = io_valid && ((hs_start && !hs_from_admin) || drain_i);
+  assign hs_start = !hs_active_q && io_valid;
+  assign io_pop = io_valid && (hs_start || drain_i);
 
-  // Read two rows per entry, R writes first
-  // An entry is started only while the output queue can take it and the one
-  // that may still be in the read pipe.
-  assign hs_room = out_count <= ($clog2(OutDepth + 1))'(OutDepth - 2);
-  assign hs_read = hs_active_q && !r_valid_q && !drain_i && (hs_half_q || hs_room);
+  // Pick the kind of the next entry, admin first
+  // An entry is started only while its channel can take it and the one that
+  // may still be in the read pipe. Its high half is read next, R writes first,
+  // so an entry of either kind never waits for the other kind's channel.
+  assign out_room[SqeIo] = io_out_count <= ($clog2(IoDepth + 1))'(IoDepth - 2);
+  assign out_room[SqeAdmin] = adm_out_count <= ($clog2(AdminDepth + 1))'(AdminDepth - 2);
+  assign pick_adm = admin_ready_q && out_room[SqeAdmin];
+  assign pick_io = hs_active_q && out_room[SqeIo];
+  assign read_adm = hs_half_q ? hs_adm_q : pick_adm;
+  assign read_slot = read_adm ? SlotIdxW'(AdminSlot) : hs_slot_q;
+  assign read_entry = read_adm ? adm_entry_q : hs_entry_q;
+  assign hs_read = !r_valid_q && !drain_i && (hs_half_q || pick_adm || pick_io);
   assign hs_last_read = hs_read && hs_half_q &&
-      (hs_entry_q == EntryIdxW'(rec_q[hs_slot_q].count - 1'b1));
+      (read_entry == EntryIdxW'(rec_q[read_slot].count - 1'b1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hs_active_q <= 1'b0;
       hs_slot_q   <= '0;
       hs_entry_q  <= '0;
-      hs_half_q   <= 1'b0;
     end else if (clr_i) begin
       hs_active_q <= 1'b0;
       hs_slot_q   <= '0;
       hs_entry_q  <= '0;
-      hs_half_q   <= 1'b0;
     end else if (hs_start && !drain_i) begin
       hs_active_q <= 1'b1;
-      hs_slot_q   <= hs_from_admin ? SlotIdxW'(AdminSlot) : io_slot;
+      hs_slot_q   <= io_slot;
       hs_entry_q  <= '0;
-      hs_half_q   <= 1'b0;
     end else if (hs_active_q && drain_i) begin
       hs_active_q <= 1'b0;
-    end else if (hs_read) begin
-      hs_half_q <= !hs_half_q;
-      if (hs_half_q) begin
-        hs_entry_q <= hs_entry_q + 1'b1;
-      end
+    end else if (hs_read && hs_half_q && !read_adm) begin
+      hs_entry_q <= hs_entry_q + 1'b1;
       if (hs_last_read) begin
         hs_active_q <= 1'b0;
       end
     end
   end
 
+  // Step the admin cursor
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      adm_entry_q <= '0;
+    end else if (clr_i || drain_i || (hs_last_read && read_adm)) begin
+      adm_entry_q <= '0;
+    end else if (hs_read && hs_half_q && read_adm) begin
+      adm_entry_q <= adm_entry_q + 1'b1;
+    end
+  end
+
+  // Track the half and kind of the entry being read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hs_half_q <= 1'b0;
+      hs_adm_q  <= 1'b0;
+    end else if (clr_i || drain_i) begin
+      hs_half_q <= 1'b0;
+      hs_adm_q  <= 1'b0;
+    end else if (hs_read) begin
+      hs_half_q <= !hs_half_q;
+      hs_adm_q  <= read_adm;
+    end
+  end
+
   // Share the one RAM port
   assign ram_en   = r_valid_q || hs_read;
   assign ram_we   = r_valid_q;
-  assign ram_addr = r_valid_q ? {r_slot_q, beat_q[r_slot_q]} : {hs_slot_q, hs_entry_q, hs_half_q};
+  assign ram_addr = r_valid_q ? {r_slot_q, beat_q[r_slot_q]} : {read_slot, read_entry, hs_half_q};
 
   kh_sram_sp #(
       .Width(BeatW),
@@ -377,20 +411,23 @@ module kh_sqarb_fetch
     if (!rst_ni) begin
       rd_pend_q <= 1'b0;
       rd_half_q <= 1'b0;
+      rd_adm_q  <= 1'b0;
     end else if (clr_i) begin
       rd_pend_q <= 1'b0;
       rd_half_q <= 1'b0;
+      rd_adm_q  <= 1'b0;
     end else begin
       rd_pend_q <= hs_read;
       rd_half_q <= hs_half_q;
+      rd_adm_q  <= read_adm;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (hs_read) begin
-      rd_meta_q.qid  <= rec_q[hs_slot_q].qid;
-      rd_meta_q.cqid <= rec_q[hs_slot_q].cqid;
-      rd_meta_q.pos  <= rec_q[hs_slot_q].pos + QptrW'(hs_entry_q);
+      rd_meta_q.qid  <= rec_q[read_slot].qid;
+      rd_meta_q.cqid <= rec_q[read_slot].cqid;
+      rd_meta_q.pos  <= rec_q[read_slot].pos + QptrW'(read_entry);
     end
   end
 
@@ -401,7 +438,8 @@ module kh_sqarb_fetch
   end
 
   // Assemble the entry
-  assign out_push = rd_pend_q && rd_half_q && !drain_i;
+  assign out_push[SqeIo] = rd_pend_q && rd_half_q && !rd_adm_q && !drain_i;
+  assign out_push[SqeAdmin] = rd_pend_q && rd_half_q && rd_adm_q && !drain_i;
 
   always_comb begin
     out_in        = '0;
@@ -418,18 +456,34 @@ module kh_sqarb_fetch
 
   kh_fifo #(
       .T    (sqe_t),
-      .Depth(OutDepth)
-  ) u_out_fifo (
+      .Depth(IoDepth)
+  ) u_io_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clr_i      (out_clr),
-      .in_valid_i (out_push),
-      .in_ready_o (out_in_ready),
+      .in_valid_i (out_push[SqeIo]),
+      .in_ready_o (out_in_ready[SqeIo]),
       .in_data_i  (out_in),
-      .out_valid_o(sqe_valid_o),
-      .out_ready_i(sqe_ready_i),
-      .out_data_o (sqe_o),
-      .count_o    (out_count)
+      .out_valid_o(sqe_valid_o[SqeIo]),
+      .out_ready_i(sqe_ready_i[SqeIo]),
+      .out_data_o (sqe_o[SqeIo]),
+      .count_o    (io_out_count)
+  );
+
+  kh_fifo #(
+      .T    (sqe_t),
+      .Depth(AdminDepth)
+  ) u_adm_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (out_clr),
+      .in_valid_i (out_push[SqeAdmin]),
+      .in_ready_o (out_in_ready[SqeAdmin]),
+      .in_data_i  (out_in),
+      .out_valid_o(sqe_valid_o[SqeAdmin]),
+      .out_ready_i(sqe_ready_i[SqeAdmin]),
+      .out_data_o (sqe_o[SqeAdmin]),
+      .count_o    (adm_out_count)
   );
 
   // --------------------------------------------------------------------------
@@ -448,7 +502,7 @@ module kh_sqarb_fetch
       busy_d[r_slot_q] = 1'b0;
     end
     if (hs_last_read) begin
-      busy_d[hs_slot_q] = 1'b0;
+      busy_d[read_slot] = 1'b0;
     end
     if (hs_active_q && drain_i) begin
       busy_d[hs_slot_q] = 1'b0;
@@ -477,15 +531,36 @@ module kh_sqarb_fetch
   logic unused_levels;
   assign unused_levels = ^{ar_count, io_count};
 
-  assign busy_o = (|busy_q) || r_valid_q || rd_pend_q || (sqe_valid_o && !drain_i) || done_valid_o;
+  assign busy_o = (|busy_q) || r_valid_q || rd_pend_q || ((|sqe_valid_o) && !drain_i) || done_valid_o;
 
 `ifndef SYNTHESIS
   // Queues sized by the slot count never refuse a push
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_push |-> ar_in_ready);
   assert property (@(posedge clk_i) disable iff (!rst_ni) io_push |-> io_in_ready);
 
-  // Output queue has room for every assembled entry
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_push |-> out_in_ready);
+  // Output queues have room for every assembled entry
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (out_push & ~out_in_ready) == '0);
+
+  // Each channel carries entries of its own kind
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sqe_valid_o[SqeAdmin] |-> sqe_o[SqeAdmin].sqid == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sqe_valid_o[SqeIo] |-> sqe_o[SqeIo].sqid != '0);
+
+  // A complete admin fetch is read while its channel has room, whatever the
+  // I/O cursor waits for
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    admin_ready_q && out_room[SqeAdmin] && !hs_half_q && !r_valid_q && !drain_i |->
+    hs_read && read_adm);
+
+  // An I/O fetch is read while its channel has room and no admin entry goes first
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hs_active_q && out_room[SqeIo] && !pick_adm && !hs_half_q && !r_valid_q && !drain_i |->
+    hs_read && !read_adm);
+
+  // The high half of an entry is the next read, of the same kind
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hs_half_q && !r_valid_q && !drain_i |-> hs_read && (read_adm == hs_adm_q));
 
   // Slots are reserved before use and only free ones are reserved
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i |-> !busy_q[alloc_slot_i]);
@@ -500,12 +575,15 @@ module kh_sqarb_fetch
 
   // Hand-off reads only a slot that is owned
   assert property (@(posedge clk_i) disable iff (!rst_ni) hs_active_q |-> busy_q[hs_slot_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) admin_ready_q |-> busy_q[AdminSlot]);
 
-  // Output channel holds its entry until taken
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sqe_valid_o && !sqe_ready_i && !out_clr |=> sqe_valid_o && $stable(
-      sqe_o
-  ));
+  // Output channels hold their entries until taken
+  for (genvar k = 0; k < NumSqeKinds; k++) begin : g_out_asrt
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sqe_valid_o[k] && !sqe_ready_i[k] && !out_clr |=> sqe_valid_o[k] && $stable(
+        sqe_o[k]
+    ));
+  end
 
   // AR channel holds until taken
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -7,6 +7,8 @@ module tb_kh_cmdctx;
   localparam int NumTags = Cfg.num_tags;
   localparam int AdmTags = Cfg.admin_tags;
   localparam int IoTags = NumTags - AdmTags;
+  // Cycles from the offer of an admin entry, with an admin tag free, to its port handshake
+  localparam int AdmPassLimit = 8;
   localparam int NumNs = Cfg.namespaces;
   localparam int Watchdog = 1500000;
 
@@ -54,9 +56,9 @@ module tb_kh_cmdctx;
   logic                          clr_i;
   logic                          busy_o;
   kh_pm_ctl_t                    pm_ctl_i;
-  kh_sqe_t                       sqe_i;
-  logic                          sqe_valid_i;
-  logic                          sqe_ready_o;
+  kh_sqe_t     [NumSqeKinds-1:0] sqe_i;
+  logic        [NumSqeKinds-1:0] sqe_valid_i;
+  logic        [NumSqeKinds-1:0] sqe_ready_o;
   kh_walk_job_t                  walk_job_o;
   logic                          walk_job_valid_o;
   logic                          walk_job_ready_i;
@@ -203,7 +205,8 @@ module tb_kh_cmdctx;
   // The entry port ready is a flop, so the drain stops it from the second cycle
   bit drain_seen;
 
-  Cmd sq_q[$];
+  // Entries waiting for their channel, by kind
+  Cmd sq_q[NumSqeKinds][$];
   Cmd media_q[$];
   Cmd walkw_q[$];
   // Committed I/O commands of each media kind (Read, other) and SQ class, in commit order
@@ -633,7 +636,7 @@ module tb_kh_cmdctx;
   // Drivers
   // --------------------------------------------------------------------------
 
-  bit sqe_taken;
+  bit [NumSqeKinds-1:0] sqe_taken;
   bit [NumEvtSrc-1:0] ev_taken;
   bit ret_taken;
   typedef struct {
@@ -716,7 +719,7 @@ module tb_kh_cmdctx;
   always @(negedge clk_i) begin
     bit was_taken;
     if (!rst_ni || !drivers_on || clearing || resetting) begin
-      sqe_valid_i <= 1'b0;
+      sqe_valid_i <= '0;
       evt_valid_i <= '0;
       tag_ret_valid_i <= 1'b0;
       pi_chunk_in_i <= 1'b0;
@@ -724,20 +727,24 @@ module tb_kh_cmdctx;
       buf_chunk_out_i <= 1'b0;
       buf_fill_out_i <= 1'b0;
       media_fill_out_i <= 1'b0;
-      sqe_taken = 1'b0;
+      sqe_taken = '0;
       ev_taken  = '0;
       ret_taken = 1'b0;
     end else begin
-      // Entries
-      was_taken = sqe_taken;
-      if (sqe_taken) begin
-        sqe_valid_i <= 1'b0;
-        sqe_taken = 1'b0;
-        void'(sq_q.pop_front());
-      end
-      if ((!sqe_valid_i || was_taken) && sq_q.size() > 0 && $urandom_range(99) >= sqe_gap_pct) begin
-        sqe_valid_i <= 1'b1;
-        sqe_i <= sq_q[0].e;
+      // Entries, each kind on its own channel
+      for (int k = 0; k < NumSqeKinds; k++) begin
+        was_taken = sqe_taken[k];
+        if (sqe_taken[k]) begin
+          sqe_valid_i[k] <= 1'b0;
+          sqe_taken[k] = 1'b0;
+          void'(sq_q[k].pop_front());
+        end
+        if ((!sqe_valid_i[k] || was_taken) && sq_q[k].size() > 0) begin
+          if ($urandom_range(99) >= sqe_gap_pct) begin
+            sqe_valid_i[k] <= 1'b1;
+            sqe_i[k] <= sq_q[k][0].e;
+          end
+        end
       end
 
       // Events
@@ -999,7 +1006,7 @@ module tb_kh_cmdctx;
     if (!rst_ni) rst_edges <= rst_edges + 1;
     else rst_edges <= 0;
     if (!rst_ni && rst_edges > 0) begin
-      if (walk_job_valid_o || media_job_valid_o || cpl_req_valid_o || sqe_ready_o ||
+      if (walk_job_valid_o || media_job_valid_o || cpl_req_valid_o || (sqe_ready_o != '0) ||
           tag_ret_ready_o || (evt_ready_o != '0) || rb_rsp_o.ready || rb_rsp_o.rvalid) begin
         fail("a port is active in reset");
       end
@@ -1414,10 +1421,14 @@ module tb_kh_cmdctx;
     end
 
     // Entries
-    if (sqe_valid_i && sqe_ready_o) begin
-      if (sq_q.size() == 0 || sq_q[0].e !== sqe_i) fail("entry driver out of step");
-      on_sqe(sq_q[0]);
-      sqe_taken = 1'b1;
+    for (int k = 0; k < NumSqeKinds; k++) begin
+      if (sqe_valid_i[k] && sqe_ready_o[k]) begin
+        if (sq_q[k].size() == 0 || sq_q[k][0].e !== sqe_i[k]) fail("entry driver out of step");
+        else begin
+          on_sqe(sq_q[k][0]);
+          sqe_taken[k] = 1'b1;
+        end
+      end
     end
 
     // Events
@@ -1451,14 +1462,22 @@ module tb_kh_cmdctx;
   // Stimulus helpers
   // --------------------------------------------------------------------------
 
+  function automatic int kind_of(Cmd c);
+    return (c.e.sqid == '0) ? SqeAdmin : SqeIo;
+  endfunction
+
   task automatic send(Cmd c);
-    sq_q.push_back(c);
+    sq_q[kind_of(c)].push_back(c);
   endtask
+
+  function automatic int unsent();
+    return sq_q[SqeIo].size() + sq_q[SqeAdmin].size();
+  endfunction
 
   task automatic wait_sent();
     int t0;
     t0 = cycle;
-    while (sq_q.size() > 0) begin
+    while (unsent() > 0) begin
       @(posedge clk_i);
       if (cycle - t0 > 100000) fail("entries not taken");
     end
@@ -1468,7 +1487,7 @@ module tb_kh_cmdctx;
   task automatic wait_idle(int limit = 100000);
     int t0;
     t0 = cycle;
-    while (sq_q.size() > 0 || io_outstanding > 0 || fail_list.size() > 0 || ret_q.size() > 0 ||
+    while (unsent() > 0 || io_outstanding > 0 || fail_list.size() > 0 || ret_q.size() > 0 ||
            media_q.size() > 0 || walkw_q.size() > 0) begin
       @(posedge clk_i);
       if (cycle - t0 > limit) begin
@@ -1484,7 +1503,7 @@ module tb_kh_cmdctx;
         end
         fail($sformatf(
              "not idle: sq %0d io %0d fail %0d ret %0d media %0d walk %0d",
-             sq_q.size(),
+             unsent(),
              io_outstanding,
              fail_list.size(),
              ret_q.size(),
@@ -1750,7 +1769,7 @@ module tb_kh_cmdctx;
     path_buf.delete();
     path_fill.delete();
     fence_start.delete();
-    sq_q.delete();
+    foreach (sq_q[k]) sq_q[k].delete();
     media_q.delete();
     walkw_q.delete();
     foreach (kind_q[k]) kind_q[k].delete();
@@ -1788,9 +1807,9 @@ module tb_kh_cmdctx;
     rst_ni = 1'b1;
     resetting = 1'b0;
     if (first != null) begin
-      sq_q.push_back(first);
-      sqe_valid_i = 1'b1;
-      sqe_i = first.e;
+      sq_q[kind_of(first)].push_back(first);
+      sqe_valid_i[kind_of(first)] = 1'b1;
+      sqe_i[kind_of(first)] = first.e;
     end
   endtask
 
@@ -1800,10 +1819,10 @@ module tb_kh_cmdctx;
     @(negedge clk_i);
     clearing = 1'b1;
     clr_i <= 1'b1;
-    sqe_valid_i <= 1'b0;
+    sqe_valid_i <= '0;
     evt_valid_i <= '0;
     tag_ret_valid_i <= 1'b0;
-    sqe_taken = 1'b0;
+    sqe_taken = '0;
     ev_taken  = '0;
     ret_taken = 1'b0;
     model_reset(1'b1);
@@ -2042,7 +2061,7 @@ module tb_kh_cmdctx;
     wait_idle();
   endtask
 
-  // Tag pool exhaustion, the admin reserve and I/O passing a stalled admin entry
+  // Tag pool exhaustion, the admin reserve, and each kind passing the other
   task automatic test_tags();
     Cmd held[$];
     Cmd c;
@@ -2069,9 +2088,23 @@ module tb_kh_cmdctx;
     t0 = cycle;
     while (cycle - t0 < 300) begin
       @(posedge clk_i);
-      if (sqe_valid_i && sqe_ready_o) fail("I/O entry taken with every I/O tag in use");
+      if (sqe_valid_i[SqeIo] && sqe_ready_o[SqeIo])
+        fail("I/O entry taken with every I/O tag in use");
     end
     if (!busy_o) fail("busy_o low with I/O tags in use");
+
+    $display("tags: admin passes an I/O entry that waits for a tag");
+    c = m.admin_cmd();
+    send(c);
+    t0 = cycle;
+    while (!c.accepted) begin
+      @(posedge clk_i);
+      if (cycle - t0 > AdmPassLimit) fail("admin entry held behind an I/O entry without a tag");
+    end
+    if (sq_q[SqeIo].size() != 1) fail("I/O entry taken with every I/O tag in use");
+    fw_pop(c);
+    fw_complete(c);
+    wait_adm_done(c);
 
     $display("tags: release one I/O tag");
     held[0].hold = 1'b0;
@@ -2112,19 +2145,19 @@ module tb_kh_cmdctx;
       rb_read(RegMboxStatus, rd);
       if (rd[0]) fail("admin entry reached the mailbox without a tag");
     end
-    // A second admin entry stalls the channel
+    // A second admin entry stalls only its own channel
     c = m.admin_cmd();
     adm.push_back(c);
     send(c);
-    send(m.good_cmd(ClsWrite, 50));
+    for (int i = 0; i < 8; i++) send(m.good_cmd(i % 5, 50 + i));
     t0 = cycle;
     while (cycle - t0 < 200) begin
       @(posedge clk_i);
-      if (sqe_valid_i && sqe_ready_o && sq_q[0].cls == ClsAdmin) begin
+      if (sqe_valid_i[SqeAdmin] && sqe_ready_o[SqeAdmin])
         fail("second admin entry taken without a tag");
-      end
     end
-    if (sq_q.size() != 2) fail("channel did not stall on the second admin entry");
+    if (sq_q[SqeAdmin].size() != 1) fail("admin channel did not stall on the second admin entry");
+    if (sq_q[SqeIo].size() != 0) fail("I/O entries held behind admin entries without a tag");
 
     $display("tags: complete admin entries, the waiting ones follow");
     fw_complete(popped[0]);
@@ -3074,7 +3107,7 @@ module tb_kh_cmdctx;
     t0 = cycle;
     while (cycle - t0 < 200) begin
       @(posedge clk_i);
-      if (sqe_ready_o) fail("entry taken in a drain");
+      if (sqe_ready_o != '0) fail("entry taken in a drain");
     end
     // The entry stays offered until the clear drops it
     // A read whose media phase is done and chunk 0 never comes
@@ -3173,7 +3206,7 @@ module tb_kh_cmdctx;
                 9
             ))
               0: send(m.fuzz_cmd());
-              1: if (sq_q.size() < 4) send(m.admin_cmd());
+              1: if (unsent() < 4) send(m.admin_cmd());
               default: begin
                 c = m.good_cmd($urandom_range(0, 4), $urandom_range(1, 128));
                 c.slow = ($urandom_range(9) == 0);
@@ -3254,7 +3287,7 @@ module tb_kh_cmdctx;
     clr_i = 1'b0;
     pm_ctl_i = '0;
     rb_req_i = '0;
-    sqe_valid_i = 1'b0;
+    sqe_valid_i = '0;
     evt_valid_i = '0;
     tag_ret_valid_i = 1'b0;
     walk_job_ready_i = 1'b0;

@@ -41,9 +41,9 @@ module tb_sqarb;
   logic cq_wait;
   axi_rd_req_t axi_req;
   axi_rd_rsp_t axi_rsp;
-  kh_sqe_t sqe;
-  logic sqe_valid;
-  logic sqe_ready;
+  kh_sqe_t [NumSqeKinds-1:0] sqe;
+  logic [NumSqeKinds-1:0] sqe_valid;
+  logic [NumSqeKinds-1:0] sqe_ready;
   kh_cq_post_t cq_post;
   logic cq_post_valid;
   logic cq_post_ready;
@@ -157,6 +157,7 @@ module tb_sqarb;
   bit hold_ret;
   bit traffic_on;
   bit sink_on;
+  bit [NumSqeKinds-1:0] sink_stop;
   bit slverr_on;
   int admin_latency;
   int slow_sq = -1;
@@ -442,28 +443,36 @@ module tb_sqarb;
   // Entry sink, postings and returns
   // --------------------------------------------------------------------------
 
+  // Draw each channel's ready on its own
   always @(negedge clk) begin
-    sqe_ready <= sink_on && !pm_ctl.drain && ($urandom_range(9) < 6);
+    for (int k = 0; k < NumSqeKinds; k++) begin
+      sqe_ready[k] <= sink_on && !sink_stop[k] && !pm_ctl.drain && ($urandom_range(9) < 6);
+    end
   end
 
   always @(posedge clk) begin
-    if (rst_n && sqe_valid && sqe_ready) begin
-      int q;
-      entry_t e;
-      q = int'(sqe.sqid);
-      if (q >= NumSq || expect_q[q].size() == 0)
-        $fatal(1, "tb_sqarb: unexpected entry from SQ %0d", q);
-      e = expect_q[q].pop_front();
-      if (int'(sqe.sq_pos) != e.pos)
-        $fatal(1, "tb_sqarb: SQ %0d entry at %0d, expected %0d", q, sqe.sq_pos, e.pos);
-      if (int'(sqe.cqid) != sq_cq[q]) $fatal(1, "tb_sqarb: SQ %0d entry with CQ %0d", q, sqe.cqid);
-      if (sqe.sqe != entry_data(q, e.pos, e.seq))
-        $fatal(1, "tb_sqarb: SQ %0d entry %0d data wrong", q, e.pos);
-      post_list.push_back(q);
-      if (q == 0) admin_seen = 1'b1;
-      else if (!admin_seen) io_before_admin++;
-      delivered++;
-      last_progress = cycle;
+    for (int k = 0; k < NumSqeKinds; k++) begin
+      if (rst_n && sqe_valid[k] && sqe_ready[k]) begin
+        int q;
+        entry_t e;
+        q = int'(sqe[k].sqid);
+        if (q >= NumSq || expect_q[q].size() == 0)
+          $fatal(1, "tb_sqarb: unexpected entry from SQ %0d", q);
+        if ((q == 0) != (k == SqeAdmin))
+          $fatal(1, "tb_sqarb: SQ %0d entry on the channel of the other kind", q);
+        e = expect_q[q].pop_front();
+        if (int'(sqe[k].sq_pos) != e.pos)
+          $fatal(1, "tb_sqarb: SQ %0d entry at %0d, expected %0d", q, sqe[k].sq_pos, e.pos);
+        if (int'(sqe[k].cqid) != sq_cq[q])
+          $fatal(1, "tb_sqarb: SQ %0d entry with CQ %0d", q, sqe[k].cqid);
+        if (sqe[k].sqe != entry_data(q, e.pos, e.seq))
+          $fatal(1, "tb_sqarb: SQ %0d entry %0d data wrong", q, e.pos);
+        post_list.push_back(q);
+        if (q == 0) admin_seen = 1'b1;
+        else if (!admin_seen) io_before_admin++;
+        delivered++;
+        last_progress = cycle;
+      end
     end
   end
 
@@ -544,7 +553,7 @@ module tb_sqarb;
   always @(posedge clk) begin
     if (!rst_n) begin
       if (axi_req.r_ready || axi_req.ar_valid || sq_cfg_ready || cq_post_ready || sq_ret_ready ||
-          rb_rsp.ready || rb_rsp.rvalid || sqe_valid || sq_head_wr.valid) begin
+          rb_rsp.ready || rb_rsp.rvalid || (|sqe_valid) || sq_head_wr.valid) begin
         $fatal(1, "tb_sqarb: ready or valid output high in reset (r_ready %0d, ar_valid %0d)",
                axi_req.r_ready, axi_req.ar_valid);
       end
@@ -1229,6 +1238,67 @@ module tb_sqarb;
     admin_latency = 30;
   endtask
 
+  // Wait for the entries of one SQ, failing after limit cycles
+  task automatic delivered_within(int q, int limit, string what);
+    longint start;
+    start = cycle;
+    while (expect_q[q].size() != 0) begin
+      @(negedge clk);
+      if (cycle - start > limit)
+        $fatal(1, "tb_sqarb: %s not delivered within %0d cycles", what, limit);
+    end
+    $display("tb_sqarb: %s delivered in %0d cycles", what, cycle - start);
+  endtask
+
+  // Hold one channel with more entries than the hand-off buffers, and the
+  // entries of the other kind must still be delivered
+  task automatic admin_passes_io();
+    localparam int IoSqs = 4;
+    localparam int IoEntries = 16;
+    localparam int AdminEntries = 12;
+    localparam int PassLimit = 1000;
+    $display("tb_sqarb: case sqarb_admin_passes_io");
+    fetch_en  = 1'b1;
+    sink_on   = 1'b1;
+    slverr_on = 1'b0;
+    hold_ret  = 1'b0;
+    create_sq(0, 32, 0, 0, 0);
+    for (int q = 8; q < 8 + IoSqs; q++) create_sq(q, 64, 1, 2, 0);
+    traffic_on = 1'b1;
+
+    // Admin entries pass a held I/O channel
+    sink_stop[SqeIo] = 1'b1;
+    @(negedge clk);
+    for (int q = 8; q < 8 + IoSqs; q++) submit_now(q, IoEntries);
+    repeat (2000) @(negedge clk);
+    submit_now(0, AdminEntries);
+    delivered_within(0, PassLimit, "admin entries beside a held I/O channel");
+    for (int q = 8; q < 8 + IoSqs; q++) begin
+      if (expect_q[q].size() != IoEntries)
+        $fatal(1, "tb_sqarb: SQ %0d delivered on a held channel", q);
+    end
+    sink_stop[SqeIo] = 1'b0;
+    for (int q = 8; q < 8 + IoSqs; q++) run_until_delivered_of(q);
+
+    // I/O entries pass a held admin channel
+    sink_stop[SqeAdmin] = 1'b1;
+    @(negedge clk);
+    submit_now(0, AdminEntries);
+    repeat (500) @(negedge clk);
+    for (int q = 8; q < 8 + IoSqs; q++) submit_now(q, IoEntries);
+    for (int q = 8; q < 8 + IoSqs; q++) begin
+      string what;
+      what = $sformatf("SQ %0d entries beside a held admin channel", q);
+      delivered_within(q, 4 * PassLimit, what);
+    end
+    if (expect_q[0].size() != AdminEntries)
+      $fatal(1, "tb_sqarb: admin entries delivered on a held channel");
+    sink_stop[SqeAdmin] = 1'b0;
+    run_until_delivered_of(0);
+    settle_returns();
+    check_inflight();
+  endtask
+
   // Fail six fetches into the four-deep event queue
   task automatic event_overflow();
     logic [31:0] d;
@@ -1332,6 +1402,7 @@ module tb_sqarb;
     burst_limit = 8;
     traffic_on = 1'b0;
     sink_on = 1'b0;
+    sink_stop = '0;
     hold_ret = 1'b0;
     admin_latency = 30;
     model_clear();
@@ -1370,6 +1441,7 @@ module tb_sqarb;
     cq_sleep();
     sleep_fetch_error();
     event_overflow();
+    admin_passes_io();
 
     // Random traffic with fetch errors, then a reset in mid-traffic
     slverr_on = 1'b1;
