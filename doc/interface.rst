@@ -262,6 +262,12 @@ A fetched entry is taken as soon as a tag of its kind is free, whatever the comm
 from an SQ therefore stops only when the tags run out or when its CQ has no credit (see `Completions`_). Two further
 resources bound how many commands move at once. A command that finds one of them in use waits with its tag.
 
+Admin and I/O entries never wait for each other on their way to a tag, and the entries of one SQ are taken in queue
+order. While an admin tag is free, an admin entry is in the mailbox within 32 cycles of the last R beat of its fetch,
+and ``fw_irq_o`` is high by then if the mailbox interrupt is enabled, whatever the I/O entries wait for. Each R beat
+of another fetch that arrives in that time, and each cycle in which the entry pipeline of kh_cmdctx waits for a
+completion or an abort lookup, can add one cycle.
+
 ============== ========================================== ===========================================================
 Resource       Bound                                      Held
 ============== ========================================== ===========================================================
@@ -1249,6 +1255,7 @@ BAR0 write beat accepted and not yet applied at an FLR clear    discarded, its b
 MSI-X table write or read in flight at a CC.EN clear            write kept, read returns the table's data
 MSI-X table write or read in flight at an FLR clear             table cleared, a waiting read returns zero
 SQ tail doorbell while that SQ is being fetched                 the new tail is used by the next fetch
+admin and I/O fetches complete together                         the admin entries are handed on first
 CQ head doorbell while entries of that CQ are being posted      room is judged against the reserved tail
 doorbell and a firmware read of PTR_SQ or PTR_CQ of its queue   the read shows the doorbell's pointer from the
                                                                 fourth cycle after its W handshake, and the

@@ -622,6 +622,13 @@ and the runner reports it apart.
        after the B of its completion entry the commands in flight must come back to full depth while the traffic
        goes on (see the choices below)
      - tag return after an abort
+   * - ``top_admin_pass``
+     - 520 one-block Reads on four SQs with every media status held, so that 504 I/O tags are held and 16 fetched
+       entries wait. A Get Features must then raise ``fw_irq_o`` within 32 cycles of the last R beat of its fetch, and
+       its mailbox words must match the entry. After the Reads complete, 11 Get Features are left unanswered in the
+       mailbox (8) and waiting for an admin tag (3), and 16 Reads must complete within 60,000 cycles without any
+       admin command moving. The test answers every admin command through window 1 and checks its completion
+     - each kind passing the other on its way to a tag
 
 Every top-level test except ``top_sgl``, ``top_pi``, ``top_sgl_short``, ``top_sgl_walk_latency``,
 ``top_sgl_list_stall``, ``top_sgl_walk_latency_64``, ``top_sgl_list_error``, ``top_pi_errors`` and the ``top_cover_pi`` and ``top_cover_sgl`` tests also runs in the lean
@@ -692,6 +699,9 @@ the lean build leaves out runs in the default build only, and the lean build's r
      - default, lean
    * - 8 entries per fetch, arbitration burst, 16 fetches open
      - ``top_fetch_slots``
+     - default, lean
+   * - admin entries beside I/O entries that wait for tags, and the reverse
+     - ``top_admin_pass``, ``sqarb``, ``cmdctx_tags``
      - default, lean
    * - abort by ID
      - ``top_abort``, ``top_abort_storm``, ``top_stale_fill``, ``top_abort_tag_return``

@@ -174,5 +174,6 @@ void test_tag_reuse(Bench& b);
 void test_clear_traffic(Bench& b);
 void test_cq_full_sleep(Bench& b);
 void test_abort_tag_return(Bench& b);
+void test_admin_pass(Bench& b);
 
 }  // namespace kh

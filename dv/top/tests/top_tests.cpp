@@ -2622,6 +2622,7 @@ const TopTest tests[] = {
     {"clear_traffic", test_clear_traffic},
     {"cq_full_sleep", test_cq_full_sleep},
     {"abort_tag_return", test_abort_tag_return},
+    {"admin_pass", test_admin_pass},
 };
 
 }  // namespace
