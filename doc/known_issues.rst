@@ -304,6 +304,14 @@ Weaknesses found by reasoning or by probes
    * - kh_sqarb
      - ``ready_wake_o`` compares all 129 bits of ``sq_nonempty_i`` with the ready set and reaches the enable flop of
        kh_pm in the same cycle. The timing of this path has not been synthesized.
+   * - kh_sqarb
+     - While two or more admin entries wait for an admin tag (for example when firmware holds eight Asynchronous Event
+       Requests and the host sends more admin commands), the second one stays offered on the admin channel. kh_sqarb
+       then reports busy and the offer keeps kh_cmdctx awake, so neither clock is gated until firmware completes an
+       admin command. One waiting admin entry is held in kh_cmdctx and keeps no clock on. The per-kind channels
+       (a second output queue of two entries in kh_sqarb and a second port register in kh_cmdctx, in place of the
+       park register) have not been synthesized, so their area and the timing of the hand-off pick at 480 MHz are
+       not measured.
    * - kh_pm
      - A drain raises its reset event after every unit has been idle for 20 cycles. The count covers the 16 cycles
        in which kh_media may still act on a cancel that kh_cmdctx took (DR3-4), a bound that kh_nvme asserts, and

@@ -692,6 +692,13 @@ and the runner reports it apart.
        predicts, within 3,000 cycles. The doorbell to request target is checked on every doorbell that the probe
        counts
      - resume after a quiesce
+   * - ``top_admin_pass``
+     - 520 one-block Reads on four SQs with every media status held, so that 504 I/O tags are held and 16 fetched
+       entries wait. A Get Features must then raise ``fw_irq_o`` within 32 cycles of the last R beat of its fetch, and
+       its mailbox words must match the entry. After the Reads complete, 11 Get Features are left unanswered in the
+       mailbox (8) and waiting for an admin tag (3), and 16 Reads must complete within 60,000 cycles without any
+       admin command moving. The test answers every admin command through window 1 and checks its completion
+     - each kind passing the other on its way to a tag
 
 Every top-level test except ``top_sgl``, ``top_pi``, ``top_sgl_short``, ``top_sgl_walk_latency``,
 ``top_sgl_list_stall``, ``top_sgl_walk_latency_64``, ``top_sgl_list_error``, ``top_sgl_segment_media_error``,
@@ -763,6 +770,9 @@ the lean build leaves out runs in the default build only, and the lean build's r
      - default, lean
    * - 8 entries per fetch, arbitration burst, 16 fetches open
      - ``top_fetch_slots``
+     - default, lean
+   * - admin entries beside I/O entries that wait for tags, and the reverse
+     - ``top_admin_pass``, ``sqarb``, ``cmdctx_tags``
      - default, lean
    * - abort by ID
      - ``top_abort``, ``top_abort_storm``, ``top_stale_fill``, ``top_abort_tag_return``

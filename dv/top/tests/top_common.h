@@ -178,5 +178,6 @@ void test_comb_paths(Bench& b);
 void test_cpl_after_reads(Bench& b);
 void test_quiesce_random(Bench& b);
 void test_quiesce_wake(Bench& b);
+void test_admin_pass(Bench& b);
 
 }  // namespace kh

@@ -2643,6 +2643,7 @@ const TopTest tests[] = {
     {"sgl_segment_media_error", test_sgl_segment_media_error},
     {"list_abort", test_list_abort},
     {"fw_slot_alloc", test_fw_slot_alloc},
+    {"admin_pass", test_admin_pass},
 };
 
 }  // namespace
