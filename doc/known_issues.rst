@@ -27,11 +27,6 @@ top_cmd_rate                     4 KiB Writes complete one command per 132.2 hos
                                  46.7 cycles.
 top_cmd_rate_lean                Writes at 132.8, Reads at 130.5 and 512-byte commands at
                                  47.5 cycles, for the reasons of the default build.
-top_comb_paths                   ``s_buf_wready_o`` follows ``s_buf_wvalid_i`` in the same
-                                 cycle (2,121 of the 3,000 cycles checked), a combinational
-                                 path that the AXI protocol forbids. No other path was
-                                 found.
-top_comb_paths_lean              The same path as in the default build.
 ===============================  ==========================================================
 
 Missed targets
