@@ -857,6 +857,7 @@ module kh_nvme
       .rst_ni              (rst_n),
       .clr_i               (unit_clr),
       .busy_o              (unit_busy[UnitMedia]),
+      .wake_i              (unit_wake[UnitMedia]),
       .pm_ctl_i            (pm_ctl),
       .cancel_i            (cancel),
       .media_job_i         (media_job),
@@ -1147,8 +1148,25 @@ module kh_nvme
   assign unit_wake[UnitBuf] = p0_beat_valid | chunk_rd_valid | slot_req_valid | bs_req.aw_valid |
       bs_req.w_valid | bs_req.ar_valid | win_req[ApbWinBuf].valid;
   assign unit_wake[UnitPi] = dmard_beat_valid | p1_beat_valid;
+  // kh_media reads the cancel bits with a scan of 4 of its 32 contexts per cycle,
+  // so the cancel wake is held for one full scan after it falls
+  localparam int unsigned MediaScanCycles = 8;
+  localparam int unsigned MediaScanW = $clog2(MediaScanCycles + 1);
+  logic [MediaScanW-1:0] media_scan_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      media_scan_q <= '0;
+    end else if (media_cancel) begin
+      media_scan_q <= MediaScanW'(MediaScanCycles);
+    end else if (media_scan_q != '0) begin
+      media_scan_q <= media_scan_q - 1'b1;
+    end
+  end
+
   assign unit_wake[UnitMedia] = media_job_valid | walker_bind_valid | slot_fill_valid |
-      slot_rsp_valid | s_msts_tvalid_i | win_req[ApbWinMedia].valid | media_cancel | host_read;
+      slot_rsp_valid | s_msts_tvalid_i | win_req[ApbWinMedia].valid | media_cancel |
+      (media_scan_q != '0) | host_read;
   assign unit_wake[UnitCpl] = cq_db | cq_cfg_valid | cpl_req_valid | win_req[ApbWinCpl].valid;
   // The function mask and MSI-X enable are levels, not transfers, so kh_irq is
   // also woken while they let a pending bit of an unmasked vector through

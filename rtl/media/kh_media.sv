@@ -18,6 +18,7 @@ module kh_media
     input  logic       rst_ni,
     input  logic       clr_i,
     output logic       busy_o,
+    input  logic       wake_i,
     input  kh_pm_ctl_t pm_ctl_i,
 
     input logic [Cfg.num_tags-1:0] cancel_i,
@@ -607,8 +608,11 @@ module kh_media
 
   // Update the contexts
   logic drop_read;
+  logic scan_en;
 
   assign drop_read = drop_done && (kind_q[built_ctx] == KindRead);
+  // Take cancels in the cycles in which kh_pm sees a request, busy or wake
+  assign scan_en = busy_o || wake_i;
 
   kh_media_ctx #(
       .Cfg   (Cfg),
@@ -618,6 +622,7 @@ module kh_media
       .rst_ni          (rst_ni),
       .clr_i           (clr_i),
       .cancel_i        (cancel_i),
+      .scan_en_i       (scan_en),
       .job_open_i      (job_take),
       .job_tag_i       (media_job_i.tag),
       .job_kind_i      (job_kind),

@@ -18,6 +18,7 @@ module kh_media_ctx
     input logic clr_i,
 
     input logic [NumTags-1:0] cancel_i,
+    input logic               scan_en_i,
 
     // Context events, at most one of each kind per cycle
     input logic                     job_open_i,
@@ -164,10 +165,22 @@ module kh_media_ctx
   // Context updates
   // --------------------------------------------------------------------------
 
-  logic [  CtxW-1:0] scan_q;
+  logic [CtxW-1:0] scan_q;
   logic [NumCtx-1:0] done_now;
   logic [NumCtx-1:0] release_now;
   logic [NumCtx-1:0] held_any;
+
+  // Watch the cancel bits a few contexts at a time
+  // A hit is taken only in a cycle in which the unit requests its clock,
+  // because the scrub or done event that it starts makes the unit busy in the
+  // next cycle. A hit left in a gated or idle cycle is found on a later pass.
+  logic [ScanWidth-1:0][CtxW-1:0] scan_ctx;
+  logic [ScanWidth-1:0] scan_hit;
+
+  for (genvar j = 0; j < ScanWidth; j++) begin : g_scan
+    assign scan_ctx[j] = scan_q + CtxW'(j);
+    assign scan_hit[j] = scan_en_i && valid_q[scan_ctx[j]] && cancel_i[tag_q[scan_ctx[j]]];
+  end
 
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx_cond
@@ -249,9 +262,9 @@ module kh_media_ctx
           pend_d = job_single_i ? 4'd1 : 4'd0;
         end
 
-        // Watch the cancel bits a few contexts at a time
+        // Take the cancels that the scan found
         for (int j = 0; j < ScanWidth; j++) begin
-          if ((scan_q + CtxW'(j)) == CtxW'(c) && valid_q[c] && cancel_i[tag_q[c]]) begin
+          if (scan_hit[j] && (scan_ctx[j] == CtxW'(c))) begin
             cxl_q[c] <= 1'b1;
           end
         end

@@ -22,6 +22,7 @@ module tb_kh_media;
   // --------------------------------------------------------------------------
 
   logic busy;
+  logic cancel_wake;
   kh_pm_ctl_t pm_ctl;
   logic [Cfg.num_tags-1:0] cancel;
   kh_media_job_t job;
@@ -67,6 +68,7 @@ module tb_kh_media;
       .rst_ni             (rst_ni),
       .clr_i              (clr_i),
       .busy_o             (busy),
+      .wake_i             (cancel_wake),
       .pm_ctl_i           (pm_ctl),
       .cancel_i           (cancel),
       .media_job_i        (job),
@@ -141,6 +143,17 @@ module tb_kh_media;
   } cmd_t;
 
   cmd_t cmds[Cfg.num_tags];
+
+  // Wake the unit as kh_nvme does: while a cancelled command waits for its media
+  // phase, and for one full cancel scan after each cancel
+  longint last_cancel = -100;
+
+  always_comb begin
+    cancel_wake = (cycle - last_cancel) <= 9;
+    for (int t = 0; t < Cfg.num_tags; t++) begin
+      if (cmds[t].active && cmds[t].cancelled && !cmds[t].done_seen) cancel_wake = 1'b1;
+    end
+  end
 
   function automatic void clear_cmd(int t);
     cmds[t].active = 1'b0;
@@ -635,6 +648,7 @@ module tb_kh_media;
     @(negedge clk_i);
     cancel[tag] = 1'b1;
     cmds[tag].cancelled = 1'b1;
+    last_cancel = cycle;
   endtask
 
   semaphore sem_bind;
