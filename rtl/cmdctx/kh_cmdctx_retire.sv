@@ -891,8 +891,13 @@ module kh_cmdctx_retire
   // Flag cancelled commands that still wait for their media phase
   // kh_media reads the cancel bits with a scan that runs only on its own clock, and a
   // Write that has handed it no chunk leaves it with no work, so this level wakes it.
-  // A job still parked here has no context there, so it is left out.
+  // A job still parked here has no context there, so it is left out. Every cancel of a
+  // job that kh_media holds also raises the level for one cycle, because after the
+  // media phase its context may still hold READY slots that only the scrub frees.
   logic media_cancel_q;
+  logic media_cancel_set;
+
+  assign media_cancel_set = s2_valid_q && s2_set_cancel && s2_ent_q.media_held;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -900,7 +905,7 @@ module kh_cmdctx_retire
     end else if (clr_i) begin
       media_cancel_q <= 1'b0;
     end else begin
-      media_cancel_q <= (mcan_d != '0);
+      media_cancel_q <= (mcan_d != '0) || media_cancel_set;
     end
   end
 
