@@ -1224,9 +1224,10 @@ Power management
 
 Every unit except the register unit and the power unit has its own clock gate, whose enable request is visible on
 ``pm_clk_en_o``. A request is high while its unit has work or a neighbour offers it a transfer, and falls at most 4
-cycles after both end, so every request is low within 32 cycles of the last completion. The request of kh_irq is also
-high while a pending bit is set for a vector whose own mask bit is clear and the function is open (``msix_enable_i``
-high and ``msix_func_mask_i`` low). Pending bits held by a mask never keep a request high. ``dft_test_en_i`` forces every
+cycles after both end, so every request is low within 32 cycles of the last completion. Every request is also high
+in the first cycle of a controller reset or FLR drain (PM_STATUS drain state 1) and in the clear cycle, because a
+unit can have work from the drain alone. The request of kh_irq is also high while a pending bit is set for a vector
+whose own mask bit is clear and the function is open (``msix_enable_i`` high and ``msix_func_mask_i`` low). Pending bits held by a mask never keep a request high. ``dft_test_en_i`` forces every
 gate open. It also forces every request high from the cycle after it rises, so ``pm_clk_en_o`` and UNIT_CLK_EN read
 3FFh while it is high, and the requests follow their units again from the cycle after it falls.
 

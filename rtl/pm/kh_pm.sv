@@ -115,6 +115,12 @@ module kh_pm
   // clock running, as it takes a clear. Assertions that a unit started before
   // the reset are then ended by it. The enables fall in the first cycle after
   // reset unless the unit is active.
+  // Every enable is also high in the first drain cycle, because units read the
+  // drain flag and may turn busy on it without any other input.
+  logic drain_start;
+
+  assign drain_start = (state_q == DrIdle) && (state_d == DrWait);
+
   for (genvar u = 0; u < NumGated; u++) begin : g_unit
     logic active;
     logic [HoldW-1:0] hold_q;
@@ -131,7 +137,7 @@ module kh_pm
         end else if (hold_q != '0) begin
           hold_q <= hold_q - 1'b1;
         end
-        clk_en_q[u] <= active | (hold_q != '0) | (state_d == DrClear) | dft_test_en_i;
+        clk_en_q[u] <= active | (hold_q != '0) | drain_start | (state_d == DrClear) | dft_test_en_i;
       end
     end
   end
@@ -375,8 +381,9 @@ module kh_pm
     assert property (@(posedge clk_i) disable iff (!rst_ni) wake_i[u] |=> clk_en_o[u]);
   end
 
-  // Every clock is on during a clear
+  // Every clock is on during a clear and in the first drain cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni) clr_o |-> &clk_en_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_start |=> &clk_en_o);
 
   // Clear is one cycle, and comes only with the drain flag
   assert property (@(posedge clk_i) disable iff (!rst_ni) clr_o |=> !clr_o);

@@ -204,11 +204,12 @@ module tb_kh_pm;
       default: next = MIdle;
     endcase
 
-    // Clock enables: four cycles of history, the clear and the test enable
+    // Clock enables: four cycles of history, the first drain cycle, the clear and the test enable
     for (int u = 0; u < NumUnits; u++) begin
       logic act;
       act = busy[u] | wake[u];
-      n_en[u] = act | (|m_act_hist[u][2:0]) | (next == MClear) | test_en;
+      n_en[u] = act | (|m_act_hist[u][2:0]) | (m_state == MIdle && next == MWait) | (next == MClear) |
+          test_en;
       m_act_hist[u] = {m_act_hist[u][2:0], act};
     end
 
