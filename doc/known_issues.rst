@@ -202,6 +202,25 @@ Weaknesses found by reasoning or by probes
        and the top-level tests run with that assertion. At the layout size the conditions leave room for chunk 0
        of only a few Reads while walkers hold chunks, which serializes them. It costs rate only.
    * - kh_media
+     - The cancel scan takes a cancel only in a cycle in which kh_media is busy or woken. kh_nvme keeps the cancel
+       wake for 8 cycles after ``media_cancel`` falls, one full scan, so the scan finds a cancelled context only if
+       the tag's cancel bit stays set that long. It does, because the tag returns only after the completion's B
+       response, but nothing asserts that bound. No test aborts a Read after its media phase while every walker
+       is busy, which is the case that relies on the one-cycle cancel wake from kh_cmdctx.
+   * - kh_sqarb
+     - The ready set is registered from the SQ non-empty flags and the fetch enable on the unit's own clock. After
+       a doorbell it rises inside the 4-cycle clock hold that the doorbell wake starts. When a quiesce request
+       falls or the fetch enable returns, nothing wakes the unit, so the set can rise on the last clocked edge of a
+       hold (busy with the clock enable low) or wait for the next doorbell.
+   * - kh_cpl, kh_dmard, kh_irq
+     - Some busy terms rise one to three cycles after a wake, from a registered copy of an input: the CQ request
+       vector of kh_cpl takes the CQ room two cycles after the head doorbell, a segment waits one cycle in the input
+       skid of kh_dmard before it opens a stream, and the message wants of kh_irq follow a time-base or unmask
+       wake. They stay inside the 4-cycle hold (one cycle of margin for kh_cpl), and ``g_busy_asrt`` in kh_nvme
+       would fail if a pipeline grew past it. A probe on a copy of the RTL that flags a busy level rising after a
+       cycle without busy or wake found these and the first drain cycle in 14 top-level tests of the default
+       build, and nothing in kh_cmdctx, kh_ptrwalk, kh_dmawr, kh_buf or kh_pi.
+   * - kh_media
      - The rule that a done event waits for the slot operations of its command's statuses is checked by an
        assertion in kh_media, which runs in every ``media`` and top-level test. No ``media`` phase yet refuses
        the ``SlotFree`` of a Write's last chunk or the ``SlotSetReady`` of a Read's last chunk, or holds

@@ -1215,6 +1215,15 @@ module kh_nvme
   // clock must be on for every such chunk read
   assert property (@(posedge clk_i) disable iff (!rst_n) host_read |-> clk_en[UnitMedia] || dft_test_en_i)
   else $error("chunk read by port 1 with the clock of kh_media off");
+
+  // Outside a drain, a walker gains room for a ready chunk only by taking one that
+  // kh_media has delivered and port 1 has not read, so kh_media counts it and is
+  // clocked. The clear at the end of a drain empties the walkers with kh_media gated.
+  for (genvar w = 0; w < (1 << WalkerW); w++) begin : g_room_asrt
+    assert property (@(posedge clk_i) disable iff (!rst_n || pm_ctl.drain)
+      $rose(rd_chunk_room[w]) |-> clk_en[UnitMedia] || dft_test_en_i)
+    else $error("walker %0d gained chunk room with the clock of kh_media off", w);
+  end
   // kh_cmdctx runs in every cycle in which the tag fence counts a chunk end or a fill. A drain may
   // miss some, and the clear that follows zeroes the counts.
   assert property (@(posedge clk_i) disable iff (!rst_n || pm_ctl.drain)
