@@ -377,6 +377,8 @@ void set_perf_host(Bench& b) {
   b.progress_every = 20000;
 }
 
+void test_media_busy_clock(Bench& b);
+
 namespace {
 
 // Tests
@@ -2622,6 +2624,7 @@ const TopTest tests[] = {
     {"clear_traffic", test_clear_traffic},
     {"cq_full_sleep", test_cq_full_sleep},
     {"abort_tag_return", test_abort_tag_return},
+    {"media_busy_clock", test_media_busy_clock},
 };
 
 }  // namespace
