@@ -388,6 +388,7 @@ void test_list_media_error(Bench& b);
 void test_sgl_segment_media_error(Bench& b);
 void test_list_abort(Bench& b);
 void test_fw_slot_alloc(Bench& b);
+void test_media_busy_clock(Bench& b);
 
 namespace {
 
@@ -2644,6 +2645,7 @@ const TopTest tests[] = {
     {"list_abort", test_list_abort},
     {"fw_slot_alloc", test_fw_slot_alloc},
     {"admin_pass", test_admin_pass},
+    {"media_busy_clock", test_media_busy_clock},
 };
 
 }  // namespace
