@@ -68,6 +68,8 @@ module kh_ptrwalk_walker
 );
 
   localparam int unsigned SettleCycles = 4;
+  localparam int unsigned HoldDepth = 2;
+  localparam int unsigned HoldCountW = $clog2(HoldDepth + 1);
 
   typedef enum logic [3:0] {
     StIdle,
@@ -190,6 +192,7 @@ module kh_ptrwalk_walker
   kh_rd_chunk_t hold;
   logic hold_pop;
   logic hold_ready;
+  logic [HoldCountW-1:0] hold_count;
   logic chunk_take;
 
   // Segment length
@@ -247,11 +250,13 @@ module kh_ptrwalk_walker
   assign chunk_ready_o = chunk_accept & hold_ready & (chunk_i.tag == job_q.tag);
   assign chunk_take = chunk_valid_i & chunk_ready_o;
   // A place is free for a ready chunk, so kh_media may load one for this walker
-  assign chunk_room_o = hold_ready;
+  // Taken from the count flops, not the FIFO ready, so the clear does not run
+  // on through kh_media's delivery logic.
+  assign chunk_room_o = (hold_count != HoldCountW'(HoldDepth));
 
   kh_fifo #(
       .T    (kh_rd_chunk_t),
-      .Depth(2)
+      .Depth(HoldDepth)
   ) u_hold (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -262,7 +267,7 @@ module kh_ptrwalk_walker
       .out_valid_o(hold_valid),
       .out_ready_i(hold_pop),
       .out_data_o (hold),
-      .count_o    ()
+      .count_o    (hold_count)
   );
 
   // Abort on cancel, drain or a list fetch error
