@@ -674,13 +674,16 @@ and the runner reports it apart.
      - completion after every transfer of an erroneous command
    * - ``top_quiesce_random``
      - Reads, Writes and Flushes on four SQs (two of them on 16-entry CQs), admin commands, and 16 quiesce
-       requests by the port, by PM_CTRL or by both overlapping, of which some are lowered before the acknowledge.
-       SQ doorbells ring at random offsets within 24 cycles of each request edge, and the head doorbells of the
-       small CQs are held back at random so that they fill. The acknowledge may rise only while a request is high (or
-       was in the cycle before), and then with no fetched I/O command outstanding, no host read, data write or I/O
-       completion write open and the back end idle. It may fall only when the requests are low. While it is high
-       no host AR, data AW, I/O completion AW or media request is taken. Every command completes within 200,000
-       cycles of the last quiesce, and an acknowledge must be seen with a full CQ
+       requests. Fourteen are random, by the port, by PM_CTRL or by both overlapping, and some of them are lowered
+       before the acknowledge. SQ doorbells ring at random offsets within 24 cycles of each request edge, and the
+       head doorbells of the small CQs are held back at random. In the other two, the head doorbells of CQ 1 (then
+       CQ 2) are held and its SQ is kept at 20 outstanding commands until the host sees 15 entries written and
+       not released. Only then is the request raised (by the port for CQ 1, by PM_CTRL for CQ 2), and the CQ must
+       still be full at the acknowledge. Its head doorbells are released while quiesced. The acknowledge may rise
+       only while a request is high (or was in the cycle before), and then with no fetched I/O command outstanding,
+       no host read, data write or I/O completion write open and the back end idle. It may fall only when the
+       requests are low. While it is high no host AR, data AW, I/O completion AW or media request is taken. Every
+       command completes within 200,000 cycles of the last quiesce, and an acknowledge must be seen with a full CQ
      - quiesce rules under random traffic
    * - ``top_quiesce_wake``
      - with the clocks stopped between cases and firmware answering its interrupt only, both through

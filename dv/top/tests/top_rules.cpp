@@ -375,13 +375,15 @@ void test_quiesce_random(Bench& b) {
   bool ack_before = false;
   unsigned acks = 0, acks_with_full_cq = 0;
   uint64_t request_fall = 0, ack_fall_worst = 0, full_cq_cycles = 0;
+  // Judge a CQ full from the host side: entries written and not released
+  auto cq_full = [&](uint16_t q) {
+    const QueueState& state = b.driver.queue(q);
+    const long posted = std::count(state.posted.begin(), state.posted.end(), uint8_t(1));
+    return posted + 1 >= long(state.cq_size);
+  };
   auto full_cqs = [&] {
     unsigned full = 0;
-    for (uint16_t q = 1; q <= 2; ++q) {
-      const QueueState& state = b.driver.queue(q);
-      const long posted = std::count(state.posted.begin(), state.posted.end(), uint8_t(1));
-      full += posted + 1 >= long(state.cq_size);
-    }
+    for (uint16_t q = 1; q <= 2; ++q) full += cq_full(q);
     return full;
   };
   b.on_step = [&] {
@@ -419,14 +421,17 @@ void test_quiesce_random(Bench& b) {
   bool submitting = true;
   std::vector<uint64_t> rings;
   unsigned admin_done = 0, admin_sent = 0;
+  uint16_t filling = 0;  // SQ kept deeper than its CQ, rung as it grows
   auto step = [&] {
     for (uint16_t q : queues) {
-      while (submitting && b.driver.outstanding(q) < t.depth && !b.driver.sq_full(q)) {
+      const unsigned depth = q == filling ? b.driver.queue(q).cq_size + 4u : t.depth;
+      while (submitting && b.driver.outstanding(q) < depth && !b.driver.sq_full(q)) {
         Pending p;
         if (!make_command(b, t, next_lba, p)) break;
         b.driver.submit(q, std::move(p), false);
       }
     }
+    if (filling) b.driver.ring_sq(filling);
     const bool due = std::any_of(rings.begin(), rings.end(), [&](uint64_t at) { return at <= b.cycle; });
     if (due || b.rng.chance(1.0 / 300)) {
       for (uint16_t q : queues) b.driver.ring_sq(q);
@@ -457,7 +462,62 @@ void test_quiesce_random(Bench& b) {
 
   constexpr unsigned Episodes = 16;
   constexpr uint64_t AckLimit = 400000;
+  constexpr uint64_t FillLimit = 100000;
+  unsigned full_episode_acks = 0;
   for (unsigned episode = 0; episode < Episodes && b.ok(); ++episode) {
+    // Fill CQ 1 in episode 4 and CQ 2 in episode 11 before the request, from the port and from PM_CTRL in turn.
+    // The SQ is kept deeper than the room of its CQ and the head doorbells stay held past the acknowledge, so the
+    // acknowledge must come with that CQ full.
+    const uint16_t fill_queue = episode == 4 ? 1 : episode == 11 ? 2 : 0;
+    if (fill_queue) {
+      run(1000);
+      b.driver.held_cqs = {fill_queue};
+      b.phase(format("episode %u: CQ %u head doorbells held and SQ %u submitted past its room until the CQ is full, "
+                     "then quiesce by %s", episode, fill_queue, fill_queue,
+                     fill_queue == 1 ? "the port" : "PM_CTRL"));
+      filling = fill_queue;
+      const uint64_t fill_start = b.cycle;
+      while (!cq_full(fill_queue) && b.cycle - fill_start < FillLimit && b.ok()) step();
+      filling = 0;
+      if (!cq_full(fill_queue)) {
+        check.fail(b.cycle, format("CQ %u not full within %llu cycles with its head doorbells held", fill_queue,
+                                   (unsigned long long)FillLimit));
+        break;
+      }
+      std::printf("[%10llu] CQ %u full after %llu cycles, %zu commands of SQ %u outstanding\n",
+                  (unsigned long long)b.cycle, fill_queue, (unsigned long long)(b.cycle - fill_start),
+                  b.driver.outstanding(fill_queue), fill_queue);
+
+      // Raise with the CQ full
+      if (fill_queue == 1) b.pins.ctrl.quiesce_req = true;
+      else set_fw(true);
+      const uint64_t start = b.cycle;
+      while (!b.pins.ctrl.quiesce_ack && b.cycle - start < AckLimit && b.ok()) step();
+      if (!b.pins.ctrl.quiesce_ack) {
+        check.fail(b.cycle, format("watchdog: no pm_quiesce_ack_o within %llu cycles with CQ %u full",
+                                   (unsigned long long)AckLimit, fill_queue));
+        break;
+      }
+      if (!cq_full(fill_queue)) {
+        check.fail(b.cycle, format("CQ %u no longer full at the acknowledge", fill_queue));
+      } else {
+        ++full_episode_acks;
+        std::printf("[%10llu] acknowledged %llu cycles after the request, with CQ %u full\n",
+                    (unsigned long long)b.cycle, (unsigned long long)(b.cycle - start), fill_queue);
+      }
+
+      // Release the CQ while quiesced, then lower
+      run(500);
+      b.driver.held_cqs.clear();
+      run(500);
+      b.pins.ctrl.quiesce_req = false;
+      if (fill_queue == 2) {
+        set_fw(false);
+        b.run_until([&] { return !fw_request; }, 20000, "PM_CTRL write");
+      }
+      continue;
+    }
+
     run(b.rng.range(300, 4000));
 
     // Hold the head doorbells of CQs 1 and 2 back at random
@@ -522,8 +582,9 @@ void test_quiesce_random(Bench& b) {
   std::printf("[%10llu] %u acknowledges, %llu bursts or requests taken while quiesced, acknowledge fell at most %llu "
               "cycles after its request\n", (unsigned long long)b.cycle, acks,
               (unsigned long long)busy_while_quiesced, (unsigned long long)ack_fall_worst);
-  std::printf("[%10llu] CQ 1 or 2 full in %llu cycles, and at %u of the acknowledges\n", (unsigned long long)b.cycle,
-              (unsigned long long)full_cq_cycles, acks_with_full_cq);
+  std::printf("[%10llu] CQ 1 or 2 full in %llu cycles, and at %u of the acknowledges (%u of them in the filled "
+              "episodes)\n", (unsigned long long)b.cycle, (unsigned long long)full_cq_cycles, acks_with_full_cq,
+              full_episode_acks);
   if (acks == 0) check.fail(b.cycle, "no quiesce was acknowledged, so the rules were not exercised");
   if (acks_with_full_cq == 0) check.fail(b.cycle, "no acknowledge came with a full CQ, so that case was not reached");
 
