@@ -28,9 +28,11 @@ storage design of each changed unit from its design note by one reviewer with th
 notes (the storage sections, with the cases that the unit tests found on the first RTL). The sequential payload
 changes were reviewed from their note in the same way (SQ-1 to SQ-4), and so was the bounded fence that replaced
 the idle steps of TR-1 to TR-5 (FE-1 to FE-3). The case LR-1, a completion written before the last beat of a list
-read, was found by reasoning, and its fix has not been reviewed. Each row gives the failing case, its
-severity, the fix now in the design, and the test or run that covers it. A test that fails today is listed in
-doc/known_issues.rst, and the row then stands on its unit test alone.
+read, was found by reasoning, and its fix was read in its RTL by an independent reviewer together with the
+hand-off of entries on one channel per kind and the ready wake of kh_sqarb (EC-1 to EC-5). Each row gives the
+failing case, its severity, the fix, which is in the design unless its section says otherwise, and the test or run
+that covers it. A test that fails today is listed in doc/known_issues.rst, and the row then stands on its unit test
+alone.
 
 .. list-table::
    :header-rows: 1
@@ -1270,7 +1272,7 @@ List reads at the end of a command
 
 The case below was found by reasoning from the rule of "Entry checks" in doc/interface.rst that every transfer
 already issued finishes before the command completes, and then shown by the top-level tests named with it. Its fix
-has not been through an independent review.
+was later read in its RTL by an independent reviewer (EC-5).
 
 .. list-table::
    :header-rows: 1
@@ -1292,3 +1294,77 @@ has not been through an independent review.
        cancel, a drain or the normal end of the walk. An assertion in kh_ptrwalk_walker checks it.
      - ``top_list_slverr_late``, ``top_list_media_error``, ``top_sgl_segment_media_error``, ``top_list_abort``
        (each fails on the RTL before the fix)
+
+
+Entry channels per kind, the ready wake of kh_sqarb and the end mark hold
+-------------------------------------------------------------------------
+
+Three changes were read in their RTL and notes (kh_sqarb_fetch, kh_sqarb, kh_cmdctx, kh_cmdctx_entry,
+kh_ptrwalk_walker and kh_ptrwalk_list, with the unit documents and "Commands in flight" in doc/interface.rst) by an
+independent reviewer with the requirements, the plan, the specification and the RTL. The reviewer worked the cases
+below through them cycle by cycle and added ``top_admin_burst`` and ``top_admin_wait_idle``. Both fail on this RTL
+and are listed in doc/known_issues.rst. Neither fix below is in the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 8 26 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - EC-1
+     - Eight Get Features are rung with one doorbell, every admin tag is free and nothing else runs. The fetch takes
+       all eight entries, but the admin cursor starts an entry only while the 2-entry admin queue is empty, so the
+       entries leave the fetch buffer about one every 3 cycles and the eighth is still not in the mailbox 32 cycles
+       after the last R beat (7 entries at the read of MBOX_STATUS issued at the bound, 8 about 12 cycles later).
+       The 32-cycle rule of "Commands in flight" is missed. The RTL before the change meets it in the same test.
+     - low
+     - Give the admin queue the depth of the I/O queue (4, an entry started at 2 or fewer), or count the one entry
+       in the read pipe exactly, so that admin entries stream at one per 2 cycles as before.
+     - ``top_admin_burst``
+   * - EC-2
+     - Firmware holds all 8 admin tags (8 Get Features left in the mailbox) and the host rings 2 more admin entries.
+       One waits in the admin port register of kh_cmdctx and one in the admin queue of kh_sqarb_fetch, which keeps
+       ``busy_o`` of kh_sqarb high (``sqe_valid_o`` outside a drain) and the wake of kh_cmdctx high (``sqe_valid``),
+       so ``pm_clk_en_o`` reads 003h 500 cycles after the last fetch and ``pm_quiesce_ack_o`` does not rise within
+       5,000 cycles of the request. Admin commands held by firmware must not hold off a quiesce, and every request
+       must fall within 32 cycles. The RTL before the change fails the same test, so the change neither caused nor
+       cured it.
+     - medium
+     - Bound each admin fetch by the admin tags that are free less the admin entries fetched and not yet given a
+       tag, as the CQ credit bounds an I/O fetch, so an admin entry never waits for a tag. The alternative, leaving
+       an entry that waits for a tag out of ``busy_o`` and the wake, would still leave the quiesce waiting for it.
+     - ``top_admin_wait_idle``
+   * - EC-3
+     - No fault found in the rest of the hand-off. Worked through: an admin fetch completing while the I/O cursor is
+       between the halves of an entry (the high half is read next, then the admin entry), both queues full, R writes
+       taking the port between two halves, a clear in the cycle a cursor reads the buffer (every cursor, read-pipe
+       and queue valid is zeroed), an admin SQ spread over two fetches (the one admin slot is freed only by the last
+       read, so the second fetch is read after the first), a drain with the admin slot ready or mid-read, a held
+       admin entry given a tag during a drain (counted in ``busy_o``, so the drain waits for it), and the SQ delete
+       with entries held. ``top_admin_pass``, ``top_delete_sq_parked`` and the sqarb and cmdctx unit tests pass.
+     - none
+     - none
+     - reasoning; the runs named
+   * - EC-4
+     - No fault found in ``ready_wake_o``. It is high only while fetch runs and a non-empty SQ is missing from
+       ``ready_q``, which is loaded in every clocked cycle, so it falls one clocked cycle after it rises, whether the
+       SQ is halted, deleted, asleep on a full CQ or being fetched. The end of a port or firmware quiesce, of a drain
+       and the rise of the fetch enable all raise ``run`` and so the wake. An SQ left in ``ready_q`` from before a
+       stop that ended with the clock off is in ``req`` and keeps ``busy_o`` high.
+     - none
+     - none
+     - reasoning; ``top_quiesce_wake``
+   * - EC-5
+     - No fault found in the end mark held for list reads. A group counted in ``grp_valid_q`` has been taken by the
+       AR stage of kh_ptrwalk, which holds it until the host takes it, and R beats of list reads are never held
+       back, so the group ends without any other walker or the delivery channels. A walker that holds the kh_dmard
+       channel lock in a chunk and waits with its end mark delays other Write chunks only until that read's last
+       beat. With ``bus_master_en_i`` low the AR is not issued and the walker waits, but it already waited in
+       StWaitRel for the same read before the change, and the drain waits for the AR stage in ``busy_o`` either
+       way. A clear zeroes ``grp_valid_q``, the row counts and the AR stage together.
+     - none
+     - none
+     - reasoning; the ptrwalk unit tests

@@ -699,6 +699,15 @@ and the runner reports it apart.
        mailbox (8) and waiting for an admin tag (3), and 16 Reads must complete within 60,000 cycles without any
        admin command moving. The test answers every admin command through window 1 and checks its completion
      - each kind passing the other on its way to a tag
+   * - ``top_admin_burst``
+     - Eight Get Features on one doorbell with every admin tag free. A read of MBOX_STATUS issued 32 cycles after
+       the last R beat of their fetch must find all eight in the mailbox
+     - admin entries of one fetch reaching the mailbox
+   * - ``top_admin_wait_idle``
+     - Ten Get Features, of which 8 are left in the mailbox and 2 wait for an admin tag. About 570 cycles after the
+       last fetch, ``pm_clk_en_o`` must stay low for kh_sqarb and kh_cmdctx over 32 cycles, and ``pm_quiesce_ack_o``
+       must rise within 5,000 cycles of ``pm_quiesce_req_i``. The test then answers every admin command
+     - idle and quiesce with admin work held by firmware
 
 Every top-level test except ``top_sgl``, ``top_pi``, ``top_sgl_short``, ``top_sgl_walk_latency``,
 ``top_sgl_list_stall``, ``top_sgl_walk_latency_64``, ``top_sgl_list_error``, ``top_sgl_segment_media_error``,

@@ -179,5 +179,7 @@ void test_cpl_after_reads(Bench& b);
 void test_quiesce_random(Bench& b);
 void test_quiesce_wake(Bench& b);
 void test_admin_pass(Bench& b);
+void test_admin_burst(Bench& b);
+void test_admin_wait_idle(Bench& b);
 
 }  // namespace kh

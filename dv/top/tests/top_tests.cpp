@@ -2644,6 +2644,8 @@ const TopTest tests[] = {
     {"list_abort", test_list_abort},
     {"fw_slot_alloc", test_fw_slot_alloc},
     {"admin_pass", test_admin_pass},
+    {"admin_burst", test_admin_burst},
+    {"admin_wait_idle", test_admin_wait_idle},
 };
 
 }  // namespace
