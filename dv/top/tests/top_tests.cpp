@@ -2646,6 +2646,8 @@ const TopTest tests[] = {
     {"fw_slot_alloc", test_fw_slot_alloc},
     {"admin_pass", test_admin_pass},
     {"media_busy_clock", test_media_busy_clock},
+    {"admin_burst", test_admin_burst},
+    {"admin_wait_idle", test_admin_wait_idle},
 };
 
 }  // namespace
