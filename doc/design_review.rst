@@ -1321,8 +1321,8 @@ and are listed in doc/known_issues.rst. Neither fix below is in the design.
        after the last R beat (7 entries at the read of MBOX_STATUS issued at the bound, 8 about 12 cycles later).
        The 32-cycle rule of "Commands in flight" is missed. The RTL before the change meets it in the same test.
      - low
-     - Give the admin queue the depth of the I/O queue (4, an entry started at 2 or fewer), or count the one entry
-       in the read pipe exactly, so that admin entries stream at one per 2 cycles as before.
+     - The admin queue has the depth of the I/O queue (4, an entry started at 2 or fewer), so that admin entries
+       stream at one per 2 cycles as before.
      - ``top_admin_burst``
    * - EC-2
      - Firmware holds all 8 admin tags (8 Get Features left in the mailbox) and the host rings 2 more admin entries.

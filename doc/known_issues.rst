@@ -27,17 +27,11 @@ top_cmd_rate                     4 KiB Writes complete one command per 132.2 hos
                                  46.7 cycles.
 top_cmd_rate_lean                Writes at 132.8, Reads at 130.5 and 512-byte commands at
                                  47.5 cycles, for the reasons of the default build.
-top_admin_burst                  The eighth admin entry of one 8-entry fetch is not in the
-                                 mailbox 32 cycles after the fetch's last R beat (7 at the
-                                 bound, 8 about 12 cycles later), because the admin cursor
-                                 starts an entry only while its 2-entry queue is empty.
-                                 See EC-1 in doc/design_review.rst.
 top_admin_wait_idle              With all 8 admin tags held by firmware and 2 more admin
                                  entries fetched, the entry in the admin queue keeps
                                  kh_sqarb busy and wakes kh_cmdctx, so ``pm_clk_en_o``
                                  stays 003h and ``pm_quiesce_ack_o`` never rises. See EC-2
                                  in doc/design_review.rst.
-top_admin_burst_lean             The same miss as in the default build.
 top_admin_wait_idle_lean         The same requests and quiesce as in the default build.
 ===============================  ==========================================================
 
@@ -330,7 +324,7 @@ Weaknesses found by reasoning or by probes
        Requests and the host sends more admin commands), the second one stays offered on the admin channel. kh_sqarb
        then reports busy and the offer keeps kh_cmdctx awake, so neither clock is gated until firmware completes an
        admin command. One waiting admin entry is held in kh_cmdctx and keeps no clock on. The per-kind channels
-       (a second output queue of two entries in kh_sqarb and a second port register in kh_cmdctx, in place of the
+       (a second output queue of four entries in kh_sqarb and a second port register in kh_cmdctx, in place of the
        park register) have not been synthesized, so their area and the timing of the hand-off pick at 480 MHz are
        not measured.
    * - kh_pm

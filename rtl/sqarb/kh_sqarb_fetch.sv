@@ -60,7 +60,7 @@ module kh_sqarb_fetch
   localparam int unsigned EntryIdxW = $clog2(Cfg.fetch_max);
   localparam int unsigned RowW = SlotIdxW + BeatIdxW;
   localparam int unsigned IoDepth = 4;
-  localparam int unsigned AdminDepth = 2;
+  localparam int unsigned AdminDepth = 4;
   localparam logic [2:0] BeatSize32 = 3'd5;
 
   // Per-slot fetch record
