@@ -40,8 +40,9 @@ flow uses ``NUM_CORES`` cores per top, two unless you set it.
 ``syn/synth.sh`` first copies ``rtl/`` once, so that edits made during a long
 run do not reach it, and prints a digest of that copy. It fails if the flow
 fails for any top, if a netlist or the Yosys statistics are missing, if a
-line of a summary is missing, or if any register of the stitched design is
-not clocked by ``clk``.
+line of a summary is missing, if any register of the stitched design is
+not clocked by ``clk``, or if the reset bypass of ``kh_nvme`` or
+``kh_rst_sync`` does not have the structure described under "Reset bypass".
 
 Every top gets its own folder, ``build/synth/<top>_<build>/`` (below
 ``BUILD_DIR``):
@@ -96,6 +97,35 @@ until placement. High-fanout nets are not buffered either, so a path through
 a wide enable or select net looks slower than it will after placement.
 Treat the figures as an early estimate that points at deep logic, not as
 sign-off.
+
+Reset bypass
+~~~~~~~~~~~~
+
+In scan mode (``dft_test_en_i`` high) the tester drives the block reset
+straight from ``rst_ni``. ``kh_rst_sync`` forms its output as
+``sync_q[1] | (test_en_i & rst_ni)``. Under ``SYNTHESIS`` the AND and the OR
+are instantiated ASAP7 cells (``AND2x2_ASAP7_75t_R`` and
+``OR2x2_ASAP7_75t_R``) with the ``keep`` attribute, and ``syn/kh_nvme.sdc``
+marks them ``dont_touch`` when OpenROAD reads it, so neither Yosys nor the
+resizer can restructure them. Simulation uses an RTL model of the same
+function. Once the synchronizer has released, its flop holds the OR high
+whatever the test enable does, so ``dft_test_en_i`` can change while
+``rst_ni`` is high without a pulse on the block reset. A multiplexer in its
+place maps to ``AO21`` and ``NOR2`` cells, which have a static-1 hazard when
+the test enable falls.
+
+``syn/rst_bypass.tcl`` checks this structure on the netlist in ``make
+synth``, on ``rst_no`` for the top ``kh_rst_sync`` and on ``rst_n`` for
+``kh_nvme``, flat or stitched. The run fails unless all of these hold:
+
+* the net has one driver, an ``OR2`` cell, with buffers allowed in between;
+* one OR input comes, through buffers and inverters only, from a flop that is
+  reset by ``rst_ni`` and loaded from another flop reset by ``rst_ni``;
+* the other OR input is an ``AND2`` cell whose inputs are ``rst_ni`` and the
+  test enable port, through buffers only.
+
+The summary names the cells on its ``reset bypass`` line. ``make synth
+SYNTH_TOPS=kh_rst_sync`` runs the check alone in a few seconds.
 
 Running place and route
 -----------------------
@@ -2033,6 +2063,29 @@ clock-enable flops of kh_pm, so the path runs between flops there. The read
 ports toward kh_cpl are still 129-way selects from a port to a port (see
 doc/known_issues.rst). The worst path between flops runs from the beat
 address of the burst engine to a CQ room flag.
+
+Reset bypass check
+~~~~~~~~~~~~~~~~~~
+
+``make synth SYNTH_TOPS=kh_rst_sync NUM_CORES=1`` passes on this RTL with 7
+cells and 2 flops, and its summary reads ``reset bypass OR2x2_ASAP7_75t_R
+u_bypass_or of flop sync_q[1]$_DFF_PN0_ and AND2x2_ASAP7_75t_R u_bypass_and
+of rst_ni and test_en_i``. The same command fails on two copies of the tree
+with deliberate faults in ``kh_rst_sync``:
+
+====================================  =======================================
+Copy                                  Message of the check
+====================================  =======================================
+the multiplexer                       net rst_no is driven by
+``test_en_i ? rst_ni : sync_q[1]``    AO21x2_ASAP7_75t_R _6_, not by an OR2
+the OR fed from ``sync_q[0]``         flop sync_q[0]$_DFF_PN0_ is not loaded
+                                      from a first flop
+====================================  =======================================
+
+The glue of ``kh_nvme`` at the layout size, mapped by ``syn/glue.tcl``
+outside ``make synth`` and read by OpenSTA with the units as black boxes,
+also passes (``u_rst_sync.u_bypass_or`` and ``u_rst_sync.u_bypass_and``).
+The stitched ``make synth`` has not been run with the check.
 
 Not run
 ~~~~~~~

@@ -116,3 +116,19 @@ module ICGx1_ASAP7_75t_R (
     output logic GCLK
 );
 endmodule
+
+(* blackbox *)
+module AND2x2_ASAP7_75t_R (
+    input  logic A,
+    input  logic B,
+    output logic Y
+);
+endmodule
+
+(* blackbox *)
+module OR2x2_ASAP7_75t_R (
+    input  logic A,
+    input  logic B,
+    output logic Y
+);
+endmodule

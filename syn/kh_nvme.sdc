@@ -49,3 +49,16 @@ set_load 4.0 [all_outputs]
 if {[current_design] eq "kh_nvme"} {
   set_false_path -from [get_ports rst_ni]
 }
+
+# Keep the cells of the reset bypass in kh_rst_sync as they are
+# Resizing or restructuring could bring back the hazard of a multiplexer.
+# OpenSTA alone only times and has no set_dont_touch.
+if {[llength [info commands set_dont_touch]] > 0} {
+  set bypass_cells [get_cells -quiet -hierarchical *u_rst_sync*u_bypass_*]
+  if {[llength $bypass_cells] == 0} {
+    set bypass_cells [get_cells -quiet u_bypass_*]
+  }
+  if {[llength $bypass_cells] > 0} {
+    set_dont_touch $bypass_cells
+  }
+}

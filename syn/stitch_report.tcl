@@ -15,6 +15,11 @@ link_design $top
 read_sdc $::env(KH_SDC)
 puts "stitch: linked $top"
 
+# Check the structure of the reset bypass
+source [file join [file dirname [info script]] rst_bypass.tcl]
+set bypass_line [kh_check_rst_bypass rst_n rst_ni dft_test_en_i]
+puts "stitch: reset bypass is $bypass_line"
+
 # Time data pins only, because resets are not buffered before placement
 set sta_recovery_removal_checks_enabled 0
 
@@ -121,6 +126,7 @@ puts $summary "clock gates    $gate_count"
 puts $summary "macros         $macro_count"
 puts $summary "area           $::env(KH_AREA) um2 (macros $::env(KH_MACRO_AREA) um2)"
 puts $summary "unclocked      $unclocked"
+puts $summary "reset bypass   $bypass_line"
 puts $summary [format "setup wns      %.1f ps at WC" $wns]
 puts $summary [format "setup tns      %.1f ps at WC" $tns]
 puts $summary "failing ends   $failing"

@@ -86,7 +86,11 @@ synth_one() {
   fi
   # Check every section of the summary
   local key
-  for key in cells flops "clock gates" macros area "setup wns" "setup tns" "failing ends" "worst paths"; do
+  local -a keys=(cells flops "clock gates" macros area "setup wns" "setup tns" "failing ends" "worst paths")
+  case "$top" in
+    kh_rst_sync | kh_nvme) keys+=("reset bypass") ;;
+  esac
+  for key in "${keys[@]}"; do
     grep -q "^$key " "$work/summary.txt" || {
       echo "synth: error: summary of $top has no '$key' line" >&2
       return 1
@@ -193,8 +197,8 @@ stitch() {
     fail "timing report failed for the stitched $top, see $work/sta.log"
   fi
   local key
-  for key in cells flops "clock gates" macros area unclocked "setup wns" "setup tns" \
-    "failing ends" "worst paths"; do
+  for key in cells flops "clock gates" macros area unclocked "reset bypass" "setup wns" \
+    "setup tns" "failing ends" "worst paths"; do
     grep -q "^$key " "$work/summary.txt" || fail "summary of $top has no '$key' line"
   done
   grep -q "^unclocked *0$" "$work/summary.txt" || fail "registers of $top without the clock"

@@ -11,6 +11,15 @@ read_verilog $::env(KH_NETLIST)
 link_design $top
 read_sdc $::env(KH_SDC)
 
+# Check the structure of the reset bypass in the tops that hold it
+source [file join [file dirname [info script]] rst_bypass.tcl]
+set bypass_line {}
+if {$top eq "kh_rst_sync"} {
+  set bypass_line [kh_check_rst_bypass rst_no rst_ni test_en_i]
+} elseif {$top eq "kh_nvme"} {
+  set bypass_line [kh_check_rst_bypass rst_n rst_ni dft_test_en_i]
+}
+
 # Time data pins only, because resets are not buffered before placement
 set sta_recovery_removal_checks_enabled 0
 
@@ -99,6 +108,9 @@ puts $summary "cells          $cell_count"
 puts $summary "flops          $flop_count"
 puts $summary "clock gates    $gate_count"
 puts $summary "macros         $macro_count"
+if {$bypass_line ne ""} {
+  puts $summary "reset bypass   $bypass_line"
+}
 dict for {master count} $macro_types {
   puts $summary [format "  %-22s %d" $master $count]
 }

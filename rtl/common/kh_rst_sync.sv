@@ -8,6 +8,7 @@ module kh_rst_sync (
 );
 
   logic [1:0] sync_q;
+  logic       bypass;
 
   // Assert at once, release after two edges
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -19,6 +20,26 @@ module kh_rst_sync (
   end
 
   // Hand reset control to the tester in scan mode
-  assign rst_no = test_en_i ? rst_ni : sync_q[1];
+  // Build the bypass from kept cells as an OR with the released flop, because
+  // a mapped multiplexer has a static-1 hazard that can pulse the block reset
+  // when test_en_i falls with rst_ni high.
+`ifdef SYNTHESIS
+  (* keep *)
+  AND2x2_ASAP7_75t_R u_bypass_and (
+      .A(test_en_i),
+      .B(rst_ni),
+      .Y(bypass)
+  );
+
+  (* keep *)
+  OR2x2_ASAP7_75t_R u_bypass_or (
+      .A(sync_q[1]),
+      .B(bypass),
+      .Y(rst_no)
+  );
+`else
+  assign bypass = test_en_i & rst_ni;
+  assign rst_no = sync_q[1] | bypass;
+`endif
 
 endmodule
