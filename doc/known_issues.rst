@@ -48,12 +48,10 @@ Missed targets
      - Shown on the RTL of this release at the layout size only. The stitched design there meets the clock before
        placement, with 183.1 ps of setup slack and no failing end (``make synth KH_BUILD=small SYNTH_JOBS=3
        NUM_CORES=1``, doc/synthesis.rst, "Whole design"). The full size and the lean build were not synthesized on
-       this RTL. Alone, with the port budget, kh_media (-329.5 ps), kh_ptrwalk (-167.0 ps), kh_cpl (-153.2 ps) and,
-       before its crossbar change, kh_buf (-46.7 ps) miss at the layout size, and kh_regs by 11.9 ps at the full size, each on a path from a
-       port to a port that starts at ``clr_i`` or ``pm_ctl_i``, which come from kh_pm at the top. kh_buf now meets the clock alone at the layout size
-       with 64.3 ps of slack (``make synth SYNTH_TOPS=kh_buf KH_BUILD=small NUM_CORES=1``), and kh_ptrwalk, with its
-       drain registered at its input, misses alone by 69.6 ps on ``clr_i`` to ``rel_wr_ready_o``, port to port through
-       one inverter. The full size was last timed on older RTL and missed by 114.8 ps before placement, the
+       this RTL. Alone, with the split port budgets and the ABC area script (``ABC_AREA=1 make synth
+       SYNTH_TOPS=<unit> KH_BUILD=small NUM_CORES=1``), every unit meets its budgets at the layout size except
+       kh_media, which misses by 305.4 ps on 213 ends, from ``rd_chunk_room_i`` to its flops (doc/synthesis.rst,
+       "Units alone with the split budgets"). kh_ptrwalk keeps 32.8 ps, on ``clr_i`` to ``rd_chunk_room_o``. The full size was last timed on older RTL and missed by 114.8 ps before placement, the
        best full-size figure after two rounds of changes, and it has not been synthesized since. That first whole-design timing
        (``make synth SYNTH_JOBS=4 NUM_CORES=1 ABC_AREA=1``, the units synthesized apart and the stitched netlist timed
        in one OpenSTA run, on the RTL of the previous release) gave WNS -114.8 ps and TNS -150.0 ps on 2 endpoints,
@@ -69,14 +67,18 @@ Missed targets
        port budget: kh_ptrwalk -72.4 ps after its list read register (``make synth SYNTH_TOPS=kh_ptrwalk ABC_AREA=1
        NUM_CORES=1``), both failing ends from ``clr_i``; kh_cmdctx's registered ports have not been measured.
    * - Place and route of a release
-     - Missed. Layouts are made unit by unit at the layout size (kh_pm at full size), one at a time. ``make pnr``
-       passes every check of ``syn/pnr.sh`` (every net routed, no router DRC violation, positive setup and hold
-       slack at WC and BC, minimum and maximum delays on every port) for kh_pm, kh_pi and kh_irq on the RTL of this
-       release, and for kh_regs on the RTL before its CQ head doorbell report was added (doc/synthesis.rst, "Place
-       and route"). kh_sqarb (22,051 cells), kh_dmawr (28,437) and kh_cpl (25,043) are under the 30,000 cells that
-       one layout takes but were not run on this RTL, for want of machine time, one layout taking one to three
-       hours here. kh_buf (35,722), kh_ptrwalk (44,141), kh_media (57,476), kh_dmard (61,506) and kh_cmdctx
-       (63,309) are above it and have no layout. The gate-level checks are listed in the next row.
+     - Missed. Layouts are made unit by unit at the layout size (kh_pm at full size), one at a time, with port
+       budgets whose output and input shares add up to at least the period on every path between units
+       (doc/synthesis.rst, "Constraints"). With these budgets ``make pnr PNR_TOP=kh_irq KH_BUILD=small`` passes every
+       check of ``syn/pnr.sh`` (every net routed, no router DRC violation, positive setup and hold slack at WC and
+       BC, minimum and maximum delays on every port), with 130.3 ps of setup slack at WC. kh_regs, kh_pm and kh_pi
+       passed only under the earlier budget of 40% on every port, which does not bound the paths between units,
+       and have not been laid out again with the new budgets. kh_sqarb (22,051 cells), kh_dmawr (28,437) and kh_cpl
+       (25,043) are under the 30,000 cells that one layout takes but were not run on this RTL, for want of machine
+       time, one layout taking one to three hours here. kh_buf (35,722), kh_ptrwalk (44,141), kh_media (57,476),
+       kh_dmard (61,506) and kh_cmdctx (63,309) are above it and have no layout. Gates of the top-level glue between
+       units (the ready gating and the wake terms) and the wires between units are in no unit's budget. The
+       gate-level checks are listed in the next row.
    * - Gate-level checks of a release (``make gates``)
      - Missed. On the stitched netlist of this release at the layout size (commit 5692e07, RTL digest
        ``ab8c0c5fab25``, 393,501 standard cells and 81 RAM macros, from ``make synth KH_BUILD=small``), the reset
@@ -137,9 +139,17 @@ Thin margins
 
    * - Target
      - Margin
-   * - None
-     - No target is met with a thin margin. The lowest sequential payload figure is 94.0%, on the default Writes
-       with seed 1 (``top_perf_seq``).
+   * - Hold at BC, kh_irq layout
+     - 17.1 ps, 0.8% of the period (``make pnr PNR_TOP=kh_irq KH_BUILD=small``, split port budgets). The SDC has no
+       clock uncertainty.
+   * - Setup at WC, kh_regs layout
+     - 22.9 ps, 1.1% of the period, and hold at BC 20.2 ps, 1.0% (``make pnr PNR_TOP=kh_regs KH_BUILD=small``,
+       earlier RTL and the earlier 40% port budget).
+   * - Setup at WC, kh_pi layout
+     - 30.6 ps, 1.5% of the period, and hold at BC 19.2 ps, 0.9% (``make pnr PNR_TOP=kh_pi KH_BUILD=small``, earlier
+       40% port budget).
+   * - Hold at BC, kh_pm layout
+     - 17.1 ps, 0.8% of the period (``make pnr PNR_TOP=kh_pm``, earlier 40% port budget).
 
 Weaknesses found by reasoning or by probes
 ------------------------------------------
@@ -421,3 +431,12 @@ Weaknesses found by reasoning or by probes
    * - kh_regs
      - The free count of ``cq_free`` and the doorbell checks of the CQ head are computed from register file outputs
        before any register, besides the SQ tail check that the plan allows.
+   * - kh_rst_sync
+     - The structure of the reset bypass is checked on the netlists of ``make synth`` only (``kh_rst_sync`` alone and
+       ``kh_nvme``). ``kh_nvme`` has no layout, so the check has not run after placement, where the two cells are
+       kept by the ``dont_touch`` that the SDC sets in OpenROAD.
+   * - Port budgets
+     - The shares of the unit interfaces were placed from the delays of unit netlists before placement. A port with
+       a long output share (70% to 80% of the period) leaves its driver 20% to 30% for the flop, the output and the
+       wire to every receiver, and kh_pm's ``clr_o`` and ``pm_ctl_o`` reach every unit. The wires and the glue gates
+       between units are timed only in the stitched run, with ideal wires.

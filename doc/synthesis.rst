@@ -460,11 +460,11 @@ Constraints
 Constraint                     Value
 =============================  ==============================================
 clock                          ``clk`` on ``clk_i``, 2083 ps
-input delay, maximum           40% of the period (833.2 ps) on every input
-                               but ``clk_i``
-input delay, minimum           0 ps
-output delay, maximum          40% of the period (833.2 ps) on every output
-output delay, minimum          0 ps
+input and output delay,        50% of the period (1041.5 ps) on a unit port,
+maximum                        unless the table below gives another figure,
+                               and 40% (833.2 ps) on a port of ``kh_nvme``
+input and output delay,        0 ps on every port
+minimum
 port delay reference           the clock pin of the design's first flop by
                                name (``-reference_pin``)
 input drive                    ``BUFx2_ASAP7_75t_R``
@@ -472,11 +472,77 @@ output load                    4 fF
 clock uncertainty              none
 =============================  ==============================================
 
-The port budget leaves 60% of the period for a path from an input port to a
-flop or from a flop to an output, and 20% (416.6 ps) for a path from an
-input straight to an output. A unit timed alone gets the same budget on
-every port. The stitched run of the whole design has no such budget inside:
-a path between units is timed from its start flop to its end flop.
+A unit that is laid out alone is timed against its port budgets, so the
+budgets are chosen so that units which pass alone also pass together. Where
+an output of one unit drives an input of another, the maximum output delay
+of the driver and the maximum input delay of the receiver add up to at least
+the period. A path from a flop of the driver to a flop of the receiver then
+takes no more than the period if both units meet their budgets. This holds
+along a chain through several units too, because a path from an input to an
+output of a unit is timed against both of its port delays. Most interfaces
+split the period evenly. Where a unit has a path from an input straight to an
+output, an even split would leave that path no time, so its input takes a
+short delay and the port that drives it a long one, or its output a short
+delay and the port it drives a long one. A port that is wired straight to a
+port of the block keeps the block's 40%, which is the share of the PCIe
+controller and the back end.
+
+==============================  ========  ========  ===========================
+Interface (driver to receiver)  Output    Input     Path that needs it
+==============================  ========  ========  ===========================
+kh_pm ``clr_o``, ``pm_ctl_o``   80%       20%       clear and drain to readies
+to every ``clr_i``,                                 and busy in most units (up
+``pm_ctl_i``                                        to 750 ps in kh_media)
+every ``busy_o`` to kh_pm       25%       75%       kh_media ``rd_chunk_room_i``
+``busy_i``                                          to ``busy_o`` (824 ps)
+wake terms to kh_pm ``wake_i``  30-50%    70%       kh_regs ``msix_rsp_i`` to
+(kh_regs ``sq_db_o`` and                            ``sq_db_o`` (335 ps)
+``cq_db_o`` at 30%)
+kh_dmard beat to kh_pi          70%       30%       kh_pi beat valid to ready
+``wr_beat``                                         (272 ps)
+kh_buf ``rd_beat`` to kh_pi     70%       30%       kh_pi beat valid to ready
+``rd_beat``                                         (280 ps)
+kh_pi ``rd_beat`` to kh_dmawr   70%       30%       kh_dmawr beat valid to
+``beat``                                            ready (245 ps)
+kh_pi ``wr_beat`` to kh_buf     70%       30%       kh_buf beat valid to
+``wr_beat``                                         ``fw_hold_o`` (196 ps)
+kh_ptrwalk ``seg_wr`` to        75%       25%       kh_dmawr segment to ready
+kh_dmawr ``seg``                                    (349 ps)
+kh_cmdctx ``cancel_o`` to       70%       30%       kh_media cancel to
+every ``cancel_i``                                  ``fill_out_o`` (589 ps)
+kh_cmdctx ``cpl_req`` to        70%       30%       kh_cpl request to
+kh_cpl                                              ``sqhd_qid_o`` (250 ps)
+kh_cpl ``sqhd_qid_o`` to        40%       60%       kh_cpl ``clr_i`` to
+kh_regs                                             ``sqhd_qid_o`` (624 ps)
+kh_cmdctx ``media_job`` to      70%       30%       kh_media job to ready
+kh_media                                            (605 ps)
+kh_media ``media_job_ready_o``  40%       60%       the same path
+to kh_cmdctx
+kh_media ``fill_out_o`` to      35%       65%       kh_media flop to
+kh_cmdctx                                           ``fill_out_o`` (1,275 ps)
+                                                    and cancel to it
+kh_media ``slot_req`` to        75%       25%       kh_buf request to port 0
+kh_buf                                              end marks (425 ps)
+kh_buf ``slot_rsp`` to          70%       30%       kh_media response to
+kh_media                                            ``fill_out_o`` (264 ps)
+kh_media ``rd_chunk`` to        75%       25%       kh_ptrwalk chunk to ready
+kh_ptrwalk                                          (331 ps)
+kh_ptrwalk ``walker_bind`` to   70%       30%       kh_media binding valid to
+kh_media                                            ready (43 ps)
+kh_ptrwalk ``rd_chunk_room_o``  65%       35%       kh_ptrwalk ``clr_i`` to it
+to kh_media                                         (280 ps), kh_media on to
+                                                    ``busy_o`` (824 ps)
+==============================  ========  ========  ===========================
+
+The delays in the last column are those of the units synthesized alone at
+the layout size with the ABC area script (``ABC_AREA=1 make synth
+SYNTH_TOPS=<unit> KH_BUILD=small NUM_CORES=1``), before placement, and were
+used to place the split. The readies that the glue of ``kh_nvme`` gates
+with the clock enables (``port_en``) and the wake terms that it combines
+pass one or two gates between the units, and the host AXI multiplexers sit
+between the units and the host ports. Those gates and the wires between
+units are not in any unit's budget, so only the stitched run times them.
+``syn/kh_nvme.sdc`` fails on a port that its table names and the unit lacks.
 
 Every port delay is referenced to the clock pin of one flop of the design
 (the first by instance name), not to the clock port. Before clock tree
@@ -2064,6 +2130,42 @@ ports toward kh_cpl are still 129-way selects from a port to a port (see
 doc/known_issues.rst). The worst path between flops runs from the beat
 address of the burst engine to a CQ room flag.
 
+Units alone with the split budgets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ABC_AREA=1 make synth SYNTH_TOPS='<the twelve units>' KH_BUILD=small
+NUM_CORES=1 SYNTH_JOBS=2`` times every unit alone at the layout size with the
+port budgets of "Constraints" (RTL digest ``f38a6ffa94a7``, ABC area script,
+before placement):
+
+============  ========  =========  ======  ====================================
+Unit          Cells     WNS (ps)   Ends    Worst path
+============  ========  =========  ======  ====================================
+kh_pm         806       183.2      0       flop to ``pm_ctl_o``
+kh_irq        8,895     235.1      0       ``msix_enable_i`` to
+                                           ``msix_valid_o``
+kh_regs       17,170    81.2       0       ``msix_rsp_i`` to ``sq_db_o``
+kh_pi         27,289    137.0      0       ``rd_beat_valid_i`` to
+                                           ``rd_beat_ready_o``
+kh_sqarb      22,528    260.3      0       ``sq_ret_i`` to a flop
+kh_dmawr      31,314    171.6      0       ``seg_i`` to ``seg_ready_o``
+kh_cpl        23,858    194.1      0       ``axi_wr_rsp_i`` to a flop
+kh_buf        34,477    77.0       0       ``clr_i`` to ``p0_end_fill_o``
+kh_media      57,393    -305.4     213     ``rd_chunk_room_i`` to flops
+kh_ptrwalk    50,005    32.8       0       ``clr_i`` to ``rd_chunk_room_o``
+kh_dmard      59,915    199.6      0       ``clr_i`` to a register file
+                                           address
+kh_cmdctx     63,472    252.5      0       ``tag_ret_i`` to a flop
+============  ========  =========  ======  ====================================
+
+Every unit but kh_media meets its budgets. In kh_media the room vector of
+kh_ptrwalk (``rd_chunk_room_i``) reaches flops after 1,659 ps, and also
+reaches ``busy_o`` (824 ps), so no split of that interface serves both: its
+input delay would have to be under 20% for the flops, and the ptrwalk side,
+where the vector follows ``clr_i``, cannot give it more than 80% less its own
+280 ps. A register on ``rd_chunk_room_i`` in kh_media would end the miss.
+kh_media is not laid out.
+
 Reset bypass check
 ~~~~~~~~~~~~~~~~~~
 
@@ -2100,6 +2202,37 @@ Not run
 
 Place and route
 ~~~~~~~~~~~~~~~
+
+The layouts of this section with the split port budgets of "Constraints"
+were run one at a time with ``NUM_CORES=3`` on the RTL and SDC of commit
+2fbc940, on a machine shared with test builds.
+
+===============================  ==============
+Figure                           kh_irq
+===============================  ==============
+command                          ``make pnr
+                                 PNR_TOP=kh_irq
+                                 KH_BUILD=small
+                                 NUM_CORES=3``
+standard cells                   9,693
+core area                        3,190.4 um2
+utilization                      42.6%
+router DRC violations            0
+setup slack, WC                  130.3 ps
+hold slack, WC                   38.9 ps
+setup slack, BC                  283.6 ps
+hold slack, BC                   17.1 ps
+signal ports, all with minimum   403
+and maximum delay
+run time                         1,260 s
+===============================  ==============
+
+kh_irq passes every check. Its worst setup path at WC runs from
+``msix_func_mask_i`` to ``msix_valid_o``, both ports of the block at 40%.
+
+The runs below used the earlier budget of 40% of the period on every port of
+every unit, under which two units that pass alone can need up to 120% of the
+period on a path between them.
 
 ``make pnr PNR_TOP=kh_pm NUM_CORES=2`` passes every check on the RTL of this
 release, whose kh_pm is unchanged by the storage work. Its first run, with
