@@ -51,21 +51,10 @@ Missed targets
        this RTL. Alone, with the split port budgets and the ABC area script (``ABC_AREA=1 make synth
        SYNTH_TOPS=<unit> KH_BUILD=small NUM_CORES=1``), every unit meets its budgets at the layout size except
        kh_media, which misses by 305.4 ps on 213 ends, from ``rd_chunk_room_i`` to its flops (doc/synthesis.rst,
-       "Units alone with the split budgets"). kh_ptrwalk keeps 32.8 ps, on ``clr_i`` to ``rd_chunk_room_o``. The full size was last timed on older RTL and missed by 114.8 ps before placement, the
-       best full-size figure after two rounds of changes, and it has not been synthesized since. That first whole-design timing
-       (``make synth SYNTH_JOBS=4 NUM_CORES=1 ABC_AREA=1``, the units synthesized apart and the stitched netlist timed
-       in one OpenSTA run, on the RTL of the previous release) gave WNS -114.8 ps and TNS -150.0 ps on 2 endpoints,
-       both port-to-port paths from ``s_bar_wvalid_i`` through kh_regs to ``s_bar_awready_o`` and ``s_bar_arready_o``.
-       Every path between flops meets the clock, the closest by 13.2 ps inside kh_media. The figure takes the
-       synchronized reset as an ideal net (doc/synthesis.rst). The full size has not been measured on the RTL of this
-       release, nor has the lean build. The BAR0 requests now enter kh_regs through skid buffers, so the three BAR0 readies come
-       from flops. Timed alone (``make synth SYNTH_TOPS=kh_regs ABC_AREA=1 NUM_CORES=1``), kh_regs has no path left
-       from a BAR0 input to an output, and misses by 206.5 ps on 50 port-to-port ends: ``clr_i`` to the doorbell wakes
-       ``sq_db_o`` and ``cq_db_o`` (-206.5 ps), and the read ports toward kh_cpl, ``sqhd_qid_i`` to ``sqhd_o`` (-153.1
-       ps) and ``cq_rd_qid_i`` to ``cq_rd_head_o`` and ``cq_rd_tail_o`` (-136.0 ps). At the top the wake paths start
-       and end at flops of kh_pm. The stitched run has not been repeated with the skids. Units timed alone with the
-       port budget: kh_ptrwalk -72.4 ps after its list read register (``make synth SYNTH_TOPS=kh_ptrwalk ABC_AREA=1
-       NUM_CORES=1``), both failing ends from ``clr_i``; kh_cmdctx's registered ports have not been measured.
+       "Units alone with the split budgets"). kh_ptrwalk keeps 32.8 ps, on ``clr_i`` to ``rd_chunk_room_o``. The
+       full size was last timed on the RTL of the previous release, whose stitched run missed by 114.8 ps before
+       placement on two paths from ``s_bar_wvalid_i`` through kh_regs to the BAR0 readies, which now come from the
+       flops of its intake skids. The full size and the lean build have not been timed on this RTL.
    * - Place and route of a release
      - Missed. Layouts are made unit by unit at the layout size (kh_pm at full size), one at a time, with port
        budgets whose output and input shares add up to at least the period on every path between units
@@ -227,11 +216,10 @@ Weaknesses found by reasoning or by probes
        with it, and toward the host their end marks pass but their chunks wait. Chunks of 64-byte blocks or longer
        are covered before they open (``ptrwalk``, ``top_sgl_walk_latency_64``).
    * - kh_ptrwalk
-     - With the port budget, ``clr_i`` to ``rel_wr_ready_o`` and ``rel_rd_ready_o`` fail by 69.6 ps and 15.7 ps at
-       the layout size, because those readies are ``~clr_i``. At the top ``clr_i`` comes from a flop of kh_pm.
-       ``rd_chunk_ready_o`` depends on the offered chunk's walker and tag, and ``walk_job_ready_o`` on
+     - ``rd_chunk_ready_o`` depends on the offered chunk's walker and tag, and ``walk_job_ready_o`` on
        ``pm_ctl_i.drain`` and ``clr_i``, and ``rel_rd_ready_o`` and ``rel_wr_ready_o`` are ``~clr_i``, so these readies
-       are not from the unit's own flops alone. A skid buffer on
+       are not from the unit's own flops alone. At the top ``clr_i`` comes from a flop of kh_pm, and the SDC leaves
+       these paths 30% of the period. A skid buffer on
        the ready chunks would delay them by a cycle against the 4-cycle window in which a stopping walker still takes
        its chunks, which has not been worked through. A registered ``walk_job_ready_o`` resets to 0, so it takes a
        job offered in the first cycle after reset only in the second cycle, which ``ptrwalk`` checks against. It
