@@ -427,4 +427,6 @@ Weaknesses found by reasoning or by probes
      - The shares of the unit interfaces were placed from the delays of unit netlists before placement. A port with
        a long output share (70% to 80% of the period) leaves its driver 20% to 30% for the flop, the output and the
        wire to every receiver, and kh_pm's ``clr_o`` and ``pm_ctl_o`` reach every unit. The wires and the glue gates
-       between units are timed only in the stitched run, with ideal wires.
+       between units are timed only in the stitched run, with ideal wires. The shares were checked against the unit
+       connections of ``rtl/kh_nvme.sv`` once, when they were set, and nothing checks them when a port or a
+       connection changes.
