@@ -58,11 +58,10 @@ Missed targets
    * - Place and route of a release
      - Missed. Layouts are made unit by unit at the layout size (kh_pm at full size), one at a time, with port
        budgets whose output and input shares add up to at least the period on every path between units
-       (doc/synthesis.rst, "Constraints"). With these budgets ``make pnr PNR_TOP=kh_irq KH_BUILD=small`` passes every
-       check of ``syn/pnr.sh`` (every net routed, no router DRC violation, positive setup and hold slack at WC and
-       BC, minimum and maximum delays on every port), with 130.3 ps of setup slack at WC. kh_regs, kh_pm and kh_pi
-       passed only under the earlier budget of 40% on every port, which does not bound the paths between units,
-       and have not been laid out again with the new budgets. kh_sqarb (22,051 cells), kh_dmawr (28,437) and kh_cpl
+       (doc/synthesis.rst, "Constraints"). With these budgets ``make pnr`` passes every check of ``syn/pnr.sh`` (every
+       net routed, no router DRC violation, positive setup and hold slack at WC and BC, minimum and maximum delays
+       on every port) for kh_irq (130.3 ps of setup slack at WC), kh_regs (103.9 ps) and kh_pm (103.6 ps). kh_pi
+       passed only under the earlier budget of 40% on every port, which does not bound the paths between units. kh_sqarb (22,051 cells), kh_dmawr (28,437) and kh_cpl
        (25,043) are under the 30,000 cells that one layout takes but were not run on this RTL, for want of machine
        time, one layout taking one to three hours here. kh_buf (35,722), kh_ptrwalk (44,141), kh_media (57,476),
        kh_dmard (61,506) and kh_cmdctx (63,309) are above it and have no layout. Gates of the top-level glue between
@@ -129,16 +128,16 @@ Thin margins
    * - Target
      - Margin
    * - Hold at BC, kh_irq layout
-     - 17.1 ps, 0.8% of the period (``make pnr PNR_TOP=kh_irq KH_BUILD=small``, split port budgets). The SDC has no
-       clock uncertainty.
-   * - Setup at WC, kh_regs layout
-     - 22.9 ps, 1.1% of the period, and hold at BC 20.2 ps, 1.0% (``make pnr PNR_TOP=kh_regs KH_BUILD=small``,
-       earlier RTL and the earlier 40% port budget).
-   * - Setup at WC, kh_pi layout
-     - 30.6 ps, 1.5% of the period, and hold at BC 19.2 ps, 0.9% (``make pnr PNR_TOP=kh_pi KH_BUILD=small``, earlier
-       40% port budget).
+     - 17.1 ps, 0.8% of the period (``make pnr PNR_TOP=kh_irq KH_BUILD=small``). The SDC has no clock uncertainty, so
+       each slack in this table is the whole margin. The hold repair aims at 20 ps (``HOLD_SLACK_MARGIN`` in
+       ``syn/config.mk``), and the routed wires took a few picoseconds of it back.
+   * - Hold at BC, kh_regs layout
+     - 19.0 ps, 0.9% of the period (``make pnr PNR_TOP=kh_regs KH_BUILD=small``).
    * - Hold at BC, kh_pm layout
-     - 17.1 ps, 0.8% of the period (``make pnr PNR_TOP=kh_pm``, earlier 40% port budget).
+     - 19.0 ps, 0.9% of the period (``make pnr PNR_TOP=kh_pm``).
+   * - Setup at WC, kh_pi layout
+     - 30.6 ps, 1.5% of the period, and hold at BC 19.2 ps, 0.9% (``make pnr PNR_TOP=kh_pi KH_BUILD=small``, under the
+       earlier 40% port budget).
 
 Weaknesses found by reasoning or by probes
 ------------------------------------------

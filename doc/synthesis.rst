@@ -2207,28 +2207,31 @@ The layouts of this section with the split port budgets of "Constraints"
 were run one at a time with ``NUM_CORES=3`` on the RTL and SDC of commit
 2fbc940, on a machine shared with test builds.
 
-===============================  ==============
-Figure                           kh_irq
-===============================  ==============
-command                          ``make pnr
-                                 PNR_TOP=kh_irq
-                                 KH_BUILD=small
-                                 NUM_CORES=3``
-standard cells                   9,693
-core area                        3,190.4 um2
-utilization                      42.6%
-router DRC violations            0
-setup slack, WC                  130.3 ps
-hold slack, WC                   38.9 ps
-setup slack, BC                  283.6 ps
-hold slack, BC                   17.1 ps
-signal ports, all with minimum   403
+===============================  ============  ============  ============
+Figure                           kh_irq        kh_regs       kh_pm
+===============================  ============  ============  ============
+``PNR_TOP``                      kh_irq        kh_regs       kh_pm
+``KH_BUILD``                     small         small         default
+standard cells                   9,693         19,490        1,028
+core area                        3,190.4 um2   5,776.7 um2   231.9 um2
+utilization                      42.6%         43.2%         49.1%
+router DRC violations            0             0             0
+setup slack, WC                  130.3 ps      103.9 ps      103.6 ps
+hold slack, WC                   38.9 ps       33.9 ps       40.0 ps
+setup slack, BC                  283.6 ps      269.7 ps      279.1 ps
+hold slack, BC                   17.1 ps       19.0 ps       19.0 ps
+signal ports, all with minimum   403           1,510         146
 and maximum delay
-run time                         1,260 s
-===============================  ==============
+run time of the flow             1,260 s       2,003 s       168 s
+===============================  ============  ============  ============
 
-kh_irq passes every check. Its worst setup path at WC runs from
-``msix_func_mask_i`` to ``msix_valid_o``, both ports of the block at 40%.
+The command was ``make pnr PNR_TOP=<unit> KH_BUILD=<build> NUM_CORES=3``,
+and all three pass every check. The worst setup path at WC of kh_irq runs
+from ``msix_func_mask_i`` to ``msix_valid_o``, both ports of the block at
+40%, that of kh_regs from ``msix_rsp_i`` to the doorbell wake ``sq_db_o``,
+and that of kh_pm from its state flops to ``pm_ctl_o``, which has 20% of the
+period under the new budget where it had 60%. The worst hold path at BC of
+kh_regs runs from ``cq_tail_wr_i`` to a flop.
 
 The runs below used the earlier budget of 40% of the period on every port of
 every unit, under which two units that pass alone can need up to 120% of the
