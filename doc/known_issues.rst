@@ -51,40 +51,31 @@ Missed targets
        set. The Writes reached 129.9 on the RTL before this release's unit changes. The command path itself sustains
        one command per 46.7 cycles on 512-byte commands.
    * - 480 MHz at the ASAP7 slow corner
-     - Shown on the RTL of this release at the layout size only. The stitched design there meets the clock before
-       placement, with 183.1 ps of setup slack and no failing end (``make synth KH_BUILD=small SYNTH_JOBS=3
-       NUM_CORES=1``, doc/synthesis.rst, "Whole design"). The full size and the lean build were not synthesized on
-       this RTL. Alone, with the port budget, kh_media (-329.5 ps), kh_ptrwalk (-167.0 ps), kh_cpl (-153.2 ps) and,
-       before its crossbar change, kh_buf (-46.7 ps) miss at the layout size, and kh_regs by 11.9 ps at the full size, each on a path from a
-       port to a port that starts at ``clr_i`` or ``pm_ctl_i``, which come from kh_pm at the top. kh_buf met the clock alone at the layout size
-       with 64.3 ps of slack after its crossbar change, and now misses by 91.0 ps (``make synth SYNTH_TOPS=kh_buf
-       KH_BUILD=small NUM_CORES=1``, 38,226 cells) on ``clr_i`` to ``p0_end_o`` and ``p0_end_fill_o``, the chunk end
-       reports of port 0, which wait for the allocator's grant of the end operation. kh_ptrwalk, with its
-       drain registered at its input, misses alone by 69.6 ps on ``clr_i`` to ``rel_wr_ready_o``, port to port through
-       one inverter. The full size was last timed on older RTL and missed by 114.8 ps before placement, the
-       best full-size figure after two rounds of changes, and it has not been synthesized since. That first whole-design timing
-       (``make synth SYNTH_JOBS=4 NUM_CORES=1 ABC_AREA=1``, the units synthesized apart and the stitched netlist timed
-       in one OpenSTA run, on the RTL of the previous release) gave WNS -114.8 ps and TNS -150.0 ps on 2 endpoints,
-       both port-to-port paths from ``s_bar_wvalid_i`` through kh_regs to ``s_bar_awready_o`` and ``s_bar_arready_o``.
-       Every path between flops meets the clock, the closest by 13.2 ps inside kh_media. The figure takes the
-       synchronized reset as an ideal net (doc/synthesis.rst). The full size has not been measured on the RTL of this
-       release, nor has the lean build. The BAR0 requests now enter kh_regs through skid buffers, so the three BAR0 readies come
-       from flops. Timed alone (``make synth SYNTH_TOPS=kh_regs ABC_AREA=1 NUM_CORES=1``), kh_regs has no path left
-       from a BAR0 input to an output, and misses by 206.5 ps on 50 port-to-port ends: ``clr_i`` to the doorbell wakes
-       ``sq_db_o`` and ``cq_db_o`` (-206.5 ps), and the read ports toward kh_cpl, ``sqhd_qid_i`` to ``sqhd_o`` (-153.1
-       ps) and ``cq_rd_qid_i`` to ``cq_rd_head_o`` and ``cq_rd_tail_o`` (-136.0 ps). At the top the wake paths start
-       and end at flops of kh_pm. The stitched run has not been repeated with the skids. Units timed alone with the
-       port budget: kh_ptrwalk -72.4 ps after its list read register (``make synth SYNTH_TOPS=kh_ptrwalk ABC_AREA=1
-       NUM_CORES=1``), both failing ends from ``clr_i``; kh_cmdctx's registered ports have not been measured.
+     - Met before placement at the full size. ``make synth SYNTH_JOBS=2 NUM_CORES=1`` on commit f5555e8 gives
+       730,643 cells and 133.5 ps of setup slack at WC with no failing end (doc/synthesis.rst, "Whole design at the
+       full size"). On commit d88627c the same run missed by 57.6 ps on 422 ends, from the clear of kh_pm through the
+       chunk room of kh_ptrwalk into kh_media, and the chunk room now comes from flops. The layout size was last
+       timed stitched on commit 5692e07, with 187.8 ps of slack. The lean build has never been synthesized. Alone,
+       with the split port budgets and the ABC area script (``ABC_AREA=1 make synth SYNTH_TOPS=<unit> KH_BUILD=small
+       NUM_CORES=1``, on the RTL before this release's kh_buf, kh_sqarb, kh_cmdctx, kh_media and kh_ptrwalk changes),
+       every unit meets its budgets at the layout size except kh_media, which misses by 305.4 ps on 213 ends, from
+       ``rd_chunk_room_i`` to its flops (doc/synthesis.rst, "Units alone with the split budgets"). Its input share
+       was set while the chunk room still followed ``clr_i`` inside kh_ptrwalk, and has not been changed since. Under
+       the earlier 40% budget kh_buf missed alone by 91.0 ps (``make synth SYNTH_TOPS=kh_buf KH_BUILD=small
+       NUM_CORES=1``, 38,226 cells, with the W skid of its back-end slave) on ``clr_i`` to ``p0_end_o`` and
+       ``p0_end_fill_o``, and it has not been timed alone with the split budgets on that RTL.
    * - Place and route of a release
-     - Missed. Layouts are made unit by unit at the layout size (kh_pm at full size), one at a time. ``make pnr``
-       passes every check of ``syn/pnr.sh`` (every net routed, no router DRC violation, positive setup and hold
-       slack at WC and BC, minimum and maximum delays on every port) for kh_pm, kh_pi and kh_irq on the RTL of this
-       release, and for kh_regs on the RTL before its CQ head doorbell report was added (doc/synthesis.rst, "Place
-       and route"). kh_sqarb (22,051 cells), kh_dmawr (28,437) and kh_cpl (25,043) are under the 30,000 cells that
-       one layout takes but were not run on this RTL, for want of machine time, one layout taking one to three
-       hours here. kh_buf (35,722), kh_ptrwalk (44,141), kh_media (57,476), kh_dmard (61,506) and kh_cmdctx
-       (63,309) are above it and have no layout. The gate-level checks are listed in the next row.
+     - Missed. Layouts are made unit by unit at the layout size (kh_pm at full size), one at a time, with port
+       budgets whose output and input shares add up to at least the period on every path between units
+       (doc/synthesis.rst, "Constraints"). With these budgets ``make pnr`` passes every check of ``syn/pnr.sh`` (every
+       net routed, no router DRC violation, positive setup and hold slack at WC and BC, minimum and maximum delays
+       on every port) for kh_irq (130.3 ps of setup slack at WC), kh_regs (103.9 ps) and kh_pm (103.6 ps). kh_pi
+       passed only under the earlier budget of 40% on every port, which does not bound the paths between units. kh_sqarb (22,051 cells), kh_dmawr (28,437) and kh_cpl
+       (25,043) are under the 30,000 cells that one layout takes but were not run on this RTL, for want of machine
+       time, one layout taking one to three hours here. kh_buf (35,722), kh_ptrwalk (44,141), kh_media (57,476),
+       kh_dmard (61,506) and kh_cmdctx (63,309) are above it and have no layout. Gates of the top-level glue between
+       units (the ready gating and the wake terms) and the wires between units are in no unit's budget. The
+       gate-level checks are listed in the next row.
    * - Gate-level checks of a release (``make gates``)
      - Missed. On the stitched netlist of this release at the layout size (commit 5692e07, RTL digest
        ``ab8c0c5fab25``, 393,501 standard cells and 81 RAM macros, from ``make synth KH_BUILD=small``), the reset
@@ -145,9 +136,17 @@ Thin margins
 
    * - Target
      - Margin
-   * - None
-     - No target is met with a thin margin. The lowest sequential payload figure is 94.0%, on the default Writes
-       with seed 1 (``top_perf_seq``).
+   * - Hold at BC, kh_irq layout
+     - 17.1 ps, 0.8% of the period (``make pnr PNR_TOP=kh_irq KH_BUILD=small``). The SDC has no clock uncertainty, so
+       each slack in this table is the whole margin. The hold repair aims at 20 ps (``HOLD_SLACK_MARGIN`` in
+       ``syn/config.mk``), and the routed wires took a few picoseconds of it back.
+   * - Hold at BC, kh_regs layout
+     - 19.0 ps, 0.9% of the period (``make pnr PNR_TOP=kh_regs KH_BUILD=small``).
+   * - Hold at BC, kh_pm layout
+     - 19.0 ps, 0.9% of the period (``make pnr PNR_TOP=kh_pm``).
+   * - Setup at WC, kh_pi layout
+     - 30.6 ps, 1.5% of the period, and hold at BC 19.2 ps, 0.9% (``make pnr PNR_TOP=kh_pi KH_BUILD=small``, under the
+       earlier 40% port budget).
 
 Weaknesses found by reasoning or by probes
 ------------------------------------------
@@ -250,11 +249,10 @@ Weaknesses found by reasoning or by probes
        with it, and toward the host their end marks pass but their chunks wait. Chunks of 64-byte blocks or longer
        are covered before they open (``ptrwalk``, ``top_sgl_walk_latency_64``).
    * - kh_ptrwalk
-     - With the port budget, ``clr_i`` to ``rel_wr_ready_o`` and ``rel_rd_ready_o`` fail by 69.6 ps and 15.7 ps at
-       the layout size, because those readies are ``~clr_i``. At the top ``clr_i`` comes from a flop of kh_pm.
-       ``rd_chunk_ready_o`` depends on the offered chunk's walker and tag, and ``walk_job_ready_o`` on
+     - ``rd_chunk_ready_o`` depends on the offered chunk's walker and tag, and ``walk_job_ready_o`` on
        ``pm_ctl_i.drain`` and ``clr_i``, and ``rel_rd_ready_o`` and ``rel_wr_ready_o`` are ``~clr_i``, so these readies
-       are not from the unit's own flops alone. A skid buffer on
+       are not from the unit's own flops alone. At the top ``clr_i`` comes from a flop of kh_pm, and the SDC leaves
+       these paths 30% of the period. A skid buffer on
        the ready chunks would delay them by a cycle against the 4-cycle window in which a stopping walker still takes
        its chunks, which has not been worked through. A registered ``walk_job_ready_o`` resets to 0, so it takes a
        job offered in the first cycle after reset only in the second cycle, which ``ptrwalk`` checks against. It
@@ -471,3 +469,14 @@ Weaknesses found by reasoning or by probes
    * - kh_regs
      - The free count of ``cq_free`` and the doorbell checks of the CQ head are computed from register file outputs
        before any register, besides the SQ tail check that the plan allows.
+   * - kh_rst_sync
+     - The structure of the reset bypass is checked on the netlists of ``make synth`` only (``kh_rst_sync`` alone and
+       ``kh_nvme``). ``kh_nvme`` has no layout, so the check has not run after placement, where the two cells are
+       kept by the ``dont_touch`` that the SDC sets in OpenROAD.
+   * - Port budgets
+     - The shares of the unit interfaces were placed from the delays of unit netlists before placement. A port with
+       a long output share (70% to 80% of the period) leaves its driver 20% to 30% for the flop, the output and the
+       wire to every receiver, and kh_pm's ``clr_o`` and ``pm_ctl_o`` reach every unit. The wires and the glue gates
+       between units are timed only in the stitched run, with ideal wires. The shares were checked against the unit
+       connections of ``rtl/kh_nvme.sv`` once, when they were set, and nothing checks them when a port or a
+       connection changes.
