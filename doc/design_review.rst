@@ -1302,8 +1302,9 @@ Entry channels per kind, the ready wake of kh_sqarb and the end mark hold
 Three changes were read in their RTL and notes (kh_sqarb_fetch, kh_sqarb, kh_cmdctx, kh_cmdctx_entry,
 kh_ptrwalk_walker and kh_ptrwalk_list, with the unit documents and "Commands in flight" in doc/interface.rst) by an
 independent reviewer with the requirements, the plan, the specification and the RTL. The reviewer worked the cases
-below through them cycle by cycle and added ``top_admin_burst`` and ``top_admin_wait_idle``. Both fail on this RTL
-and are listed in doc/known_issues.rst. Neither fix below is in the design.
+below through them cycle by cycle and added ``top_admin_burst`` and ``top_admin_wait_idle``. The fix of EC-2 is in
+the design and ``top_admin_wait_idle`` passes. The fix of EC-1 is not, and ``top_admin_burst`` fails and is listed in
+doc/known_issues.rst.
 
 .. list-table::
    :header-rows: 1
@@ -1333,10 +1334,14 @@ and are listed in doc/known_issues.rst. Neither fix below is in the design.
        must fall within 32 cycles. The RTL before the change fails the same test, so the change neither caused nor
        cured it.
      - medium
-     - Bound each admin fetch by the admin tags that are free less the admin entries fetched and not yet given a
-       tag, as the CQ credit bounds an I/O fetch, so an admin entry never waits for a tag. The alternative, leaving
-       an entry that waits for a tag out of ``busy_o`` and the wake, would still leave the quiesce waiting for it.
-     - ``top_admin_wait_idle``
+     - Fixed. kh_sqarb already counts each admin entry from its fetch to the return of its tag (the in-flight count
+       of SQ 0), which is the admin tags in use plus the admin entries fetched without a tag. The admin SQ requests
+       only while that count is below 8, and its fetch is sized to the difference, as the CQ credit sizes an I/O
+       fetch. The two entries then stay in the SQ, kh_sqarb and kh_cmdctx go idle, and the tag return on
+       ``sq_ret_i`` (a firmware completion) or a clear lets the admin SQ request again. No new port was needed.
+       Leaving an entry that waits for a tag out of ``busy_o`` and the wake was not chosen, because the quiesce
+       would still wait for it.
+     - ``top_admin_wait_idle`` (now expects the 2 entries to stay in the SQ, and fails on the RTL before the fix)
    * - EC-3
      - No fault found in the rest of the hand-off. Worked through: an admin fetch completing while the I/O cursor is
        between the halves of an entry (the high half is read next, then the admin entry), both queues full, R writes

@@ -32,13 +32,7 @@ top_admin_burst                  The eighth admin entry of one 8-entry fetch is 
                                  bound, 8 about 12 cycles later), because the admin cursor
                                  starts an entry only while its 2-entry queue is empty.
                                  See EC-1 in doc/design_review.rst.
-top_admin_wait_idle              With all 8 admin tags held by firmware and 2 more admin
-                                 entries fetched, the entry in the admin queue keeps
-                                 kh_sqarb busy and wakes kh_cmdctx, so ``pm_clk_en_o``
-                                 stays 003h and ``pm_quiesce_ack_o`` never rises. See EC-2
-                                 in doc/design_review.rst.
 top_admin_burst_lean             The same miss as in the default build.
-top_admin_wait_idle_lean         The same requests and quiesce as in the default build.
 ===============================  ==========================================================
 
 Missed targets

@@ -699,16 +699,16 @@ and the runner reports it apart.
      - 520 one-block Reads on four SQs with every media status held, so that 504 I/O tags are held and 16 fetched
        entries wait. A Get Features must then raise ``fw_irq_o`` within 32 cycles of the last R beat of its fetch, and
        its mailbox words must match the entry. After the Reads complete, 11 Get Features are left unanswered in the
-       mailbox (8) and waiting for an admin tag (3), and 16 Reads must complete within 60,000 cycles without any
+       mailbox (8) and in the SQ (3, which must not be fetched while no admin tag is free), and 16 Reads must complete within 60,000 cycles without any
        admin command moving. The test answers every admin command through window 1 and checks its completion
      - each kind passing the other on its way to a tag
    * - ``top_admin_burst``
-     - Eight Get Features on one doorbell with every admin tag free. A read of MBOX_STATUS issued 32 cycles after
+     - Eight Get Features on one doorbell with every admin tag free (INFLIGHT(0) read as 0 first). A read of MBOX_STATUS issued 32 cycles after
        the last R beat of their fetch must find all eight in the mailbox
      - admin entries of one fetch reaching the mailbox
    * - ``top_admin_wait_idle``
-     - Ten Get Features, of which 8 are left in the mailbox and 2 wait for an admin tag. About 570 cycles after the
-       last fetch, ``pm_clk_en_o`` must stay low for kh_sqarb and kh_cmdctx over 32 cycles, and ``pm_quiesce_ack_o``
+     - Ten Get Features, of which 8 are left in the mailbox and 2 must stay in the SQ while no admin tag is free.
+       About 570 cycles after the last fetch, ``pm_clk_en_o`` must stay low for kh_sqarb and kh_cmdctx over 32 cycles, and ``pm_quiesce_ack_o``
        must rise within 5,000 cycles of ``pm_quiesce_req_i``. The test then answers every admin command
      - idle and quiesce with admin work held by firmware
 
@@ -1047,7 +1047,7 @@ A concurrent assertion in kh_nvme checks the doorbell target in every top-level 
 tail doorbell that makes an empty SQ non-empty must raise kh_sqarb's request for that SQ within 4 cycles, counted
 from the handshake at the port, so the wait of the beat in the BAR0 intake of kh_regs counts against them, unless
 fetch is stopped (quiesce, drain or disable), a clear runs, or the SQ is disabled, halted, has a fetch in flight or
-waits for CQ credit. ``top_idle_power`` also still prints the older measure, from the doorbell to the rise of
+waits for CQ credit, or it is the admin SQ and every admin tag is taken by an admin entry in flight. ``top_idle_power`` also still prints the older measure, from the doorbell to the rise of
 ``pm_clk_en_o[0]``.
 
 A second assertion of the probes checks in every top-level test that kh_sqarb is clocked in the cycle after any cycle in which fetch

@@ -17,7 +17,8 @@ Arbitration
 
 The request vector is registered. An SQ requests when ``sq_nonempty_i`` is
 set, the SQ is created and not halted, no fetch of it is in flight, its CQ
-credit is not exhausted, and fetching is allowed (``fetch_en_i`` high,
+credit is not exhausted (for the admin SQ, an admin tag is left, see
+`Admin tags`_), and fetching is allowed (``fetch_en_i`` high,
 ``stop_fetch`` and ``drain`` low). The grant sets the SQ's fetch-in-flight bit,
 which masks the SQ in the very next cycle although the registered vector
 still shows it. The bit stays set until three cycles after the SQ head
@@ -64,7 +65,9 @@ A grant fetches the smallest of:
 * the entries up to the end of the queue, so a fetch never wraps,
 * the entries up to the next 4 KiB boundary (64 entries per page, the queue
   base being page aligned),
-* for an I/O SQ, ``cq_free(cqid)`` minus the outstanding count of that CQ.
+* for an I/O SQ, ``cq_free(cqid)`` minus the outstanding count of that CQ,
+* for the admin SQ, ``Cfg.admin_tags`` (8) minus the in-flight count of the
+  admin SQ.
 
 A grant that comes to zero entries is cancelled and frees its slot. If the CQ
 credit was the reason, the SQ goes to sleep (below).
@@ -116,6 +119,26 @@ create sets its CQ id and ends it too. A CQ cannot be deleted while an SQ is
 bound to it, so a CQ created again under the same id never has a sleeping SQ,
 and the SQs created on it start awake. A clear ends every sleep, so a
 controller reset or FLR leaves no SQ asleep.
+
+Admin tags
+----------
+
+The in-flight count of the admin SQ holds every admin entry from its fetch to
+the return of its tag, so it is the count of admin tags in use plus the admin
+entries fetched that have no tag yet. The admin SQ requests only while this
+count is below ``Cfg.admin_tags``, and its fetch is sized to the difference.
+An admin entry therefore never waits for a tag in the fetch buffer or in the
+port register of kh_cmdctx while firmware holds every admin tag. The entries
+stay in the SQ instead, which keeps neither unit busy and does not hold off a
+quiesce.
+
+The admin SQ leaves the request vector while no admin tag is left and returns
+when the count falls. The count falls on a tag return from kh_cpl
+(``sq_ret_i``), which wakes the unit, on a failed admin fetch, and on a clear.
+Only one admin fetch is in flight at a time, so the count sampled in stage D
+can only be too high in stage E, never too low. kh_cpl returns the tag to
+kh_sqarb and kh_cmdctx through separate queues, so an admin entry fetched at
+once after a return can still wait a few cycles at kh_cmdctx for the same tag.
 
 Pipeline
 --------

@@ -66,6 +66,7 @@ module kh_sqarb
   localparam int unsigned Slots = Cfg.fetch_slots;
   localparam int unsigned SlotIdxW = $clog2(Slots);
   localparam int unsigned AdminSlot = Slots - 1;
+  localparam int unsigned AdmTags = Cfg.admin_tags;
   localparam int unsigned SizeW = $clog2(Cfg.fetch_max + 1);
   localparam int unsigned CntW = $clog2(Cfg.num_tags + Cfg.fetch_slots * Cfg.fetch_max + 1);
   localparam int unsigned EntriesW = QptrW + 1;
@@ -108,6 +109,7 @@ module kh_sqarb
   logic [NumQ-1:0] blocked_q;
   logic [NumQ-1:0] ready_q;
   logic [NumQ-1:0] req;
+  logic [NumQ-1:0] tags_out;
   logic [NumQ-1:0][1:0] prio_q;
   logic [NumQ-1:0][QidW-1:0] sq_cqid_q;
   logic [NumQ-1:0][CntW-1:0] inflight_q;
@@ -168,6 +170,7 @@ module kh_sqarb
   logic [EntriesW-1:0] e_entries_q;
   logic [SizeW-1:0] e_pre_q;
   logic [CntW-1:0] e_out_q;
+  logic [CntW-1:0] e_tag_room_q;
   logic [PfnLowW:0] e_pfn_low_q;
   logic [PfnHighW-1:0] e_pfn_high_q;
 
@@ -327,10 +330,16 @@ module kh_sqarb
     end
   end
 
+  // Hold the admin SQ while every admin tag is spoken for
+  // Its in-flight count holds every admin entry from issue to tag return, so an
+  // admin entry is fetched only when a tag is there for it. The tag return that
+  // lowers the count arrives on sq_ret_i, which also wakes the unit.
+  assign tags_out = NumQ'(inflight_q[0] >= CntW'(AdmTags));
+
   // Mask with live state
   // The fetch-in-flight bit is set by the grant itself, so the SQ drops out of
   // the request vector in the very next cycle although ready_q lags.
-  assign req = ready_q & enabled_q & ~halted_q & ~fetching_q & ~blocked_q;
+  assign req = ready_q & enabled_q & ~halted_q & ~fetching_q & ~blocked_q & ~tags_out;
 
   // Find a free I/O slot
   always_comb begin
@@ -402,7 +411,7 @@ module kh_sqarb
   end
 
 
-  // Stage E: CQ credit
+  // Stage E: CQ credit, or admin tags for the admin SQ
   // kh_regs gives the free count of the CQ named in stage C, so the count and
   // the outstanding count sampled in D arrive together in stage E.
   // The counts are raised in stage F, so the outstanding count sampled in D
@@ -423,6 +432,8 @@ module kh_sqarb
         e_size = SizeW'(e_credit);
         e_credit_short = (e_credit == '0);
       end
+    end else if (e_tag_room_q < CntW'(e_pre_q)) begin
+      e_size = SizeW'(e_tag_room_q);
     end
   end
 
@@ -498,6 +509,7 @@ module kh_sqarb
       e_entries_q <= d_entries;
       e_pre_q <= d_pre;
       e_out_q <= outstanding_q[d_rec_q.cqid];
+      e_tag_room_q <= CntW'(AdmTags) - inflight_q[0];
       e_pfn_low_q  <= (PfnLowW + 1)'(d_rec_q.base_pfn[PfnLowW-1:0]) +
                       (PfnLowW + 1)'(d_head_q[QptrW-1-:HeadPageW]);
       e_pfn_high_q <= d_rec_q.base_pfn[PfnW-1-:PfnHighW];
@@ -884,6 +896,9 @@ module kh_sqarb
   // An issued fetch moves at least one entry and stays inside the queue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     f_issue |-> f_size_q != '0 && EntriesW'(f_size_q) <= f_entries_q - EntriesW'(f_head_q));
+
+  // Admin entries in flight never outnumber the admin tags
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inflight_q[0] <= CntW'(AdmTags));
 
   // Only an enabled I/O SQ sleeps
   assert property (@(posedge clk_i) disable iff (!rst_ni) !blocked_q[0] && (blocked_q & ~enabled_q) == '0);

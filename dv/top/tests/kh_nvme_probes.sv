@@ -112,13 +112,15 @@ module kh_nvme_probes
   // within 4 cycles of its W handshake at the port. kh_regs writes the tail when
   // it takes the beat from its intake, db_wait cycles after the handshake, so the
   // window left after the write shrinks by that wait. Fetch stopped (quiesce,
-  // drain, disable), a clear, a disabled or halted SQ, a fetch in flight and
-  // missing CQ credit all hold the request off.
+  // drain, disable), a clear, a disabled or halted SQ, a fetch in flight,
+  // missing CQ credit and, for the admin SQ, no admin tag to spare all hold the
+  // request off.
   logic [NumQ-1:0] db_fill;
   logic [NumQ-1:0] db_mask;
 
   assign db_mask = {NumQ{kh_nvme.unit_clr | ~kh_nvme.u_sqarb.run}} | ~kh_nvme.u_sqarb.enabled_q | kh_nvme.u_sqarb.halted_q |
-                   kh_nvme.u_sqarb.fetching_q | kh_nvme.u_sqarb.blocked_q;
+                   kh_nvme.u_sqarb.fetching_q | kh_nvme.u_sqarb.blocked_q |
+                   kh_nvme.u_sqarb.tags_out;
 
   for (genvar q = 0; q < NumQ; q++) begin : g_db_asrt
     assign db_fill[q] = kh_nvme.sq_db & (kh_nvme.u_regs.db_qid == QidW'(q)) & ~kh_nvme.sq_nonempty[q];
@@ -141,8 +143,8 @@ module kh_nvme_probes
 
   // SQs that fetch could serve keep the arbiter clocked
   // While fetch runs, an SQ with entries that is enabled and neither halted,
-  // asleep nor fetching must find kh_sqarb clocked in the next cycle, however
-  // long fetch was stopped before and whatever stopped it.
+  // asleep, fetching nor short of admin tags must find kh_sqarb clocked in the
+  // next cycle, however long fetch was stopped before and whatever stopped it.
   assert property (@(posedge clk_i) disable iff (!kh_nvme.rst_n || kh_nvme.unit_clr)
     |(kh_nvme.sq_nonempty & ~db_mask) |=> kh_nvme.clk_en[UnitSqarb] || kh_nvme.dft_test_en_i)
   else $error("SQ with entries that fetch could serve, with the clock of kh_sqarb off");

@@ -190,15 +190,18 @@ void test_admin_pass(Bench& b) {
   b.run_until([&] { return b.driver.outstanding() == 0; }, 400000, "every Read and the Get Features");
   check_admins(b, admins);
 
-  // Hold every admin tag in the mailbox, with more admin entries waiting
-  b.phase(format("%u Get Features: %u held in the mailbox, %u wait for an admin tag", AdminTags + AdminWaiting,
-                 AdminTags, AdminWaiting));
+  // Hold every admin tag in the mailbox, with more admin entries waiting in the SQ
+  b.phase(format("%u Get Features: %u held in the mailbox, %u wait in the SQ for an admin tag",
+                 AdminTags + AdminWaiting, AdminTags, AdminWaiting));
   for (unsigned i = 0; i < AdminTags + AdminWaiting; ++i) submit_get_features(b, admins);
   b.driver.ring_sq(0);
   const bool held = b.run_until(
-      [&] { return b.driver.fetched_outstanding(0) == AdminTags + AdminWaiting && watch.quiet(2000); }, 20000,
-      "every Get Features fetched");
+      [&] { return b.driver.fetched_outstanding(0) == AdminTags && watch.quiet(2000); }, 20000,
+      "one Get Features fetched per admin tag");
   const unsigned in_mailbox = mailbox_count(b);
+  if (b.driver.fetched_outstanding(0) != AdminTags)
+    check.fail(b.cycle, format("%zu admin entries fetched with %u admin tags, expected the other %u left in the SQ",
+                               b.driver.fetched_outstanding(0), AdminTags, AdminWaiting));
   const uint32_t admin_state = apb_read(b, AdmState);
   std::printf("[%10llu] %u admin entries in the mailbox, ADM_STATE %08x\n", (unsigned long long)b.cycle, in_mailbox,
               admin_state);
@@ -208,7 +211,7 @@ void test_admin_pass(Bench& b) {
     check.fail(b.cycle, format("%u entries in the mailbox and ADM_STATE %08x, expected %u entries and none popped",
                                in_mailbox, admin_state, AdminTags));
 
-  // I/O entries fetched behind the waiting admin entries must still be taken and complete
+  // I/O entries must still be fetched and complete while the admin SQ waits
   b.phase(format("%u Reads on each queue while admin entries wait for a tag", PassingReads / Queues));
   for (uint16_t q = 1; q <= Queues; ++q) {
     for (unsigned i = 0; i < PassingReads / Queues; ++i) {

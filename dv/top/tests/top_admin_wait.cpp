@@ -145,6 +145,17 @@ void test_admin_burst(Bench& b) {
 
   b.phase(format("%u Get Features on one doorbell; each in the mailbox within %llu cycles of its fetch", AdminTags,
                  (unsigned long long)MailboxBound));
+  // Wait for the tag of the last bring-up command, which kh_sqarb counts until kh_cpl returns it
+  const uint64_t settle_end = b.cycle + 20000;
+  uint32_t inflight = apb_read(b, fwreg::sq_inflight(0)) & 0x3FF;
+  while (b.ok() && inflight != 0 && b.cycle < settle_end) {
+    b.run(16);
+    inflight = apb_read(b, fwreg::sq_inflight(0)) & 0x3FF;
+  }
+  if (inflight != 0) {
+    check.fail(b.cycle, format("INFLIGHT(0) still %u before the burst", inflight));
+    return;
+  }
   AdminFetchWatch watch(b, b.driver.queue(0).sq_base, AdminSize);
   for (unsigned i = 0; i < AdminTags; ++i) submit_get_features(b, done);
   b.driver.ring_sq(0);
@@ -194,8 +205,8 @@ void test_admin_burst(Bench& b) {
   finish(b);
 }
 
-// Every admin tag held in the mailbox and two more admin entries fetched: nothing can move until firmware answers,
-// so every clock-enable request falls and a quiesce request is acknowledged.
+// Every admin tag held in the mailbox and two more admin entries rung: those two stay in the SQ until firmware
+// answers, so every clock-enable request falls and a quiesce request is acknowledged.
 void test_admin_wait_idle(Bench& b) {
   Checker& check = Checker::get();
   uint32_t epoch = 0;
@@ -203,18 +214,23 @@ void test_admin_wait_idle(Bench& b) {
   std::map<uint16_t, bool> done;
   constexpr unsigned Waiting = 2;
 
-  b.phase(format("%u Get Features: %u held in the mailbox, %u wait for an admin tag", AdminTags + Waiting, AdminTags,
-                 Waiting));
+  b.phase(format("%u Get Features: %u held in the mailbox, %u wait in the SQ for an admin tag", AdminTags + Waiting,
+                 AdminTags, Waiting));
   for (unsigned i = 0; i < AdminTags + Waiting; ++i) submit_get_features(b, done);
   b.driver.ring_sq(0);
-  if (!b.run_until([&] { return b.driver.fetched_outstanding(0) == AdminTags + Waiting; }, 20000,
-                   "every Get Features fetched"))
+  if (!b.run_until([&] { return b.driver.fetched_outstanding(0) == AdminTags; }, 20000,
+                   "one Get Features fetched per admin tag"))
     return;
   b.run(500);
   const unsigned in_mailbox = mailbox_count(b);
-  std::printf("[%10llu] %u admin entries in the mailbox\n", (unsigned long long)b.cycle, in_mailbox);
+  const size_t fetched = b.driver.fetched_outstanding(0);
+  std::printf("[%10llu] %u admin entries in the mailbox, %zu fetched\n", (unsigned long long)b.cycle, in_mailbox,
+              fetched);
   if (in_mailbox != AdminTags)
     check.fail(b.cycle, format("%u entries in the mailbox, expected %u", in_mailbox, AdminTags));
+  if (fetched != AdminTags)
+    check.fail(b.cycle, format("%zu admin entries fetched with %u admin tags, expected the other %u left in the SQ",
+                               fetched, AdminTags, Waiting));
   // Let the wake of that window read pass
   b.run(64);
 
@@ -230,7 +246,7 @@ void test_admin_wait_idle(Bench& b) {
               (unsigned long long)IdleBound, seen);
   if (seen & (KhSqarbEnable | KhCmdctxEnable))
     check.fail(b.cycle, format("pm_clk_en_o %03x: kh_sqarb or kh_cmdctx still clocked 500 cycles after the last "
-                               "fetch, with every admin tag held by firmware and %u admin entries fetched",
+                               "fetch, with every admin tag held by firmware and %u admin entries rung",
                                seen, Waiting));
 
   b.phase("pm_quiesce_req_i with every admin tag held by firmware");
