@@ -269,7 +269,10 @@ Commands in flight
 ~~~~~~~~~~~~~~~~~~
 
 A fetched entry is taken as soon as a tag of its kind is free, whatever the commands ahead of it wait for. Fetching
-from an SQ therefore stops only when the tags run out or when its CQ has no credit (see `Completions`_). Two further
+from an SQ therefore stops only when the tags run out or when its CQ has no credit (see `Completions`_). An admin
+fetch takes at most as many entries as there are admin tags neither in use nor promised to entries already fetched,
+so while firmware holds every admin tag further admin entries stay in the admin SQ, and they are fetched after a
+firmware completion returns a tag. Two further
 resources bound how many commands move at once. A command that finds one of them in use waits with its tag.
 
 Admin and I/O entries never wait for each other on their way to a tag, and the entries of one SQ are taken in queue
