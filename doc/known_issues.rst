@@ -63,13 +63,17 @@ Missed targets
        budgets whose output and input shares add up to at least the period on every path between units
        (doc/synthesis.rst, "Constraints"). With these budgets ``make pnr`` passes every check of ``syn/pnr.sh`` (every
        net routed, no router DRC violation, positive setup and hold slack at WC and BC, minimum and maximum delays
-       on every port) for kh_irq (130.3 ps of setup slack at WC), kh_regs (103.9 ps) and kh_pm (103.6 ps). kh_pi
-       passed only under the earlier budget of 40% on every port, which does not bound the paths between units. kh_sqarb (22,051 cells), kh_dmawr (28,437) and kh_cpl
+       on every port) for kh_irq (130.3 ps of setup slack at WC), kh_regs (103.9 ps) and kh_pm (103.6 ps, on its RTL
+       before it requested every clock in the first drain cycle). kh_pi passed only under the earlier budget of 40%
+       on every port, which does not bound the paths between units, and its layout under the new budgets was
+       started but did not finish in the time there was. kh_sqarb (22,051 cells), kh_dmawr (28,437) and kh_cpl
        (25,043) are under the 30,000 cells that one layout takes but were not run on this RTL, for want of machine
        time, one layout taking one to three hours here. kh_buf (35,722), kh_ptrwalk (44,141), kh_media (57,476),
        kh_dmard (61,506) and kh_cmdctx (63,309) are above it and have no layout. Gates of the top-level glue between
        units (the ready gating and the wake terms) and the wires between units are in no unit's budget. The
-       gate-level checks are listed in the next row.
+       gate-level checks are listed in the next row. Two rounds of layout constraints have now been run (the 40%
+       budget and the split budgets), so the layout of the release is recorded here as missed, with these figures
+       as the best.
    * - Gate-level checks of a release (``make gates``)
      - Missed. On the stitched netlist of this release at the layout size (commit 5692e07, RTL digest
        ``ab8c0c5fab25``, 393,501 standard cells and 81 RAM macros, from ``make synth KH_BUILD=small``), the reset
