@@ -239,7 +239,8 @@ of the two read ports (about 2,300 multiplexers and 8,700 AND and OR terms
 by count, most of the 12,185 generic cells of the crossbar's own logic in
 the hierarchical run), the 2-entry output FIFOs of
 the return queues and the 256-bit staging register of the firmware window.
-The full size has not been synthesized on this RTL.
+At the full size kh_buf gives 106,123 cells and 4,666 flops in the stitched
+run of commit f5555e8 ("Whole design at the full size").
 
 The layout size is linted with ``make lint KH_BUILD=small``. The package's
 field widths (``QidW``, ``TagW``, ``SlotW``) still cover the full size, so
@@ -665,6 +666,34 @@ Of the crossbar's 16,081 cells, the two return queues take 2,456 (1,130
 flops, almost all in their output FIFOs), the four request queues 1,140 and
 its own logic 12,185, nearly all of it the 256-bit selects. The return queue
 is now 32 places deep, the smallest macro, against 8 before.
+
+Whole design at the full size
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth SYNTH_JOBS=2 NUM_CORES=1`` synthesizes the twelve units apart at the full size and times the stitched
+design in one OpenSTA run. It was run twice, with the SDC of the 40% port budget (the unit budgets do not enter the
+stitched timing, whose only ports are those of the block).
+
+==============================  ======================  ======================
+Figure (full size)              commit d88627c          commit f5555e8
+==============================  ======================  ======================
+RTL digest                      ``3d0a6cde5683``        ``16e2c5b8ff29``
+cells                           746,403                 730,643
+flops                           83,654                  85,272
+RAM macros                      341                     341
+area (um2)                      335,870.6               334,595.1
+area of macros (um2)            243,081.0               243,081.0
+setup WNS at WC                 -57.6 ps                133.5 ps
+setup TNS at WC                 -11,189.1 ps            0.0 ps
+failing endpoints               422                     0
+synthesis wall time             1,077 s                 1,374 s
+==============================  ======================  ======================
+
+On commit d88627c the 20 worst of the 422 failing ends, which are all that the report lists, ran from the clear flop of kh_pm through the chunk room of kh_ptrwalk, which was
+the ready of a walker's hold FIFO and so carried the clear, into the delivery logic of kh_media and its window state
+(``u_media/u_ctx.win_st_o``). The chunk room now comes from the count flops of that FIFO, and the same path, from
+``count_o`` of a walker's hold FIFO to ``win_st_o``, is the worst of commit f5555e8 at 133.5 ps. The
+lean build was not synthesized.
 
 Whole design
 ~~~~~~~~~~~~
