@@ -6,6 +6,23 @@
 
 namespace kh {
 
+// Build a Get Features (Number of Queues) entry with a new CID
+Pending get_features_entry(Bench& b) {
+  Pending p;
+  p.admin = true;
+  p.command.opcode = AdmGetFeatures;
+  p.command.cid = b.driver.next_cid();
+  const uint16_t cid = p.command.cid;
+  p.sqe.fill(0);
+  p.sqe[0] = AdmGetFeatures;
+  p.sqe[2] = uint8_t(cid);
+  p.sqe[3] = uint8_t(cid >> 8);
+  p.sqe[40] = 0x07;
+  return p;
+}
+
+unsigned mailbox_count(Bench& b) { return (apb_read(b, fwreg::MboxStatus) >> 8) & 0xFF; }
+
 namespace {
 
 constexpr uint16_t AdmState = 0x104C;
@@ -29,16 +46,8 @@ struct AdminRecord {
 
 // Submit a Get Features (Number of Queues) and keep the words that the mailbox must show
 void submit_get_features(Bench& b, std::map<uint16_t, AdminRecord>& admins) {
-  Pending p;
-  p.admin = true;
-  p.command.opcode = AdmGetFeatures;
-  p.command.cid = b.driver.next_cid();
+  Pending p = get_features_entry(b);
   const uint16_t cid = p.command.cid;
-  p.sqe.fill(0);
-  p.sqe[0] = AdmGetFeatures;
-  p.sqe[2] = uint8_t(cid);
-  p.sqe[3] = uint8_t(cid >> 8);
-  p.sqe[40] = 0x07;
   AdminRecord& record = admins[cid];
   for (unsigned w = 0; w < 16; ++w) {
     for (unsigned i = 0; i < 4; ++i) record.dw[w] |= uint32_t(p.sqe[4 * w + i]) << (8 * i);
@@ -93,8 +102,6 @@ void check_admins(Bench& b, const std::map<uint16_t, AdminRecord>& admins) {
     }
   }
 }
-
-unsigned mailbox_count(Bench& b) { return (apb_read(b, fwreg::MboxStatus) >> 8) & 0xFF; }
 
 // Poll MBOX_STATUS until it shows an entry
 bool wait_mailbox(Bench& b, uint64_t limit, const char* what) {

@@ -77,22 +77,12 @@ class AdminFetchWatch {
 
 // Submit a Get Features (Number of Queues) on the admin SQ without ringing
 void submit_get_features(Bench& b, std::map<uint16_t, bool>& done) {
-  Pending p;
-  p.admin = true;
-  p.command.opcode = AdmGetFeatures;
-  p.command.cid = b.driver.next_cid();
+  Pending p = get_features_entry(b);
   const uint16_t cid = p.command.cid;
-  p.sqe.fill(0);
-  p.sqe[0] = AdmGetFeatures;
-  p.sqe[2] = uint8_t(cid);
-  p.sqe[3] = uint8_t(cid >> 8);
-  p.sqe[40] = 0x07;
   done[cid] = false;
   p.done = [&done, cid](const Completion&) { done[cid] = true; };
   b.driver.submit(0, std::move(p), false);
 }
-
-unsigned mailbox_count(Bench& b) { return (apb_read(b, fwreg::MboxStatus) >> 8) & 0xFF; }
 
 // Pop the oldest mailbox entry and complete it with status 0
 bool serve_one(Bench& b, uint32_t epoch) {

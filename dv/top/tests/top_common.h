@@ -174,6 +174,10 @@ void test_tag_reuse(Bench& b);
 void test_clear_traffic(Bench& b);
 void test_cq_full_sleep(Bench& b);
 void test_abort_tag_return(Bench& b);
+
+// Admin entries of the admin-tag tests
+Pending get_features_entry(Bench& b);
+unsigned mailbox_count(Bench& b);
 void test_comb_paths(Bench& b);
 void test_cpl_after_reads(Bench& b);
 void test_quiesce_random(Bench& b);
