@@ -52,9 +52,10 @@ Missed targets
        timed stitched on commit 5692e07, with 187.8 ps of slack. The lean build has never been synthesized. Alone,
        with the split port budgets and the ABC area script (``ABC_AREA=1 make synth SYNTH_TOPS=<unit> KH_BUILD=small
        NUM_CORES=1``, on the RTL before this release's kh_buf, kh_sqarb, kh_cmdctx, kh_media and kh_ptrwalk changes),
-       every unit meets its budgets at the layout size except kh_media, which misses by 305.4 ps on 213 ends, from
-       ``rd_chunk_room_i`` to its flops (doc/synthesis.rst, "Units alone with the split budgets"). Its input share
-       was set while the chunk room still followed ``clr_i`` inside kh_ptrwalk, and has not been changed since. Under
+       every unit meets its budgets at the layout size except kh_media, which missed by 305.4 ps on 213 ends, from
+       ``rd_chunk_room_i`` to its flops (doc/synthesis.rst, "Units alone with the split budgets"). With the chunk
+       room from flops and that interface split 85% and 15%, kh_media misses alone by 206.3 ps on 12 ends between
+       its own flops (``u_ops.alloc_ctx_o`` to ``media_room_o``, ABC area script), and kh_ptrwalk keeps 17.0 ps. Under
        the earlier 40% budget kh_buf missed alone by 91.0 ps (``make synth SYNTH_TOPS=kh_buf KH_BUILD=small
        NUM_CORES=1``, 38,226 cells, with the W skid of its back-end slave) on ``clr_i`` to ``p0_end_o`` and
        ``p0_end_fill_o``, and it has not been timed alone with the split budgets on that RTL.
@@ -145,6 +146,10 @@ Thin margins
    * - Setup at WC, kh_pi layout
      - 30.6 ps, 1.5% of the period, and hold at BC 19.2 ps, 0.9% (``make pnr PNR_TOP=kh_pi KH_BUILD=small``, under the
        earlier 40% port budget).
+   * - Setup at WC, kh_ptrwalk alone before placement
+     - 17.0 ps, 0.8% of the period, on the count flops of a walker's hold FIFO to ``rd_chunk_room_o``, whose output
+       share is 85% (``ABC_AREA=1 make synth SYNTH_TOPS=kh_ptrwalk KH_BUILD=small NUM_CORES=1``). kh_ptrwalk has no
+       layout.
 
 Weaknesses found by reasoning or by probes
 ------------------------------------------

@@ -530,9 +530,9 @@ kh_media ``rd_chunk`` to        75%       25%       kh_ptrwalk chunk to ready
 kh_ptrwalk                                          (331 ps)
 kh_ptrwalk ``walker_bind`` to   70%       30%       kh_media binding valid to
 kh_media                                            ready (43 ps)
-kh_ptrwalk ``rd_chunk_room_o``  65%       35%       kh_ptrwalk ``clr_i`` to it
-to kh_media                                         (280 ps), kh_media on to
-                                                    ``busy_o`` (824 ps)
+kh_ptrwalk ``rd_chunk_room_o``  85%       15%       kh_media ``rd_chunk_room_i``
+to kh_media                                         to flops (1,659 ps) and on
+                                                    to ``busy_o`` (824 ps)
 ==============================  ========  ========  ===========================
 
 The delays in the last column are those of the units synthesized alone at
@@ -2189,11 +2189,18 @@ kh_cmdctx     63,472    252.5      0       ``tag_ret_i`` to a flop
 
 Every unit but kh_media meets its budgets. In kh_media the room vector of
 kh_ptrwalk (``rd_chunk_room_i``) reaches flops after 1,659 ps, and also
-reaches ``busy_o`` (824 ps), so no split of that interface serves both: its
-input delay would have to be under 20% for the flops, and the ptrwalk side,
-where the vector follows ``clr_i``, cannot give it more than 80% less its own
-280 ps. A register on ``rd_chunk_room_i`` in kh_media would end the miss.
-kh_media is not laid out.
+reaches ``busy_o`` (824 ps). While the vector followed ``clr_i`` inside
+kh_ptrwalk (280 ps), no split of that interface served both. The vector now
+comes from the count flops of each walker's hold FIFO, so the interface is
+split 85% and 15%. Run again with that split on commit dff8822's RTL
+(``ABC_AREA=1 make synth SYNTH_TOPS="kh_media kh_ptrwalk" KH_BUILD=small
+NUM_CORES=1``), kh_ptrwalk keeps 17.0 ps on the count flops to
+``rd_chunk_room_o`` (50,018 cells), and kh_media (56,454 cells) no longer
+misses on ``rd_chunk_room_i`` but misses by 206.3 ps on 12 ends between its
+own flops, from the context of its slot allocator (``u_ops.alloc_ctx_o``) to
+``media_room_o`` and the context counts of ``u_ctx``. With the speed script
+the same path meets the clock in the stitched run at the full size. kh_media
+is not laid out.
 
 Reset bypass check
 ~~~~~~~~~~~~~~~~~~

@@ -92,10 +92,10 @@ dict set budget_ports kh_buf {
 }
 
 # The chunk ready of kh_ptrwalk follows the offered chunk, and its chunk room
-# follows clr_i and runs on to the busy of kh_media
+# comes from flops and runs far into kh_media, to its flops and its busy
 dict set budget_ports kh_ptrwalk {
   seg_wr_o 0.75 seg_wr_valid_o 0.75 rd_chunk_i 0.25 rd_chunk_valid_i 0.25
-  rd_chunk_room_o 0.65 walker_bind_o 0.70 walker_bind_valid_o 0.70
+  rd_chunk_room_o 0.85 walker_bind_o 0.70 walker_bind_valid_o 0.70
   cancel_i 0.30
 }
 
@@ -103,7 +103,7 @@ dict set budget_ports kh_ptrwalk {
 # they are offered, and its fill output follows the cancel vector
 dict set budget_ports kh_media {
   slot_req_o 0.75 slot_req_valid_o 0.75 rd_chunk_o 0.75 rd_chunk_valid_o 0.75
-  rd_chunk_room_i 0.35 slot_rsp_i 0.30 slot_rsp_valid_i 0.30
+  rd_chunk_room_i 0.15 slot_rsp_i 0.30 slot_rsp_valid_i 0.30
   walker_bind_i 0.30 walker_bind_valid_i 0.30 cancel_i 0.30
   media_job_i 0.30 media_job_valid_i 0.30 media_job_ready_o 0.40
   fill_out_o 0.35
