@@ -2192,7 +2192,7 @@ kh_ptrwalk (``rd_chunk_room_i``) reaches flops after 1,659 ps, and also
 reaches ``busy_o`` (824 ps). While the vector followed ``clr_i`` inside
 kh_ptrwalk (280 ps), no split of that interface served both. The vector now
 comes from the count flops of each walker's hold FIFO, so the interface is
-split 85% and 15%. Run again with that split on commit dff8822's RTL
+split 85% and 15%. Run again with that split on commit 3fa2dcd
 (``ABC_AREA=1 make synth SYNTH_TOPS="kh_media kh_ptrwalk" KH_BUILD=small
 NUM_CORES=1``), kh_ptrwalk keeps 17.0 ps on the count flops to
 ``rd_chunk_room_o`` (50,018 cells), and kh_media (56,454 cells) no longer
