@@ -102,6 +102,7 @@ module kh_ptrwalk_walker
   logic rel_q;
   logic bind_q;
   logic evt_q;
+  logic erred_q;
   kh_status_t evt_status_q;
   logic [31:0] rest_q;
   logic only_first_q;
@@ -410,6 +411,10 @@ module kh_ptrwalk_walker
     if (fetch_err &&
         state_q inside {StSize, StPages, StSeed, StSeed2, StLoad, StChunk, StCalc, StEmit}) begin
       err_raise = 1'b1;
+    // A list read that fails while the end mark waits for it is reported too,
+    // unless the command already stopped on an error, a cancel or a drain
+    end else if (fetch_err && (state_q == StMark) && !erred_q && !cancel_q && !drain_i) begin
+      err_raise = 1'b1;
     end else if (pop) begin
       if (head.kind == EntBad) begin
         err_raise = 1'b1;
@@ -432,6 +437,7 @@ module kh_ptrwalk_walker
       rel_q <= 1'b0;
       bind_q <= 1'b0;
       evt_q <= 1'b0;
+      erred_q <= 1'b0;
       evt_status_q <= '0;
       settle_q <= '0;
       only_first_q <= 1'b0;
@@ -457,6 +463,7 @@ module kh_ptrwalk_walker
       rel_q <= 1'b0;
       bind_q <= 1'b0;
       evt_q <= 1'b0;
+      erred_q <= 1'b0;
       evt_status_q <= '0;
       settle_q <= '0;
       only_first_q <= 1'b0;
@@ -490,6 +497,7 @@ module kh_ptrwalk_walker
       end
       if (err_raise) begin
         evt_q <= 1'b1;
+        erred_q <= 1'b1;
         evt_status_q <= '{
             dnr: (err_sc != ScDataXferError),
             more: 1'b0,
@@ -504,6 +512,7 @@ module kh_ptrwalk_walker
           if (job_valid_i) begin
             state_q <= StSize;
             cancel_q <= 1'b0;
+            erred_q <= 1'b0;
             rel_q <= 1'b0;
             bind_q <= job_i.to_host & ~job_i.fw_slot;
             cmd_rem_q <= job_i.host_len;
