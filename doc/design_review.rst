@@ -1294,6 +1294,15 @@ was later read in its RTL by an independent reviewer (EC-5).
        cancel, a drain or the normal end of the walk. An assertion in kh_ptrwalk_walker checks it.
      - ``top_list_slverr_late``, ``top_list_media_error``, ``top_sgl_segment_media_error``, ``top_list_abort``
        (each fails on the RTL before the fix)
+   * - LR-2
+     - With the fix of LR-1, a walk that has ended normally waits in its mark state for a list read that it issued
+       ahead (an SGL segment read past the data it needs). When that read answers SLVERR, the walker raised no
+       error event in that state, so the command completed with success although a read of its own had failed.
+       Found by the ``ptrwalk`` testbench in its coverage build (end mark before the error event).
+     - medium
+     - A list read that fails while the end mark waits for it raises Data Transfer Error, unless the command has
+       already stopped on an error, a cancel or a drain, so no command gets a second error.
+     - ``ptrwalk``, ``ptrwalk_seed2`` (default build with coverage, random traffic with cancels and list errors)
 
 
 Entry channels per kind, the ready wake of kh_sqarb and the end mark hold
