@@ -66,8 +66,9 @@ Missed targets
        net routed, no router DRC violation, positive setup and hold slack at WC and BC, minimum and maximum delays
        on every port) for kh_irq (130.3 ps of setup slack at WC), kh_regs (103.9 ps) and kh_pm (103.6 ps, on its RTL
        before it requested every clock in the first drain cycle). kh_pi passed only under the earlier budget of 40%
-       on every port, which does not bound the paths between units, and its layout under the new budgets was
-       started but did not finish in the time there was. kh_sqarb (22,051 cells), kh_dmawr (28,437) and kh_cpl
+       on every port, which does not bound the paths between units. Its layout under the new budgets was killed
+       for memory in detailed routing (second optimization pass, 815 violations left, 9.9 GB), while other jobs
+       ran beside it, and has not been run again. kh_sqarb (22,051 cells), kh_dmawr (28,437) and kh_cpl
        (25,043) are under the 30,000 cells that one layout takes but were not run on this RTL, for want of machine
        time, one layout taking one to three hours here. kh_buf (35,722), kh_ptrwalk (44,141), kh_media (57,476),
        kh_dmard (61,506) and kh_cmdctx (63,309) are above it and have no layout. Gates of the top-level glue between
