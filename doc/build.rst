@@ -87,19 +87,20 @@ reads, so no kind can be left out. The following keep the total down:
   runner, in the build folder of ``make test``, so it reuses those builds.
 
 The last run of ``.ci/run`` was made on a clean clone of this release, on an 8-core machine with 24 GiB of memory
-(``KH_TEST_JOBS=8``, ``KH_BUILD_JOBS=4``), with a layout run and a gate-level build beside it for part of the time.
-Every target passed, in 1,423 s in all, inside the half hour that CI aims at.
+(``KH_TEST_JOBS=8``, ``KH_BUILD_JOBS=4``), with little else running. Every target passed, in 1,300 s in all, inside
+the half hour that CI aims at. An earlier run on the RTL before the last fix of kh_ptrwalk failed in ``make test``
+on ``ptrwalk[default]``, and so in ``make coverage`` and ``make mutants``.
 
 =================  ===========  =============================================
 Target             Time         Note
 =================  ===========  =============================================
-``make lint``      300 s        in the background
-``make test``      1,134 s      289 tests, 287 passed and 2 listed failures
+``make lint``      211 s        in the background
+``make test``      1,008 s      314 tests, 312 passed and 2 listed failures
 ``make coverage``  9 s          reused the runs of ``make test``
-``make elab``      312 s        in the background
-``make formal``    296 s        in the background
-``make mutants``   277 s        30 rows, 29 killed and 1 waived
-whole run          1,423 s      including the package install
+``make elab``      230 s        in the background
+``make formal``    221 s        in the background
+``make mutants``   281 s        30 rows, 29 killed and 1 waived
+whole run          1,300 s      including the package install
 =================  ===========  =============================================
 
 The runs below were made on the RTL of the previous landing.

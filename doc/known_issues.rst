@@ -24,9 +24,9 @@ top_cmd_rate                     4 KiB Writes complete one command per 132.2 hos
                                  with its payload, so W allows one Read per 128.5 cycles
                                  at best, and all 146 completion bursts carried a single
                                  entry. 512-byte Reads and Writes pass at one command per
-                                 46.7 cycles.
-top_cmd_rate_lean                Writes at 132.8, Reads at 130.5 and 512-byte commands at
-                                 47.5 cycles, for the reasons of the default build.
+                                 47.6 cycles. Reads measured 129.9 in the last CI run.
+top_cmd_rate_lean                Writes at 132.8, Reads at 130.0 and 512-byte commands at
+                                 48.1 cycles, for the reasons of the default build.
 ===============================  ==========================================================
 
 Missed targets
@@ -40,10 +40,10 @@ Missed targets
      - Status
    * - One command per 128 cycles on 4 KiB Writes and Reads
      - Missed in ``top_cmd_rate`` (``dv/run_tests.py``): 4 KiB Writes at one per 132.2 cycles (132.8 lean), against a
-       bound of one per 130 cycles that the SQ entries on the host R channel set, and 4 KiB Reads at one per 130.0
-       cycles (130.5 lean), against a bound of one per 128.5 cycles that the completion entries on the host W channel
+       bound of one per 130 cycles that the SQ entries on the host R channel set, and 4 KiB Reads at one per 129.9
+       cycles (130.0 lean), against a bound of one per 128.5 cycles that the completion entries on the host W channel
        set. The Writes reached 129.9 on the RTL before this release's unit changes. The command path itself sustains
-       one command per 46.7 cycles on 512-byte commands.
+       one command per 47.6 cycles on 512-byte commands.
    * - 480 MHz at the ASAP7 slow corner
      - Met before placement at the full size. ``make synth SYNTH_JOBS=2 NUM_CORES=1`` on commit f5555e8 gives
        730,643 cells and 133.5 ps of setup slack at WC with no failing end (doc/synthesis.rst, "Whole design at the
@@ -97,11 +97,11 @@ Missed targets
        head and ready queues 1,900 and the unit's own registers and arbiters 3,800. Each of these tables has 4
        entries, one per walker, so the storage rule keeps them in flops.
    * - CI under 100 minutes on 2 cores
-     - Not measured on this RTL. A run of ``.ci/run`` on a clean clone of this release took 1,423 s on 8 cores, inside
-       the half hour aimed at there (doc/build.rst). A run pinned to 2 cores (``taskset -c 0,1``) of the RTL before
-       this release's unit changes took 4,995 s and passed. The tests of this release took 5,808 s of run time in
-       the 8-core run, against 6,057 s in that 2-core run, but run times under different loads are not a
-       measurement of the 2-core total.
+     - Not measured on this RTL. A run of ``.ci/run`` on a clean clone of this release took 1,300 s on 8 cores, inside
+       the half hour aimed at there (doc/build.rst). A run pinned to 2 cores (``taskset -c 0,1``) of older RTL with
+       fewer tests took 4,995 s and passed. The tests of this release took 5,629 s of run time in the 8-core run,
+       against 6,057 s in that 2-core run, but run times under different loads are not a measurement of the 2-core
+       total.
 
 Features not built
 ------------------
