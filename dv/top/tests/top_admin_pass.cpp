@@ -114,6 +114,23 @@ bool wait_mailbox(Bench& b, uint64_t limit, const char* what) {
   return false;
 }
 
+// Ring one-block Reads on I/O queues 1 to queues, each at the next 4 KiB of namespace 1
+void submit_reads(Bench& b, uint16_t queues, unsigned per_queue, uint64_t& lba) {
+  for (uint16_t q = 1; q <= queues; ++q) {
+    for (unsigned i = 0; i < per_queue; ++i) {
+      Pending p;
+      p.command.opcode = OpRead;
+      p.command.nsid = 1;
+      p.command.slba = 8 * lba++;
+      p.command.nlb = 0;
+      p.command.cid = b.driver.next_cid();
+      b.driver.build_pointer(p, b.model.stream_bytes(p.command), PtrMode::Prp, true);
+      b.driver.submit(q, std::move(p), false);
+    }
+    b.driver.ring_sq(q);
+  }
+}
+
 }  // namespace
 
 // An admin entry taken while every I/O tag is held, and I/O entries taken while every admin tag is held. The test
@@ -135,19 +152,7 @@ void test_admin_pass(Bench& b) {
   FetchWatch watch(b);
   const uint64_t completed_before = b.driver.stats.completed;
   uint64_t lba = 0;
-  for (uint16_t q = 1; q <= Queues; ++q) {
-    for (unsigned i = 0; i < ReadsPerQueue; ++i) {
-      Pending p;
-      p.command.opcode = OpRead;
-      p.command.nsid = 1;
-      p.command.slba = 8 * lba++;
-      p.command.nlb = 0;
-      p.command.cid = b.driver.next_cid();
-      b.driver.build_pointer(p, b.model.stream_bytes(p.command), PtrMode::Prp, true);
-      b.driver.submit(q, std::move(p), false);
-    }
-    b.driver.ring_sq(q);
-  }
+  submit_reads(b, Queues, ReadsPerQueue, lba);
   const bool filled =
       b.run_until([&] { return b.driver.fetched_outstanding() == Queues * ReadsPerQueue && watch.quiet(3000); },
                   60000, "every Read fetched");
@@ -220,19 +225,7 @@ void test_admin_pass(Bench& b) {
 
   // I/O entries must still be fetched and complete while the admin SQ waits
   b.phase(format("%u Reads on each queue while admin entries wait for a tag", PassingReads / Queues));
-  for (uint16_t q = 1; q <= Queues; ++q) {
-    for (unsigned i = 0; i < PassingReads / Queues; ++i) {
-      Pending p;
-      p.command.opcode = OpRead;
-      p.command.nsid = 1;
-      p.command.slba = 8 * lba++;
-      p.command.nlb = 0;
-      p.command.cid = b.driver.next_cid();
-      b.driver.build_pointer(p, b.model.stream_bytes(p.command), PtrMode::Prp, true);
-      b.driver.submit(q, std::move(p), false);
-    }
-    b.driver.ring_sq(q);
-  }
+  submit_reads(b, Queues, PassingReads / Queues, lba);
   const uint64_t reads_start = b.cycle;
   auto io_open = [&] {
     size_t open = 0;
