@@ -62,9 +62,10 @@ Time in CI
 ----------
 
 CI aims at half an hour for the whole of ``.ci/run`` on an 8-core machine.
-Most of the time goes to ``make test``: 38 distinct Verilator builds and 180
-runs, of which 111 are top-level tests on the two builds of ``kh_nvme``. Each
-of those two builds writes about 70 MB of C++ (38 MB of evaluation code and
+Most of the time goes to ``make test``: 44 distinct Verilator builds and 314
+runs, of which 219 are top-level tests on three builds of ``kh_nvme`` (the
+default and lean builds, and the layout size). The default and lean builds
+of ``kh_nvme`` each write about 70 MB of C++ (38 MB of evaluation code and
 32 MB of start-up code), which is compiled in as many groups as
 ``KH_BUILD_JOBS``, so they are the longest builds and every top-level test
 waits for one of them. The coverage counters are the only other cost that
@@ -86,10 +87,9 @@ reads, so no kind can be left out. The following keep the total down:
 * the baseline of ``make mutants`` runs all its tests in one call of the
   runner, in the build folder of ``make test``, so it reuses those builds.
 
-The last run of ``.ci/run`` was made on a clean clone of this release, on an 8-core machine with 24 GiB of memory
-(``KH_TEST_JOBS=8``, ``KH_BUILD_JOBS=4``), with little else running. Every target passed, in 1,300 s in all, inside
-the half hour that CI aims at. An earlier run on the RTL before the last fix of kh_ptrwalk failed in ``make test``
-on ``ptrwalk[default]``, and so in ``make coverage`` and ``make mutants``.
+The last run of ``.ci/run`` was made on a clean clone with the RTL and tests of commit 1b5d055, on an 8-core
+machine with 24 GiB of memory (``KH_TEST_JOBS=8``, ``KH_BUILD_JOBS=4``), with little else running. Every target
+passed, in 1,300 s in all, inside the half hour that CI aims at.
 
 =================  ===========  =============================================
 Target             Time         Note
@@ -103,38 +103,10 @@ Target             Time         Note
 whole run          1,300 s      including the package install
 =================  ===========  =============================================
 
-The runs below were made on the RTL of the previous landing.
-
-The figures below come from one run of ``.ci/run`` on a clean clone of that RTL, on an 8-core machine
-with 24 GiB of memory (``KH_TEST_JOBS=8``, ``KH_BUILD_JOBS=4``), with ``make regress`` (two jobs at ``nice`` 19) and
-a layout run beside it. Lint, elab and formal ran in the background of ``make test`` at a lower priority, so their
-times overlap it. In that run three tests failed that were corrected after it: ``dv_selftest`` did not build,
-because the probe module then sat in ``dv/top/bench``, which the self-test reads whole, and ``top_pointer_view``
-failed in both builds on a pointer view rule that the specification did not yet state. ``make coverage`` failed
-on the missing self-test coverage and on three media error cover points, which the seeds of ``top_media_errors``
-moved back from ``dv/regress.txt`` now hit, and ``make formal`` failed in its ``cpl`` proof, whose model of the
-pointer file then answered reads in the same cycle. Each of these was run again alone after its correction and
-passed. The whole run was not repeated.
-
-=================  ===========  =============================================
-Target             Time         Note
-=================  ===========  =============================================
-``make lint``      2,138 s      in the background
-``make test``      2,135 s      257 tests: 250 passed, 4 listed failures
-                                and the 3 failures above
-``make coverage``  17 s         reused the runs of ``make test``
-``make elab``      2,145 s      in the background
-``make formal``    1,536 s      in the background, 8 proofs
-``make mutants``   454 s        30 rows, 29 killed and 1 waived
-whole run          2,612 s      including the package install
-=================  ===========  =============================================
-
-That run took about 44 minutes.
-
-A second run of ``.ci/run`` was made on a clean clone of the same RTL with the three corrections above, pinned to
-two cores with ``taskset -c 0,1`` (so ``nproc`` gave 2, ``KH_TEST_JOBS=2`` and ``KH_BUILD_JOBS=2``), while the other
-six cores ran other work. Every target passed, and the whole run took 4,995 s (83 minutes), inside the 100 minutes
-that a 2-core machine allows.
+CI has not been timed on two cores with these sources. The last run pinned to two cores with ``taskset -c 0,1`` (so
+``nproc`` gave 2, ``KH_TEST_JOBS=2`` and ``KH_BUILD_JOBS=2``) was made on a clean clone with the RTL and tests of
+commit 949d441, which had fewer tests, while the other six cores ran other work. Every target passed, and the whole
+run took 4,995 s (83 minutes), inside the 100 minutes that a 2-core machine allows.
 
 =================  ===========  =============================================
 Target             Time         Note
