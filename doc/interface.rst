@@ -1013,8 +1013,10 @@ command is also refused when its epoch is stale, for an unknown operation, for a
 FW_OWNED, for a metadata row in the build without PI, for an allocation beyond the firmware slots (4, and 2 at the
 layout size), and for a free of a slot that is not FW_OWNED by the tag in bits 18:10 or that is past the last slot.
 An allocation that finds every slot in use is not refused. It waits, with OP_STATUS.busy set, until a slot is
-freed. Poll OP_STATUS until busy is clear, and then check bits 1 and 2. A successful allocation gives its slot in
-bits 14:8.
+freed, and read allocations of the media unit wait behind it. As long as two slots stay FREE (one of them can be
+set aside for the next host write chunk), an allocation ends within 20 cycles of its SLOT_OP write, whatever the
+media unit and the host side do meanwhile. Poll OP_STATUS until busy is clear, and then check bits 1 and 2. A
+successful allocation gives its slot in bits 14:8.
 
 Beat commands share the bank ports of the back-end slave with back-end traffic. A beat command ends, and
 OP_STATUS.busy reads 0, within 32 cycles of its BEAT_OP write, whatever the back end issues, as long as the back end

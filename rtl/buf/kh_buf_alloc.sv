@@ -104,25 +104,12 @@ module kh_buf_alloc
   // Grant stage
   // --------------------------------------------------------------------------
 
+  logic [NumClients-1:0] req;
   logic [NumClients-1:0] gnt;
   logic [ClientW-1:0] gnt_idx;
   logic gnt_valid;
   logic [SlotW-1:0] gnt_slot;
-
-  kh_rr_arb #(
-      .N(NumClients)
-  ) u_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (op_valid_i),
-      .gnt_o    (gnt),
-      .gnt_idx_o(gnt_idx),
-      .advance_i(1'b1)
-  );
-
-  assign op_ready_o = gnt & {NumClients{!clr_i}};
-  assign gnt_valid  = (|op_valid_i) && !clr_i;
-  assign gnt_slot   = op_slot_i[gnt_idx];
+  logic fw_alloc_open;
 
   // Register the granted operation for the execute stage
   logic e_valid_q;
@@ -131,6 +118,33 @@ module kh_buf_alloc
   logic [SlotW-1:0] e_slot_q;
   logic [TagW-1:0] e_tag_q;
   logic e_flag_q;
+
+  // Hold read allocations and the port 0 slot back while a firmware
+  // allocation is offered or executed. A slot taken in the cycle before its
+  // execute stage leaves its candidate stale, and without this the retries
+  // could go on for as long as read allocations arrive.
+  assign fw_alloc_open = (op_valid_i[ClientFw] && (op_code_i[ClientFw] == OpAllocFw)) ||
+      (e_valid_q && (e_client_q == ClientW'(ClientFw)) && (e_code_q == OpAllocFw));
+
+  always_comb begin
+    req = op_valid_i;
+    req[ClientMediaAlloc] = op_valid_i[ClientMediaAlloc] && !fw_alloc_open;
+  end
+
+  kh_rr_arb #(
+      .N(NumClients)
+  ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (req),
+      .gnt_o    (gnt),
+      .gnt_idx_o(gnt_idx),
+      .advance_i(1'b1)
+  );
+
+  assign op_ready_o = gnt & {NumClients{!clr_i}};
+  assign gnt_valid  = (|req) && !clr_i;
+  assign gnt_slot   = op_slot_i[gnt_idx];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -361,7 +375,7 @@ module kh_buf_alloc
   // FREE and uncounted until the claim, so the write cap stays exact.
   logic resv_take;
 
-  assign resv_take = !resv_valid_q && cand_ok && !do_alloc && !clr_i &&
+  assign resv_take = !resv_valid_q && cand_ok && !do_alloc && !clr_i && !fw_alloc_open &&
       (32'(wr_count_q) < Cfg.wr_slot_cap);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -554,6 +568,39 @@ module kh_buf_alloc
     32'(rd_count_q) + 32'(wr_count_q) + 32'(fw_count_q) + 32'(resv_valid_q) + 32'($countones(
       free_q
   )) == Slots);
+
+  // Answer a firmware allocation within 18 cycles of its first offer while the
+  // free map holds a slot, so that it ends within 20 cycles of its SLOT_OP
+  // write. Only a read allocation granted before the first offer can leave a
+  // candidate stale, so a retried allocation retries again only for a claim.
+  localparam int unsigned FwAllocWait = 18;
+
+  logic fw_answer;
+  logic sva_fw_retried_q;
+  int unsigned sva_fw_wait_q;
+
+  assign fw_answer = e_op && (e_client_q == ClientW'(ClientFw)) && (e_code_q == OpAllocFw);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_fw_wait_q <= 0;
+      sva_fw_retried_q <= 1'b0;
+    end else if (clr_i || !fw_alloc_open || (fw_answer && !rsp_retry_o)) begin
+      sva_fw_wait_q <= 0;
+      sva_fw_retried_q <= 1'b0;
+    end else begin
+      sva_fw_wait_q <= (free_q == '0) ? 0 : sva_fw_wait_q + 1;
+      sva_fw_retried_q <= sva_fw_retried_q || fw_answer;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fw_answer |-> sva_fw_wait_q <= FwAllocWait)
+  else
+    $error(
+        "firmware allocation answered %0d cycles after its offer with a slot free", sva_fw_wait_q
+    );
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fw_answer && sva_fw_retried_q && cand_valid_q |-> cand_ok);
 
   // Granted slots name the table, and the media allocation client only allocates read slots
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -403,6 +403,18 @@ module tb_kh_buf;
     end
   end
 
+  // Read allocations that the stream of test_fw_alloc_starve has handed in
+  bit starve_on;
+  int starve_taken;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || !starve_on) begin
+      starve_taken <= 0;
+    end else if (slot_req_valid && slot_req_ready && slot_req.op == SlotAllocRead) begin
+      starve_taken <= starve_taken + 1;
+    end
+  end
+
   // Flip each handshake input of the back-end port alone halfway between
   // clock edges, and check that no ready or valid output follows it
   localparam int AxiInputs = 5;
@@ -1577,8 +1589,10 @@ module tb_kh_buf;
   endtask
 
   // Firmware allocations started 0 to 7 cycles before or after a read
-  // allocation or a port 0 chunk, whose slot leaves the candidate stale. Each
-  // must be answered with a slot, since firmware is under its cap.
+  // allocation or a port 0 chunk. A read allocation granted just before the
+  // firmware offer leaves the candidate stale, but the slot held for port 0
+  // never does, since it is not taken while firmware allocates. Each must be
+  // answered with a slot, since firmware is under its cap.
   task automatic test_fw_alloc_race();
     fw_stale_alloc = 0;
     fw_stale_held  = 0;
@@ -1629,10 +1643,101 @@ module tb_kh_buf;
     end
     check_counts("firmware allocation race");
     $display(
-        "[%0d] firmware allocations on a stale candidate: %0d after an allocation, %0d after the held slot: ok",
+        "[%0d] firmware allocations on a stale candidate: %0d after an allocation, %0d after the held slot",
         cycle, fw_stale_alloc, fw_stale_held);
-    if (fw_stale_alloc == 0 || fw_stale_held == 0)
-      $fatal(1, "the race did not reach both stale cases");
+    if (fw_stale_alloc == 0) $fatal(1, "the race did not reach a stale candidate");
+    if (fw_stale_held != 0) $fatal(1, "the slot held for port 0 left a firmware candidate stale");
+  endtask
+
+  // Keep a read allocation offered in every cycle while firmware allocates.
+  // The media client then allocates every third cycle, the period of a
+  // firmware retry, and the round-robin grant puts each of its allocations in
+  // the cycle before a firmware execute stage. Every start offset is tried,
+  // and each firmware allocation must end within FwAllocCycles of its SLOT_OP
+  // write, measured from before the write to the OP_STATUS read that shows
+  // busy clear, so the check is stricter than the bound.
+  localparam int FwAllocCycles = 20;
+
+  task automatic test_fw_alloc_starve();
+    int stale_before;
+    int limit;
+    longint worst;
+
+    stale_before = fw_stale_alloc;
+    worst = 0;
+    limit = int'(Cfg.rd_slot_cap) - m_rd_count;
+    for (int lead = 0; lead < 6; lead++) begin
+      logic [31:0] st;
+      longint start;
+      longint waited;
+      bit fw_done;
+      int fs;
+
+      fw_done   = 1'b0;
+      starve_on = 1'b1;
+      fork
+        begin
+          @(negedge clk_i);
+          slot_req.op = SlotAllocRead;
+          slot_req.slot = '0;
+          slot_req.tag = TagW'(40 + lead);
+          slot_req.has_walker = 1'b1;
+          slot_req_valid = 1'b1;
+          while (!fw_done && starve_taken < limit - 1) @(negedge clk_i);
+          slot_req_valid = 1'b0;
+        end
+        begin
+          repeat (8 + lead) @(posedge clk_i);
+          start = cycle;
+          rb_write(RegSlotOp, {epoch_now(), 2'b00, 2'd1, 1'b0, 9'd21, 10'd0});
+          fw_wait(st);
+          waited  = cycle - start;
+          fw_done = 1'b1;
+        end
+      join
+      // Let the last read allocation, held back by firmware, be answered
+      repeat (2) @(posedge clk_i);
+      while (dut.alloc_pend_q || slot_rsp_valid) @(posedge clk_i);
+      repeat (2) @(posedge clk_i);
+      starve_on = 1'b0;
+
+      if (st[1] || st[2])
+        $fatal(1, "firmware allocation beside read allocations refused: OP_STATUS %08h", st);
+      fs = int'(st[14:8]);
+      model_take(fs, MFw, "firmware alloc");
+      $display(
+          "[%0d] firmware allocation at offset %0d beside read allocations: %0d cycles, %0d reads",
+          cycle, lead, waited, rsp_slots.size());
+      if (waited > worst) worst = waited;
+
+      // Return the firmware slot and every read slot
+      rb_write(RegSlotOp, {epoch_now(), 2'b00, 2'd2, 1'b0, 9'd21, 3'b000, 7'(fs)});
+      fw_wait(st);
+      if (st[1]) $fatal(1, "firmware free refused");
+      model_free(fs);
+      while (rsp_slots.size() != 0) begin
+        int rs;
+        rs = rsp_slots.pop_front();
+        model_take(rs, MRdMedia, "slot_rsp");
+        m_owner[rs] = 40 + lead;
+        slot_op(SlotFree, rs, 40 + lead, 1'b0);
+        model_free(rs);
+      end
+      check_counts("firmware allocation beside read allocations");
+    end
+
+    $display(
+        "[%0d] firmware allocations beside read allocations: worst %0d cycles, %0d stale retries",
+        cycle, worst, fw_stale_alloc - stale_before);
+    if (fw_stale_alloc == stale_before)
+      $fatal(1, "no read allocation landed in the cycle before a firmware execute stage");
+    if (worst > FwAllocCycles)
+      $fatal(
+          1,
+          "firmware allocation waited %0d cycles beside read allocations, over %0d",
+          worst,
+          FwAllocCycles
+      );
   endtask
 
   // Back-end bursts with backpressure while every handshake input is flipped
@@ -2036,6 +2141,7 @@ module tb_kh_buf;
     test_activity();
     test_fw_bound();
     test_conflict_rate();
+    test_fw_alloc_starve();
     test_fw_alloc_race();
     test_axi_inputs();
 
