@@ -733,11 +733,14 @@ the table gives the timings in cycles of those lanes.
      - SQ 4 is deleted while its fetch waits for host read data and is created again. The old fetch's head write
        then lands on the new queue, whose flag rises, and stale entries are fetched.
      - medium
-     - None in hardware. The case needs firmware to complete the delete while the fetch is in flight, which the
-       specification rules out: INFLIGHT of window 2 counts a fetch's entries from its issue, so it stays above
-       zero until those entries have completed, and the host cannot create the SQ again before its delete
-       completes. kh_sqarb does not guard against a firmware that breaks the rule (doc/known_issues.rst).
-     - none
+     - kh_sqarb guards the case itself, although the specification still asks firmware to wait for INFLIGHT. A
+       create marks every fetch of its SQ that has not had its last beat judged, and a marked fetch is dropped at
+       its end: no head write, no hand-off, no halt, and its counts are taken back. A create or delete also cancels a grant
+       of its SQ still in the pipeline. A configuration waits out the cycle after a last beat, so a later create
+       meets the head write inside kh_regs, which kills it.
+     - ``top_sq_recreate_fetch`` (the case with a fetch that waits 6,000 cycles for its data),
+       ``sqarb_recreate`` (create in flight with OKAY and SLVERR data, at each offset from the last beat and
+       with the grant in stages C to F)
    * - RG-4
      - Register files read in every cycle, idle cycles included, cost read power in a unit that is never gated.
      - low

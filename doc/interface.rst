@@ -675,9 +675,9 @@ QOP_ATTR holds 8 bits of the interrupt vector, so you must refuse a vector above
 are tracked from the accepted commands, and every clear removes the I/O queues. Reasons 3 and 5 together keep every
 created SQ bound to a created CQ, so a completion can only name a CQ that exists. Complete a Delete I/O Submission
 Queue command only when INFLIGHT of window 2 shows no command of the SQ, as described there, so that no completion
-of the SQ is still staged when you delete its CQ. A delete of an SQ stops its fetch and leaves its head and tail
-pointers as they were, so the completions of its commands that are still in flight carry in SQHD the head that their
-entries left. A create sets both pointers to 0.
+of the SQ is still staged when you delete its CQ. A delete of an SQ stops further fetches and leaves its head and
+tail pointers as they were, so the completions of its commands that are still in flight carry in SQHD the head that
+their entries left. A create sets both pointers to 0.
 
 Every refused doorbell beat becomes one event, so a 64-bit beat that fails in both halves gives one event with both
 kinds set. An event that finds the 8-entry queue full is dropped and sets FW_IRQ_STATUS bit 3. Every clear empties
@@ -1294,6 +1294,17 @@ BAR0 write beat accepted and not yet applied at an FLR clear    discarded, its b
 MSI-X table write or read in flight at a CC.EN clear            write kept, read returns the table's data
 MSI-X table write or read in flight at an FLR clear             table cleared, a waiting read returns zero
 SQ tail doorbell while that SQ is being fetched                 the new tail is used by the next fetch
+SQ delete while a fetch of that SQ waits for read data          the fetch ends normally, its head write lands
+                                                                on the deleted SQ and its entries run as
+                                                                commands of the SQ
+SQ create while a fetch of that SQ waits for its last R beat    the fetch is dropped: it writes no head, its
+                                                                entries are not handed on and leave INFLIGHT,
+                                                                an error response on it halts nothing, and the
+                                                                new queue is fetched from head 0 once it ends
+SQ create and the last R beat of a fetch of that SQ together    order free: the fetch is dropped, or its
+                                                                entries run as commands of the SQ on the CQ
+                                                                they were fetched for, and the new queue
+                                                                starts at head 0 either way
 admin and I/O fetches complete together                         the admin entries are handed on first
 CQ head doorbell while entries of that CQ are being posted      room is judged against the reserved tail
 doorbell and a firmware read of PTR_SQ or PTR_CQ of its queue   the read shows the doorbell's pointer from the

@@ -491,6 +491,14 @@ and the runner reports it apart.
        firmware and AW is released; the delete completes only after all ten SQ 5 commands, no SQ 5 completion or
        data write follows it, then the queue is created again and used
      - R2-1
+   * - ``top_sq_recreate_fetch``
+     - firmware's INFLIGHT rule broken on purpose: SQ 4 is deleted and created again on a new ring through
+       QOP_CMD while its fetch of eight Reads waits 6,000 cycles for host data, and three fresh Reads are rung at
+       once; PTR_SQ reads head 0 and tail 3 before the old data returns; the new ring is first fetched at slot 0,
+       after the old fetch ends; exactly the three fresh Reads complete, once each, and none of the eight old ones
+       (the host driver has dropped them, so their completion or data write would be reported); PTR_SQ head 3 and
+       INFLIGHT(4) 0 at the end; 40 commands of traffic on the new queue
+     - RG-3
    * - ``top_arb_wrr``
      - 4 urgent, 16 high, 12 medium and 8 low priority SQs kept full of Flushes with one entry per grant, so that
        the other media contexts are the limit and grants follow completions: no weighted grant while an urgent SQ has waited more than 256 cycles after its

@@ -26,7 +26,7 @@ write. kh_regs shows a head write in ``sq_nonempty_i`` and in every copy of
 the head two cycles after it, so the SQ returns to arbitration only once
 ``sq_nonempty_i`` shows the new head, one cycle later than needed, and its
 next grant reads the new head. A fetch whose head write never comes (a read
-error or a drain) clears the bit when it ends.
+error, a drain or a create of its SQ) clears the bit when it ends.
 
 The registered request vector is built from a ready set that is loaded from
 ``sq_nonempty_i`` only in cycles in which the unit is clocked, and that holds
@@ -173,7 +173,9 @@ The counts are raised in stage F, so the outstanding count sampled in stage D
 misses the fetches issued in the two cycles before. A grant whose CQ matches
 one of those two is cancelled in stage E, and its SQ requests again at once.
 The first grant of a group on one CQ always goes ahead. Stage F checks once
-more that the SQ is still created and fetching is still allowed.
+more that fetching is still allowed, and cancels a grant whose SQ was deleted
+or created after stage B, because its head, tail and record belong to the
+queue as it was.
 
 A grant can start in every cycle. A queue configuration write takes the SQ
 record RAM in a cycle in which stage B does not read it, and no grant is made
@@ -193,7 +195,7 @@ flops per SQ           class, enabled, halted, fetch-in-flight, asleep,
                        CQ id (8 bits), in-flight count (10 bits)
 flops per CQ           outstanding count (10 bits)
 flops per slot         SQ, CQ, first index, count, next head, beat
-                       count, error
+                       count, error, superseded
 =====================  ==============================================
 
 Slot 15 is kept for the admin SQ and slots 0 to 14 serve the I/O SQs. The AR
@@ -227,7 +229,8 @@ The in-flight count of an SQ is raised by the fetch size at issue, lowered by
 one on each ``sq_ret_i`` and lowered by the fetch size when the fetch fails.
 The outstanding count of a CQ is raised at issue, lowered by
 ``cq_post_i.count`` and also lowered when a fetch fails. Firmware reads the
-in-flight count to complete Delete SQ.
+in-flight count to complete Delete SQ. A fetch dropped after a create of its
+SQ takes back its counts like a failed one.
 
 Errors, deletion, drain and reset
 ---------------------------------
@@ -242,6 +245,17 @@ RESUME, which fetches the same entries again.
 Deleting an SQ (``sq_cfg_i.create`` = 0) removes it from arbitration at once
 and cancels a grant still in the pipeline. A fetch already issued finishes
 and its entries are handed on.
+
+A create marks every issued fetch of its SQ whose last beat has not been
+judged, including one judged in the cycle of the create. A marked fetch is
+dropped when its last beat is judged: it writes no head, its entries are not
+handed on, an error on it halts nothing and raises no event, and its counts
+are taken back. Its fetch-in-flight bit falls at once, so the new queue is
+next fetched from its own head. ``sq_cfg_ready_o`` is low in the cycle after a
+last beat is judged, so a create that misses the fetch finds its head write
+either in kh_regs, whose create kills it, or already written and then zeroed.
+The entries of a fetch judged before the create are still handed on, with the
+CQ of the fetch.
 
 During a drain no grant is made, a fetch that completes is dropped without a
 head write, and completed fetches are freed without reading. kh_cmdctx takes
@@ -283,8 +297,9 @@ The testbenches are ``dv/unit/sqarb/tb_sqarb_arb.sv`` and
 another random stream, ``+nonempty_lag`` to make its pointer file show a head
 write in ``sq_nonempty_i`` and its reads one cycle later than the contract
 allows, ``+case_only`` to run only its first two directed cases,
-``+sleep_only`` to run only the sleep case and ``+fetch_error_only`` to run only
-the failed fetch case of the sleep. Its pointer file model follows the
+``+sleep_only`` to run only the sleep case, ``+fetch_error_only`` to run only
+the failed fetch case of the sleep and ``+recreate_only`` to run only the
+create case. Its pointer file model follows the
 kh_regs contract: registered reads, a head write seen two cycles after it, a
 free count that misses the postings of the two cycles before its CQ is named,
 and a CQ head write reported two cycles after the host frees the entries.
@@ -344,6 +359,19 @@ Test                                What it checks
                                     with no head write and no posting, and its
                                     grant in D, E or F has found no credit.
                                     ``sqarb`` runs this case too
+``sqarb_recreate``                  SQ 5 deleted and created again while its last
+                                    beat is held, with OKAY and with SLVERR data:
+                                    no head write, no entry handed on, no halt,
+                                    counts back, and the new queue fetched from
+                                    head 0 only after the old fetch ends; a delete
+                                    alone, whose fetch writes its head and hands
+                                    its entries on; a create 1 to 7 cycles after
+                                    the last beat, where the pointer file model
+                                    kills head writes as kh_regs does, and which
+                                    must include the cycle in which the beat is
+                                    judged; a create while the grant is in stages
+                                    C to F and after its issue. ``sqarb`` runs
+                                    this case too
 ``sqarb_grant_masks_stale_ready``   the protocol model's ``queue_no_grant_mask``
                                     counterexample: one SQ with two entries and
                                     slow read data is fetched exactly once, and

@@ -200,6 +200,14 @@ module kh_sqarb
   logic f_woken;
   logic park;
 
+  // Grants whose SQ was configured after its pointers were read
+  logic d_stale_q;
+  logic d_stale;
+  logic e_stale_q;
+  logic e_stale;
+  logic f_stale_q;
+  logic f_stale;
+
   // Stage F issue, stage G history
   logic f_valid_q;
   logic f_go_q;
@@ -224,6 +232,8 @@ module kh_sqarb
   logic done_valid;
   logic done_err;
   logic done_drop;
+  logic done_stale;
+  logic done_undo;
   logic [QidW-1:0] done_qid;
   logic [QidW-1:0] done_cqid;
   logic [SizeW-1:0] done_count;
@@ -284,7 +294,10 @@ module kh_sqarb
   // --------------------------------------------------------------------------
 
   // Stage B owns the RAM port, so a configuration write waits for a free cycle
-  assign sq_cfg_ready_o = alive_q && !clr_i && !b_valid_q;
+  // It also waits out the cycle after a fetch's last beat. A create then
+  // either meets the fetch before its end, which drops it, or meets its head
+  // write inside the pointer file, which kills it there.
+  assign sq_cfg_ready_o = alive_q && !clr_i && !b_valid_q && !done_valid;
   assign cfg_take = sq_cfg_valid_i && sq_cfg_ready_o;
   assign cfg_create = cfg_take && sq_cfg_i.create;
   assign cfg_delete = cfg_take && !sq_cfg_i.create;
@@ -419,7 +432,7 @@ module kh_sqarb
   // either of them is cancelled and the SQ simply requests again.
   assign e_credit = (QptrW + 2)'(cq_free_i) - (QptrW + 2)'(e_out_q);
   assign e_conflict = (e_qid_q != '0) &&
-      ((f_go_q && f_cqid_q == e_cqid_q) || (g_issue_q && g_cqid_q == e_cqid_q));
+      ((f_valid_q && f_go_q && f_cqid_q == e_cqid_q) || (g_issue_q && g_cqid_q == e_cqid_q));
 
   always_comb begin
     e_size = e_pre_q;
@@ -448,8 +461,15 @@ module kh_sqarb
   assign e_woken = e_woken_q || cfg_take || room_event(e_cqid_q);
   assign f_woken = f_woken_q || cfg_take || room_event(f_cqid_q);
 
-  // Stage F: issue or cancel, checking deletion and stop once more
-  assign f_issue = f_valid_q && f_go_q && enabled_q[f_qid_q] && run;
+  // Mark a grant whose SQ was deleted or created after stage B
+  // Its head, tail and record belong to the queue as it was, so it is
+  // cancelled. No configuration is taken while stage B is valid.
+  assign d_stale = d_stale_q || (cfg_take && sq_cfg_i.qid == d_qid_q);
+  assign e_stale = e_stale_q || (cfg_take && sq_cfg_i.qid == e_qid_q);
+  assign f_stale = f_stale_q || (cfg_take && sq_cfg_i.qid == f_qid_q);
+
+  // Stage F: issue or cancel, checking configuration and stop once more
+  assign f_issue = f_valid_q && f_go_q && !f_stale && run;
   assign f_cancel = f_valid_q && !f_issue;
   assign park = f_valid_q && f_short_q && !f_woken;
   assign f_head_sum = EntriesW'(f_head_q) + EntriesW'(f_size_q);
@@ -496,6 +516,7 @@ module kh_sqarb
       d_qid_q   <= c_qid_q;
       d_slot_q  <= c_slot_q;
       d_woken_q <= cfg_take;
+      d_stale_q <= cfg_take && sq_cfg_i.qid == c_qid_q;
       d_head_q  <= sq_rd_head_i;
       d_tail_q  <= sq_rd_tail_i;
       d_rec_q   <= ram_rdata;
@@ -505,6 +526,7 @@ module kh_sqarb
       e_cqid_q <= d_rec_q.cqid;
       e_slot_q <= d_slot_q;
       e_woken_q <= d_woken;
+      e_stale_q <= d_stale;
       e_head_q <= d_head_q;
       e_entries_q <= d_entries;
       e_pre_q <= d_pre;
@@ -521,6 +543,7 @@ module kh_sqarb
       f_cqid_q     <= e_cqid_q;
       f_slot_q     <= e_slot_q;
       f_woken_q    <= e_woken;
+      f_stale_q    <= e_stale;
       f_head_q     <= e_head_q;
       f_entries_q  <= e_entries_q;
       f_size_q     <= e_size;
@@ -560,9 +583,12 @@ module kh_sqarb
       .issue_head_next_i(f_head_next),
       .issue_pfn_i      (f_pfn),
       .issue_offset_i   ({f_head_q[5:0], 6'd0}),
+      .create_valid_i   (cfg_create),
+      .create_qid_i     (sq_cfg_i.qid),
       .done_valid_o     (done_valid),
       .done_err_o       (done_err),
       .done_drop_o      (done_drop),
+      .done_stale_o     (done_stale),
       .done_qid_o       (done_qid),
       .done_cqid_o      (done_cqid),
       .done_count_o     (done_count),
@@ -575,6 +601,9 @@ module kh_sqarb
       .busy_o           (fetch_busy)
   );
 
+  // Take back the counts of a failed or superseded fetch
+  assign done_undo = done_valid && (done_err || done_stale);
+
   // Write the SQ head after the last beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -582,7 +611,7 @@ module kh_sqarb
     end else if (clr_i) begin
       head_wr_valid_q <= 1'b0;
     end else begin
-      head_wr_valid_q <= done_valid && !done_err && !done_drop;
+      head_wr_valid_q <= done_valid && !done_err && !done_drop && !done_stale;
     end
   end
 
@@ -624,12 +653,12 @@ module kh_sqarb
   // Room events of this cycle
   // A head write is reported by kh_regs in the cycle after it, when a free
   // count named now already sees it. A posting lowers the outstanding count at
-  // the end of this cycle. A failed fetch returns credit to a CQ that is not
-  // compared here, so it wakes every sleeping SQ.
+  // the end of this cycle. A failed or superseded fetch returns credit to a CQ
+  // that is not compared here, so it wakes every sleeping SQ.
   assign head_wake = cq_head_wr_i.valid;
   assign post_wake = post_dly_valid_q[PtrLatency-1];
   assign post_wake_cqid = post_dly_q[PtrLatency-1].cqid;
-  assign fail_wake = done_valid && done_err;
+  assign fail_wake = done_undo;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -661,7 +690,7 @@ module kh_sqarb
       if (f_cancel) begin
         fetching_q[f_qid_q] <= 1'b0;
       end
-      if (done_valid && (done_err || done_drop)) begin
+      if (done_valid && (done_err || done_drop || done_stale)) begin
         fetching_q[done_qid] <= 1'b0;
       end
       if (unfetch_valid) begin
@@ -679,7 +708,7 @@ module kh_sqarb
       end
 
       // Halt on a failed fetch, resume from firmware
-      if (done_valid && done_err && !done_drop) begin
+      if (evt_push) begin
         halted_q[done_qid] <= 1'b1;
       end
       if (resume_valid) begin
@@ -722,7 +751,7 @@ module kh_sqarb
     logic [CntW-1:0] out_up;
     logic [CntW-1:0] out_down;
 
-    // A failed fetch takes back what its grant added
+    // A failed or superseded fetch takes back what its grant added
     always_comb begin
       inflight_up = '0;
       inflight_down = '0;
@@ -734,10 +763,10 @@ module kh_sqarb
       if (f_issue && f_cqid_q == QidW'(q)) begin
         out_up = CntW'(f_size_q);
       end
-      if (done_valid && done_err && done_qid == QidW'(q)) begin
+      if (done_undo && done_qid == QidW'(q)) begin
         inflight_down = CntW'(done_count);
       end
-      if (done_valid && done_err && done_cqid == QidW'(q)) begin
+      if (done_undo && done_cqid == QidW'(q)) begin
         out_down = CntW'(done_count);
       end
       if (ret_take && sq_ret_i.sqid == QidW'(q)) begin
@@ -775,8 +804,9 @@ module kh_sqarb
   // --------------------------------------------------------------------------
 
   // An event that finds the queue full only sets the overflow bit. The
-  // halted SQs stay visible in the halt registers.
-  assign evt_push = done_valid && done_err && !done_drop;
+  // halted SQs stay visible in the halt registers. A superseded fetch halts
+  // nothing, because its SQ is a new queue.
+  assign evt_push = done_valid && done_err && !done_drop && !done_stale;
   assign resume_valid = rb_take && rb_req_i.write && rb_req_i.addr == RegResume;
   assign resume_qid = rb_req_i.wdata[QidW-1:0];
 
@@ -958,6 +988,32 @@ module kh_sqarb
   // Every fetch starts at the last head written, so no entry is fetched twice
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     f_issue && last_head_valid_q[f_qid_q] |-> f_head_q == last_head_q[f_qid_q]);
+
+  // Only a created SQ is fetched
+  assert property (@(posedge clk_i) disable iff (!rst_ni) f_issue |-> enabled_q[f_qid_q]);
+
+  // Track SQs created while a fetch of theirs was granted or in flight
+  logic [NumQ-1:0] renewed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      renewed_q <= '0;
+    end else if (clr_i) begin
+      renewed_q <= '0;
+    end else begin
+      renewed_q <= renewed_q & fetching_q;
+      if (cfg_create && fetching_q[sq_cfg_i.qid]) begin
+        renewed_q[sq_cfg_i.qid] <= 1'b1;
+      end
+    end
+  end
+
+  // The old fetch of a queue created again never writes its head
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sq_head_wr_o.valid |-> !renewed_q[sq_head_wr_o.qid]);
+
+  // No configuration lands in the cycle after a fetch's last beat
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid |-> !cfg_take);
 `endif
 
 endmodule

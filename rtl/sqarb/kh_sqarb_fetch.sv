@@ -34,10 +34,15 @@ module kh_sqarb_fetch
     input logic [    PfnW-1:0] issue_pfn_i,
     input logic [PageOffW-1:0] issue_offset_i,
 
+    // Queue create, which supersedes a fetch of its SQ still waiting for data
+    input logic            create_valid_i,
+    input logic [QidW-1:0] create_qid_i,
+
     // Fetch finished: last beat seen
     output logic             done_valid_o,
     output logic             done_err_o,
     output logic             done_drop_o,
+    output logic             done_stale_o,
     output logic [ QidW-1:0] done_qid_o,
     output logic [ QidW-1:0] done_cqid_o,
     output logic [SizeW-1:0] done_count_o,
@@ -85,6 +90,7 @@ module kh_sqarb_fetch
   slot_rec_t [Slots-1:0] rec_q;
   logic [Slots-1:0][BeatIdxW-1:0] beat_q;
   logic [Slots-1:0] err_q;
+  logic [Slots-1:0] stale_q;
 
   // AR queue
   axi_ax_t ar_in;
@@ -103,6 +109,7 @@ module kh_sqarb_fetch
   logic r_last_q;
   logic r_final;
   logic r_bad;
+  logic r_stale;
   logic r_drop;
 
   // Fetch buffer port
@@ -255,12 +262,34 @@ module kh_sqarb_fetch
     end
   end
 
+  // Mark fetches that a create of their SQ overtakes
+  // The issue clears the mark last, because a mark set in the issue cycle
+  // can only come from the record of the slot's previous fetch.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= '0;
+    end else if (clr_i) begin
+      stale_q <= '0;
+    end else begin
+      for (int s = 0; s < int'(Slots); s++) begin
+        if (create_valid_i && rec_q[s].qid == create_qid_i) begin
+          stale_q[s] <= 1'b1;
+        end
+      end
+      if (issue_valid_i) begin
+        stale_q[issue_slot_i] <= 1'b0;
+      end
+    end
+  end
+
   // Judge the last beat
-  // A fetch that fails, or ends while the controller drains, is freed here
-  // and never handed on.
+  // A fetch that fails, ends while the controller drains, or belongs to an SQ
+  // created again since its issue is freed here and never handed on. A create
+  // in this very cycle counts too.
   assign r_final = r_valid_q && r_last_q;
   assign r_bad   = err_q[r_slot_q] || r_err_q;
-  assign r_drop  = r_final && (r_bad || drain_i);
+  assign r_stale = stale_q[r_slot_q] || (create_valid_i && rec_q[r_slot_q].qid == create_qid_i);
+  assign r_drop  = r_final && (r_bad || drain_i || r_stale);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -276,6 +305,7 @@ module kh_sqarb_fetch
     if (r_final) begin
       done_err_o       <= r_bad;
       done_drop_o      <= drain_i;
+      done_stale_o     <= r_stale;
       done_qid_o       <= rec_q[r_slot_q].qid;
       done_cqid_o      <= rec_q[r_slot_q].cqid;
       done_count_o     <= rec_q[r_slot_q].count;

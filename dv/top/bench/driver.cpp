@@ -1071,6 +1071,20 @@ size_t Driver::drop_unfetched(uint16_t sqid) {
   return dropped;
 }
 
+size_t Driver::drop_sq(uint16_t sqid) {
+  size_t dropped = 0;
+  for (auto it = pending_.begin(); it != pending_.end();) {
+    if (it->first.sqid == sqid) {
+      // Its pages are not freed, so a data write into them has no owner
+      it = pending_.erase(it);
+      ++dropped;
+    } else {
+      ++it;
+    }
+  }
+  return dropped;
+}
+
 void Driver::renew_sq(uint16_t sqid) {
   QueueState& q = queues_.at(sqid);
   q.sq_base = alloc_queue_memory(64u * q.sq_size);

@@ -196,6 +196,9 @@ class Driver {
   bool allow_status(uint16_t sqid, uint16_t cid, const Status& status);
   // After an SQ is deleted: drop its entries that were never fetched, and return how many
   size_t drop_unfetched(uint16_t sqid);
+  // Drop every command of an SQ, fetched or not, for a test that takes the SQ away behind firmware's rule.
+  // A later completion of one of them is then reported as unknown, and a data write into its pages as unowned.
+  size_t drop_sq(uint16_t sqid);
   // Give a deleted SQ a new ring before it is created again; its CQ is left as it is
   void renew_sq(uint16_t sqid);
   // End-of-test checks: nothing outstanding that was fetched

@@ -174,6 +174,7 @@ void test_tag_reuse(Bench& b);
 void test_clear_traffic(Bench& b);
 void test_cq_full_sleep(Bench& b);
 void test_abort_tag_return(Bench& b);
+void test_sq_recreate_fetch(Bench& b);
 
 // Admin entries of the admin-tag tests
 Pending get_features_entry(Bench& b);

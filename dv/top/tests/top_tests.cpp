@@ -2648,6 +2648,7 @@ const TopTest tests[] = {
     {"media_busy_clock", test_media_busy_clock},
     {"admin_burst", test_admin_burst},
     {"admin_wait_idle", test_admin_wait_idle},
+    {"sq_recreate_fetch", test_sq_recreate_fetch},
 };
 
 }  // namespace

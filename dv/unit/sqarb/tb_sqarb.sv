@@ -113,6 +113,8 @@ module tb_sqarb;
     bit err;
     int err_beat;
     longint ready_at;
+    bit stale;
+    int cq;
   } fetch_t;
 
   // Pointer file and host view
@@ -152,6 +154,17 @@ module tb_sqarb;
   int evt_expect[$];
   int exp_sizes[NumQ][$];
   int burst_limit;
+
+  // Queue creates over fetches in flight
+  int ended_entries[NumQ];
+  longint end_edge[NumQ];
+  fetch_t end_fetch[NumQ];
+  bit stale_ar_next[NumQ];
+  bit ar_block;
+  int stale_count;
+  int create_stage;
+  int create_head[NumQ];
+  longint create_offset;
 
   // Completion side of the testbench
   int post_list[$];
@@ -235,6 +248,14 @@ module tb_sqarb;
   // contract allows, to show the margin of the fetch-in-flight bit
   always @(posedge clk) begin
     head_delay = nonempty_lag ? 2 : 1;
+
+    // Model the create of an SQ as the pointer file sees it
+    // Head writes of that SQ that have not landed are dropped, as kh_regs
+    // kills them in its stages 0 and 1, and a write that already landed is
+    // zeroed by the create all the same.
+    if (rst_n && !clr && sq_cfg_valid && sq_cfg_ready) begin
+      config_taken(int'(sq_cfg.qid), sq_cfg.create);
+    end
     if (hd_valid[head_delay-1]) begin
       sq_head[hd_qid[head_delay-1]] = hd_ptr[head_delay-1];
     end
@@ -252,7 +273,7 @@ module tb_sqarb;
       if (int'(sq_head_wr.ptr) != head_due[q]) begin
         $fatal(1, "tb_sqarb: SQ %0d head %0d, expected %0d", q, sq_head_wr.ptr, head_due[q]);
       end
-      hd_valid[0] = 1'b1;
+      hd_valid[0] = !(sq_cfg_valid && sq_cfg_ready && sq_cfg.create && int'(sq_cfg.qid) == q);
       hd_qid[0] = q;
       hd_ptr[0] = int'(sq_head_wr.ptr);
       head_pending[q] = 1'b0;
@@ -299,6 +320,9 @@ module tb_sqarb;
       f.err_beat = (q == direct_sq) ? 2 * f.count - 1 : $urandom_range(2 * f.count - 1);
       f.ready_at = cycle +
           ((q == 0) ? admin_latency : (q == slow_sq) ? 300 : $urandom_range(2, 60));
+      f.stale = stale_ar_next[q];
+      f.cq = sq_cq[q];
+      stale_ar_next[q] = 1'b0;
       if (first_ar_q < 0) first_ar_q = q;
       if (q < 0 || q >= NumSq || !sq_on[q]) $fatal(1, "tb_sqarb: AR for unknown SQ %0d", q);
       if (axi_req.ar.addr[5:0] != 0 || axi_req.ar.size != 3'd5 ||
@@ -307,8 +331,13 @@ module tb_sqarb;
       end
       if (fetch_out[q]) $fatal(1, "tb_sqarb: second fetch for SQ %0d while one is in flight", q);
       if (halted[q]) $fatal(1, "tb_sqarb: fetch for halted SQ %0d", q);
-      if (off != sq_head[q])
+      if (f.stale) begin
+        // Issued before its SQ was created again, from the old pointers
+        $display("tb_sqarb: cycle %0d SQ %0d AR of %0d entries issued before its create", cycle,
+                 q, f.count);
+      end else if (off != sq_head[q]) begin
         $fatal(1, "tb_sqarb: SQ %0d fetch at %0d, head %0d", q, off, sq_head[q]);
+      end
       if (q == range_sq) begin
         if (off != range_next) begin
           $fatal(1, "tb_sqarb: SQ %0d fetch at %0d, expected %0d, entries fetched twice or skipped",
@@ -321,18 +350,19 @@ module tb_sqarb;
       end
       if (off + f.count > sq_size[q]) $fatal(1, "tb_sqarb: SQ %0d fetch wraps", q);
       if ((off % 64) + f.count > 64) $fatal(1, "tb_sqarb: SQ %0d fetch crosses 4 KiB", q);
-      if (f.count > (sq_tail[q] - sq_head[q] + sq_size[q]) % sq_size[q]) begin
+      if (!f.stale && f.count > (sq_tail[q] - sq_head[q] + sq_size[q]) % sq_size[q]) begin
         $fatal(1, "tb_sqarb: SQ %0d fetch beyond its tail", q);
       end
       if ((f.slot == Cfg.fetch_slots - 1) != (q == 0)) $fatal(1, "tb_sqarb: admin slot misuse");
       foreach (fetches[i]) begin
         if (fetches[i].slot == f.slot) $fatal(1, "tb_sqarb: slot %0d reused while busy", f.slot);
       end
-      if (q != 0 && cq_out[sq_cq[q]] + f.count > cq_cap[sq_cq[q]] - cq_used[sq_cq[q]]) begin
+      if (!f.stale && q != 0 &&
+          cq_out[sq_cq[q]] + f.count > cq_cap[sq_cq[q]] - cq_used[sq_cq[q]]) begin
         $fatal(1, "tb_sqarb: SQ %0d fetch of %0d exceeds CQ %0d credit (%0d out, %0d free)", q,
                f.count, sq_cq[q], cq_out[sq_cq[q]], cq_cap[sq_cq[q]] - cq_used[sq_cq[q]]);
       end
-      if (exp_sizes[q].size() != 0) begin
+      if (!f.stale && exp_sizes[q].size() != 0) begin
         int want;
         want = exp_sizes[q].pop_front();
         if (want != f.count)
@@ -349,7 +379,7 @@ module tb_sqarb;
 
   // Answer with beats of any ready fetch, interleaved
   always @(negedge clk) begin
-    ar_ready_r <= traffic_on && ($urandom_range(9) < 7);
+    ar_ready_r <= traffic_on && !ar_block && ($urandom_range(9) < 7);
     if (!traffic_on) begin
       r_valid_r <= 1'b0;
     end else begin
@@ -403,7 +433,10 @@ module tb_sqarb;
       if (fetches[i].beat == 2 * fetches[i].count) begin
         fetch_t f;
         f = fetches[i];
-        if (f.err) begin
+        if (f.stale) begin
+          // Superseded by a create: counts back, no head write, no halt
+          fetch_gone(f);
+        end else if (f.err) begin
           // The SQ halts and its counts are taken back
           cq_out[sq_cq[f.q]] -= f.count;
           inflight[f.q] -= f.count;
@@ -414,7 +447,10 @@ module tb_sqarb;
         end else begin
           head_due[f.q] = (f.idx + f.count) % sq_size[f.q];
           head_pending[f.q] = 1'b1;
+          ended_entries[f.q] += f.count;
         end
+        end_edge[f.q]  = cycle;
+        end_fetch[f.q] = f;
         fetches.delete(i);
       end
       r_valid_r <= 1'b0;
@@ -463,6 +499,7 @@ module tb_sqarb;
         if ((q == 0) != (k == SqeAdmin))
           $fatal(1, "tb_sqarb: SQ %0d entry on the channel of the other kind", q);
         e = expect_q[q].pop_front();
+        ended_entries[q]--;
         if (int'(sqe[k].sq_pos) != e.pos)
           $fatal(1, "tb_sqarb: SQ %0d entry at %0d, expected %0d", q, sqe[k].sq_pos, e.pos);
         if (int'(sqe[k].cqid) != sq_cq[q])
@@ -646,6 +683,7 @@ module tb_sqarb;
     sq_size[q] = entries;
     sq_tail[q] = head;
     sq_head[q] = head;
+    create_head[q] = head;
     sq_cq[q]   = cq;
     sq_prio[q] = prio;
     sq_on[q]   = 1'b1;
@@ -664,6 +702,78 @@ module tb_sqarb;
     @(negedge clk);
     sq_cfg_valid = 1'b0;
   endtask
+
+  task automatic delete_sq(int q);
+    sq_on[q] = 1'b0;
+    if (!drive_now) @(negedge clk);
+    drive_now = 1'b0;
+    sq_cfg = '0;
+    sq_cfg.create = 1'b0;
+    sq_cfg.qid = QidW'(q);
+    sq_cfg_valid = 1'b1;
+    @(posedge clk);
+    while (!sq_cfg_ready) @(posedge clk);
+    @(negedge clk);
+    sq_cfg_valid = 1'b0;
+  endtask
+
+  // Take back the counts of a fetch that a create superseded
+  function automatic void fetch_gone(fetch_t f);
+    cq_out[f.cq] -= f.count;
+    inflight[f.q] -= f.count;
+    fetch_out[f.q] = 1'b0;
+    stale_count++;
+  endfunction
+
+  // Follow a create at the edge that takes it
+  // Every fetch of the SQ that has not ended is dropped, and so is one whose
+  // last beat came at this edge or the one before, since the unit judges the
+  // last beat a cycle after it. Only the entries of fetches that ended before
+  // are still handed on. A configuration two edges after a last beat is
+  // refused by the unit.
+  function automatic void config_taken(int q, bit create);
+    create_stage = 7;
+    create_offset = cycle - end_edge[q];
+    if (dut.c_valid_q && int'(dut.c_qid_q) == q) create_stage = 2;
+    if (dut.d_valid_q && int'(dut.d_qid_q) == q) create_stage = 3;
+    if (dut.e_valid_q && int'(dut.e_qid_q) == q) create_stage = 4;
+    if (dut.f_valid_q && int'(dut.f_qid_q) == q) create_stage = 5;
+    if (cycle - end_edge[q] == 2) begin
+      $fatal(1, "tb_sqarb: configuration taken in the cycle after the end of a fetch of SQ %0d", q);
+    end
+    if (!create) return;
+    for (int i = 0; i < 3; i++) begin
+      if (hd_valid[i] && hd_qid[i] == q) hd_valid[i] = 1'b0;
+    end
+    sq_head[q] = create_head[q];
+    sq_tail[q] = create_head[q];
+    foreach (fetches[i]) begin
+      if (fetches[i].q == q) fetches[i].stale = 1'b1;
+    end
+    if (cycle - end_edge[q] <= 1 && !end_fetch[q].stale) begin
+      fetch_t f;
+      f = end_fetch[q];
+      if (f.err) begin
+        halted[q] = 1'b0;
+        for (int i = evt_expect.size() - 1; i >= 0; i--) begin
+          if (evt_expect[i] == q) begin
+            evt_expect.delete(i);
+            break;
+          end
+        end
+        err_count--;
+        stale_count++;
+      end else begin
+        head_pending[q] = 1'b0;
+        ended_entries[q] -= f.count;
+        fetch_gone(f);
+      end
+      end_fetch[q].stale = 1'b1;
+      $display("tb_sqarb: cycle %0d SQ %0d created %0d cycles after the last beat of its fetch",
+               cycle, q, cycle - end_edge[q]);
+    end
+    while (expect_q[q].size() > ended_entries[q]) void'(expect_q[q].pop_back());
+  endfunction
 
   task automatic model_clear();
     fetches.delete();
@@ -691,7 +801,12 @@ module tb_sqarb;
       cq_hold[q] = 1'b0;
       drop_posts[q] = 0;
       sleep_age[q] = 0;
+      ended_entries[q] = 0;
+      end_edge[q] = -10;
+      end_fetch[q].stale = 1'b1;
+      stale_ar_next[q] = 1'b0;
     end
+    ar_block = 1'b0;
     for (int i = 0; i < 2; i++) hw_valid[i] = 1'b0;
     head_now = 1'b0;
     for (int i = 0; i < 3; i++) hd_valid[i] = 1'b0;
@@ -1368,6 +1483,171 @@ module tb_sqarb;
     check_inflight();
   endtask
 
+  // Wait until the held last beat of a fetch of SQ q is the only one left
+  task automatic wait_last_beat(int q);
+    longint start;
+    start = cycle;
+    while (!(fetches.size() == 1 && fetches[0].q == q && fetches[0].beat == 2 * fetches[0].count - 1))
+    begin
+      @(negedge clk);
+      if (cycle - start > 2000) $fatal(1, "tb_sqarb: fetch of SQ %0d did not reach its last beat", q);
+    end
+  endtask
+
+  // Release the held last beat and wait until no fetch is left
+  task automatic release_last_beat();
+    longint start;
+    direct_release = 1'b1;
+    start = cycle;
+    while (fetches.size() != 0) begin
+      @(negedge clk);
+      if (cycle - start > 100) $fatal(1, "tb_sqarb: released last beat not taken");
+    end
+    direct_sq = -1;
+  endtask
+
+  // Clear the unit between runs of a case
+  task automatic clear_between_runs();
+    traffic_on = 1'b0;
+    fetch_en   = 1'b0;
+    repeat (5) @(negedge clk);
+    clr = 1'b1;
+    @(negedge clk);
+    clr = 1'b0;
+    model_clear();
+    @(negedge clk);
+  endtask
+
+  // An SQ deleted and created again while its fetch waits for host data, or
+  // created while its grant is in the pipeline: the old fetch writes no head,
+  // its entries are not handed on, its counts are taken back and the new
+  // queue is fetched from its own head
+  task automatic recreate_in_flight();
+    localparam int Sq = 5;
+    localparam int Cq = 7;
+    localparam int Sweep = 12;
+    localparam int Offsets = 7;
+    int drops;
+    bit [7:0] stages_seen;
+    int edges_seen[$];
+    $display("tb_sqarb: case sqarb_recreate");
+    sink_on    = 1'b1;
+    slverr_on  = 1'b0;
+    hold_ret   = 1'b0;
+
+    // Delete and create while the last beat waits, with an OKAY and an SLVERR beat
+    for (int run = 0; run < 2; run++) begin
+      fetch_en   = 1'b1;
+      traffic_on = 1'b1;
+      direct_sq  = Sq;
+      drops = stale_count;
+      create_sq(Sq, 16, Cq, 2, 0);
+      fail_next[Sq] = (run == 1);
+      @(negedge clk);
+      submit_now(Sq, 4);
+      wait_last_beat(Sq);
+      delete_sq(Sq);
+      repeat (3) @(negedge clk);
+      create_sq(Sq, 16, Cq, 2, 0);
+      @(negedge clk);
+      submit_now(Sq, 2);
+      exp_sizes[Sq] = '{2};
+      repeat (40) @(negedge clk);
+      if (fetches.size() != 1)
+        $fatal(1, "tb_sqarb: new SQ %0d fetched while its old fetch waits", Sq);
+      release_last_beat();
+      run_until_delivered_of(Sq);
+      if (stale_count != drops + 1) $fatal(1, "tb_sqarb: old fetch of SQ %0d not dropped", Sq);
+      if (exp_sizes[Sq].size() != 0) $fatal(1, "tb_sqarb: new SQ %0d not fetched", Sq);
+      settle_returns();
+      check_inflight();
+      if (irq || halted[Sq]) $fatal(1, "tb_sqarb: dropped fetch halted the new SQ %0d", Sq);
+      $display("tb_sqarb: run %0d, old fetch%s dropped, new SQ %0d fetched from its head", run,
+               run ? " with SLVERR" : "", Sq);
+      clear_between_runs();
+    end
+
+    // Delete alone: the fetch ends, writes its head and hands its entries on
+    fetch_en   = 1'b1;
+    traffic_on = 1'b1;
+    direct_sq  = Sq;
+    create_sq(Sq, 16, Cq, 2, 0);
+    @(negedge clk);
+    submit_now(Sq, 4);
+    wait_last_beat(Sq);
+    delete_sq(Sq);
+    repeat (10) @(negedge clk);
+    release_last_beat();
+    run_until_delivered_of(Sq);
+    while (head_pending[Sq]) @(negedge clk);
+    settle_returns();
+    check_inflight();
+    $display("tb_sqarb: fetch of a deleted SQ handed on with its head write");
+    clear_between_runs();
+
+    // Create at each offset from the last beat
+    for (int j = 0; j < Offsets; j++) begin
+      fetch_en   = 1'b1;
+      traffic_on = 1'b1;
+      direct_sq  = Sq;
+      create_sq(Sq, 16, Cq, 2, 0);
+      @(negedge clk);
+      submit_now(Sq, 4);
+      wait_last_beat(Sq);
+      delete_sq(Sq);
+      direct_release = 1'b1;
+      repeat (j) @(negedge clk);
+      create_sq(Sq, 16, Cq, 2, 0);
+      edges_seen.push_back(int'(create_offset));
+      direct_sq = -1;
+      @(negedge clk);
+      submit_now(Sq, 3);
+      run_until_delivered_of(Sq);
+      settle_returns();
+      check_inflight();
+      clear_between_runs();
+    end
+    $display("tb_sqarb: creates taken %p cycles after the last beat", edges_seen);
+    begin
+      bit judged;
+      judged = 1'b0;
+      foreach (edges_seen[i]) judged |= (edges_seen[i] == 1);
+      if (!judged) $fatal(1, "tb_sqarb: no create met the judged last beat");
+    end
+
+    // Create while the grant of the SQ moves through the pipeline
+    stages_seen = '0;
+    for (int k = 0; k < Sweep; k++) begin
+      fetch_en   = 1'b1;
+      traffic_on = 1'b1;
+      create_sq(Sq, 16, Cq, 2, 0);
+      ar_block = 1'b1;
+      @(negedge clk);
+      submit_now(Sq, 4);
+      repeat (k) @(negedge clk);
+      create_sq(Sq, 16, Cq, 2, 0);
+      repeat (10) @(negedge clk);
+      if (axi_req.ar_valid) begin
+        stale_ar_next[Sq] = 1'b1;
+        create_stage = 6;
+      end
+      stages_seen[create_stage] = 1'b1;
+      $display("tb_sqarb: create %0d cycles after the doorbell, at point %0d", k, create_stage);
+      ar_block = 1'b0;
+      while (fetches.size() != 0 || stale_ar_next[Sq]) @(negedge clk);
+      submit_now(Sq, 2);
+      run_until_delivered_of(Sq);
+      settle_returns();
+      check_inflight();
+      clear_between_runs();
+    end
+    $display("tb_sqarb: creates met the grant in stages %b (bit 2 C to 5 F, 6 issued)", stages_seen);
+    for (int st = 2; st <= 6; st++) begin
+      if (!stages_seen[st]) $fatal(1, "tb_sqarb: no create met the grant at point %0d", st);
+    end
+    $display("tb_sqarb: case sqarb_recreate done, %0d fetches dropped", stale_count);
+  endtask
+
   task automatic random_traffic(int entries, bit wrr, int cq_room);
     logic [31:0] d;
     $display("tb_sqarb: random traffic, %0d entries per SQ, wrr %0d", entries, wrr);
@@ -1441,6 +1721,11 @@ module tb_sqarb;
       $display("TEST PASSED");
       $finish;
     end
+    if ($test$plusargs("recreate_only")) begin
+      recreate_in_flight();
+      $display("TEST PASSED");
+      $finish;
+    end
     grant_masks_stale_ready();
     refill_back_to_back();
     if ($test$plusargs("case_only")) begin
@@ -1452,6 +1737,7 @@ module tb_sqarb;
     sleep_fetch_error();
     event_overflow();
     admin_passes_io();
+    recreate_in_flight();
 
     // Random traffic with fetch errors, then a reset in mid-traffic
     slverr_on = 1'b1;
