@@ -1294,6 +1294,9 @@ BAR0 write beat accepted and not yet applied at an FLR clear    discarded, its b
 MSI-X table write or read in flight at a CC.EN clear            write kept, read returns the table's data
 MSI-X table write or read in flight at an FLR clear             table cleared, a waiting read returns zero
 SQ tail doorbell while that SQ is being fetched                 the new tail is used by the next fetch
+SQ tail doorbell written before CSTS.RDY rises                  recorded, and its entries are fetched at the
+                                                                latest after the next SQ tail doorbell (the
+                                                                host must wait for CSTS.RDY)
 SQ delete while a fetch of that SQ waits for read data          the fetch ends normally, its head write lands
                                                                 on the deleted SQ and its entries run as
                                                                 commands of the SQ

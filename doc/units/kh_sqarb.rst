@@ -30,13 +30,18 @@ error, a drain or a create of its SQ) clears the bit when it ends.
 
 The registered request vector is built from a ready set that is loaded from
 ``sq_nonempty_i`` only in cycles in which the unit is clocked, and that holds
-zeros while fetching is not allowed. ``ready_wake_o`` is high while fetching
-is allowed and an SQ is set in ``sq_nonempty_i`` but not in the ready set,
-and the top level wakes the unit on it. An SQ that was rung, or woken from
-its sleep, while fetching was stopped therefore requests once fetching is
-allowed again, even if the clock stopped in between, and needs no further
-doorbell. kh_nvme asserts that the unit is clocked in the cycle after
-``ready_wake_o``.
+zeros while fetching is not allowed. In every clocked cycle in which
+``fetch_en_i`` is high, kh_pm stops fetching (``stop_fetch`` or ``drain``)
+and an SQ is set in ``sq_nonempty_i``, the unit notes it in a flop.
+``ready_wake_o`` is high while that flop is set and kh_pm no longer stops
+fetching, and the top level wakes the unit on it. An SQ that was rung, or
+woken from its sleep, while fetching was stopped therefore requests once
+fetching is allowed again, even if the clock stopped in between, and needs no
+further doorbell. kh_nvme asserts that the unit is clocked in the cycle after
+``ready_wake_o``. The compare of all SQs is registered because a path from
+``sq_nonempty_i`` to ``ready_wake_o`` has no time at the even port split. The
+rise of ``fetch_en_i`` raises no wake, so an SQ rung before CSTS.RDY rises,
+which the host must not do, is fetched at the next wake of the unit.
 
 The admin SQ (qid 0) always wins when it requests. In round-robin mode every
 I/O SQ sits in one ring. In weighted round-robin mode each SQ belongs to the
@@ -376,7 +381,7 @@ Test                                What it checks
                                     counterexample: one SQ with two entries and
                                     slow read data is fetched exactly once, and
                                     ``ready_wake_o`` is high only in the cycle in
-                                    which ``fetch_en_i`` rises, then the refill
+                                    which ``stop_fetch`` falls, then the refill
                                     case below
 refill case (in ``sqarb``,          one SQ refilled by exactly one fetch of 8
 ``sqarb_lag`` and                   entries in the cycle after each of 12 head

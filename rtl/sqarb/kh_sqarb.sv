@@ -101,6 +101,7 @@ module kh_sqarb
 
   logic alive_q;
   logic run;
+  logic unseen_q;
 
   // Per-SQ state
   logic [NumQ-1:0] enabled_q;
@@ -905,11 +906,23 @@ module kh_sqarb
       f_valid_q ||
       fetch_busy || head_wr_valid_q || (|settle_valid_q) || (|post_dly_valid_q) || rb_busy;
 
-  // Ask for a clock while fetch runs and the ready set misses a non-empty SQ
+  // Note a non-empty SQ that a stop of kh_pm keeps out of the ready set
   // The ready set is loaded only in clocked cycles and holds zeros while fetch
-  // is stopped. A stop that ends with the clock off, or in the last cycle of
-  // its hold, would otherwise leave the SQ unseen until its next doorbell.
-  assign ready_wake_o = run && |(sq_nonempty_i & ~ready_q);
+  // is stopped, and a stop can end with the clock off. The compare of all SQs
+  // is registered here, because a path from sq_nonempty_i to ready_wake_o has
+  // no time at the even port split. The rise of fetch_en_i raises no wake.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unseen_q <= 1'b0;
+    end else if (clr_i) begin
+      unseen_q <= 1'b0;
+    end else begin
+      unseen_q <= fetch_en_i && !run && (|sq_nonempty_i);
+    end
+  end
+
+  // Ask for a clock once the stop ends
+  assign ready_wake_o = unseen_q && !pm_ctl_i.stop_fetch && !pm_ctl_i.drain;
 
 `ifndef SYNTHESIS
   // One fetch per SQ

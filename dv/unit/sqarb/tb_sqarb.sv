@@ -922,7 +922,8 @@ module tb_sqarb;
   // the registered ready set still shows it
   task automatic grant_masks_stale_ready();
     $display("tb_sqarb: case sqarb_grant_masks_stale_ready");
-    fetch_en  = 1'b0;
+    fetch_en  = 1'b1;
+    pm_ctl.stop_fetch = 1'b1;
     sink_on   = 1'b1;
     slverr_on = 1'b0;
     slow_sq   = 1;
@@ -932,13 +933,13 @@ module tb_sqarb;
     traffic_on   = 1'b1;
     while (to_submit[1] != 0) @(negedge clk);
     repeat (5) @(negedge clk);
-    if (ready_wake) $fatal(1, "tb_sqarb: ready_wake_o high while fetch is off");
+    if (ready_wake) $fatal(1, "tb_sqarb: ready_wake_o high while fetch is stopped");
     ar_of_sq[1] = 0;
-    fetch_en = 1'b1;
+    pm_ctl.stop_fetch = 1'b0;
 
     // Check the wake of a non-empty SQ that the ready set has not seen
     #0.1;
-    if (!ready_wake) $fatal(1, "tb_sqarb: ready_wake_o low as fetch starts with SQ 1 non-empty");
+    if (!ready_wake) $fatal(1, "tb_sqarb: ready_wake_o low as the stop ends with SQ 1 non-empty");
     @(negedge clk);
     if (ready_wake) $fatal(1, "tb_sqarb: ready_wake_o high after the ready set took SQ 1");
     $display("tb_sqarb: ready_wake_o high for the one cycle before the ready set took SQ 1");
