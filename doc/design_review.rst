@@ -1365,10 +1365,11 @@ design, and both tests pass.
      - none
      - reasoning; the runs named
    * - EC-4
-     - No fault found in ``ready_wake_o``. It is high only while fetch runs and a non-empty SQ is missing from
-       ``ready_q``, which is loaded in every clocked cycle, so it falls one clocked cycle after it rises, whether the
-       SQ is halted, deleted, asleep on a full CQ or being fetched. The end of a port or firmware quiesce, of a drain
-       and the rise of the fetch enable all raise ``run`` and so the wake. An SQ left in ``ready_q`` from before a
+     - No fault found in ``ready_wake_o``. It comes from ``unseen_q``, which notes in a clocked cycle of a stop
+       that a non-empty SQ is kept out of ``ready_q``, and it rises when the stop ends, so the end of a port or
+       firmware quiesce and of a drain wake the unit even with its clock off. A doorbell during the stop clocks the
+       unit, so ``unseen_q`` is loaded. The rise of the fetch enable raises no wake, so an SQ rung before CSTS.RDY
+       waits for the next wake (doc/interface.rst, "Requests that meet"). An SQ left in ``ready_q`` from before a
        stop that ended with the clock off is in ``req`` and keeps ``busy_o`` high.
      - none
      - none

@@ -1362,105 +1362,63 @@ Layouts
 ~~~~~~~
 
 These layouts with the split port budgets of "Constraints" were run one at
-a time with ``make pnr PNR_TOP=<unit> KH_BUILD=<build> NUM_CORES=3`` on the
-RTL and SDC of commit 2fbc940, on a machine shared with test builds. All
-three pass every check.
+a time with ``make pnr PNR_TOP=<unit> KH_BUILD=<build> NUM_CORES=3``, kh_irq
+and kh_regs on the RTL and SDC of commit 2fbc940 and the others on commit
+0c39eba. Neither the SDC nor the RTL of kh_irq and kh_regs changed between
+the two. Every run passes every check of ``syn/pnr.sh``.
 
-===============================  ============  ============  ============
-Figure                           kh_irq        kh_regs       kh_pm
-===============================  ============  ============  ============
-``PNR_TOP``                      kh_irq        kh_regs       kh_pm
-``KH_BUILD``                     small         small         default
-standard cells                   9,693         19,490        1,028
-core area                        3,190.4 um2   5,776.7 um2   231.9 um2
-utilization                      42.6%         43.2%         49.1%
-router DRC violations            0             0             0
-setup slack, WC                  130.3 ps      103.9 ps      103.6 ps
-hold slack, WC                   38.9 ps       33.9 ps       40.0 ps
-setup slack, BC                  283.6 ps      269.7 ps      279.1 ps
-hold slack, BC                   17.1 ps       19.0 ps       19.0 ps
-signal ports, all with minimum   403           1,510         146
+===============================  ==========  ==========  ==========  ==========  ==========
+Figure                           kh_irq      kh_regs     kh_pm       kh_pi       kh_cpl
+===============================  ==========  ==========  ==========  ==========  ==========
+``KH_BUILD``                     small       small       default     small       small
+standard cells                   9,693       19,490      1,022       26,436      27,223
+RAM macros                       0           0           0           0           4
+core area (um2)                  3,190.4     5,776.7     229.4       13,379.1    10,224.2
+utilization                      42.6%       43.2%       49.1%       26.3%       42.4%
+router DRC violations            0           0           0           0           0
+setup slack, WC                  130.3 ps    103.9 ps    106.3 ps    91.4 ps     40.7 ps
+hold slack, WC                   38.9 ps     33.9 ps     41.2 ps     37.8 ps     44.3 ps
+setup slack, BC                  283.6 ps    269.7 ps    277.7 ps    269.2 ps    415.8 ps
+hold slack, BC                   17.1 ps     19.0 ps     18.5 ps     13.3 ps     16.7 ps
+signal ports, all with minimum   403         1,510       146         1,104       870
 and maximum delay
-run time of the flow             1,260 s       2,003 s       168 s
-===============================  ============  ============  ============
+run time of the flow             1,260 s     2,003 s     146 s       2,655 s     2,250 s
+===============================  ==========  ==========  ==========  ==========  ==========
 
-The worst setup path at WC of kh_irq runs from ``msix_func_mask_i`` to
-``msix_valid_o``, both ports of the block at 40%, that of kh_regs from
-``msix_rsp_i`` to the doorbell wake ``sq_db_o``, and that of kh_pm from its
-state flops to ``pm_ctl_o``, which has 20% of the period. The worst hold
-path at BC of kh_regs runs from ``cq_tail_wr_i`` to a flop. kh_irq and
-kh_regs have not changed since. kh_pm has since come to request every clock
-in the first drain cycle and has not been laid out again.
-
-kh_pi has passed ``make pnr PNR_TOP=kh_pi KH_BUILD=small NUM_CORES=3`` only
-under the earlier budget of 40% on every port of every unit, under which two
-units that pass alone can need up to 120% of the period on a path between
-them. It ran on the RTL of commit 7c9cf47 (kh_pi has not changed since),
-with ``CORE_UTILIZATION`` at 25 and ``PLACE_DENSITY`` at 0.45. The run took
-12,058 s, of which detailed routing took about 2 h 20 min (6,227 violations
-after its first pass, 834, 555 and then none), on a machine shared with up to
-eight test builds for most of it. Its layout under the split budgets was
-stopped for lack of memory in detailed routing and has no result.
-
-===============================  ==============
-Figure                           kh_pi
-===============================  ==============
-standard cells                   26,455
-core area                        13,379.1 um2
-utilization                      26.3%
-router DRC violations            0
-setup slack, WC                  30.6 ps
-hold slack, WC                   39.4 ps
-setup slack, BC                  238.1 ps
-hold slack, BC                   19.2 ps
-signal ports, all with minimum   1,104
-and maximum delay
-run time                         12,058 s
-===============================  ==============
-
-kh_sqarb and kh_dmawr were last laid out at the layout size under the
-earlier 40% budget, with the port delays referenced to a clock pin, on the
-RTL of commit a46a31a, each with ``NUM_CORES=2`` beside other layouts on a
-machine with a load average of 20 to 60 on 8 cores and 24 GB of memory.
-Neither reached the end of detailed routing, so neither has a result of
-``syn/pnr.sh``. The figures after global routing come from the flow's own
-report (``5_global_route.rpt``, slow corner, parasitics estimated from the
-global routes, not extracted). They are not sign-off figures, and the fast
-corner was not timed.
+kh_pi is placed at a lower utilization than the others (``CORE_UTILIZATION``
+25 and ``PLACE_DENSITY`` 0.45 in ``syn/config.mk``), because its 256-bit
+data paths had not finished detailed routing after 1 h 48 min at 40% and
+0.55.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 12 10 12 12 40
+   :widths: 14 43 43
 
    * - Unit
-     - Instances placed
-     - Hold buffers
-     - Setup slack, WC
-     - Hold slack, WC
-     - How the run ended
-   * - kh_sqarb
-     - 23,083
-     - 40
-     - 133.5 ps
-     - 9.7 ps
-     - stopped after 1 h 46 min of detailed routing (first pass 70% done,
-       1,786 violations)
-   * - kh_dmawr
-     - 28,669
-     - 1
-     - 14.3 ps
-     - 10.4 ps
-     - killed by the kernel's out-of-memory handler after 42 min of detailed
-       routing
+     - Worst setup path at WC
+     - Worst hold path at BC
+   * - kh_irq
+     - ``msix_func_mask_i`` to ``msix_valid_o``, both ports of the block at
+       40%
+     - not recorded
+   * - kh_regs
+     - ``msix_rsp_i`` to the doorbell wake ``sq_db_o``
+     - ``cq_tail_wr_i`` to a flop
+   * - kh_pm
+     - state flops to ``pm_ctl_o``, which has 20% of the period
+     - ``rb_req_i`` to the prescaler
+   * - kh_pi
+     - ``wr_beat_valid_i`` to ``wr_beat_ready_o``
+     - removal of ``rst_ni`` at the flops of the read direction
+   * - kh_cpl
+     - ``axi_wr_rsp_i`` to the interrupt queue of ``u_post``
+     - ``cq_room_i`` to the request flops of the CQ arbiter
 
-kh_sqarb needed 40 hold buffers for 78 failing ends. The detailed router
-took 5.8 to 7.7 GB per unit in these runs, so two or three at a time filled
-the memory beside the test builds. kh_dmawr has not changed since, and
-kh_sqarb has.
-
-No other unit has a layout. kh_buf, kh_cmdctx, kh_dmard, kh_media and
-kh_ptrwalk are above the 30,000 cells of one layout, and kh_cpl is below it
-but has not been tried. The whole design has no layout at either size.
+kh_sqarb and kh_dmawr were last tried under the earlier budget of 40% on
+every port, and neither reached the end of detailed routing (stopped and
+killed for memory beside other layouts). kh_buf, kh_cmdctx, kh_dmard,
+kh_media and kh_ptrwalk are above the 30,000 cells of one layout and have no
+layout. The whole design has no layout at either size.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
