@@ -59,7 +59,13 @@ cancel           the tag's ``cancel_i`` bit, sampled four contexts per cycle
 ===============  ============================================================
 
 A context is released once its done event is sent, its error and chunk-0
-events are out, and it holds no slot and no queued request.
+events are out, and it holds no slot and no queued request. One context is
+released per cycle, and it closes in the cycle after it is picked, so room for
+a new job shows on ``media_room_o`` two cycles after the release condition
+holds. A taken job opens its context in the cycle after the take, and no job
+is taken in that cycle. kh_cmdctx sees only room that comes later, never room
+that is not there, because the counts behind ``media_room_o`` already hold the
+job in the cycle of its take.
 
 Read chunks
 -----------

@@ -122,6 +122,7 @@ module kh_media
   logic [NumTags-1:0][CtxW-1:0] map_ctx_q;
   logic [CtxW-1:0] free_ctx_q;
   logic free_ctx_ok_q;
+  logic open_busy;
   logic [CtxCntW-1:0] rd_ctx_cnt_q;
   logic [CtxCntW-1:0] other_ctx_cnt_q;
   logic [CtxCntW-1:0] rd_ctx_next;
@@ -159,7 +160,7 @@ module kh_media
     endcase
   end
 
-  assign job_room = free_ctx_ok_q && !valid_q[free_ctx_q] &&
+  assign job_room = free_ctx_ok_q && !valid_q[free_ctx_q] && !open_busy &&
       ((job_kind == KindRead) ? (32'(rd_ctx_cnt_q) < RdCtxCap) :
                                 (32'(other_ctx_cnt_q) < OtherCtxCap));
   assign job_issue = (job_kind == KindSingle);
@@ -623,6 +624,7 @@ module kh_media
       .clr_i           (clr_i),
       .cancel_i        (cancel_i),
       .scan_en_i       (scan_en),
+      .job_offer_i     (media_job_valid_i),
       .job_open_i      (job_take),
       .job_tag_i       (media_job_i.tag),
       .job_kind_i      (job_kind),
@@ -683,6 +685,7 @@ module kh_media
       .map_ctx_o       (map_ctx_q),
       .free_ctx_o      (free_ctx_q),
       .free_ok_o       (free_ctx_ok_q),
+      .open_busy_o     (open_busy),
       .rd_ctx_cnt_o    (rd_ctx_cnt_q),
       .other_ctx_cnt_o (other_ctx_cnt_q),
       .rd_ctx_next_o   (rd_ctx_next),
@@ -757,11 +760,11 @@ module kh_media
       !ops_open && !(op_gnt[SrcSts] && (op_ctx[SrcSts] == evt_ctx)))
   else $error("done event of context %0d loaded with a slot operation open", evt_ctx);
 
-  // The counts hold every open context
+  // The counts hold every open context and the one being opened
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(rd_ctx_cnt_q) + 32'(other_ctx_cnt_q) == 32'($countones(
       valid_q
-  )));
+  )) + 32'(open_busy));
 
   // Room bits follow the counts and the single-job register in every cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -21,6 +21,7 @@ module kh_media_ctx
     input logic               scan_en_i,
 
     // Context events, at most one of each kind per cycle
+    input logic                     job_offer_i,
     input logic                     job_open_i,
     input logic       [   TagW-1:0] job_tag_i,
     input logic       [        1:0] job_kind_i,
@@ -83,6 +84,7 @@ module kh_media_ctx
     output logic [ NumTags-1:0][   CtxW-1:0]            map_ctx_o,
     output logic [    CtxW-1:0]                         free_ctx_o,
     output logic                                        free_ok_o,
+    output logic                                        open_busy_o,
     output logic [ CtxCntW-1:0]                         rd_ctx_cnt_o,
     output logic [ CtxCntW-1:0]                         other_ctx_cnt_o,
     output logic [ CtxCntW-1:0]                         rd_ctx_next_o,
@@ -138,6 +140,37 @@ module kh_media_ctx
   logic [CtxCntW-1:0] other_ctx_cnt_q;
   logic [SlotCntW-1:0] held_q;
 
+  // Stage the job of an open
+  // The context opens in the cycle after its job is taken, so that the take
+  // drives only the counts and a few flops behind the job ready. The fields
+  // load while a job is offered.
+  logic open_valid_q;
+  logic [CtxW-1:0] open_ctx_q;
+  logic [TagW-1:0] open_tag_q;
+  logic [1:0] open_kind_q;
+  logic [ChunkW-1:0] open_chunks_q;
+  logic open_single_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_valid_q <= 1'b0;
+    end else if (clr_i) begin
+      open_valid_q <= 1'b0;
+    end else begin
+      open_valid_q <= job_open_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_offer_i) begin
+      open_ctx_q <= free_ctx_q;
+      open_tag_q <= job_tag_i;
+      open_kind_q <= job_kind_i;
+      open_chunks_q <= (job_kind_i == KindRead || job_kind_i == KindWrite) ? job_chunks_i : 16'd1;
+      open_single_q <= job_single_i;
+    end
+  end
+
   // Pick the next free context from the registered map
   logic [CtxW-1:0] first_free;
 
@@ -169,6 +202,10 @@ module kh_media_ctx
   logic [NumCtx-1:0] done_now;
   logic [NumCtx-1:0] release_now;
   logic [NumCtx-1:0] held_any;
+  logic release_valid_q;
+  logic [CtxW-1:0] release_ctx_q;
+  logic release_read_q;
+  logic [TagW-1:0] release_tag_q;
 
   // Watch the cancel bits a few contexts at a time
   // A hit is taken only in a cycle in which the unit requests its clock,
@@ -199,7 +236,40 @@ module kh_media_ctx
           !(alloc_out_i && (alloc_ctx_i == CtxW'(c)))));
     assign release_now[c] = valid_q[c] && done_seen_q[c] && !done_pend_q[c] && !err_pend_q[c] &&
         !c0_pend_q[c] && !held_any[c] && (pend_q[c] == '0) &&
-        !(alloc_out_i && (alloc_ctx_i == CtxW'(c))) && !(evt_load_i && (evt_ctx_i == CtxW'(c)));
+        !(alloc_out_i && (alloc_ctx_i == CtxW'(c))) && !(evt_load_i && (evt_ctx_i == CtxW'(c))) &&
+        !(release_valid_q && (release_ctx_q == CtxW'(c)));
+  end
+
+  // Pick one context to release per cycle
+  // The pick is registered and the context closes in the next cycle, which
+  // keeps the context counts and the room flops off the release terms. A
+  // context that qualifies takes no further event, so the extra cycle is
+  // safe, and at most one context opens per cycle anyway.
+  logic [CtxW-1:0] release_pick;
+
+  always_comb begin
+    release_pick = '0;
+    for (int c = NumCtx - 1; c >= 0; c--) begin
+      if (release_now[c]) release_pick = CtxW'(c);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q <= 1'b0;
+    end else if (clr_i) begin
+      release_valid_q <= 1'b0;
+    end else begin
+      release_valid_q <= |release_now;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (|release_now) begin
+      release_ctx_q  <= release_pick;
+      release_read_q <= (kind_q[release_pick] == KindRead);
+      release_tag_q  <= tag_q[release_pick];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -244,9 +314,9 @@ module kh_media_ctx
         pend_d = pend_q[c];
 
         // Open a context
-        if (job_open_i && (free_ctx_q == CtxW'(c))) begin
+        if (open_valid_q && (open_ctx_q == CtxW'(c))) begin
           valid_q[c] <= 1'b1;
-          cxl_q[c] <= cancel_i[job_tag_i];
+          cxl_q[c] <= cancel_i[open_tag_q];
           err_seen_q[c] <= 1'b0;
           err_pend_q[c] <= 1'b0;
           c0_seen_q[c] <= 1'b0;
@@ -259,7 +329,7 @@ module kh_media_ctx
           stat_q[c] <= '0;
           alloc_next_q[c] <= '0;
           deliver_next_q[c] <= '0;
-          pend_d = job_single_i ? 4'd1 : 4'd0;
+          pend_d = open_single_q ? 4'd1 : 4'd0;
         end
 
         // Take the cancels that the scan found
@@ -333,7 +403,7 @@ module kh_media_ctx
           else if (evt_is_c0_i) c0_pend_q[c] <= 1'b0;
           else done_pend_q[c] <= 1'b0;
         end
-        if (release_now[c]) begin
+        if (release_valid_q && (release_ctx_q == CtxW'(c))) begin
           valid_q[c] <= 1'b0;
         end
 
@@ -345,10 +415,10 @@ module kh_media_ctx
   // Static fields of a context
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < NumCtx; c++) begin
-      if (job_open_i && (free_ctx_q == CtxW'(c))) begin
-        tag_q[c] <= job_tag_i;
-        kind_q[c] <= job_kind_i;
-        chunks_q[c] <= (job_kind_i == KindRead || job_kind_i == KindWrite) ? job_chunks_i : 16'd1;
+      if (open_valid_q && (open_ctx_q == CtxW'(c))) begin
+        tag_q[c] <= open_tag_q;
+        kind_q[c] <= open_kind_q;
+        chunks_q[c] <= open_chunks_q;
       end
       if (bind_i && (bind_ctx_i == CtxW'(c))) begin
         walker_q[c] <= bind_walker_i;
@@ -373,15 +443,13 @@ module kh_media_ctx
     end else if (clr_i) begin
       map_valid_q <= '0;
     end else begin
-      for (int c = 0; c < NumCtx; c++) begin
-        if (release_now[c]) map_valid_q[tag_q[c]] <= 1'b0;
-      end
-      if (job_open_i) map_valid_q[job_tag_i] <= 1'b1;
+      if (release_valid_q) map_valid_q[release_tag_q] <= 1'b0;
+      if (open_valid_q) map_valid_q[open_tag_q] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (job_open_i) map_ctx_q[job_tag_i] <= free_ctx_q;
+    if (open_valid_q) map_ctx_q[open_tag_q] <= open_ctx_q;
   end
 
   // Context counts
@@ -390,16 +458,10 @@ module kh_media_ctx
   logic [CtxCntW-1:0] rd_close;
   logic [CtxCntW-1:0] other_close;
 
-  always_comb begin
-    rd_close = '0;
-    other_close = '0;
-    for (int c = 0; c < NumCtx; c++) begin
-      if (release_now[c] && kind_q[c] == KindRead) rd_close = rd_close + 1'b1;
-      if (release_now[c] && kind_q[c] != KindRead) other_close = other_close + 1'b1;
-    end
-    rd_open = CtxCntW'(job_open_i && job_kind_i == KindRead);
-    other_open = CtxCntW'(job_open_i && job_kind_i != KindRead);
-  end
+  assign rd_close = CtxCntW'(release_valid_q && release_read_q);
+  assign other_close = CtxCntW'(release_valid_q && !release_read_q);
+  assign rd_open = CtxCntW'(job_open_i && job_kind_i == KindRead);
+  assign other_open = CtxCntW'(job_open_i && job_kind_i != KindRead);
 
   assign rd_ctx_next_o = rd_ctx_cnt_q + rd_open - rd_close;
   assign other_ctx_next_o = other_ctx_cnt_q + other_open - other_close;
@@ -468,11 +530,13 @@ module kh_media_ctx
   assign map_ctx_o = map_ctx_q;
   assign free_ctx_o = free_ctx_q;
   assign free_ok_o = free_ctx_ok_q;
+  assign open_busy_o = open_valid_q;
   assign rd_ctx_cnt_o = rd_ctx_cnt_q;
   assign other_ctx_cnt_o = other_ctx_cnt_q;
   assign held_o = held_q;
   assign outstanding_o = outstanding_q;
-  assign busy_o = (|release_now) || (|done_now) || (outstanding_q != '0);
+  assign busy_o = open_valid_q || (|release_now) || release_valid_q || (|done_now) ||
+      (outstanding_q != '0);
 
 `ifndef SYNTHESIS
   // A command never holds more chunks than the lookahead
@@ -487,8 +551,8 @@ module kh_media_ctx
 
   // A tag comes back only after its context closed
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    job_open_i |-> !map_valid_q[job_tag_i] || (|(release_now & valid_q)))
-  else $error("media job for tag %0d while its context is open", job_tag_i);
+    open_valid_q |-> !map_valid_q[open_tag_q] || (release_valid_q && (release_tag_q == open_tag_q)))
+  else $error("media job for tag %0d while its context is open", open_tag_q);
 
   // Read slots held stay under the read cap
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(held_q) <= Cfg.rd_slot_cap);
