@@ -43,20 +43,47 @@ two cycles. All three bits reset to 1, the value that empty counts give. A tag m
 512 entries gives the context of each tag for fills, statuses and walker
 binds. The static fields of the job (opcode, namespace, SLBA, NLB, format,
 flags, PI seeds, chunk count) are written into a 32-entry job table, a
-single-port RAM that only the request builder reads. The per-context counters
-are flops:
+single-port RAM that only the request builder reads.
 
-===============  ============================================================
-Field            Meaning
-===============  ============================================================
-alloc_next       next read chunk to allocate
-deliver_next     next read chunk to deliver
-window           8 entries of state (empty, waiting, ready, out) and slot,
-                 indexed by chunk number modulo 8
-issued, status   requests sent and statuses taken
-pending          requests queued or being built, not yet sent
-cancel           the tag's ``cancel_i`` bit, sampled four contexts per cycle
-===============  ============================================================
+A field that is read for one context at a time sits in a ``kh_rf_1r1w``
+register file of 32 entries, and only the flags that every context needs in
+the same cycle stay in flops. The flags are written from the new value of the
+field whenever one context is updated, never recomputed from the whole table.
+
+===============  ====================  =======================================
+Field            Storage               Meaning
+===============  ====================  =======================================
+alloc_next       register file         next read chunk to allocate, read when
+                                       the allocation is sent
+chunks           register file         chunk count, read with alloc_next
+deliver_next     register file         next read chunk to deliver, read when
+                                       the chunk is loaded for the walker
+error status     register file         first error, read when its event is
+                                       loaded
+window           flops                 8 entries of state (empty, waiting,
+                                       ready, out), slot and last-chunk flag,
+                                       indexed by chunk number modulo 8
+allocation       flops                 more chunks to allocate, nothing
+flags                                  allocated yet, chunks ahead of the
+                                       walker, chunk 0 still in the window
+delivery flags   flops                 more chunks to deliver, nothing
+                                       delivered yet, window index of
+                                       deliver_next
+outstanding      flops                 requests sent without a status
+statuses due     flops                 statuses still due, and the flag that
+                                       none is
+pending          flops                 requests queued or being built, not
+                                       yet sent
+cancel           flops                 the tag's ``cancel_i`` bit, sampled
+                                       four contexts per cycle
+===============  ====================  =======================================
+
+A context that has not allocated or delivered a chunk yet reads as chunk 0,
+because its register file entries are written only by answers and
+deliveries. The allocation answer comes two cycles after the allocation
+is sent at the earliest, and the delivered chunk number is taken from the
+register file straight to ``rd_chunk_o`` in the first cycle of the offer, and
+from a register after it.
 
 A context is released once its done event is sent, its error and chunk-0
 events are out, and it holds no slot and no queued request. One context is
@@ -133,7 +160,9 @@ Writes and single requests
 A fill from port 0 names the tag, chunk and slot. It becomes a Write request
 for that chunk, or the DSM request for a DSM command, and the slot is freed
 when its status returns. A fill whose job has not yet arrived is moved to the
-back of the 4-entry fill queue so that other fills pass it. Flush and Write
+back of the 4-entry fill queue so that other fills pass it. The queue takes
+no new fill in a cycle in which its head is such a fill and others wait
+behind it, so ``fill_ready_o`` does not follow ``cancel_i``. Flush and Write
 Zeroes send their one request when the job is taken.
 
 Requests

@@ -104,18 +104,22 @@ module kh_media
   logic [NumCtx-1:0] valid_q;
   logic [NumCtx-1:0][TagW-1:0] tag_q;
   logic [NumCtx-1:0][1:0] kind_q;
-  logic [NumCtx-1:0][ChunkW-1:0] chunks_q;
-  logic [NumCtx-1:0][ChunkW-1:0] alloc_next_q;
-  logic [NumCtx-1:0][ChunkW-1:0] deliver_next_q;
+  logic [ChunkW-1:0] alloc_chunk;
+  logic [NumCtx-1:0] alloc_more_q;
+  logic [NumCtx-1:0] alloc_first_q;
+  logic [NumCtx-1:0] alloc_room_q;
+  logic [NumCtx-1:0][WinW-1:0] deliver_low_q;
+  logic [NumCtx-1:0] dlv_more_q;
+  logic [NumCtx-1:0] dlv_first_q;
   logic [NumCtx-1:0] bound_q;
   logic [NumCtx-1:0][WalkerW-1:0] walker_q;
   logic [NumCtx-1:0][Win-1:0][1:0] win_st_q;
   logic [NumCtx-1:0][Win-1:0][SlotW-1:0] win_slot_q;
-  logic [NumCtx-1:0][ChunkW-1:0] issued_q;
-  logic [NumCtx-1:0][ChunkW-1:0] stat_q;
+  logic [NumCtx-1:0][Win-1:0] win_last_q;
+  logic [NumCtx-1:0] out_busy_q;
   logic [NumCtx-1:0] cxl_q;
   logic [NumCtx-1:0] err_pend_q;
-  logic [NumCtx-1:0][$bits(kh_status_t)-1:0] err_st_q;
+  kh_status_t err_status;
   logic [NumCtx-1:0] c0_pend_q;
   logic [NumCtx-1:0] done_pend_q;
   logic [NumTags-1:0] map_valid_q;
@@ -323,9 +327,9 @@ module kh_media
       .read_i        (ctx_read),
       .cxl_i         (cxl_q),
       .bound_i       (bound_q),
-      .chunks_i      (chunks_q),
-      .alloc_next_i  (alloc_next_q),
-      .deliver_next_i(deliver_next_q),
+      .more_i        (alloc_more_q),
+      .first_i       (alloc_first_q),
+      .room_i        (alloc_room_q),
       .held_i        (held_q),
       .dlv_done_i    (dlv_done),
       .host_read_i   (host_read_i),
@@ -343,7 +347,7 @@ module kh_media
   logic [ChunkW-1:0] rsp_chunk;
 
   assign rsp_keep = !cxl_q[alloc_ctx_q];
-  assign rsp_chunk = alloc_next_q[alloc_ctx_q];
+  assign rsp_chunk = alloc_chunk;
   assign op_want[SrcRsp] = slot_rsp_valid_i && alloc_out_q && !rsp_keep;
   assign op_code[SrcRsp] = SlotFree;
   assign op_slot[SrcRsp] = slot_rsp_i.slot;
@@ -514,8 +518,7 @@ module kh_media
       .read_i         (ctx_read),
       .single_i       (ctx_single),
       .cxl_i          (cxl_q),
-      .issued_i       (issued_q),
-      .stat_i         (stat_q),
+      .out_busy_i     (out_busy_q),
       .win_st_i       (win_st_q),
       .win_slot_i     (win_slot_q),
       .sts_valid_o    (sts_head_valid),
@@ -554,6 +557,7 @@ module kh_media
   logic [CtxW-1:0] dlv_ctx;
   logic [CtxW-1:0] dlv_ctx_q;
   logic dlv_any;
+  logic dlv_last;
   logic evt_load;
   logic [CtxW-1:0] evt_ctx;
   logic evt_is_err;
@@ -577,10 +581,12 @@ module kh_media
       .valid_i         (valid_q),
       .bound_i         (bound_q),
       .cxl_i           (cxl_q),
-      .deliver_next_i  (deliver_next_q),
-      .chunks_i        (chunks_q),
+      .deliver_low_i   (deliver_low_q),
+      .dlv_more_i      (dlv_more_q),
+      .dlv_first_i     (dlv_first_q),
       .win_st_i        (win_st_q),
       .win_slot_i      (win_slot_q),
+      .win_last_i      (win_last_q),
       .walker_i        (walker_q),
       .tag_i           (tag_q),
       .err_pend_i      (err_pend_q),
@@ -588,7 +594,7 @@ module kh_media
       // Hold done events while kh_buf has not answered a set-ready or free,
       // because a refused one is reported by kh_buf and must come first
       .done_pend_i     (done_pend_q & ~{NumCtx{ops_open}}),
-      .err_st_i        (err_st_q),
+      .err_status_i    (err_status),
       .rd_chunk_o      (rd_chunk_o),
       .rd_chunk_valid_o(rd_chunk_valid_o),
       .rd_chunk_ready_i(rd_chunk_ready_i),
@@ -597,6 +603,7 @@ module kh_media
       .dlv_ctx_o       (dlv_ctx),
       .dlv_done_o      (dlv_done),
       .dlv_done_ctx_o  (dlv_ctx_q),
+      .dlv_done_last_o (dlv_last),
       .dlv_any_o       (dlv_any),
       .evt_o           (evt_o),
       .evt_valid_o     (evt_valid_o),
@@ -633,6 +640,8 @@ module kh_media
       .bind_i          (bind_take && bind_hit),
       .bind_ctx_i      (bind_ctx),
       .bind_walker_i   (walker_bind_i.walker),
+      .alloc_load_i    (alloc_load),
+      .alloc_pick_i    (alloc_ctx),
       .alloc_out_i     (alloc_out_q),
       .alloc_ctx_i     (alloc_ctx_q),
       .rsp_i           (rsp_take && rsp_keep),
@@ -660,6 +669,7 @@ module kh_media
       .dlv_ctx_i       (dlv_ctx),
       .dlv_done_i      (dlv_done),
       .dlv_done_ctx_i  (dlv_ctx_q),
+      .dlv_done_last_i (dlv_last),
       .evt_load_i      (evt_load),
       .evt_ctx_i       (evt_ctx),
       .evt_is_err_i    (evt_is_err),
@@ -667,18 +677,22 @@ module kh_media
       .valid_o         (valid_q),
       .tag_o           (tag_q),
       .kind_o          (kind_q),
-      .chunks_o        (chunks_q),
-      .alloc_next_o    (alloc_next_q),
-      .deliver_next_o  (deliver_next_q),
+      .alloc_chunk_o   (alloc_chunk),
+      .alloc_more_o    (alloc_more_q),
+      .alloc_first_o   (alloc_first_q),
+      .alloc_room_o    (alloc_room_q),
+      .deliver_low_o   (deliver_low_q),
+      .dlv_more_o      (dlv_more_q),
+      .dlv_first_o     (dlv_first_q),
       .bound_o         (bound_q),
       .walker_o        (walker_q),
       .win_st_o        (win_st_q),
       .win_slot_o      (win_slot_q),
-      .issued_o        (issued_q),
-      .stat_o          (stat_q),
+      .win_last_o      (win_last_q),
+      .out_busy_o      (out_busy_q),
       .cxl_o           (cxl_q),
       .err_pend_o      (err_pend_q),
-      .err_st_o        (err_st_q),
+      .err_status_o    (err_status),
       .c0_pend_o       (c0_pend_q),
       .done_pend_o     (done_pend_q),
       .map_valid_o     (map_valid_q),
@@ -819,6 +833,7 @@ module kh_media
   // Count the fills each context takes. A fill of an earlier use of the tag would show as a chunk
   // beyond the command or one fill too many, because every chunk of a use brings at most one fill.
   logic [NumCtx-1:0][ChunkW:0] fills_taken_q;
+  logic [NumCtx-1:0][ChunkW-1:0] fill_chunks_q;
   logic fill_taken;
 
   assign fill_taken = fill_head_valid && fill_hit &&
@@ -833,6 +848,8 @@ module kh_media
       for (int c = 0; c < NumCtx; c++) begin
         if (job_take && (free_ctx_q == CtxW'(c))) begin
           fills_taken_q[c] <= '0;
+          fill_chunks_q[c] <= ((job_kind == KindRead) || (job_kind == KindWrite)) ?
+              media_job_i.num_chunks : ChunkW'(1);
         end else if (fill_taken && (fill_ctx == CtxW'(c))) begin
           fills_taken_q[c] <= fills_taken_q[c] + 1'b1;
         end
@@ -841,8 +858,8 @@ module kh_media
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
-    fill_taken |-> (fill_head.chunk < chunks_q[fill_ctx]) &&
-                   (32'(fills_taken_q[fill_ctx]) < 32'(chunks_q[fill_ctx])))
+    fill_taken |-> (fill_head.chunk < fill_chunks_q[fill_ctx]) &&
+                   (32'(fills_taken_q[fill_ctx]) < 32'(fill_chunks_q[fill_ctx])))
   else
     $error(
         "fill of tag %0d chunk %0d is not a chunk of its command", fill_head.tag, fill_head.chunk

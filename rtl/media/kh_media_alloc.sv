@@ -18,9 +18,9 @@ module kh_media_alloc
     input logic [NumCtx-1:0]             read_i,
     input logic [NumCtx-1:0]             cxl_i,
     input logic [NumCtx-1:0]             bound_i,
-    input logic [NumCtx-1:0][ChunkW-1:0] chunks_i,
-    input logic [NumCtx-1:0][ChunkW-1:0] alloc_next_i,
-    input logic [NumCtx-1:0][ChunkW-1:0] deliver_next_i,
+    input logic [NumCtx-1:0]             more_i,
+    input logic [NumCtx-1:0]             first_i,
+    input logic [NumCtx-1:0]             room_i,
     input logic [SlotCntW-1:0]           held_i,
 
     // Slots on the way to kh_buf port 1, and write slots
@@ -36,7 +36,6 @@ module kh_media_alloc
     input  logic            load_i
 );
 
-  localparam int unsigned Win = Cfg.rd_lookahead;
   localparam int unsigned OpenCap = Cfg.rd_slot_cap - Cfg.walker_reserve;
   localparam int unsigned CountW = SlotCntW + 2;
 
@@ -92,11 +91,8 @@ module kh_media_alloc
   logic [NumCtx-1:0] gnt;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_cand
-    logic [ChunkW-1:0] ahead;
-    assign ahead = alloc_next_i[c] - deliver_next_i[c];
-    assign cand[c] = valid_i[c] && read_i[c] && !cxl_i[c] &&
-        (alloc_next_i[c] < chunks_i[c]) && (32'(ahead) < Win) &&
-        (bound_i[c] || ((alloc_next_i[c] == '0) && open_room));
+    assign cand[c] = valid_i[c] && read_i[c] && !cxl_i[c] && more_i[c] && room_i[c] &&
+        (bound_i[c] || (first_i[c] && open_room));
     assign cand_bound[c] = cand[c] && bound_i[c];
   end
 
@@ -133,12 +129,9 @@ module kh_media_alloc
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(delivered_q) + 32'(written_q) + 32'(held_i) <= Cfg.slots);
 
-  // A Read without a walker never goes past its chunk 0
-  for (genvar c = 0; c < NumCtx; c++) begin : g_chunk0_asrt
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_i[c] && read_i[c] && !bound_i[c] |-> alloc_next_i[c] <= ChunkW'(1))
-    else $error("context %0d without a walker allocated past its chunk 0", c);
-  end
+  // A Read without a walker allocates only its chunk 0
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_i && !bound_i[ctx_o] |-> first_i[ctx_o])
+  else $error("context %0d without a walker allocated past its chunk 0", ctx_o);
 `endif
 
 endmodule

@@ -30,6 +30,8 @@ module kh_media_ctx
     input logic                     bind_i,
     input logic       [   CtxW-1:0] bind_ctx_i,
     input logic       [WalkerW-1:0] bind_walker_i,
+    input logic                     alloc_load_i,
+    input logic       [   CtxW-1:0] alloc_pick_i,
     input logic                     alloc_out_i,
     input logic       [   CtxW-1:0] alloc_ctx_i,
     input logic                     rsp_i,
@@ -57,44 +59,51 @@ module kh_media_ctx
     input logic       [   CtxW-1:0] dlv_ctx_i,
     input logic                     dlv_done_i,
     input logic       [   CtxW-1:0] dlv_done_ctx_i,
+    input logic                     dlv_done_last_i,
     input logic                     evt_load_i,
     input logic       [   CtxW-1:0] evt_ctx_i,
     input logic                     evt_is_err_i,
     input logic                     evt_is_c0_i,
 
     // Context state
-    output logic [  NumCtx-1:0]                         valid_o,
-    output logic [  NumCtx-1:0][   TagW-1:0]            tag_o,
-    output logic [  NumCtx-1:0][        1:0]            kind_o,
-    output logic [  NumCtx-1:0][ ChunkW-1:0]            chunks_o,
-    output logic [  NumCtx-1:0][ ChunkW-1:0]            alloc_next_o,
-    output logic [  NumCtx-1:0][ ChunkW-1:0]            deliver_next_o,
-    output logic [  NumCtx-1:0]                         bound_o,
-    output logic [  NumCtx-1:0][WalkerW-1:0]            walker_o,
-    output logic [  NumCtx-1:0][    Win-1:0][      1:0] win_st_o,
-    output logic [  NumCtx-1:0][    Win-1:0][SlotW-1:0] win_slot_o,
-    output logic [  NumCtx-1:0][ ChunkW-1:0]            issued_o,
-    output logic [  NumCtx-1:0][ ChunkW-1:0]            stat_o,
-    output logic [  NumCtx-1:0]                         cxl_o,
-    output logic [  NumCtx-1:0]                         err_pend_o,
-    output logic [  NumCtx-1:0][    StW-1:0]            err_st_o,
-    output logic [  NumCtx-1:0]                         c0_pend_o,
-    output logic [  NumCtx-1:0]                         done_pend_o,
-    output logic [ NumTags-1:0]                         map_valid_o,
-    output logic [ NumTags-1:0][   CtxW-1:0]            map_ctx_o,
-    output logic [    CtxW-1:0]                         free_ctx_o,
-    output logic                                        free_ok_o,
-    output logic                                        open_busy_o,
-    output logic [ CtxCntW-1:0]                         rd_ctx_cnt_o,
-    output logic [ CtxCntW-1:0]                         other_ctx_cnt_o,
-    output logic [ CtxCntW-1:0]                         rd_ctx_next_o,
-    output logic [ CtxCntW-1:0]                         other_ctx_next_o,
-    output logic [SlotCntW-1:0]                         held_o,
-    output logic [        31:0]                         outstanding_o,
-    output logic                                        busy_o
+    output logic       [  NumCtx-1:0]                         valid_o,
+    output logic       [  NumCtx-1:0][   TagW-1:0]            tag_o,
+    output logic       [  NumCtx-1:0][        1:0]            kind_o,
+    output logic       [  ChunkW-1:0]                         alloc_chunk_o,
+    output logic       [  NumCtx-1:0]                         alloc_more_o,
+    output logic       [  NumCtx-1:0]                         alloc_first_o,
+    output logic       [  NumCtx-1:0]                         alloc_room_o,
+    output logic       [  NumCtx-1:0][   WinW-1:0]            deliver_low_o,
+    output logic       [  NumCtx-1:0]                         dlv_more_o,
+    output logic       [  NumCtx-1:0]                         dlv_first_o,
+    output logic       [  NumCtx-1:0]                         bound_o,
+    output logic       [  NumCtx-1:0][WalkerW-1:0]            walker_o,
+    output logic       [  NumCtx-1:0][    Win-1:0][      1:0] win_st_o,
+    output logic       [  NumCtx-1:0][    Win-1:0][SlotW-1:0] win_slot_o,
+    output logic       [  NumCtx-1:0][    Win-1:0]            win_last_o,
+    output logic       [  NumCtx-1:0]                         out_busy_o,
+    output logic       [  NumCtx-1:0]                         cxl_o,
+    output logic       [  NumCtx-1:0]                         err_pend_o,
+    output kh_status_t                                        err_status_o,
+    output logic       [  NumCtx-1:0]                         c0_pend_o,
+    output logic       [  NumCtx-1:0]                         done_pend_o,
+    output logic       [ NumTags-1:0]                         map_valid_o,
+    output logic       [ NumTags-1:0][   CtxW-1:0]            map_ctx_o,
+    output logic       [    CtxW-1:0]                         free_ctx_o,
+    output logic                                              free_ok_o,
+    output logic                                              open_busy_o,
+    output logic       [ CtxCntW-1:0]                         rd_ctx_cnt_o,
+    output logic       [ CtxCntW-1:0]                         other_ctx_cnt_o,
+    output logic       [ CtxCntW-1:0]                         rd_ctx_next_o,
+    output logic       [ CtxCntW-1:0]                         other_ctx_next_o,
+    output logic       [SlotCntW-1:0]                         held_o,
+    output logic       [        31:0]                         outstanding_o,
+    output logic                                              busy_o
 );
 
   localparam int unsigned ScanWidth = 4;
+  localparam int unsigned AheadW = $clog2(Win + 1);
+  localparam int unsigned OutW = SlotCntW;
 
   // Context kinds
   localparam logic [1:0] KindRead = 2'd0;
@@ -110,20 +119,25 @@ module kh_media_ctx
   logic [NumCtx-1:0] valid_q;
   logic [NumCtx-1:0][TagW-1:0] tag_q;
   logic [NumCtx-1:0][1:0] kind_q;
-  logic [NumCtx-1:0][ChunkW-1:0] chunks_q;
-  logic [NumCtx-1:0][ChunkW-1:0] alloc_next_q;
-  logic [NumCtx-1:0][ChunkW-1:0] deliver_next_q;
+  logic [NumCtx-1:0] alloc_more_q;
+  logic [NumCtx-1:0] alloc_first_q;
+  logic [NumCtx-1:0] alloc_in_win_q;
+  logic [NumCtx-1:0][AheadW-1:0] ahead_q;
+  logic [NumCtx-1:0][WinW-1:0] deliver_low_q;
+  logic [NumCtx-1:0] dlv_more_q;
+  logic [NumCtx-1:0] dlv_first_q;
   logic [NumCtx-1:0] bound_q;
   logic [NumCtx-1:0][WalkerW-1:0] walker_q;
   logic [NumCtx-1:0][Win-1:0][1:0] win_st_q;
   logic [NumCtx-1:0][Win-1:0][SlotW-1:0] win_slot_q;
-  logic [NumCtx-1:0][ChunkW-1:0] issued_q;
-  logic [NumCtx-1:0][ChunkW-1:0] stat_q;
+  logic [NumCtx-1:0][Win-1:0] win_last_q;
+  logic [NumCtx-1:0][OutW-1:0] out_cnt_q;
+  logic [NumCtx-1:0][ChunkW-1:0] stat_left_q;
+  logic [NumCtx-1:0] stat_all_q;
   logic [NumCtx-1:0][3:0] pend_q;
   logic [NumCtx-1:0] cxl_q;
   logic [NumCtx-1:0] err_seen_q;
   logic [NumCtx-1:0] err_pend_q;
-  logic [NumCtx-1:0][$bits(kh_status_t)-1:0] err_st_q;
   logic [NumCtx-1:0] c0_seen_q;
   logic [NumCtx-1:0] c0_pend_q;
   logic [NumCtx-1:0] done_seen_q;
@@ -195,6 +209,75 @@ module kh_media_ctx
   end
 
   // --------------------------------------------------------------------------
+  // Allocation tables
+  // --------------------------------------------------------------------------
+
+  // Read the next chunk and the chunk count when an allocation is sent
+  // The answer comes two cycles later at the earliest, so both are held in
+  // registers by then. A context that has not allocated yet reads as chunk 0,
+  // because its table entry is written only by answers.
+  logic alloc_read_q;
+  logic alloc_first_sel_q;
+  logic [ChunkW-1:0] alloc_next_rdata;
+  logic [ChunkW-1:0] alloc_chunks_rdata;
+  logic [ChunkW-1:0] alloc_chunk_q;
+  logic [ChunkW-1:0] alloc_chunks_q;
+  logic [ChunkW:0] alloc_after;
+
+  assign alloc_after = {1'b0, alloc_chunk_q} + 1'b1;
+
+  kh_rf_1r1w #(
+      .Width(ChunkW),
+      .Depth(NumCtx)
+  ) u_alloc_next_rf (
+      .clk_i  (clk_i),
+      .re_i   (alloc_load_i),
+      .raddr_i(alloc_pick_i),
+      .rdata_o(alloc_next_rdata),
+      .we_i   (rsp_i),
+      .waddr_i(alloc_ctx_i),
+      .wdata_i(alloc_after[ChunkW-1:0])
+  );
+
+  kh_rf_1r1w #(
+      .Width(ChunkW),
+      .Depth(NumCtx)
+  ) u_chunks_rf (
+      .clk_i  (clk_i),
+      .re_i   (alloc_load_i),
+      .raddr_i(alloc_pick_i),
+      .rdata_o(alloc_chunks_rdata),
+      .we_i   (open_valid_q),
+      .waddr_i(open_ctx_q),
+      .wdata_i(open_chunks_q)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_read_q <= 1'b0;
+    end else if (clr_i) begin
+      alloc_read_q <= 1'b0;
+    end else begin
+      alloc_read_q <= alloc_load_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_load_i) begin
+      alloc_first_sel_q <= alloc_first_q[alloc_pick_i];
+    end
+    if (alloc_read_q) begin
+      alloc_chunk_q  <= alloc_first_sel_q ? '0 : alloc_next_rdata;
+      alloc_chunks_q <= alloc_chunks_rdata;
+    end
+  end
+
+  // Statuses still due
+  logic [ChunkW-1:0] stat_left_sel;
+
+  assign stat_left_sel = stat_left_q[sts_ctx_i];
+
+  // --------------------------------------------------------------------------
   // Context updates
   // --------------------------------------------------------------------------
 
@@ -221,18 +304,16 @@ module kh_media_ctx
 
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx_cond
-    logic [ChunkW-1:0] target;
     logic [Win-1:0] held_bits;
     for (genvar e = 0; e < Win; e++) begin : g_held
       assign held_bits[e] = (win_st_q[c][e] != WinEmpty);
     end
     assign held_any[c] = |held_bits;
-    assign target = ((kind_q[c] == KindRead) || (kind_q[c] == KindWrite)) ? chunks_q[c] : 16'd1;
     // A Read without an error or a cancel reports chunk 0 before its done
     assign done_now[c] = valid_q[c] && !done_seen_q[c] &&
         ((kind_q[c] != KindRead) || c0_seen_q[c] || err_seen_q[c] || cxl_q[c]) &&
-        ((stat_q[c] == target) ||
-         (cxl_q[c] && (pend_q[c] == '0) && (issued_q[c] == stat_q[c]) &&
+        (stat_all_q[c] ||
+         (cxl_q[c] && (pend_q[c] == '0) && (out_cnt_q[c] == '0) &&
           !(alloc_out_i && (alloc_ctx_i == CtxW'(c)))));
     assign release_now[c] = valid_q[c] && done_seen_q[c] && !done_pend_q[c] && !err_pend_q[c] &&
         !c0_pend_q[c] && !held_any[c] && (pend_q[c] == '0) &&
@@ -285,10 +366,16 @@ module kh_media_ctx
       bound_q <= '0;
       pend_q <= '0;
       win_st_q <= '0;
-      issued_q <= '0;
-      stat_q <= '0;
-      alloc_next_q <= '0;
-      deliver_next_q <= '0;
+      alloc_more_q <= '0;
+      alloc_first_q <= '0;
+      alloc_in_win_q <= '0;
+      ahead_q <= '0;
+      deliver_low_q <= '0;
+      dlv_more_q <= '0;
+      dlv_first_q <= '0;
+      out_cnt_q <= '0;
+      stat_left_q <= '0;
+      stat_all_q <= '0;
       scan_q <= '0;
     end else if (clr_i) begin
       valid_q <= '0;
@@ -302,16 +389,26 @@ module kh_media_ctx
       bound_q <= '0;
       pend_q <= '0;
       win_st_q <= '0;
-      issued_q <= '0;
-      stat_q <= '0;
-      alloc_next_q <= '0;
-      deliver_next_q <= '0;
+      alloc_more_q <= '0;
+      alloc_first_q <= '0;
+      alloc_in_win_q <= '0;
+      ahead_q <= '0;
+      deliver_low_q <= '0;
+      dlv_more_q <= '0;
+      dlv_first_q <= '0;
+      out_cnt_q <= '0;
+      stat_left_q <= '0;
+      stat_all_q <= '0;
       scan_q <= '0;
     end else begin
       scan_q <= scan_q + CtxW'(ScanWidth);
       for (int c = 0; c < NumCtx; c++) begin
         logic [3:0] pend_d;
-        pend_d = pend_q[c];
+        logic [AheadW-1:0] ahead_d;
+        logic [OutW-1:0] out_d;
+        pend_d  = pend_q[c];
+        ahead_d = ahead_q[c];
+        out_d   = out_cnt_q[c];
 
         // Open a context
         if (open_valid_q && (open_ctx_q == CtxW'(c))) begin
@@ -325,11 +422,17 @@ module kh_media_ctx
           done_pend_q[c] <= 1'b0;
           bound_q[c] <= 1'b0;
           win_st_q[c] <= '0;
-          issued_q[c] <= '0;
-          stat_q[c] <= '0;
-          alloc_next_q[c] <= '0;
-          deliver_next_q[c] <= '0;
-          pend_d = open_single_q ? 4'd1 : 4'd0;
+          alloc_more_q[c] <= (open_chunks_q != '0);
+          alloc_first_q[c] <= 1'b1;
+          alloc_in_win_q[c] <= 1'b1;
+          deliver_low_q[c] <= '0;
+          dlv_more_q[c] <= (open_chunks_q != '0);
+          dlv_first_q[c] <= 1'b1;
+          stat_left_q[c] <= open_chunks_q;
+          stat_all_q[c] <= (open_chunks_q == '0);
+          pend_d  = open_single_q ? 4'd1 : 4'd0;
+          ahead_d = '0;
+          out_d   = '0;
         end
 
         // Take the cancels that the scan found
@@ -345,9 +448,12 @@ module kh_media_ctx
 
         // Slot answer opens the next window entry
         if (rsp_i && (alloc_ctx_i == CtxW'(c))) begin
-          win_st_q[c][alloc_next_q[alloc_ctx_i][WinW-1:0]] <= WinWait;
-          alloc_next_q[c] <= alloc_next_q[c] + 1'b1;
-          pend_d = pend_d + 1'b1;
+          win_st_q[c][alloc_chunk_q[WinW-1:0]] <= WinWait;
+          alloc_more_q[c] <= (alloc_after < {1'b0, alloc_chunks_q});
+          alloc_first_q[c] <= 1'b0;
+          alloc_in_win_q[c] <= (alloc_after <= (ChunkW + 1)'(Win));
+          pend_d  = pend_d + 1'b1;
+          ahead_d = ahead_d + 1'b1;
         end
         if (fill_i && (fill_ctx_i == CtxW'(c))) begin
           pend_d = pend_d + 1'b1;
@@ -355,8 +461,8 @@ module kh_media_ctx
 
         // Request sent or dropped
         if (sent_i && (built_ctx_i == CtxW'(c))) begin
-          issued_q[c] <= issued_q[c] + 1'b1;
           pend_d = pend_d - 1'b1;
+          out_d  = out_d + 1'b1;
         end
         if (drop_i && (built_ctx_i == CtxW'(c))) begin
           pend_d = pend_d - 1'b1;
@@ -365,7 +471,9 @@ module kh_media_ctx
 
         // Status
         if (sts_i && (sts_ctx_i == CtxW'(c))) begin
-          stat_q[c] <= stat_q[c] + 1'b1;
+          stat_left_q[c] <= stat_left_sel - 1'b1;
+          stat_all_q[c]  <= (stat_left_sel == ChunkW'(1));
+          out_d = out_d - 1'b1;
           if (sts_free_i) win_st_q[c][sts_entry_i] <= WinEmpty;
           if (sts_err_i && !err_seen_q[c]) begin
             err_seen_q[c] <= 1'b1;
@@ -374,8 +482,7 @@ module kh_media_ctx
         end
         if (ready_i && (ready_ctx_i == CtxW'(c))) begin
           win_st_q[c][ready_entry_i] <= WinReady;
-          if (ready_entry_i == '0 && alloc_next_q[c] <= ChunkW'(Win) && !c0_seen_q[c] &&
-              !cxl_q[c]) begin
+          if (ready_entry_i == '0 && alloc_in_win_q[c] && !c0_seen_q[c] && !cxl_q[c]) begin
             c0_seen_q[c] <= 1'b1;
             c0_pend_q[c] <= 1'b1;
           end
@@ -386,11 +493,14 @@ module kh_media_ctx
           win_st_q[c][scrub_entry_i] <= WinEmpty;
         end
         if (dlv_load_i && (dlv_ctx_i == CtxW'(c))) begin
-          win_st_q[c][deliver_next_q[c][WinW-1:0]] <= WinOut;
+          win_st_q[c][deliver_low_q[c]] <= WinOut;
         end
         if (dlv_done_i && (dlv_done_ctx_i == CtxW'(c))) begin
-          win_st_q[c][deliver_next_q[c][WinW-1:0]] <= WinEmpty;
-          deliver_next_q[c] <= deliver_next_q[c] + 1'b1;
+          win_st_q[c][deliver_low_q[c]] <= WinEmpty;
+          deliver_low_q[c] <= deliver_low_q[c] + 1'b1;
+          dlv_more_q[c] <= !dlv_done_last_i;
+          dlv_first_q[c] <= 1'b0;
+          ahead_d = ahead_d - 1'b1;
         end
 
         // Done, events and release
@@ -408,6 +518,8 @@ module kh_media_ctx
         end
 
         pend_q[c] <= pend_d;
+        ahead_q[c] <= ahead_d;
+        out_cnt_q[c] <= out_d;
       end
     end
   end
@@ -416,25 +528,38 @@ module kh_media_ctx
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < NumCtx; c++) begin
       if (open_valid_q && (open_ctx_q == CtxW'(c))) begin
-        tag_q[c] <= open_tag_q;
+        tag_q[c]  <= open_tag_q;
         kind_q[c] <= open_kind_q;
-        chunks_q[c] <= open_chunks_q;
       end
       if (bind_i && (bind_ctx_i == CtxW'(c))) begin
         walker_q[c] <= bind_walker_i;
       end
       if (rsp_i && (alloc_ctx_i == CtxW'(c))) begin
-        win_slot_q[c][alloc_next_q[alloc_ctx_i][WinW-1:0]] <= rsp_slot_i;
-      end
-
-      // Keep the status out of the reset block, so that neither the reset
-      // nor the clear reaches the enable of these flops. It is read only
-      // while err_pend_q is set.
-      if (sts_i && (sts_ctx_i == CtxW'(c)) && sts_err_i && !err_seen_q[c]) begin
-        err_st_q[c] <= sts_status_i;
+        win_slot_q[c][alloc_chunk_q[WinW-1:0]] <= rsp_slot_i;
+        win_last_q[c][alloc_chunk_q[WinW-1:0]] <= (alloc_after == {1'b0, alloc_chunks_q});
       end
     end
   end
+
+  // First error status of each context
+  // It is written with the first error and read only while err_pend_q is set,
+  // from the cycle after the write.
+  logic [StW-1:0] err_status_rdata;
+
+  kh_rf_1r1w #(
+      .Width(StW),
+      .Depth(NumCtx)
+  ) u_err_rf (
+      .clk_i  (clk_i),
+      .re_i   (evt_load_i && evt_is_err_i),
+      .raddr_i(evt_ctx_i),
+      .rdata_o(err_status_rdata),
+      .we_i   (sts_i && sts_err_i && !err_seen_q[sts_ctx_i]),
+      .waddr_i(sts_ctx_i),
+      .wdata_i(sts_status_i)
+  );
+
+  assign err_status_o = kh_status_t'(err_status_rdata);
 
   // Tag map
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -512,18 +637,19 @@ module kh_media_ctx
   assign valid_o = valid_q;
   assign tag_o = tag_q;
   assign kind_o = kind_q;
-  assign chunks_o = chunks_q;
-  assign alloc_next_o = alloc_next_q;
-  assign deliver_next_o = deliver_next_q;
+  assign alloc_chunk_o = alloc_chunk_q;
+  assign alloc_more_o = alloc_more_q;
+  assign alloc_first_o = alloc_first_q;
+  assign deliver_low_o = deliver_low_q;
+  assign dlv_more_o = dlv_more_q;
+  assign dlv_first_o = dlv_first_q;
   assign bound_o = bound_q;
   assign walker_o = walker_q;
   assign win_st_o = win_st_q;
   assign win_slot_o = win_slot_q;
-  assign issued_o = issued_q;
-  assign stat_o = stat_q;
+  assign win_last_o = win_last_q;
   assign cxl_o = cxl_q;
   assign err_pend_o = err_pend_q;
-  assign err_st_o = err_st_q;
   assign c0_pend_o = c0_pend_q;
   assign done_pend_o = done_pend_q;
   assign map_valid_o = map_valid_q;
@@ -535,16 +661,26 @@ module kh_media_ctx
   assign other_ctx_cnt_o = other_ctx_cnt_q;
   assign held_o = held_q;
   assign outstanding_o = outstanding_q;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx_flags
+    assign alloc_room_o[c] = (32'(ahead_q[c]) < Win);
+    assign out_busy_o[c]   = (out_cnt_q[c] != '0);
+  end
   assign busy_o = open_valid_q || (|release_now) || release_valid_q || (|done_now) ||
       (outstanding_q != '0);
 
 `ifndef SYNTHESIS
   // A command never holds more chunks than the lookahead
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx_asrt
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[c] |-> 32'(ahead_q[c]) <= Win);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[c] |-> 32'(alloc_next_q[c] - deliver_next_q[c]) <= Win);
+      sts_i && (sts_ctx_i == CtxW'(c)) && !(sent_i && (built_ctx_i == CtxW'(c))) |->
+      out_cnt_q[c] != '0);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[c] |-> issued_q[c] >= stat_q[c]);
+      sent_i && (built_ctx_i == CtxW'(c)) && !(sts_i && (sts_ctx_i == CtxW'(c))) |->
+      out_cnt_q[c] != '1);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sts_i && (sts_ctx_i == CtxW'(c)) |-> stat_left_q[c] != '0);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_q[c] |-> map_valid_q[tag_q[c]] && map_ctx_q[tag_q[c]] == CtxW'(c));
   end
@@ -553,6 +689,9 @@ module kh_media_ctx
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     open_valid_q |-> !map_valid_q[open_tag_q] || (release_valid_q && (release_tag_q == open_tag_q)))
   else $error("media job for tag %0d while its context is open", open_tag_q);
+
+  // An answer comes no sooner than two cycles after its allocation is sent
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_i |-> !alloc_read_q);
 
   // Read slots held stay under the read cap
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(held_q) <= Cfg.rd_slot_cap);

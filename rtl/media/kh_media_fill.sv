@@ -43,10 +43,13 @@ module kh_media_fill
 
   // A fill whose job has not arrived yet goes to the back of the queue, so
   // fills of other commands pass it. In a drain every fill is freed at once,
-  // because no job is taken and no new request is sent then.
+  // because no job is taken and no new request is sent then. The queue takes
+  // no new fill while its head may go round, freed or not, which keeps the
+  // cancel vector and the drain off the fill ready.
   fill_t fill_head;
   logic fill_head_valid;
   logic fill_pop;
+  logic fill_park;
   logic fill_rotate;
   logic fill_in_ready;
   logic [2:0] fill_count;
@@ -63,12 +66,12 @@ module kh_media_fill
   assign fill_cxl = cancel_i[fill_head.tag] || (fill_hit && cxl_i[fill_ctx]);
   assign fill_free = fill_cxl || drain_i;
   assign fill_issue = fill_head_valid && fill_hit && !fill_free;
-  assign fill_rotate = fill_head_valid && !fill_hit && !fill_free && (fill_count > 3'd1) &&
-      fill_in_ready;
+  assign fill_park = fill_head_valid && !fill_hit && (fill_count > 3'd1);
+  assign fill_rotate = fill_park && !fill_free && fill_in_ready;
   assign fill_pop = (fill_issue && issue_gnt_i) || free_gnt_i || fill_rotate;
-  assign fill_fifo_push = fill_rotate || (fill_valid_i && fill_in_ready);
+  assign fill_fifo_push = fill_rotate || (fill_valid_i && fill_ready_o);
   assign fill_fifo_in = fill_rotate ? fill_head : fill_i;
-  assign fill_ready_o = fill_in_ready && !fill_rotate;
+  assign fill_ready_o = fill_in_ready && !fill_park;
   assign out_o = fill_pop && !fill_rotate;
 
   kh_fifo #(

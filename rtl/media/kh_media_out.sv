@@ -23,16 +23,18 @@ module kh_media_out
     input logic [NumCtx-1:0]                                    valid_i,
     input logic [NumCtx-1:0]                                    bound_i,
     input logic [NumCtx-1:0]                                    cxl_i,
-    input logic [NumCtx-1:0][            ChunkW-1:0]            deliver_next_i,
-    input logic [NumCtx-1:0][            ChunkW-1:0]            chunks_i,
+    input logic [NumCtx-1:0][              WinW-1:0]            deliver_low_i,
+    input logic [NumCtx-1:0]                                    dlv_more_i,
+    input logic [NumCtx-1:0]                                    dlv_first_i,
     input logic [NumCtx-1:0][               Win-1:0][      1:0] win_st_i,
     input logic [NumCtx-1:0][               Win-1:0][SlotW-1:0] win_slot_i,
+    input logic [NumCtx-1:0][               Win-1:0]            win_last_i,
     input logic [NumCtx-1:0][           WalkerW-1:0]            walker_i,
     input logic [NumCtx-1:0][              TagW-1:0]            tag_i,
     input logic [NumCtx-1:0]                                    err_pend_i,
     input logic [NumCtx-1:0]                                    c0_pend_i,
     input logic [NumCtx-1:0]                                    done_pend_i,
-    input logic [NumCtx-1:0][$bits(kh_status_t)-1:0]            err_st_i,
+    input kh_status_t                                           err_status_i,
 
     // Ready chunks to the walkers
     output rd_chunk_t            rd_chunk_o,
@@ -43,6 +45,7 @@ module kh_media_out
     output logic      [CtxW-1:0] dlv_ctx_o,
     output logic                 dlv_done_o,
     output logic      [CtxW-1:0] dlv_done_ctx_o,
+    output logic                 dlv_done_last_o,
     output logic                 dlv_any_o,
 
     // Events to kh_cmdctx
@@ -70,10 +73,8 @@ module kh_media_out
   rd_chunk_t dlv_q;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_dlv_cand
-    assign dlv_cand[c] = valid_i[c] && bound_i[c] && !cxl_i[c] &&
-        (deliver_next_i[c] < chunks_i[c]) &&
-        (win_st_i[c][deliver_next_i[c][WinW-1:0]] == WinReady) &&
-        rd_chunk_room_i[walker_i[c]];
+    assign dlv_cand[c] = valid_i[c] && bound_i[c] && !cxl_i[c] && dlv_more_i[c] &&
+        (win_st_i[c][deliver_low_i[c]] == WinReady) && rd_chunk_room_i[walker_i[c]];
   end
 
   kh_rr_arb #(
@@ -115,13 +116,61 @@ module kh_media_out
       dlv_ctx_q <= dlv_ctx;
       dlv_q.walker <= walker_i[dlv_ctx];
       dlv_q.tag <= tag_i[dlv_ctx];
-      dlv_q.chunk <= deliver_next_i[dlv_ctx];
-      dlv_q.slot <= win_slot_i[dlv_ctx][deliver_next_i[dlv_ctx][WinW-1:0]];
-      dlv_q.last_chunk <= (deliver_next_i[dlv_ctx] == chunks_i[dlv_ctx] - 16'd1);
+      dlv_q.chunk <= '0;
+      dlv_q.slot <= win_slot_i[dlv_ctx][deliver_low_i[dlv_ctx]];
+      dlv_q.last_chunk <= win_last_i[dlv_ctx][deliver_low_i[dlv_ctx]];
     end
   end
 
-  assign rd_chunk_o = dlv_q;
+  // Next chunk to deliver per context
+  // The table is read when the chunk is loaded, and its data is taken
+  // straight to the output in the first cycle and held after it. A context
+  // that has delivered nothing yet reads as chunk 0. The write on delivery
+  // always lands before the next load, which needs an empty register.
+  logic [ChunkW-1:0] dlv_next_rdata;
+  logic [ChunkW-1:0] dlv_chunk;
+  logic [ChunkW-1:0] dlv_chunk_q;
+  logic dlv_fresh_q;
+  logic dlv_first_q;
+
+  assign dlv_chunk = !dlv_fresh_q ? dlv_chunk_q : (dlv_first_q ? '0 : dlv_next_rdata);
+
+  kh_rf_1r1w #(
+      .Width(ChunkW),
+      .Depth(NumCtx)
+  ) u_deliver_rf (
+      .clk_i  (clk_i),
+      .re_i   (dlv_load),
+      .raddr_i(dlv_ctx),
+      .rdata_o(dlv_next_rdata),
+      .we_i   (dlv_done),
+      .waddr_i(dlv_ctx_q),
+      .wdata_i(dlv_chunk + 1'b1)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dlv_fresh_q <= 1'b0;
+    end else if (clr_i) begin
+      dlv_fresh_q <= 1'b0;
+    end else begin
+      dlv_fresh_q <= dlv_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dlv_load) begin
+      dlv_first_q <= dlv_first_i[dlv_ctx];
+    end
+    if (dlv_fresh_q) begin
+      dlv_chunk_q <= dlv_chunk;
+    end
+  end
+
+  always_comb begin
+    rd_chunk_o = dlv_q;
+    rd_chunk_o.chunk = dlv_chunk;
+  end
   assign rd_chunk_valid_o = dlv_valid_q;
 
   // --------------------------------------------------------------------------
@@ -166,21 +215,46 @@ module kh_media_out
   end
 
   // Errors go out ahead of the done event of the same command
+  // The error status is read from the context's table when the event is
+  // loaded, taken to the output in the first cycle and held after it.
+  logic evt_fresh_q;
+  logic evt_err_q;
+  kh_status_t evt_status;
+
+  assign evt_status = !evt_fresh_q ? evt_q.status : (evt_err_q ? err_status_i : StatusOk);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_fresh_q <= 1'b0;
+    end else if (clr_i) begin
+      evt_fresh_q <= 1'b0;
+    end else begin
+      evt_fresh_q <= evt_load;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (evt_load) begin
       evt_q.tag <= tag_i[evt_ctx];
       evt_q.kind <= evt_is_err ? EvError : (evt_is_c0 ? EvChunk0Ready : EvMediaDone);
-      evt_q.status <= evt_is_err ? kh_status_t'(err_st_i[evt_ctx]) : StatusOk;
+      evt_err_q <= evt_is_err;
+    end
+    if (evt_fresh_q) begin
+      evt_q.status <= evt_status;
     end
   end
 
-  assign evt_o = evt_q;
+  always_comb begin
+    evt_o = evt_q;
+    evt_o.status = evt_status;
+  end
   assign evt_valid_o = evt_valid_q;
 
   assign dlv_load_o = dlv_load;
   assign dlv_ctx_o = dlv_ctx;
   assign dlv_done_o = dlv_done;
   assign dlv_done_ctx_o = dlv_ctx_q;
+  assign dlv_done_last_o = dlv_q.last_chunk;
   assign dlv_any_o = |dlv_cand;
   assign evt_load_o = evt_load;
   assign evt_ctx_o = evt_ctx;

@@ -26,8 +26,7 @@ module kh_media_sts
     input logic [ NumCtx-1:0]                         read_i,
     input logic [ NumCtx-1:0]                         single_i,
     input logic [ NumCtx-1:0]                         cxl_i,
-    input logic [ NumCtx-1:0][ ChunkW-1:0]            issued_i,
-    input logic [ NumCtx-1:0][ ChunkW-1:0]            stat_i,
+    input logic [ NumCtx-1:0]                         out_busy_i,
     input logic [ NumCtx-1:0][    Win-1:0][     1:0] win_st_i,
     input logic [ NumCtx-1:0][    Win-1:0][SlotW-1:0] win_slot_i,
 
@@ -127,7 +126,7 @@ module kh_media_sts
   assign sts_read = read_i[sts_ctx];
   assign sts_entry = sts_head.chunk[WinW-1:0];
   assign sts_hit = (sts_head.tag[15:TagW] == '0) && map_valid_i[sts_tag] &&
-      (issued_i[sts_ctx] != stat_i[sts_ctx]) &&
+      out_busy_i[sts_ctx] &&
       (!sts_read || ((win_st_i[sts_ctx][sts_entry] == WinWait) &&
                      (win_slot_i[sts_ctx][sts_entry] == sts_head.slot[SlotW-1:0])));
   assign sts_ok = (sts_head.code == MediaOk);
