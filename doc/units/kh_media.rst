@@ -46,22 +46,30 @@ flags, PI seeds, chunk count) are written into a 32-entry job table, a
 single-port RAM that only the request builder reads.
 
 A field that is read for one context at a time sits in a ``kh_rf_1r1w``
-register file of 32 entries, and only the flags that every context needs in
-the same cycle stay in flops. The flags are written from the new value of the
-field whenever one context is updated, never recomputed from the whole table.
+register file of 32 entries (256 for the window slots), and only the flags
+that every context needs in the same cycle stay in flops. The flags are
+written from the new value of the field whenever one context is updated, never
+recomputed from the whole table. A register file that two units read is held
+once per reader and written to every copy.
 
 ===============  ====================  =======================================
 Field            Storage               Meaning
 ===============  ====================  =======================================
 alloc_next       register file         next read chunk to allocate, read when
                                        the allocation is sent
-chunks           register file         chunk count, read with alloc_next
+chunks           two register files    chunk count, read with alloc_next and
+                                       with the status count
 deliver_next     register file         next read chunk to deliver, read when
                                        the chunk is loaded for the walker
+statuses         register file         statuses taken, read when a status
+                                       reaches the head of its queue
+window slot      three register files  slot of each window entry, read by the
+                                       status match, the READY scrub and the
+                                       delivery
 error status     register file         first error, read when its event is
                                        loaded
 window           flops                 8 entries of state (empty, waiting,
-                                       ready, out), slot and last-chunk flag,
+                                       ready, out) and last-chunk flag,
                                        indexed by chunk number modulo 8
 allocation       flops                 more chunks to allocate, nothing
 flags                                  allocated yet, chunks ahead of the
@@ -69,21 +77,21 @@ flags                                  allocated yet, chunks ahead of the
 delivery flags   flops                 more chunks to deliver, nothing
                                        delivered yet, window index of
                                        deliver_next
-outstanding      flops                 requests sent without a status
-statuses due     flops                 statuses still due, and the flag that
-                                       none is
+status flags     flops                 requests sent without a status, no
+                                       status taken yet, every status taken
 pending          flops                 requests queued or being built, not
                                        yet sent
 cancel           flops                 the tag's ``cancel_i`` bit, sampled
                                        four contexts per cycle
 ===============  ====================  =======================================
 
-A context that has not allocated or delivered a chunk yet reads as chunk 0,
-because its register file entries are written only by answers and
-deliveries. The allocation answer comes two cycles after the allocation
-is sent at the earliest, and the delivered chunk number is taken from the
-register file straight to ``rd_chunk_o`` in the first cycle of the offer, and
-from a register after it.
+A context that has not allocated, delivered or taken a status yet reads as
+0 in that register file, because its entries are written only by answers,
+deliveries and statuses. The allocation answer comes two cycles after the
+allocation is sent at the earliest. The delivered chunk number and slot are
+taken from their register files straight to ``rd_chunk_o`` in the first cycle
+of the offer, and from registers after it, and the error status likewise to
+``evt_o``.
 
 A context is released once its done event is sent, its error and chunk-0
 events are out, and it holds no slot and no queued request. One context is
@@ -200,7 +208,11 @@ Statuses and events
 
 A status is taken as its command's when its tag has a request without a
 status, and for a Read only when bits 2:0 of its chunk and bits 6:0 of its
-slot name a window entry in the waiting state. Any other status is
+slot name a window entry in the waiting state. The status at the head of the
+queue is matched from its third cycle on, after its context's status count,
+chunk count and window slot have been read. A write to one of them in
+between, or a new context for its tag, starts the reads again, so the
+status is matched against the state of the cycle in which it is taken. Any other status is
 counted in the STRAY register and dropped.
 The first status that is not OK is mapped and reported once as ``EvError``:
 
@@ -242,8 +254,9 @@ sends no new request for it. A request that waits in the builder or in front
 of a held request stream is dropped before its first beat, and its slot is
 freed; once a first beat has been offered the request is sent, because a
 stream beat cannot be withdrawn. A fill for a cancelled tag is freed at once.
-The READY slots of a cancelled Read are freed, and each MEDIA slot is freed
-when its status returns. The done event follows when every request that was
+The READY slots of a cancelled Read are freed one at a time, each held in a
+register while its slot is read, and each MEDIA slot is freed when its status
+returns. The done event follows when every request that was
 sent has its status.
 
 The cancel bits of the contexts are read by a scan that runs on the unit's

@@ -114,9 +114,13 @@ module kh_media
   logic [NumCtx-1:0] bound_q;
   logic [NumCtx-1:0][WalkerW-1:0] walker_q;
   logic [NumCtx-1:0][Win-1:0][1:0] win_st_q;
-  logic [NumCtx-1:0][Win-1:0][SlotW-1:0] win_slot_q;
   logic [NumCtx-1:0][Win-1:0] win_last_q;
   logic [NumCtx-1:0] out_busy_q;
+  logic [NumCtx-1:0] stat_zero_q;
+  logic [CtxW-1:0] open_ctx;
+  logic [ChunkW-1:0] open_chunks;
+  logic slot_we;
+  logic [CtxW+WinW-1:0] slot_waddr;
   logic [NumCtx-1:0] cxl_q;
   logic [NumCtx-1:0] err_pend_q;
   kh_status_t err_status;
@@ -348,6 +352,11 @@ module kh_media
 
   assign rsp_keep = !cxl_q[alloc_ctx_q];
   assign rsp_chunk = alloc_chunk;
+
+  // Window slot of the answered chunk, written into each reader's copy
+  assign slot_we = rsp_take && rsp_keep;
+  assign slot_waddr = {alloc_ctx_q, alloc_chunk[WinW-1:0]};
+
   assign op_want[SrcRsp] = slot_rsp_valid_i && alloc_out_q && !rsp_keep;
   assign op_code[SrcRsp] = SlotFree;
   assign op_slot[SrcRsp] = slot_rsp_i.slot;
@@ -497,6 +506,8 @@ module kh_media
   logic sts_stray;
   kh_status_t sts_status;
   logic scrub_want;
+  logic scrub_busy;
+  logic sts_last;
   logic [CtxW-1:0] scrub_ctx;
   logic [WinW-1:0] scrub_entry;
 
@@ -519,8 +530,14 @@ module kh_media
       .single_i       (ctx_single),
       .cxl_i          (cxl_q),
       .out_busy_i     (out_busy_q),
+      .stat_zero_i    (stat_zero_q),
       .win_st_i       (win_st_q),
-      .win_slot_i     (win_slot_q),
+      .slot_we_i      (slot_we),
+      .slot_waddr_i   (slot_waddr),
+      .slot_wdata_i   (slot_rsp_i.slot),
+      .open_we_i      (open_busy),
+      .open_ctx_i     (open_ctx),
+      .open_chunks_i  (open_chunks),
       .sts_valid_o    (sts_head_valid),
       .sts_want_o     (op_want[SrcSts]),
       .sts_op_o       (op_code[SrcSts]),
@@ -533,9 +550,12 @@ module kh_media
       .sts_stray_o    (sts_stray),
       .sts_read_o     (sts_read),
       .sts_set_ready_o(sts_set_ready),
+      .sts_last_o     (sts_last),
       .sts_ok_o       (sts_ok),
       .sts_status_o   (sts_status),
+      .scrub_busy_o   (scrub_busy),
       .scrub_want_o   (scrub_want),
+      .scrub_gnt_i    (op_gnt[SrcScrub]),
       .scrub_slot_o   (op_slot[SrcScrub]),
       .scrub_ctx_o    (scrub_ctx),
       .scrub_entry_o  (scrub_entry)
@@ -585,8 +605,10 @@ module kh_media
       .dlv_more_i      (dlv_more_q),
       .dlv_first_i     (dlv_first_q),
       .win_st_i        (win_st_q),
-      .win_slot_i      (win_slot_q),
       .win_last_i      (win_last_q),
+      .slot_we_i       (slot_we),
+      .slot_waddr_i    (slot_waddr),
+      .slot_wdata_i    (slot_rsp_i.slot),
       .walker_i        (walker_q),
       .tag_i           (tag_q),
       .err_pend_i      (err_pend_q),
@@ -645,7 +667,6 @@ module kh_media
       .alloc_out_i     (alloc_out_q),
       .alloc_ctx_i     (alloc_ctx_q),
       .rsp_i           (rsp_take && rsp_keep),
-      .rsp_slot_i      (slot_rsp_i.slot),
       .fill_i          (fill_issue && issue_gnt_fill && !(rsp_take && rsp_keep)),
       .fill_ctx_i      (fill_ctx),
       .built_ctx_i     (built_ctx),
@@ -657,6 +678,7 @@ module kh_media
       .sts_ctx_i       (sts_ctx),
       .sts_free_i      (sts_read && !sts_set_ready),
       .sts_entry_i     (sts_entry),
+      .sts_last_i      (sts_last),
       .sts_err_i       (!sts_ok),
       .sts_status_i    (sts_status),
       .ready_i         (setready_done),
@@ -687,9 +709,9 @@ module kh_media
       .bound_o         (bound_q),
       .walker_o        (walker_q),
       .win_st_o        (win_st_q),
-      .win_slot_o      (win_slot_q),
       .win_last_o      (win_last_q),
       .out_busy_o      (out_busy_q),
+      .stat_zero_o     (stat_zero_q),
       .cxl_o           (cxl_q),
       .err_pend_o      (err_pend_q),
       .err_status_o    (err_status),
@@ -700,6 +722,8 @@ module kh_media
       .free_ctx_o      (free_ctx_q),
       .free_ok_o       (free_ctx_ok_q),
       .open_busy_o     (open_busy),
+      .open_ctx_o      (open_ctx),
+      .open_chunks_o   (open_chunks),
       .rd_ctx_cnt_o    (rd_ctx_cnt_q),
       .other_ctx_cnt_o (other_ctx_cnt_q),
       .rd_ctx_next_o   (rd_ctx_next),
@@ -743,7 +767,7 @@ module kh_media
   logic work;
 
   assign work = (outstanding_q != '0) || ops_busy || evt_valid_o || (|evt_cand) ||
-      rd_chunk_valid_o || sts_head_valid || scrub_want ||
+      rd_chunk_valid_o || sts_head_valid || scrub_busy ||
       ctx_busy || rb_rsp_o.rvalid || issue_busy || single_valid_q ||
       fill_head_valid || alloc_any || alloc_busy || (!drain && dlv_any);
 

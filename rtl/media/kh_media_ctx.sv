@@ -35,7 +35,6 @@ module kh_media_ctx
     input logic                     alloc_out_i,
     input logic       [   CtxW-1:0] alloc_ctx_i,
     input logic                     rsp_i,
-    input logic       [  SlotW-1:0] rsp_slot_i,
     input logic                     fill_i,
     input logic       [   CtxW-1:0] fill_ctx_i,
     input logic       [   CtxW-1:0] built_ctx_i,
@@ -47,6 +46,7 @@ module kh_media_ctx
     input logic       [   CtxW-1:0] sts_ctx_i,
     input logic                     sts_free_i,
     input logic       [   WinW-1:0] sts_entry_i,
+    input logic                     sts_last_i,
     input logic                     sts_err_i,
     input kh_status_t               sts_status_i,
     input logic                     ready_i,
@@ -66,39 +66,41 @@ module kh_media_ctx
     input logic                     evt_is_c0_i,
 
     // Context state
-    output logic       [  NumCtx-1:0]                         valid_o,
-    output logic       [  NumCtx-1:0][   TagW-1:0]            tag_o,
-    output logic       [  NumCtx-1:0][        1:0]            kind_o,
-    output logic       [  ChunkW-1:0]                         alloc_chunk_o,
-    output logic       [  NumCtx-1:0]                         alloc_more_o,
-    output logic       [  NumCtx-1:0]                         alloc_first_o,
-    output logic       [  NumCtx-1:0]                         alloc_room_o,
-    output logic       [  NumCtx-1:0][   WinW-1:0]            deliver_low_o,
-    output logic       [  NumCtx-1:0]                         dlv_more_o,
-    output logic       [  NumCtx-1:0]                         dlv_first_o,
-    output logic       [  NumCtx-1:0]                         bound_o,
-    output logic       [  NumCtx-1:0][WalkerW-1:0]            walker_o,
-    output logic       [  NumCtx-1:0][    Win-1:0][      1:0] win_st_o,
-    output logic       [  NumCtx-1:0][    Win-1:0][SlotW-1:0] win_slot_o,
-    output logic       [  NumCtx-1:0][    Win-1:0]            win_last_o,
-    output logic       [  NumCtx-1:0]                         out_busy_o,
-    output logic       [  NumCtx-1:0]                         cxl_o,
-    output logic       [  NumCtx-1:0]                         err_pend_o,
-    output kh_status_t                                        err_status_o,
-    output logic       [  NumCtx-1:0]                         c0_pend_o,
-    output logic       [  NumCtx-1:0]                         done_pend_o,
-    output logic       [ NumTags-1:0]                         map_valid_o,
-    output logic       [ NumTags-1:0][   CtxW-1:0]            map_ctx_o,
-    output logic       [    CtxW-1:0]                         free_ctx_o,
-    output logic                                              free_ok_o,
-    output logic                                              open_busy_o,
-    output logic       [ CtxCntW-1:0]                         rd_ctx_cnt_o,
-    output logic       [ CtxCntW-1:0]                         other_ctx_cnt_o,
-    output logic       [ CtxCntW-1:0]                         rd_ctx_next_o,
-    output logic       [ CtxCntW-1:0]                         other_ctx_next_o,
-    output logic       [SlotCntW-1:0]                         held_o,
-    output logic       [        31:0]                         outstanding_o,
-    output logic                                              busy_o
+    output logic       [  NumCtx-1:0]                   valid_o,
+    output logic       [  NumCtx-1:0][   TagW-1:0]      tag_o,
+    output logic       [  NumCtx-1:0][        1:0]      kind_o,
+    output logic       [  ChunkW-1:0]                   alloc_chunk_o,
+    output logic       [  NumCtx-1:0]                   alloc_more_o,
+    output logic       [  NumCtx-1:0]                   alloc_first_o,
+    output logic       [  NumCtx-1:0]                   alloc_room_o,
+    output logic       [  NumCtx-1:0][   WinW-1:0]      deliver_low_o,
+    output logic       [  NumCtx-1:0]                   dlv_more_o,
+    output logic       [  NumCtx-1:0]                   dlv_first_o,
+    output logic       [  NumCtx-1:0]                   bound_o,
+    output logic       [  NumCtx-1:0][WalkerW-1:0]      walker_o,
+    output logic       [  NumCtx-1:0][    Win-1:0][1:0] win_st_o,
+    output logic       [  NumCtx-1:0][    Win-1:0]      win_last_o,
+    output logic       [  NumCtx-1:0]                   out_busy_o,
+    output logic       [  NumCtx-1:0]                   stat_zero_o,
+    output logic       [  NumCtx-1:0]                   cxl_o,
+    output logic       [  NumCtx-1:0]                   err_pend_o,
+    output kh_status_t                                  err_status_o,
+    output logic       [  NumCtx-1:0]                   c0_pend_o,
+    output logic       [  NumCtx-1:0]                   done_pend_o,
+    output logic       [ NumTags-1:0]                   map_valid_o,
+    output logic       [ NumTags-1:0][   CtxW-1:0]      map_ctx_o,
+    output logic       [    CtxW-1:0]                   free_ctx_o,
+    output logic                                        free_ok_o,
+    output logic                                        open_busy_o,
+    output logic       [    CtxW-1:0]                   open_ctx_o,
+    output logic       [  ChunkW-1:0]                   open_chunks_o,
+    output logic       [ CtxCntW-1:0]                   rd_ctx_cnt_o,
+    output logic       [ CtxCntW-1:0]                   other_ctx_cnt_o,
+    output logic       [ CtxCntW-1:0]                   rd_ctx_next_o,
+    output logic       [ CtxCntW-1:0]                   other_ctx_next_o,
+    output logic       [SlotCntW-1:0]                   held_o,
+    output logic       [        31:0]                   outstanding_o,
+    output logic                                        busy_o
 );
 
   localparam int unsigned ScanWidth = 4;
@@ -129,10 +131,9 @@ module kh_media_ctx
   logic [NumCtx-1:0] bound_q;
   logic [NumCtx-1:0][WalkerW-1:0] walker_q;
   logic [NumCtx-1:0][Win-1:0][1:0] win_st_q;
-  logic [NumCtx-1:0][Win-1:0][SlotW-1:0] win_slot_q;
   logic [NumCtx-1:0][Win-1:0] win_last_q;
   logic [NumCtx-1:0][OutW-1:0] out_cnt_q;
-  logic [NumCtx-1:0][ChunkW-1:0] stat_left_q;
+  logic [NumCtx-1:0] stat_zero_q;
   logic [NumCtx-1:0] stat_all_q;
   logic [NumCtx-1:0][3:0] pend_q;
   logic [NumCtx-1:0] cxl_q;
@@ -272,11 +273,6 @@ module kh_media_ctx
     end
   end
 
-  // Statuses still due
-  logic [ChunkW-1:0] stat_left_sel;
-
-  assign stat_left_sel = stat_left_q[sts_ctx_i];
-
   // --------------------------------------------------------------------------
   // Context updates
   // --------------------------------------------------------------------------
@@ -374,7 +370,7 @@ module kh_media_ctx
       dlv_more_q <= '0;
       dlv_first_q <= '0;
       out_cnt_q <= '0;
-      stat_left_q <= '0;
+      stat_zero_q <= '0;
       stat_all_q <= '0;
       scan_q <= '0;
     end else if (clr_i) begin
@@ -397,7 +393,7 @@ module kh_media_ctx
       dlv_more_q <= '0;
       dlv_first_q <= '0;
       out_cnt_q <= '0;
-      stat_left_q <= '0;
+      stat_zero_q <= '0;
       stat_all_q <= '0;
       scan_q <= '0;
     end else begin
@@ -428,7 +424,7 @@ module kh_media_ctx
           deliver_low_q[c] <= '0;
           dlv_more_q[c] <= (open_chunks_q != '0);
           dlv_first_q[c] <= 1'b1;
-          stat_left_q[c] <= open_chunks_q;
+          stat_zero_q[c] <= 1'b1;
           stat_all_q[c] <= (open_chunks_q == '0);
           pend_d  = open_single_q ? 4'd1 : 4'd0;
           ahead_d = '0;
@@ -471,8 +467,8 @@ module kh_media_ctx
 
         // Status
         if (sts_i && (sts_ctx_i == CtxW'(c))) begin
-          stat_left_q[c] <= stat_left_sel - 1'b1;
-          stat_all_q[c]  <= (stat_left_sel == ChunkW'(1));
+          stat_zero_q[c] <= 1'b0;
+          stat_all_q[c]  <= sts_last_i;
           out_d = out_d - 1'b1;
           if (sts_free_i) win_st_q[c][sts_entry_i] <= WinEmpty;
           if (sts_err_i && !err_seen_q[c]) begin
@@ -535,7 +531,6 @@ module kh_media_ctx
         walker_q[c] <= bind_walker_i;
       end
       if (rsp_i && (alloc_ctx_i == CtxW'(c))) begin
-        win_slot_q[c][alloc_chunk_q[WinW-1:0]] <= rsp_slot_i;
         win_last_q[c][alloc_chunk_q[WinW-1:0]] <= (alloc_after == {1'b0, alloc_chunks_q});
       end
     end
@@ -646,7 +641,6 @@ module kh_media_ctx
   assign bound_o = bound_q;
   assign walker_o = walker_q;
   assign win_st_o = win_st_q;
-  assign win_slot_o = win_slot_q;
   assign win_last_o = win_last_q;
   assign cxl_o = cxl_q;
   assign err_pend_o = err_pend_q;
@@ -656,7 +650,10 @@ module kh_media_ctx
   assign map_ctx_o = map_ctx_q;
   assign free_ctx_o = free_ctx_q;
   assign free_ok_o = free_ctx_ok_q;
+  assign stat_zero_o = stat_zero_q;
   assign open_busy_o = open_valid_q;
+  assign open_ctx_o = open_ctx_q;
+  assign open_chunks_o = open_chunks_q;
   assign rd_ctx_cnt_o = rd_ctx_cnt_q;
   assign other_ctx_cnt_o = other_ctx_cnt_q;
   assign held_o = held_q;
@@ -680,7 +677,7 @@ module kh_media_ctx
       sent_i && (built_ctx_i == CtxW'(c)) && !(sts_i && (sts_ctx_i == CtxW'(c))) |->
       out_cnt_q[c] != '1);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sts_i && (sts_ctx_i == CtxW'(c)) |-> stat_left_q[c] != '0);
+      sts_i && (sts_ctx_i == CtxW'(c)) |-> !stat_all_q[c]);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_q[c] |-> map_valid_q[tag_q[c]] && map_ctx_q[tag_q[c]] == CtxW'(c));
   end

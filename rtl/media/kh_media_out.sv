@@ -27,7 +27,6 @@ module kh_media_out
     input logic [NumCtx-1:0]                                    dlv_more_i,
     input logic [NumCtx-1:0]                                    dlv_first_i,
     input logic [NumCtx-1:0][               Win-1:0][      1:0] win_st_i,
-    input logic [NumCtx-1:0][               Win-1:0][SlotW-1:0] win_slot_i,
     input logic [NumCtx-1:0][               Win-1:0]            win_last_i,
     input logic [NumCtx-1:0][           WalkerW-1:0]            walker_i,
     input logic [NumCtx-1:0][              TagW-1:0]            tag_i,
@@ -35,6 +34,11 @@ module kh_media_out
     input logic [NumCtx-1:0]                                    c0_pend_i,
     input logic [NumCtx-1:0]                                    done_pend_i,
     input kh_status_t                                           err_status_i,
+
+    // Writes of the window slots
+    input logic                 slot_we_i,
+    input logic [CtxW+WinW-1:0] slot_waddr_i,
+    input logic [    SlotW-1:0] slot_wdata_i,
 
     // Ready chunks to the walkers
     output rd_chunk_t            rd_chunk_o,
@@ -70,7 +74,9 @@ module kh_media_out
   logic dlv_done;
   logic dlv_valid_q;
   logic [CtxW-1:0] dlv_ctx_q;
-  rd_chunk_t dlv_q;
+  logic [WalkerW-1:0] dlv_walker_q;
+  logic [TagW-1:0] dlv_tag_q;
+  logic dlv_last_q;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_dlv_cand
     assign dlv_cand[c] = valid_i[c] && bound_i[c] && !cxl_i[c] && dlv_more_i[c] &&
@@ -114,26 +120,42 @@ module kh_media_out
   always_ff @(posedge clk_i) begin
     if (dlv_load) begin
       dlv_ctx_q <= dlv_ctx;
-      dlv_q.walker <= walker_i[dlv_ctx];
-      dlv_q.tag <= tag_i[dlv_ctx];
-      dlv_q.chunk <= '0;
-      dlv_q.slot <= win_slot_i[dlv_ctx][deliver_low_i[dlv_ctx]];
-      dlv_q.last_chunk <= win_last_i[dlv_ctx][deliver_low_i[dlv_ctx]];
+      dlv_walker_q <= walker_i[dlv_ctx];
+      dlv_tag_q <= tag_i[dlv_ctx];
+      dlv_last_q <= win_last_i[dlv_ctx][deliver_low_i[dlv_ctx]];
     end
   end
 
-  // Next chunk to deliver per context
-  // The table is read when the chunk is loaded, and its data is taken
+  // Next chunk to deliver per context, and the window slots
+  // The tables are read when the chunk is loaded, and their data is taken
   // straight to the output in the first cycle and held after it. A context
   // that has delivered nothing yet reads as chunk 0. The write on delivery
-  // always lands before the next load, which needs an empty register.
+  // always lands before the next load, which needs an empty register, and a
+  // READY entry takes no slot write.
   logic [ChunkW-1:0] dlv_next_rdata;
   logic [ChunkW-1:0] dlv_chunk;
   logic [ChunkW-1:0] dlv_chunk_q;
+  logic [SlotW-1:0] dlv_slot_rdata;
+  logic [SlotW-1:0] dlv_slot;
+  logic [SlotW-1:0] dlv_slot_q;
   logic dlv_fresh_q;
   logic dlv_first_q;
 
   assign dlv_chunk = !dlv_fresh_q ? dlv_chunk_q : (dlv_first_q ? '0 : dlv_next_rdata);
+  assign dlv_slot  = dlv_fresh_q ? dlv_slot_rdata : dlv_slot_q;
+
+  kh_rf_1r1w #(
+      .Width(SlotW),
+      .Depth(NumCtx * Win)
+  ) u_slot_rf (
+      .clk_i  (clk_i),
+      .re_i   (dlv_load),
+      .raddr_i({dlv_ctx, deliver_low_i[dlv_ctx]}),
+      .rdata_o(dlv_slot_rdata),
+      .we_i   (slot_we_i),
+      .waddr_i(slot_waddr_i),
+      .wdata_i(slot_wdata_i)
+  );
 
   kh_rf_1r1w #(
       .Width(ChunkW),
@@ -164,12 +186,17 @@ module kh_media_out
     end
     if (dlv_fresh_q) begin
       dlv_chunk_q <= dlv_chunk;
+      dlv_slot_q  <= dlv_slot;
     end
   end
 
   always_comb begin
-    rd_chunk_o = dlv_q;
+    rd_chunk_o = '0;
+    rd_chunk_o.walker = dlv_walker_q;
+    rd_chunk_o.tag = dlv_tag_q;
     rd_chunk_o.chunk = dlv_chunk;
+    rd_chunk_o.slot = dlv_slot;
+    rd_chunk_o.last_chunk = dlv_last_q;
   end
   assign rd_chunk_valid_o = dlv_valid_q;
 
@@ -254,7 +281,7 @@ module kh_media_out
   assign dlv_ctx_o = dlv_ctx;
   assign dlv_done_o = dlv_done;
   assign dlv_done_ctx_o = dlv_ctx_q;
-  assign dlv_done_last_o = dlv_q.last_chunk;
+  assign dlv_done_last_o = dlv_last_q;
   assign dlv_any_o = |dlv_cand;
   assign evt_load_o = evt_load;
   assign evt_ctx_o = evt_ctx;
