@@ -425,6 +425,9 @@ no free slot                   write class at its cap and four walker Reads
                                with full windows fill the buffer: a new Read
                                without a walker allocates nothing until write
                                statuses free slots
+fill pass                      a Write's fill behind the fill of a Write whose
+                               job has not arrived: the later fill is issued
+                               first, and the waiting one once its job comes
 reset and clear                reset and clear in mid-traffic, a window read
                                in the first cycle after reset, traffic again
                                afterwards, busy low at the end

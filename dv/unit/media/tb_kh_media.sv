@@ -1361,6 +1361,30 @@ module tb_kh_media;
     $display("[%0d] Read without a walker held back while no slot is free: ok", cycle);
   endtask
 
+  // A fill whose job has not arrived goes round the fill queue, so a fill of
+  // another Write behind it is issued first
+  task automatic test_fill_pass();
+    int n;
+    cmds[95].chunks = 1;
+    send_job(96, OpcWrite, 7, 1'b0, 0);
+    send_fill(95, 0);
+    send_fill(96, 0);
+    n = 0;
+    while (cmds[96].req_seen == 0) begin
+      @(posedge clk_i);
+      n++;
+      if (n > 2000) $fatal(1, "fill of tag 96 never passed the fill of tag 95 without its job");
+    end
+    if (dut.u_fill.fill_count != 3'd1)
+      $fatal(1, "fill queue holds %0d, expected the fill of tag 95 alone", dut.u_fill.fill_count);
+    $display("[%0d] fill of tag 96 issued past a fill whose job has not arrived", cycle);
+    send_job(95, OpcWrite, 7, 1'b0, 0);
+    wait_done(95);
+    wait_done(96);
+    check_quiet("fill pass");
+    $display("[%0d] fill queue passes a fill without its job: ok", cycle);
+  endtask
+
   // Random mix with backpressure everywhere
   int rnd_next_tag;
 
@@ -1523,6 +1547,7 @@ module tb_kh_media;
     test_drain_read_cap();
     test_unbound_hold();
     test_free_slots();
+    test_fill_pass();
     if ($test$plusargs("rate")) begin
       test_rate("sequential 128 KiB QD 32", 32, 255, 90);
       test_rate("random 4 KiB QD 128", 128, 7, 85);
