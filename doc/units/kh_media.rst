@@ -444,16 +444,18 @@ allocation without a walker past chunk 0 fails it as well.
 
 The rate part models only kh_media and an ideal host side, so it shows that
 the chunker and the slot pool do not limit the targets. The targets
-themselves are measured at the top level. With the chunk 0 rule the
-sequential Reads of ``top_perf_seq`` (``make test``) give these shares of the
-open host W cycles:
+themselves are measured at the top level. The sequential Reads of
+``top_perf_seq`` (``make test``) give these shares of the open host W
+cycles:
 
 ====  ===========  ===========  =====================================
 Seed  Default      Lean         Waiting for a ready chunk, both builds
 ====  ===========  ===========  =====================================
-1     99.3%        99.3%        0.00% (12.88% before the change)
-2     98.4%        98.4%        0.82% (11.31% before)
-3     99.2%        99.2%        0.10% (9.79% before)
+1     98.9%        98.9%        0.27%
+2     99.3%        99.3%        0.00%
+3     99.2%        99.2%        0.00%
 ====  ===========  ===========  =====================================
 
-Before the change the Reads gave 86.3%, 87.7% and 89.2% in both builds. A cycle watchdog stops every run.
+Without the chunk 0 rule the Reads gave 86.3%, 87.7% and 89.2% in both
+builds, and waited for a ready chunk in 12.88%, 11.31% and 9.79% of the open
+cycles. A cycle watchdog stops every run.
