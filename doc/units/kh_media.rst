@@ -43,23 +43,64 @@ two cycles. All three bits reset to 1, the value that empty counts give. A tag m
 512 entries gives the context of each tag for fills, statuses and walker
 binds. The static fields of the job (opcode, namespace, SLBA, NLB, format,
 flags, PI seeds, chunk count) are written into a 32-entry job table, a
-single-port RAM that only the request builder reads. The per-context counters
-are flops:
+single-port RAM that only the request builder reads.
 
-===============  ============================================================
-Field            Meaning
-===============  ============================================================
-alloc_next       next read chunk to allocate
-deliver_next     next read chunk to deliver
-window           8 entries of state (empty, waiting, ready, out) and slot,
-                 indexed by chunk number modulo 8
-issued, status   requests sent and statuses taken
-pending          requests queued or being built, not yet sent
-cancel           the tag's ``cancel_i`` bit, sampled four contexts per cycle
-===============  ============================================================
+A field that is read for one context at a time sits in a ``kh_rf_1r1w``
+register file of 32 entries (256 for the window slots), and only the flags
+that every context needs in the same cycle stay in flops. The flags are
+written from the new value of the field whenever one context is updated, never
+recomputed from the whole table. A register file that two units read is held
+once per reader and written to every copy.
+
+===============  ====================  =======================================
+Field            Storage               Meaning
+===============  ====================  =======================================
+alloc_next       register file         next read chunk to allocate, read when
+                                       the allocation is sent
+chunks           two register files    chunk count, read with alloc_next and
+                                       with the status count
+deliver_next     register file         next read chunk to deliver, read when
+                                       the chunk is loaded for the walker
+statuses         register file         statuses taken, read when a status
+                                       reaches the head of its queue
+window slot      three register files  slot of each window entry, read by the
+                                       status match, the READY scrub and the
+                                       delivery
+error status     register file         first error, read when its event is
+                                       loaded
+window           flops                 8 entries of state (empty, waiting,
+                                       ready, out) and last-chunk flag,
+                                       indexed by chunk number modulo 8
+allocation       flops                 more chunks to allocate, nothing
+flags                                  allocated yet, chunks ahead of the
+                                       walker, chunk 0 still in the window
+delivery flags   flops                 more chunks to deliver, nothing
+                                       delivered yet, window index of
+                                       deliver_next
+status flags     flops                 requests sent without a status, no
+                                       status taken yet, every status taken
+pending          flops                 requests queued or being built, not
+                                       yet sent
+cancel           flops                 the tag's ``cancel_i`` bit, sampled
+                                       four contexts per cycle
+===============  ====================  =======================================
+
+A context that has not allocated, delivered or taken a status yet reads as
+0 in that register file, because its entries are written only by answers,
+deliveries and statuses. The allocation answer comes two cycles after the
+allocation is sent at the earliest. The delivered chunk number and slot are
+taken from their register files straight to ``rd_chunk_o`` in the first cycle
+of the offer, and from registers after it, and the error status likewise to
+``evt_o``.
 
 A context is released once its done event is sent, its error and chunk-0
-events are out, and it holds no slot and no queued request.
+events are out, and it holds no slot and no queued request. One context is
+released per cycle, and it closes in the cycle after it is picked, so room for
+a new job shows on ``media_room_o`` two cycles after the release condition
+holds. A taken job opens its context in the cycle after the take, and no job
+is taken in that cycle. kh_cmdctx sees only room that comes later, never room
+that is not there, because the counts behind ``media_room_o`` already hold the
+job in the cycle of its take.
 
 Read chunks
 -----------
@@ -127,7 +168,9 @@ Writes and single requests
 A fill from port 0 names the tag, chunk and slot. It becomes a Write request
 for that chunk, or the DSM request for a DSM command, and the slot is freed
 when its status returns. A fill whose job has not yet arrived is moved to the
-back of the 4-entry fill queue so that other fills pass it. Flush and Write
+back of the 4-entry fill queue so that other fills pass it. The queue takes
+no new fill in a cycle in which its head is such a fill and others wait
+behind it, so ``fill_ready_o`` does not follow ``cancel_i``. Flush and Write
 Zeroes send their one request when the job is taken.
 
 Requests
@@ -165,7 +208,11 @@ Statuses and events
 
 A status is taken as its command's when its tag has a request without a
 status, and for a Read only when bits 2:0 of its chunk and bits 6:0 of its
-slot name a window entry in the waiting state. Any other status is
+slot name a window entry in the waiting state. The status at the head of the
+queue is matched from its third cycle on, after its context's status count,
+chunk count and window slot have been read. A write to one of them in
+between, or a new context for its tag, starts the reads again, so the
+status is matched against the state of the cycle in which it is taken. Any other status is
 counted in the STRAY register and dropped.
 The first status that is not OK is mapped and reported once as ``EvError``:
 
@@ -207,8 +254,9 @@ sends no new request for it. A request that waits in the builder or in front
 of a held request stream is dropped before its first beat, and its slot is
 freed; once a first beat has been offered the request is sent, because a
 stream beat cannot be withdrawn. A fill for a cancelled tag is freed at once.
-The READY slots of a cancelled Read are freed, and each MEDIA slot is freed
-when its status returns. The done event follows when every request that was
+The READY slots of a cancelled Read are freed one at a time, each held in a
+register while its slot is read, and each MEDIA slot is freed when its status
+returns. The done event follows when every request that was
 sent has its status.
 
 The cancel bits of the contexts are read by a scan that runs on the unit's
@@ -377,6 +425,9 @@ no free slot                   write class at its cap and four walker Reads
                                with full windows fill the buffer: a new Read
                                without a walker allocates nothing until write
                                statuses free slots
+fill pass                      a Write's fill behind the fill of a Write whose
+                               job has not arrived: the later fill is issued
+                               first, and the waiting one once its job comes
 reset and clear                reset and clear in mid-traffic, a window read
                                in the first cycle after reset, traffic again
                                afterwards, busy low at the end
@@ -393,16 +444,18 @@ allocation without a walker past chunk 0 fails it as well.
 
 The rate part models only kh_media and an ideal host side, so it shows that
 the chunker and the slot pool do not limit the targets. The targets
-themselves are measured at the top level. With the chunk 0 rule the
-sequential Reads of ``top_perf_seq`` (``make test``) give these shares of the
-open host W cycles:
+themselves are measured at the top level. The sequential Reads of
+``top_perf_seq`` (``make test``) give these shares of the open host W
+cycles:
 
 ====  ===========  ===========  =====================================
 Seed  Default      Lean         Waiting for a ready chunk, both builds
 ====  ===========  ===========  =====================================
-1     99.3%        99.3%        0.00% (12.88% before the change)
-2     98.4%        98.4%        0.82% (11.31% before)
-3     99.2%        99.2%        0.10% (9.79% before)
+1     98.9%        98.9%        0.27%
+2     99.3%        99.3%        0.00%
+3     99.2%        99.2%        0.00%
 ====  ===========  ===========  =====================================
 
-Before the change the Reads gave 86.3%, 87.7% and 89.2% in both builds. A cycle watchdog stops every run.
+Without the chunk 0 rule the Reads gave 86.3%, 87.7% and 89.2% in both
+builds, and waited for a ready chunk in 12.88%, 11.31% and 9.79% of the open
+cycles. A cycle watchdog stops every run.

@@ -104,24 +104,33 @@ module kh_media
   logic [NumCtx-1:0] valid_q;
   logic [NumCtx-1:0][TagW-1:0] tag_q;
   logic [NumCtx-1:0][1:0] kind_q;
-  logic [NumCtx-1:0][ChunkW-1:0] chunks_q;
-  logic [NumCtx-1:0][ChunkW-1:0] alloc_next_q;
-  logic [NumCtx-1:0][ChunkW-1:0] deliver_next_q;
+  logic [ChunkW-1:0] alloc_chunk;
+  logic [NumCtx-1:0] alloc_more_q;
+  logic [NumCtx-1:0] alloc_first_q;
+  logic [NumCtx-1:0] alloc_room_q;
+  logic [NumCtx-1:0][WinW-1:0] deliver_low_q;
+  logic [NumCtx-1:0] dlv_more_q;
+  logic [NumCtx-1:0] dlv_first_q;
   logic [NumCtx-1:0] bound_q;
   logic [NumCtx-1:0][WalkerW-1:0] walker_q;
   logic [NumCtx-1:0][Win-1:0][1:0] win_st_q;
-  logic [NumCtx-1:0][Win-1:0][SlotW-1:0] win_slot_q;
-  logic [NumCtx-1:0][ChunkW-1:0] issued_q;
-  logic [NumCtx-1:0][ChunkW-1:0] stat_q;
+  logic [NumCtx-1:0][Win-1:0] win_last_q;
+  logic [NumCtx-1:0] out_busy_q;
+  logic [NumCtx-1:0] stat_zero_q;
+  logic [CtxW-1:0] open_ctx;
+  logic [ChunkW-1:0] open_chunks;
+  logic slot_we;
+  logic [CtxW+WinW-1:0] slot_waddr;
   logic [NumCtx-1:0] cxl_q;
   logic [NumCtx-1:0] err_pend_q;
-  logic [NumCtx-1:0][$bits(kh_status_t)-1:0] err_st_q;
+  kh_status_t err_status;
   logic [NumCtx-1:0] c0_pend_q;
   logic [NumCtx-1:0] done_pend_q;
   logic [NumTags-1:0] map_valid_q;
   logic [NumTags-1:0][CtxW-1:0] map_ctx_q;
   logic [CtxW-1:0] free_ctx_q;
   logic free_ctx_ok_q;
+  logic open_busy;
   logic [CtxCntW-1:0] rd_ctx_cnt_q;
   logic [CtxCntW-1:0] other_ctx_cnt_q;
   logic [CtxCntW-1:0] rd_ctx_next;
@@ -159,7 +168,7 @@ module kh_media
     endcase
   end
 
-  assign job_room = free_ctx_ok_q && !valid_q[free_ctx_q] &&
+  assign job_room = free_ctx_ok_q && !valid_q[free_ctx_q] && !open_busy &&
       ((job_kind == KindRead) ? (32'(rd_ctx_cnt_q) < RdCtxCap) :
                                 (32'(other_ctx_cnt_q) < OtherCtxCap));
   assign job_issue = (job_kind == KindSingle);
@@ -322,9 +331,9 @@ module kh_media
       .read_i        (ctx_read),
       .cxl_i         (cxl_q),
       .bound_i       (bound_q),
-      .chunks_i      (chunks_q),
-      .alloc_next_i  (alloc_next_q),
-      .deliver_next_i(deliver_next_q),
+      .more_i        (alloc_more_q),
+      .first_i       (alloc_first_q),
+      .room_i        (alloc_room_q),
       .held_i        (held_q),
       .dlv_done_i    (dlv_done),
       .host_read_i   (host_read_i),
@@ -342,7 +351,12 @@ module kh_media
   logic [ChunkW-1:0] rsp_chunk;
 
   assign rsp_keep = !cxl_q[alloc_ctx_q];
-  assign rsp_chunk = alloc_next_q[alloc_ctx_q];
+  assign rsp_chunk = alloc_chunk;
+
+  // Window slot of the answered chunk, written into each reader's copy
+  assign slot_we = rsp_take && rsp_keep;
+  assign slot_waddr = {alloc_ctx_q, alloc_chunk[WinW-1:0]};
+
   assign op_want[SrcRsp] = slot_rsp_valid_i && alloc_out_q && !rsp_keep;
   assign op_code[SrcRsp] = SlotFree;
   assign op_slot[SrcRsp] = slot_rsp_i.slot;
@@ -492,6 +506,8 @@ module kh_media
   logic sts_stray;
   kh_status_t sts_status;
   logic scrub_want;
+  logic scrub_busy;
+  logic sts_last;
   logic [CtxW-1:0] scrub_ctx;
   logic [WinW-1:0] scrub_entry;
 
@@ -513,10 +529,15 @@ module kh_media
       .read_i         (ctx_read),
       .single_i       (ctx_single),
       .cxl_i          (cxl_q),
-      .issued_i       (issued_q),
-      .stat_i         (stat_q),
+      .out_busy_i     (out_busy_q),
+      .stat_zero_i    (stat_zero_q),
       .win_st_i       (win_st_q),
-      .win_slot_i     (win_slot_q),
+      .slot_we_i      (slot_we),
+      .slot_waddr_i   (slot_waddr),
+      .slot_wdata_i   (slot_rsp_i.slot),
+      .open_we_i      (open_busy),
+      .open_ctx_i     (open_ctx),
+      .open_chunks_i  (open_chunks),
       .sts_valid_o    (sts_head_valid),
       .sts_want_o     (op_want[SrcSts]),
       .sts_op_o       (op_code[SrcSts]),
@@ -529,9 +550,12 @@ module kh_media
       .sts_stray_o    (sts_stray),
       .sts_read_o     (sts_read),
       .sts_set_ready_o(sts_set_ready),
+      .sts_last_o     (sts_last),
       .sts_ok_o       (sts_ok),
       .sts_status_o   (sts_status),
+      .scrub_busy_o   (scrub_busy),
       .scrub_want_o   (scrub_want),
+      .scrub_gnt_i    (op_gnt[SrcScrub]),
       .scrub_slot_o   (op_slot[SrcScrub]),
       .scrub_ctx_o    (scrub_ctx),
       .scrub_entry_o  (scrub_entry)
@@ -553,6 +577,7 @@ module kh_media
   logic [CtxW-1:0] dlv_ctx;
   logic [CtxW-1:0] dlv_ctx_q;
   logic dlv_any;
+  logic dlv_last;
   logic evt_load;
   logic [CtxW-1:0] evt_ctx;
   logic evt_is_err;
@@ -576,10 +601,14 @@ module kh_media
       .valid_i         (valid_q),
       .bound_i         (bound_q),
       .cxl_i           (cxl_q),
-      .deliver_next_i  (deliver_next_q),
-      .chunks_i        (chunks_q),
+      .deliver_low_i   (deliver_low_q),
+      .dlv_more_i      (dlv_more_q),
+      .dlv_first_i     (dlv_first_q),
       .win_st_i        (win_st_q),
-      .win_slot_i      (win_slot_q),
+      .win_last_i      (win_last_q),
+      .slot_we_i       (slot_we),
+      .slot_waddr_i    (slot_waddr),
+      .slot_wdata_i    (slot_rsp_i.slot),
       .walker_i        (walker_q),
       .tag_i           (tag_q),
       .err_pend_i      (err_pend_q),
@@ -587,7 +616,7 @@ module kh_media
       // Hold done events while kh_buf has not answered a set-ready or free,
       // because a refused one is reported by kh_buf and must come first
       .done_pend_i     (done_pend_q & ~{NumCtx{ops_open}}),
-      .err_st_i        (err_st_q),
+      .err_status_i    (err_status),
       .rd_chunk_o      (rd_chunk_o),
       .rd_chunk_valid_o(rd_chunk_valid_o),
       .rd_chunk_ready_i(rd_chunk_ready_i),
@@ -596,6 +625,7 @@ module kh_media
       .dlv_ctx_o       (dlv_ctx),
       .dlv_done_o      (dlv_done),
       .dlv_done_ctx_o  (dlv_ctx_q),
+      .dlv_done_last_o (dlv_last),
       .dlv_any_o       (dlv_any),
       .evt_o           (evt_o),
       .evt_valid_o     (evt_valid_o),
@@ -623,6 +653,7 @@ module kh_media
       .clr_i           (clr_i),
       .cancel_i        (cancel_i),
       .scan_en_i       (scan_en),
+      .job_offer_i     (media_job_valid_i),
       .job_open_i      (job_take),
       .job_tag_i       (media_job_i.tag),
       .job_kind_i      (job_kind),
@@ -631,10 +662,11 @@ module kh_media
       .bind_i          (bind_take && bind_hit),
       .bind_ctx_i      (bind_ctx),
       .bind_walker_i   (walker_bind_i.walker),
+      .alloc_load_i    (alloc_load),
+      .alloc_pick_i    (alloc_ctx),
       .alloc_out_i     (alloc_out_q),
       .alloc_ctx_i     (alloc_ctx_q),
       .rsp_i           (rsp_take && rsp_keep),
-      .rsp_slot_i      (slot_rsp_i.slot),
       .fill_i          (fill_issue && issue_gnt_fill && !(rsp_take && rsp_keep)),
       .fill_ctx_i      (fill_ctx),
       .built_ctx_i     (built_ctx),
@@ -646,6 +678,7 @@ module kh_media
       .sts_ctx_i       (sts_ctx),
       .sts_free_i      (sts_read && !sts_set_ready),
       .sts_entry_i     (sts_entry),
+      .sts_last_i      (sts_last),
       .sts_err_i       (!sts_ok),
       .sts_status_i    (sts_status),
       .ready_i         (setready_done),
@@ -658,6 +691,7 @@ module kh_media
       .dlv_ctx_i       (dlv_ctx),
       .dlv_done_i      (dlv_done),
       .dlv_done_ctx_i  (dlv_ctx_q),
+      .dlv_done_last_i (dlv_last),
       .evt_load_i      (evt_load),
       .evt_ctx_i       (evt_ctx),
       .evt_is_err_i    (evt_is_err),
@@ -665,24 +699,31 @@ module kh_media
       .valid_o         (valid_q),
       .tag_o           (tag_q),
       .kind_o          (kind_q),
-      .chunks_o        (chunks_q),
-      .alloc_next_o    (alloc_next_q),
-      .deliver_next_o  (deliver_next_q),
+      .alloc_chunk_o   (alloc_chunk),
+      .alloc_more_o    (alloc_more_q),
+      .alloc_first_o   (alloc_first_q),
+      .alloc_room_o    (alloc_room_q),
+      .deliver_low_o   (deliver_low_q),
+      .dlv_more_o      (dlv_more_q),
+      .dlv_first_o     (dlv_first_q),
       .bound_o         (bound_q),
       .walker_o        (walker_q),
       .win_st_o        (win_st_q),
-      .win_slot_o      (win_slot_q),
-      .issued_o        (issued_q),
-      .stat_o          (stat_q),
+      .win_last_o      (win_last_q),
+      .out_busy_o      (out_busy_q),
+      .stat_zero_o     (stat_zero_q),
       .cxl_o           (cxl_q),
       .err_pend_o      (err_pend_q),
-      .err_st_o        (err_st_q),
+      .err_status_o    (err_status),
       .c0_pend_o       (c0_pend_q),
       .done_pend_o     (done_pend_q),
       .map_valid_o     (map_valid_q),
       .map_ctx_o       (map_ctx_q),
       .free_ctx_o      (free_ctx_q),
       .free_ok_o       (free_ctx_ok_q),
+      .open_busy_o     (open_busy),
+      .open_ctx_o      (open_ctx),
+      .open_chunks_o   (open_chunks),
       .rd_ctx_cnt_o    (rd_ctx_cnt_q),
       .other_ctx_cnt_o (other_ctx_cnt_q),
       .rd_ctx_next_o   (rd_ctx_next),
@@ -726,7 +767,7 @@ module kh_media
   logic work;
 
   assign work = (outstanding_q != '0) || ops_busy || evt_valid_o || (|evt_cand) ||
-      rd_chunk_valid_o || sts_head_valid || scrub_want ||
+      rd_chunk_valid_o || sts_head_valid || scrub_busy ||
       ctx_busy || rb_rsp_o.rvalid || issue_busy || single_valid_q ||
       fill_head_valid || alloc_any || alloc_busy || (!drain && dlv_any);
 
@@ -757,11 +798,11 @@ module kh_media
       !ops_open && !(op_gnt[SrcSts] && (op_ctx[SrcSts] == evt_ctx)))
   else $error("done event of context %0d loaded with a slot operation open", evt_ctx);
 
-  // The counts hold every open context
+  // The counts hold every open context and the one being opened
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(rd_ctx_cnt_q) + 32'(other_ctx_cnt_q) == 32'($countones(
       valid_q
-  )));
+  )) + 32'(open_busy));
 
   // Room bits follow the counts and the single-job register in every cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -816,6 +857,7 @@ module kh_media
   // Count the fills each context takes. A fill of an earlier use of the tag would show as a chunk
   // beyond the command or one fill too many, because every chunk of a use brings at most one fill.
   logic [NumCtx-1:0][ChunkW:0] fills_taken_q;
+  logic [NumCtx-1:0][ChunkW-1:0] fill_chunks_q;
   logic fill_taken;
 
   assign fill_taken = fill_head_valid && fill_hit &&
@@ -830,6 +872,8 @@ module kh_media
       for (int c = 0; c < NumCtx; c++) begin
         if (job_take && (free_ctx_q == CtxW'(c))) begin
           fills_taken_q[c] <= '0;
+          fill_chunks_q[c] <= ((job_kind == KindRead) || (job_kind == KindWrite)) ?
+              media_job_i.num_chunks : ChunkW'(1);
         end else if (fill_taken && (fill_ctx == CtxW'(c))) begin
           fills_taken_q[c] <= fills_taken_q[c] + 1'b1;
         end
@@ -838,8 +882,8 @@ module kh_media
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
-    fill_taken |-> (fill_head.chunk < chunks_q[fill_ctx]) &&
-                   (32'(fills_taken_q[fill_ctx]) < 32'(chunks_q[fill_ctx])))
+    fill_taken |-> (fill_head.chunk < fill_chunks_q[fill_ctx]) &&
+                   (32'(fills_taken_q[fill_ctx]) < 32'(fill_chunks_q[fill_ctx])))
   else
     $error(
         "fill of tag %0d chunk %0d is not a chunk of its command", fill_head.tag, fill_head.chunk
