@@ -1362,28 +1362,23 @@ Layouts
 ~~~~~~~
 
 These layouts with the split port budgets of "Constraints" were run one at
-a time with ``make pnr PNR_TOP=<unit> KH_BUILD=<build> NUM_CORES=3``, kh_irq
-and kh_regs on the RTL and SDC of commit 2fbc940 and the others on commit
-0c39eba. Neither the SDC nor the RTL of kh_irq and kh_regs changed between
-the two. Every run passes every check of ``syn/pnr.sh``.
+a time with ``make pnr PNR_TOP=<unit> KH_BUILD=<build> NUM_CORES=3``, on the
+commits of the table. Neither the SDC nor the RTL of kh_irq and kh_regs
+changed between commit 2fbc940 and commit 0c39eba. Every run passes every
+check of ``syn/pnr.sh``: every net routed, no router DRC violation, no
+negative slack at either corner, and a minimum and a maximum delay on every
+signal port (the ports column).
 
-===============================  ==========  ==========  ==========  ==========  ==========
-Figure                           kh_irq      kh_regs     kh_pm       kh_pi       kh_cpl
-===============================  ==========  ==========  ==========  ==========  ==========
-``KH_BUILD``                     small       small       default     small       small
-standard cells                   9,693       19,490      1,022       26,436      27,223
-RAM macros                       0           0           0           0           4
-core area (um2)                  3,190.4     5,776.7     229.4       13,379.1    10,224.2
-utilization                      42.6%       43.2%       49.1%       26.3%       42.4%
-router DRC violations            0           0           0           0           0
-setup slack, WC                  130.3 ps    103.9 ps    106.3 ps    91.4 ps     40.7 ps
-hold slack, WC                   38.9 ps     33.9 ps     41.2 ps     37.8 ps     44.3 ps
-setup slack, BC                  283.6 ps    269.7 ps    277.7 ps    269.2 ps    415.8 ps
-hold slack, BC                   17.1 ps     19.0 ps     18.5 ps     13.3 ps     16.7 ps
-signal ports, all with minimum   403         1,510       146         1,104       870
-and maximum delay
-run time of the flow             1,260 s     2,003 s     146 s       2,655 s     2,250 s
-===============================  ==========  ==========  ==========  ==========  ==========
+========  =======  =======  ======  ======  ==========  =====  =============  ============  =============  ============  =====  ========
+Unit      Build    Commit   Cells   Macros  Core (um2)  Util.  Setup WC (ps)  Hold WC (ps)  Setup BC (ps)  Hold BC (ps)  Ports  Time (s)
+========  =======  =======  ======  ======  ==========  =====  =============  ============  =============  ============  =====  ========
+kh_irq    small    2fbc940  9,693   0       3,190.4     42.6%  130.3          38.9          283.6          17.1          403    1,260
+kh_regs   small    2fbc940  19,490  0       5,776.7     43.2%  103.9          33.9          269.7          19.0          1,510  2,003
+kh_pm     default  0c39eba  1,022   0       229.4       49.1%  106.3          41.2          277.7          18.5          146    146
+kh_pi     small    0c39eba  26,436  0       13,379.1    26.3%  91.4           37.8          269.2          13.3          1,104  2,655
+kh_cpl    small    0c39eba  27,223  4       10,224.2    42.4%  40.7           44.3          415.8          16.7          870    2,250
+kh_dmawr  small    0c39eba  29,902  0       9,104.6     41.9%  29.5           44.9          291.7          18.5          1,117  2,182
+========  =======  =======  ======  ======  ==========  =====  =============  ============  =============  ============  =====  ========
 
 kh_pi is placed at a lower utilization than the others (``CORE_UTILIZATION``
 25 and ``PLACE_DENSITY`` 0.45 in ``syn/config.mk``), because its 256-bit
@@ -1413,10 +1408,12 @@ data paths had not finished detailed routing after 1 h 48 min at 40% and
    * - kh_cpl
      - ``axi_wr_rsp_i`` to the interrupt queue of ``u_post``
      - ``cq_room_i`` to the request flops of the CQ arbiter
+   * - kh_dmawr
+     - ``axi_wr_rsp_i`` to the counts of the write-response tracker
+     - ``beat_i`` to the hold register of the realigner
 
-kh_sqarb and kh_dmawr were last tried under the earlier budget of 40% on
-every port, and neither reached the end of detailed routing (stopped and
-killed for memory beside other layouts). kh_buf, kh_cmdctx, kh_dmard,
+kh_sqarb was last tried under the earlier budget of 40% on every port and
+did not reach the end of detailed routing. kh_buf, kh_cmdctx, kh_dmard,
 kh_media and kh_ptrwalk are above the 30,000 cells of one layout and have no
 layout. The whole design has no layout at either size.
 
