@@ -14,13 +14,16 @@ sqarb/kh_sqarb_fetch.sv
 cmdctx/kh_cmdctx.sv
 cmdctx/kh_cmdctx_abort.sv
 cmdctx/kh_cmdctx_cid.sv
+cmdctx/kh_cmdctx_cpl.sv
 cmdctx/kh_cmdctx_ctx.sv
 cmdctx/kh_cmdctx_entry.sv
+cmdctx/kh_cmdctx_event.sv
 cmdctx/kh_cmdctx_fw.sv
 cmdctx/kh_cmdctx_mjob.sv
 cmdctx/kh_cmdctx_retire.sv
 cmdctx/kh_cmdctx_tags.sv
 cmdctx/kh_cmdctx_tagq.sv
+cmdctx/kh_cmdctx_walk.sv
 ptrwalk/kh_ptrwalk_defs_pkg.sv
 ptrwalk/kh_ptrwalk.sv
 ptrwalk/kh_ptrwalk_list.sv

@@ -22,7 +22,10 @@ kh_cmdctx_tagq    order queue of tags in a single-port RAM
 kh_cmdctx_tags    tag pool
 kh_cmdctx_cid     CID table
 kh_cmdctx_ctx     context RAM and its port arbiter
-kh_cmdctx_retire  event intake, per-tag state, retire and completion path
+kh_cmdctx_retire  tag state pipeline, per-tag flops and firmware transfer state
+kh_cmdctx_event   event register and the arrival order of the event ports
+kh_cmdctx_walk    Read and Write walk order queues, walk job RAM and pick
+kh_cmdctx_cpl     retire queue, error RAM and completion path
 kh_cmdctx_abort   abort by SQID and CID
 kh_cmdctx_fw      firmware window, mailbox and admin entry store
 ================  ===========================================================
@@ -328,7 +331,7 @@ walk jobs in the order in which their chunk 0 became ready. The Read queue
 follows the rules of the Write queue: a tag is queued at most once, and a
 head whose command is cancelled or no longer waits for its walk job is
 dropped, in a drain too. The two queue heads take turns for the one read
-port of the walk job RAM. Walk jobs from kh_cmdctx_retire and from firmware transfers are merged
+port of the walk job RAM. Walk jobs from kh_cmdctx_walk and from firmware transfers are merged
 round robin into a two-entry queue.
 
 Events and retire

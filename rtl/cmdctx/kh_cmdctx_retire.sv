@@ -104,31 +104,6 @@ module kh_cmdctx_retire
 
   localparam int unsigned NumTags = Cfg.num_tags;
   localparam int unsigned AdmIdxW = (AdmTags > 1) ? $clog2(AdmTags) : 1;
-  localparam int unsigned SrcW = $clog2(NumEvtSrc);
-  localparam int unsigned StatusW = $bits(kh_status_t);
-
-  // Stored walk job, without the fields that are fixed for I/O commands
-  typedef struct packed {
-    logic              to_host;
-    logic              sgl;
-    logic [HaddrW-1:0] dptr1;
-    logic [HaddrW-1:0] dptr2;
-    logic [LenW-1:0]   host_len;
-    kh_fmt_t           fmt;
-    logic              pract;
-    logic [2:0]        prchk;
-    logic [31:0]       ref_tag;
-    logic [15:0]       app_tag;
-    logic [15:0]       app_mask;
-    logic [ChunkW-1:0] num_chunks;
-  } rd_job_t;
-
-  localparam int unsigned JobW = $bits(rd_job_t);
-
-  typedef struct packed {
-    logic [TagW-1:0] tag;
-    logic            err;
-  } ret_t;
 
   // Tag state RAM entry
   typedef struct packed {
@@ -166,145 +141,88 @@ module kh_cmdctx_retire
   // Flops that stay per tag
   logic [NumTags-1:0] inflight_q, inflight_d;
   logic [NumTags-1:0] cancel_q, cancel_d;
-  logic [NumTags-1:0] rd_ready_q, rd_ready_d;
-  logic [NumTags-1:0] wr_ready_q, wr_ready_d;
-  logic [NumTags-1:0] queued_q, queued_d;
-  logic [NumTags-1:0] rd_queued_q, rd_queued_d;
   logic [AdmTags-1:0] xbusy_q, xbusy_d;
   logic [AdmTags-1:0] xerr_seen_q, xerr_seen_d;
-  kh_status_t                   xerr_q          [AdmTags];
-  logic         [   CountW-1:0] mcan_q;
-  logic         [   CountW-1:0] mcan_d;
+  kh_status_t               xerr_q          [AdmTags];
+  logic       [ CountW-1:0] mcan_q;
+  logic       [ CountW-1:0] mcan_d;
 
   // Event register
-  logic         [NumEvtSrc-1:0] ev_gnt;
-  logic         [     SrcW-1:0] ev_gnt_idx;
-  logic                         ev_load;
-  logic                         ev_valid_q;
-  kh_evt_t                      ev_q;
-  logic                         ev_done;
-  logic                         ev_adm;
-  logic                         ev_io;
-  logic         [  AdmIdxW-1:0] ev_aidx;
-  logic                         ev_xd_push;
-  logic                         ev_late_q;
+  logic                     ev_valid_q;
+  kh_evt_t                  ev_q;
+  logic                     ev_done;
+  logic                     ev_adm;
+  logic                     ev_io;
+  logic       [AdmIdxW-1:0] ev_aidx;
+  logic                     ev_xd_push;
+  logic                     ev_late_q;
 
   // Media job holding registers
-  logic                         sent_hold_q;
-  logic         [     TagW-1:0] sent_tag_q;
-  logic                         sent_in_ready;
-  logic         [          1:0] sent_count;
-  logic                         drop_hold_q;
-  logic         [     TagW-1:0] drop_tag_q;
+  logic                     sent_hold_q;
+  logic       [   TagW-1:0] sent_tag_q;
+  logic                     sent_in_ready;
+  logic       [        1:0] sent_count;
+  logic                     drop_hold_q;
+  logic       [   TagW-1:0] drop_tag_q;
 
   // Abort wait
-  logic         [          2:0] ab_wait_q;
-  logic                         ab_late;
+  logic       [        2:0] ab_wait_q;
+  logic                     ab_late;
 
   // Walk job pick
-  logic                         rq_head_valid;
-  logic         [     TagW-1:0] rq_head;
-  logic                         rq_empty;
-  logic                         rq_ok;
-  logic                         rq_drop;
-  logic                         rq_pop;
-  logic                         rq_push;
-  logic                         rd_pick;
-  logic                         wq_head_valid;
-  logic         [     TagW-1:0] wq_head;
-  logic                         wq_empty;
-  logic                         wq_ok;
-  logic                         wq_drop;
-  logic                         wq_pop;
-  logic                         wq_push;
-  logic                         wr_turn_q;
-  logic                         iss_busy;
-  logic                         iss_want;
-  logic                         check_want;
-  logic                         pick_write;
-  logic                         iss_write;
-  logic         [     TagW-1:0] c0_idx;
-  logic                         c0_valid_q;
-  kh_walk_job_t                 c0_job_q;
-  logic         [     JobW-1:0] jram_rdata;
-  rd_job_t                      jram_wjob;
-  rd_job_t                      jram_rjob;
+  logic                     iss_busy;
+  logic                     walk_want;
+  logic       [   TagW-1:0] c0_idx;
+  logic                     walk_load;
+  logic                     walk_send;
+  logic                     walk_busy;
+  logic                     walk_rd_busy;
 
   // S0 choice
-  logic                         take_commit;
-  logic                         take_ev_late;
-  logic                         take_drop;
-  logic                         take_sent;
-  logic                         take_ab_late;
-  logic                         take_issue;
-  logic                         take_ev;
-  logic                         take_ab;
-  logic                         s0_valid;
-  op_t                          s0_op;
+  logic                     take_commit;
+  logic                     take_ev_late;
+  logic                     take_drop;
+  logic                     take_sent;
+  logic                     take_ab_late;
+  logic                     take_issue;
+  logic                     take_ev;
+  logic                     take_ab;
+  logic                     s0_valid;
+  op_t                      s0_op;
 
   // Pipeline registers
-  logic                         s1_valid_q;
-  op_t                          s1_op_q;
-  logic                         s1_fwd_q;
-  ent_t                         s1_fwd_ent_q;
-  ent_t                         s1_ent;
-  logic                         s2_valid_q;
-  op_t                          s2_op_q;
-  ent_t                         s2_ent_q;
-  logic         [     EntW-1:0] st_rdata;
+  logic                     s1_valid_q;
+  op_t                      s1_op_q;
+  logic                     s1_fwd_q;
+  ent_t                     s1_fwd_ent_q;
+  ent_t                     s1_ent;
+  logic                     s2_valid_q;
+  op_t                      s2_op_q;
+  ent_t                     s2_ent_q;
+  logic       [   EntW-1:0] st_rdata;
 
   // S2 results
-  logic                         s2_live;
-  logic                         s2_cancel_old;
-  logic                         s2_cancel_new;
-  logic                         s2_set_cancel;
-  logic                         s2_we;
-  ent_t                         s2_ent_new;
-  logic                         s2_err_wr;
-  kh_status_t                   s2_err_status;
-  logic                         s2_rd_mark;
-  logic                         s2_wr_mark;
-  logic                         s2_send;
-  logic                         s2_retire;
-  logic                         s2_inflight_new;
-  logic                         s2_cond_old;
-  logic                         s2_cond_new;
+  logic                     s2_live;
+  logic                     s2_cancel_old;
+  logic                     s2_cancel_new;
+  logic                     s2_set_cancel;
+  logic                     s2_we;
+  ent_t                     s2_ent_new;
+  logic                     s2_err_wr;
+  kh_status_t               s2_err_status;
+  logic                     s2_rd_mark;
+  logic                     s2_wr_mark;
+  logic                     s2_send;
+  logic                     s2_retire;
+  logic                     s2_inflight_new;
+  logic                     s2_cond_old;
+  logic                     s2_cond_new;
 
-  // Retire queue
-  ret_t                         ret_in;
-  logic                         ret_out_valid;
-  ret_t                         ret_out;
-  logic                         ret_pop;
-  logic                         ret_empty;
+  // Completion path
+  logic                     err_we;
+  logic                     cpl_busy;
 
-  // Error RAM
-  logic         [  StatusW-1:0] eram_rdata;
-
-  // Completion pipeline
-  logic                         cp_sel_fw;
-  logic                         cp_src_valid;
-  logic         [     TagW-1:0] cp_src_tag;
-  logic                         cp_need_err;
-  logic                         cp_can;
-  logic                         cp_issue;
-  logic                         cp1_valid_q;
-  logic                         cp1_fw_q;
-  logic                         cp1_err_q;
-  logic         [     TagW-1:0] cp1_tag_q;
-  logic         [         31:0] cp1_dw0_q;
-  kh_status_t                   cp1_status_q;
-  logic                         cp2_valid_q;
-  kh_cpl_req_t                  cp2_q;
-  logic                         cp2_free_q;
-  logic         [     SetW-1:0] cp2_set_q;
-  logic         [     WayW-1:0] cp2_way_q;
-  logic                         cp2_push;
-  logic                         cfifo_in_valid;
-  logic                         cfifo_in_ready;
-  kh_cpl_req_t                  cfifo_in;
-  logic         [          1:0] cfifo_count;
-
-  kh_status_t                   abort_status;
+  kh_status_t               abort_status;
 
   assign abort_status = '{
           dnr: 1'b0,
@@ -318,89 +236,17 @@ module kh_cmdctx_retire
   // Event register
   // --------------------------------------------------------------------------
 
-  // Pick the oldest waiting event
-  // Events of one command can come from several sources, and the first error
-  // is the first one taken at the ports, so the sources are served in arrival
-  // order. An event waits in its port register while the pipeline is busy,
-  // and a later one from another source must not pass it. Events that arrive
-  // in one cycle go in source order.
-  logic [NumEvtSrc-1:0]                waiting_q;
-  logic [NumEvtSrc-1:0]                arriving;
-  logic [NumEvtSrc-1:0][NumEvtSrc-1:0] older_q;
-  logic [NumEvtSrc-1:0][NumEvtSrc-1:0] ahead;
-
-  assign arriving = evt_valid_i & ~waiting_q;
-
-  always_comb begin
-    for (int unsigned a = 0; a < NumEvtSrc; a++) begin
-      for (int unsigned b = 0; b < NumEvtSrc; b++) begin
-        // Source a is ahead of source b
-        if (a == b) begin
-          ahead[a][b] = 1'b0;
-        end else if (waiting_q[a] && waiting_q[b]) begin
-          ahead[a][b] = older_q[a][b];
-        end else begin
-          ahead[a][b] = waiting_q[a] || (arriving[a] && arriving[b] && (a < b));
-        end
-      end
-    end
-    for (int unsigned b = 0; b < NumEvtSrc; b++) begin
-      ev_gnt[b] = evt_valid_i[b];
-      for (int unsigned a = 0; a < NumEvtSrc; a++) begin
-        if (evt_valid_i[a] && ahead[a][b]) begin
-          ev_gnt[b] = 1'b0;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    ev_gnt_idx = '0;
-    for (int unsigned b = 0; b < NumEvtSrc; b++) begin
-      if (ev_gnt[b]) begin
-        ev_gnt_idx = SrcW'(b);
-      end
-    end
-  end
-
-  // Remember the order of the waiting events
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      waiting_q <= '0;
-      older_q   <= '0;
-    end else if (clr_i) begin
-      waiting_q <= '0;
-      older_q   <= '0;
-    end else begin
-      waiting_q <= evt_valid_i & ~evt_ready_o;
-      for (int unsigned a = 0; a < NumEvtSrc; a++) begin
-        for (int unsigned b = 0; b < NumEvtSrc; b++) begin
-          if (arriving[a] || arriving[b]) begin
-            older_q[a][b] <= ahead[a][b];
-          end
-        end
-      end
-    end
-  end
-
-  assign ev_load = (!ev_valid_q || ev_done) && !clr_i;
-  assign evt_ready_o = ev_gnt & {NumEvtSrc{ev_load}};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ev_valid_q <= 1'b0;
-    end else if (clr_i) begin
-      ev_valid_q <= 1'b0;
-    end else if (ev_load) begin
-      ev_valid_q <= |evt_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ev_load && (|evt_valid_i)) begin
-      ev_q <= evt_i[ev_gnt_idx];
-    end
-  end
+  kh_cmdctx_event u_event (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clr_i      (clr_i),
+      .evt_i      (evt_i),
+      .evt_valid_i(evt_valid_i),
+      .evt_ready_o(evt_ready_o),
+      .ev_valid_o (ev_valid_q),
+      .ev_o       (ev_q),
+      .ev_done_i  (ev_done)
+  );
 
   // Serve admin events here, and send I/O events down the pipeline
   assign ev_adm = (32'(ev_q.tag) < AdmTags);
@@ -469,82 +315,41 @@ module kh_cmdctx_retire
   // Walk job pick
   // --------------------------------------------------------------------------
 
-  // Queue Write and DSM walk jobs in the order they were marked
-  // A tag is queued at most once. A mark for a tag whose old entry is still
-  // queued reuses that entry, which the head check below accepts. The marks
-  // come from the S2 operation, which is held after its pass, so the push also
-  // needs the stage valid.
-  assign wq_push = s2_valid_q && s2_wr_mark && !clr_i &&
-      (!queued_q[s2_op_q.tag] || (wq_pop && wq_head == s2_op_q.tag));
-
-  kh_cmdctx_tagq #(
-      .T    (logic [TagW-1:0]),
-      .Depth(NumTags)
-  ) u_walk_order (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clr_i       (clr_i),
-      .push_i      (wq_push),
-      .push_data_i (s2_op_q.tag),
-      .head_valid_o(wq_head_valid),
-      .head_o      (wq_head),
-      .pop_i       (wq_pop),
-      .empty_o     (wq_empty)
-  );
-
-  // Queue Reads in the order their chunk 0 became ready
-  // As in the Write queue, a tag is queued at most once, and a stale entry
-  // left by a cancelled Read serves the tag's next Read once it is ready.
-  assign rq_push = s2_valid_q && s2_rd_mark && !clr_i &&
-      (!rd_queued_q[s2_op_q.tag] || (rq_pop && rq_head == s2_op_q.tag));
-
-  kh_cmdctx_tagq #(
-      .T    (logic [TagW-1:0]),
-      .Depth(NumTags)
-  ) u_read_order (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clr_i       (clr_i),
-      .push_i      (rq_push),
-      .push_data_i (s2_op_q.tag),
-      .head_valid_o(rq_head_valid),
-      .head_o      (rq_head),
-      .pop_i       (rq_pop),
-      .empty_o     (rq_empty)
-  );
-
-  // Issue a walk job, Write queue and Reads in turn
-  // A queue head whose command no longer waits for it, because it was
-  // cancelled or its tag was reused, is dropped without a slot. In a drain no
-  // job is sent, and each ready Read is handed to the pipeline once so that
-  // the imply rule can end its host phase.
-  assign wq_ok = wr_ready_q[wq_head] && !cancel_q[wq_head];
-  assign rq_ok = rd_ready_q[rq_head] && !cancel_q[rq_head];
-  assign rd_pick = rq_head_valid && rq_ok;
+  // Queue, pick and store the walk jobs
   assign iss_busy = (s1_valid_q && s1_op_q.kind == OpIssue) ||
       (s2_valid_q && s2_op_q.kind == OpIssue);
-  assign iss_want = !iss_busy && !c0_valid_q && !pm_ctl_i.drain && !clr_i &&
-      ((wq_head_valid && wq_ok) || rd_pick);
-  assign check_want = !iss_busy && pm_ctl_i.drain && !clr_i && rd_pick;
-  assign pick_write = wq_head_valid && wq_ok && (!rd_pick || wr_turn_q);
-  assign iss_write = pick_write && !pm_ctl_i.drain;
-  assign c0_idx = iss_write ? wq_head : rq_head;
-  assign wq_drop = wq_head_valid && !wq_ok && !pm_ctl_i.drain && !clr_i;
-  assign wq_pop = (take_issue && iss_write) || wq_drop;
+  assign walk_load = s1_valid_q && s1_op_q.kind == OpIssue && !s1_op_q.check_only;
+  assign walk_send = s2_valid_q && s2_send;
 
-  // Drop a Read queue head that was cancelled or whose tag moved on, drain or not
-  assign rq_drop = rq_head_valid && !rq_ok && !clr_i;
-  assign rq_pop = (take_issue && !iss_write) || rq_drop;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_turn_q <= 1'b0;
-    end else if (clr_i) begin
-      wr_turn_q <= 1'b0;
-    end else if (take_issue && !pm_ctl_i.drain) begin
-      wr_turn_q <= !pick_write;
-    end
-  end
+  kh_cmdctx_walk #(
+      .Cfg(Cfg)
+  ) u_walk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (clr_i),
+      .drain_i     (pm_ctl_i.drain),
+      .commit_i    (st_commit_i),
+      .commit_tag_i(st_tag_i),
+      .jram_wr_i   (jram_wr_i),
+      .jram_job_i  (jram_job_i),
+      .mark_valid_i(s2_valid_q),
+      .rd_mark_i   (s2_rd_mark),
+      .wr_mark_i   (s2_wr_mark),
+      .mark_tag_i  (s2_op_q.tag),
+      .cancel_i    (cancel_q),
+      .pipe_busy_i (iss_busy),
+      .want_o      (walk_want),
+      .pick_tag_o  (c0_idx),
+      .take_i      (take_issue),
+      .load_i      (walk_load),
+      .load_tag_i  (s1_op_q.tag),
+      .send_i      (walk_send),
+      .job_o       (c0_job_o),
+      .valid_o     (c0_valid_o),
+      .ready_i     (c0_ready_i),
+      .busy_o      (walk_busy),
+      .rd_busy_o   (walk_rd_busy)
+  );
 
   // --------------------------------------------------------------------------
   // S0: one op per cycle
@@ -578,11 +383,11 @@ module kh_cmdctx_retire
   assign take_sent = !take_commit && !take_ab_late && !take_ev_late && !drop_hold_q &&
       sent_hold_q && !clr_i;
   assign take_issue = !take_commit && !take_ab_late && !take_ev_late && !drop_hold_q &&
-      !sent_hold_q && (iss_want || check_want);
+      !sent_hold_q && walk_want;
   assign take_ev = !take_commit && !take_ab_late && !take_ev_late && !drop_hold_q &&
-      !sent_hold_q && !(iss_want || check_want) && ev_io && !clr_i;
+      !sent_hold_q && !walk_want && ev_io && !clr_i;
   assign take_ab = !take_commit && !take_ab_late && !take_ev_late && !drop_hold_q &&
-      !sent_hold_q && !(iss_want || check_want) && !ev_io && ab_req_i && !ab_late && !clr_i;
+      !sent_hold_q && !walk_want && !ev_io && ab_req_i && !ab_late && !clr_i;
   assign ab_gnt_o = take_ab_late || take_ab;
 
   always_comb begin
@@ -779,30 +584,12 @@ module kh_cmdctx_retire
   always_comb begin
     inflight_d  = inflight_q;
     cancel_d    = cancel_q;
-    rd_ready_d  = rd_ready_q;
-    wr_ready_d  = wr_ready_q;
-    queued_d    = queued_q;
-    rd_queued_d = rd_queued_q;
     xbusy_d     = xbusy_q;
     xerr_seen_d = xerr_seen_q;
 
     // New command
     if (st_commit_i) begin
-      cancel_d[st_tag_i]   = 1'b0;
-      rd_ready_d[st_tag_i] = 1'b0;
-      wr_ready_d[st_tag_i] = 1'b0;
-    end
-
-    // Picked or dropped walk jobs
-    if (take_issue && !iss_write) begin
-      rd_ready_d[rq_head] = 1'b0;
-    end
-    if (rq_pop) begin
-      rd_queued_d[rq_head] = 1'b0;
-    end
-    if (wq_pop) begin
-      wr_ready_d[wq_head] = 1'b0;
-      queued_d[wq_head]   = 1'b0;
+      cancel_d[st_tag_i] = 1'b0;
     end
 
     // Admin events
@@ -822,18 +609,6 @@ module kh_cmdctx_retire
       if (s2_set_cancel) begin
         cancel_d[s2_op_q.tag] = 1'b1;
       end
-      if (s2_rd_mark) begin
-        rd_ready_d[s2_op_q.tag] = 1'b1;
-      end
-      if (s2_wr_mark) begin
-        wr_ready_d[s2_op_q.tag] = 1'b1;
-      end
-    end
-    if (wq_push) begin
-      queued_d[s2_op_q.tag] = 1'b1;
-    end
-    if (rq_push) begin
-      rd_queued_d[s2_op_q.tag] = 1'b1;
     end
 
     // Firmware transfer start
@@ -848,30 +623,18 @@ module kh_cmdctx_retire
     if (!rst_ni) begin
       inflight_q  <= '0;
       cancel_q    <= '0;
-      rd_ready_q  <= '0;
-      wr_ready_q  <= '0;
-      queued_q    <= '0;
-      rd_queued_q <= '0;
       xbusy_q     <= '0;
       xerr_seen_q <= '0;
       mcan_q      <= '0;
     end else if (clr_i) begin
       inflight_q  <= '0;
       cancel_q    <= '0;
-      rd_ready_q  <= '0;
-      wr_ready_q  <= '0;
-      queued_q    <= '0;
-      rd_queued_q <= '0;
       xbusy_q     <= '0;
       xerr_seen_q <= '0;
       mcan_q      <= '0;
     end else begin
       inflight_q  <= inflight_d;
       cancel_q    <= cancel_d;
-      rd_ready_q  <= rd_ready_d;
-      wr_ready_q  <= wr_ready_d;
-      queued_q    <= queued_d;
-      rd_queued_q <= rd_queued_d;
       xbusy_q     <= xbusy_d;
       xerr_seen_q <= xerr_seen_d;
       mcan_q      <= mcan_d;
@@ -926,241 +689,68 @@ module kh_cmdctx_retire
   assign dirty_tag_o = s2_op_q.tag;
 
   // --------------------------------------------------------------------------
-  // Retire queue
+  // Retire queue and completions
   // --------------------------------------------------------------------------
 
-  // Each retire is one S2 and clears the in-flight bit, so a tag is queued at
-  // most once and a queue of one entry per tag never fills
-  assign ret_in = '{tag: s2_op_q.tag, err: s2_ent_new.err_seen};
+  assign err_we = s2_valid_q && s2_err_wr && !clr_i;
 
-  kh_cmdctx_tagq #(
-      .T    (ret_t),
-      .Depth(NumTags)
-  ) u_ret_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clr_i       (clr_i),
-      .push_i      (s2_retire),
-      .push_data_i (ret_in),
-      .head_valid_o(ret_out_valid),
-      .head_o      (ret_out),
-      .pop_i       (ret_pop),
-      .empty_o     (ret_empty)
+  kh_cmdctx_cpl #(
+      .Cfg (Cfg),
+      .SetW(SetW),
+      .WayW(WayW)
+  ) u_cpl (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clr_i          (clr_i),
+      .ret_valid_i    (s2_retire),
+      .ret_tag_i      (s2_op_q.tag),
+      .ret_err_i      (s2_ent_new.err_seen),
+      .err_we_i       (err_we),
+      .err_tag_i      (s2_op_q.tag),
+      .err_status_i   (s2_err_status),
+      .fc_valid_i     (fc_valid_i),
+      .fc_tag_i       (fc_tag_i),
+      .fc_dw0_i       (fc_dw0_i),
+      .fc_status_i    (fc_status_i),
+      .fc_ready_o     (fc_ready_o),
+      .ctx_req_o      (ctx_req_o),
+      .ctx_tag_o      (ctx_tag_o),
+      .ctx_gnt_i      (ctx_gnt_i),
+      .ctx_rsp_i      (ctx_rsp_i),
+      .ctx_sqid_i     (ctx_sqid_i),
+      .ctx_cqid_i     (ctx_cqid_i),
+      .ctx_cid_i      (ctx_cid_i),
+      .ctx_tracked_i  (ctx_tracked_i),
+      .ctx_set_i      (ctx_set_i),
+      .ctx_way_i      (ctx_way_i),
+      .free_o         (free_o),
+      .free_set_o     (free_set_o),
+      .free_way_o     (free_way_o),
+      .fail_cpl_i     (fail_cpl_i),
+      .fail_valid_i   (fail_valid_i),
+      .fail_ready_o   (fail_ready_o),
+      .cpl_req_o      (cpl_req_o),
+      .cpl_req_valid_o(cpl_req_valid_o),
+      .cpl_req_ready_i(cpl_req_ready_i),
+      .busy_o         (cpl_busy)
   );
 
-  // First error of each I/O command
-  kh_rf_1r1w #(
-      .Width(StatusW),
-      .Depth(NumTags)
-  ) u_err_ram (
-      .clk_i  (clk_i),
-      .re_i   (cp_issue && cp_need_err),
-      .raddr_i(TagAddrW'(cp_src_tag)),
-      .rdata_o(eram_rdata),
-      .we_i   (s2_valid_q && s2_err_wr && !clr_i),
-      .waddr_i(TagAddrW'(s2_op_q.tag)),
-      .wdata_i(s2_err_status)
-  );
-
-  // --------------------------------------------------------------------------
-  // Walk job RAM
-  // --------------------------------------------------------------------------
-
-  // Job RAM for walk jobs not yet sent
-  assign jram_wjob = '{
-          to_host: jram_job_i.to_host,
-          sgl: jram_job_i.sgl,
-          dptr1: jram_job_i.dptr1,
-          dptr2: jram_job_i.dptr2,
-          host_len: jram_job_i.host_len,
-          fmt: jram_job_i.fmt,
-          pract: jram_job_i.pract,
-          prchk: jram_job_i.prchk,
-          ref_tag: jram_job_i.ref_tag,
-          app_tag: jram_job_i.app_tag,
-          app_mask: jram_job_i.app_mask,
-          num_chunks: jram_job_i.num_chunks
-      };
-
-  // The entry commit owns S0 in its cycle, so a pick never meets the write
-  kh_sram_sp #(
-      .Width(JobW),
-      .Depth(NumTags)
-  ) u_job_ram (
-      .clk_i  (clk_i),
-      .en_i   (jram_wr_i || (take_issue && !pm_ctl_i.drain)),
-      .we_i   (jram_wr_i),
-      .addr_i (jram_wr_i ? jram_job_i.tag : c0_idx),
-      .wdata_i(jram_wjob),
-      .rdata_o(jram_rdata)
-  );
-
-  assign jram_rjob = rd_job_t'(jram_rdata);
-
-  // Take the job at S1 and offer it if S2 still finds it wanted
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      c0_valid_q <= 1'b0;
-    end else if (clr_i) begin
-      c0_valid_q <= 1'b0;
-    end else begin
-      if (s2_valid_q && s2_send) begin
-        c0_valid_q <= 1'b1;
-      end else if (c0_ready_i) begin
-        c0_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s1_valid_q && s1_op_q.kind == OpIssue && !s1_op_q.check_only) begin
-      c0_job_q <= '{
-          tag: s1_op_q.tag,
-          to_host: jram_rjob.to_host,
-          sgl: jram_rjob.sgl,
-          dptr1: jram_rjob.dptr1,
-          dptr2: jram_rjob.dptr2,
-          host_len: jram_rjob.host_len,
-          fmt: jram_rjob.fmt,
-          pract: jram_rjob.pract,
-          prchk: jram_rjob.prchk,
-          ref_tag: jram_rjob.ref_tag,
-          app_tag: jram_rjob.app_tag,
-          app_mask: jram_rjob.app_mask,
-          fw_slot: 1'b0,
-          slot: '0,
-          num_chunks: jram_rjob.num_chunks
-      };
-    end
-  end
-
-  assign c0_valid_o = c0_valid_q;
-  assign c0_job_o = c0_job_q;
-
-  // --------------------------------------------------------------------------
-  // Completions
-  // --------------------------------------------------------------------------
-
-  // Choose the next completion to look up
-  assign cp_sel_fw = fc_valid_i;
-  assign cp_src_valid = fc_valid_i || ret_out_valid;
-  assign cp_src_tag = cp_sel_fw ? fc_tag_i : ret_out.tag;
-  assign cp_need_err = !cp_sel_fw && ret_out.err;
-  assign cp_can = !cp1_valid_q && (!cp2_valid_q || cp2_push);
-  assign ctx_req_o = cp_src_valid && cp_can;
-  assign ctx_tag_o = cp_src_tag;
-  assign cp_issue = ctx_req_o && ctx_gnt_i;
-  assign fc_ready_o = cp_issue && cp_sel_fw;
-  assign ret_pop = cp_issue && !cp_sel_fw;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cp1_valid_q <= 1'b0;
-      cp2_valid_q <= 1'b0;
-    end else if (clr_i) begin
-      cp1_valid_q <= 1'b0;
-      cp2_valid_q <= 1'b0;
-    end else begin
-      cp1_valid_q <= cp_issue;
-      if (cp1_valid_q) begin
-        cp2_valid_q <= 1'b1;
-      end else if (cp2_push) begin
-        cp2_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cp_issue) begin
-      cp1_fw_q     <= cp_sel_fw;
-      cp1_err_q    <= cp_need_err;
-      cp1_tag_q    <= cp_src_tag;
-      cp1_dw0_q    <= fc_dw0_i;
-      cp1_status_q <= fc_status_i;
-    end
-    if (cp1_valid_q) begin
-      cp2_q.tag    <= cp1_tag_q;
-      cp2_q.sqid   <= ctx_sqid_i;
-      cp2_q.cqid   <= ctx_cqid_i;
-      cp2_q.cid    <= ctx_cid_i;
-      cp2_q.dw0    <= cp1_fw_q ? cp1_dw0_q : '0;
-      cp2_q.status <= cp1_fw_q ? cp1_status_q :
-                      cp1_err_q ? kh_status_t'(eram_rdata) : StatusOk;
-      cp2_free_q   <= ctx_tracked_i;
-      cp2_set_q    <= ctx_set_i;
-      cp2_way_q    <= ctx_way_i;
-    end
-  end
-
-  // Failed entries have the FIFO first
-  assign fail_ready_o = cfifo_in_ready;
-  assign cp2_push = cp2_valid_q && cfifo_in_ready && !fail_valid_i;
-  assign cfifo_in_valid = fail_valid_i || cp2_push;
-  assign cfifo_in = fail_valid_i ? fail_cpl_i : cp2_q;
-
-  kh_fifo #(
-      .T    (kh_cpl_req_t),
-      .Depth(2)
-  ) u_cpl_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clr_i      (clr_i),
-      .in_valid_i (cfifo_in_valid),
-      .in_ready_o (cfifo_in_ready),
-      .in_data_i  (cfifo_in),
-      .out_valid_o(cpl_req_valid_o),
-      .out_ready_i(cpl_req_ready_i),
-      .out_data_o (cpl_req_o),
-      .count_o    (cfifo_count)
-  );
-
-  // Free the CID entry with the completion
-  assign free_o     = cp2_push && cp2_free_q;
-  assign free_set_o = cp2_set_q;
-  assign free_way_o = cp2_way_q;
-
-  // Sink fields that are fixed for I/O commands
+  // Sink fields that this stage does not use
   logic unused_fields;
-  assign unused_fields = ^{pm_ctl_i.stop_fetch, pm_ctl_i.flr, pm_ctl_i.quiesced, jram_job_i.fw_slot,
-                           jram_job_i.slot, cfifo_count, sent_in_ready};
+  assign unused_fields = ^{pm_ctl_i.stop_fetch, pm_ctl_i.flr, pm_ctl_i.quiesced, sent_in_ready};
 
   // During a drain kh_ptrwalk takes no walk job, and the phases of commands in
   // flight are the work of the units that hold them, so only work that moves
   // on by itself keeps the unit busy. The clear then drops the rest. The Read
   // queue empties in a drain too, because each ready Read is handed over once.
-  assign busy_o = (!pm_ctl_i.drain && ((|inflight_q) || (|xbusy_q) || c0_valid_q || !wq_empty)) ||
-      !rq_empty || ev_valid_q || sent_hold_q || drop_hold_q || s1_valid_q ||
-      s2_valid_q || !ret_empty || cp1_valid_q || cp2_valid_q || cpl_req_valid_o;
-
+  assign busy_o = (!pm_ctl_i.drain && ((|inflight_q) || (|xbusy_q) || walk_busy)) || walk_rd_busy ||
+      ev_valid_q || sent_hold_q || drop_hold_q || s1_valid_q || s2_valid_q || cpl_busy;
 `ifndef SYNTHESIS
-  // The context answers the completion read in the next cycle
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cp1_valid_q == ctx_rsp_i);
-
-  // Completions are held until taken
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
-    cpl_req_valid_o && !cpl_req_ready_i |=> cpl_req_valid_o && $stable(
-      cpl_req_o
-  ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
-    c0_valid_o && !c0_ready_i |=> c0_valid_o && $stable(
-      c0_job_o
-  ));
+  // Firmware transfer ends are held until taken
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
     xd_valid_o && !xd_ready_i |=> xd_valid_o && xd_tag_o == $past(
       xd_tag_o
   ));
-
-  // Events are held by their sources until taken
-  for (genvar s = 0; s < NumEvtSrc; s++) begin : g_evt_assert
-    assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
-      evt_valid_i[s] && !evt_ready_o[s] |=> evt_valid_i[s] && $stable(
-        evt_i[s]
-    ));
-  end
-
-  // One event source at a time, and no event passes an older one
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ev_gnt));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (|evt_valid_i) |-> (|ev_gnt));
 
   // One op per cycle at S0
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
@@ -1204,16 +794,6 @@ module kh_cmdctx_retire
     s2_valid_q && s2_op_q.kind == OpMjDrop |-> s2_live && s2_cancel_old &&
     !s2_ent_q.media_done && !s2_ent_q.media_held);
 
-  // A marked Write or DSM walk job has its tag queued
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (wr_ready_q & ~queued_q) == '0);
-
-  // A ready Read that is not cancelled has its tag queued
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (rd_ready_q & ~cancel_q & ~rd_queued_q) == '0);
-
-  // Reads and Writes are marked on their own vectors
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (rd_ready_q & wr_ready_q) == '0);
-
   // Firmware transfers only on admin tags, one at a time each
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     xs_valid_i |-> (32'(xs_tag_i) < AdmTags) && !xbusy_q[AdmIdxW'(xs_tag_i)]);
@@ -1226,21 +806,9 @@ module kh_cmdctx_retire
   assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
     ev_valid_q && ev_q.kind == EvError && ev_adm |-> cancel_q[ev_q.tag] || xbusy_q[ev_aidx]);
 
-  // The job RAM is never read and written in one cycle
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(jram_wr_i && take_issue && !pm_ctl_i.drain));
-
   // The cancelled-media count matches the flops and the RAM
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(mcan_q) <= NumTags);
   assert property (@(posedge clk_i) disable iff (!rst_ni) inflight_q == '0 |-> mcan_q == '0);
-
-  // A Write walk queue head that cannot go is dropped within a cycle
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
-    wq_head_valid && !wq_ok && !pm_ctl_i.drain |-> wq_pop);
-
-  // A Read queue head that cannot go is dropped, drain or not
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clr_i)
-    rq_head_valid && !rq_ok |-> rq_pop);
 `endif
 
 endmodule

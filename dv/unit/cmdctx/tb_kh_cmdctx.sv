@@ -1372,10 +1372,10 @@ module tb_kh_cmdctx;
 
   task automatic on_clock();
     // Track the depth of the retire queue
-    if (dut.u_retire.u_ret_queue.ram_count_q + dut.u_retire.u_ret_queue.head_valid_q >
+    if (dut.u_retire.u_cpl.u_ret_queue.ram_count_q + dut.u_retire.u_cpl.u_ret_queue.head_valid_q >
         stat_cpl_peak_queue) begin
-      stat_cpl_peak_queue = dut.u_retire.u_ret_queue.ram_count_q +
-          dut.u_retire.u_ret_queue.head_valid_q;
+      stat_cpl_peak_queue = dut.u_retire.u_cpl.u_ret_queue.ram_count_q +
+          dut.u_retire.u_cpl.u_ret_queue.head_valid_q;
     end
 
     // Count host and media done events of one tag that meet at the port
