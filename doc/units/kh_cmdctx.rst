@@ -587,7 +587,9 @@ retires only after both phases were reported, that each command completes
 exactly once, the cancel level at each completion, that its stimulus
 sends no error event after both done events of a command, that ``busy_o`` is high
 while I/O commands are in flight and low when idle, and that no port is
-active in reset. A cycle watchdog ends a hung run. Every test runs in both
+active in reset. In every cycle it compares the three fence counts with the
+chunk ends on its path model, and outside a drain it checks that ``busy_o``
+is high while the path holds any. Firmware completions must not be refused. A cycle watchdog ends a hung run. Every test runs in both
 builds from random initial state.
 
 =====================  ====================================================
@@ -636,12 +638,14 @@ cmdctx_drain           entries refused in a drain, an entry in the
                        with Write jobs still parked, Reads with their media
                        phase done that wait for a walker, every tag free
                        after the clear
-cmdctx_random(_seed3)  all of the above mixed, with aborts and admin
-                       traffic, then a reset in mid traffic and an entry in
-                       the first cycle after it
-cmdctx_random_idle     cmdctx_random with ``+idle_rand``, which draws the
-                       path model from the main random stream; without the
-                       path model it repeats cmdctx_random
+cmdctx_random(_seed3)  all of the above mixed, with aborts, admin traffic
+                       and the path model, then a drain and clear and a
+                       reset, each in mid traffic with chunk ends on the
+                       path, and an entry in the first cycle after the reset
+cmdctx_random_idle     cmdctx_random with ``+idle_rand``: after each phase
+                       chunk ends of retired commands stay on a slow path
+                       with no command in flight, so that only the fence
+                       counts keep ``busy_o`` high
 =====================  ====================================================
 
 The following deliberate test bugs were applied to a copy of the RTL, never

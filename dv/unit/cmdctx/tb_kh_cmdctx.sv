@@ -269,6 +269,10 @@ module tb_kh_cmdctx;
   int stat_fenced;
   int stat_fence_max;
   int stat_path_peak;
+  int stat_path_busy;
+  int stat_idle_path;
+  int path_peak_clear;
+  int path_peak_reset;
   // Read walk jobs expected in the order their chunk 0 was taken
   bit c0_order_on;
   int c0_order_q[$];
@@ -702,6 +706,21 @@ module tb_kh_cmdctx;
     media_fill_out_i <= fill_out;
   endfunction
 
+  // Compare the fence counts with the path, before the moves of this cycle
+  function automatic void check_path_counts();
+    if (int'(dut.u_tags.occ_pi_q) != path_pi.size() || int'(dut.u_tags.occ_buf_q) != path_buf.size() ||
+        int'(dut.u_tags.occ_fill_q) != path_fill.size()) begin
+      fail($sformatf("fence counts %0d, %0d and %0d against %0d, %0d and %0d on the path",
+                     dut.u_tags.occ_pi_q, dut.u_tags.occ_buf_q, dut.u_tags.occ_fill_q, path_pi.size(),
+                     path_buf.size(), path_fill.size()));
+    end
+    if (path_pi.size() + path_buf.size() + path_fill.size() > 0) begin
+      stat_path_busy++;
+      // The unit's clock must run while the counts follow the path
+      if (!pm_ctl_i.drain && !clr_i && !busy_o) fail("busy_o low with chunk ends on the path");
+    end
+  endfunction
+
   // Fail when a tag is given to a new command while a chunk end of its cancelled old use is on the path
   function automatic void check_path_reuse(Cmd c, int tag);
     Cmd on_path[$];
@@ -785,6 +804,7 @@ module tb_kh_cmdctx;
       media_room_i[2]   <= ($urandom_range(99) < room_pct);
       cpl_req_ready_i   <= ($urandom_range(99) < rdy_cpl_pct);
 
+      check_path_counts();
       move_path();
     end
   end
@@ -917,7 +937,12 @@ module tb_kh_cmdctx;
           send_ev(c, EvSrcMedia, EvChunk0Ready, c.tag, StatusOk);
         end
         if (tb_epoch != my_epoch) return;
-        if (c.err_where == 2) send_errors(c, 1'b1);
+        // Host-side errors come from units that start with the walk job, which a drain never sends
+        if (c.err_where == 2) begin
+          while (!c.walk_seen && !c.cpl_seen && tb_epoch == my_epoch) @(posedge clk_i);
+          if (tb_epoch != my_epoch) return;
+          if (c.walk_seen) send_errors(c, 1'b1);
+        end
         return;
       end
       if (c.err_where != 1 || c.c0_late) begin
@@ -1690,6 +1715,7 @@ module tb_kh_cmdctx;
   // Post the completion of a held admin entry
   task automatic fw_complete(Cmd c);
     logic [7:0] ep;
+    logic [31:0] op;
     c.adm_dw0 = $urandom;
     c.adm_status =
         m.st(3'($urandom_range(0, 1)), 8'($urandom_range(0, 255)), 1'($urandom_range(1)));
@@ -1699,6 +1725,11 @@ module tb_kh_cmdctx;
     get_epoch(ep);
     c.adm_cpl_posted = 1'b1;
     rb_write(RegCplGo, 32'(ep));
+    // A refused completion would leave the tag held by firmware
+    rb_read(RegOpStatus, op);
+    if (op[0] || op[3]) begin
+      fail($sformatf("completion of admin tag %0d refused, OP_STATUS %h", c.tag, op));
+    end
     for (int i = 0; i < adm_held_tags.size(); i++) begin
       if (adm_held_tags[i] == c.tag) begin
         adm_held_tags.delete(i);
@@ -3190,13 +3221,14 @@ module tb_kh_cmdctx;
   // Everything at once, with a reset in mid traffic
   task automatic test_random();
     Cmd c;
+    // The firmware thread keeps its own handle, because the sender thread writes c meanwhile
+    Cmd fw_cmd;
     Cmd adm [$];
     Cmd live[$];
     m.err_pct = 15;
-    // Chunk ends of the Writes and of other traffic on the path, only on request, because the path
-    // model went out of step with the fence counts in a lean run with resets and clears
-    path_model = $test$plusargs("path");
-    path_bg_pct = path_model ? 30 : 0;
+    // Chunk ends of the Writes and of other traffic on the path
+    path_model = 1'b1;
+    path_bg_pct = 30;
     for (int phase = 0; phase < 3; phase++) begin
       $display("random: phase %0d", phase);
       fork
@@ -3228,15 +3260,15 @@ module tb_kh_cmdctx;
               end
             end
             if (live.size() > 0) begin
-              c = live[$urandom_range(0, live.size()-1)];
-              abort_cmd(c);
+              fw_cmd = live[$urandom_range(0, live.size()-1)];
+              abort_cmd(fw_cmd);
             end
             live.delete();
             foreach (adm_list[i]) begin
               if (!adm_list[i].adm_popped) begin
-                fw_pop(c);
-                if ($urandom_range(1)) fw_xfer(c, $urandom_range(3) == 0);
-                fw_complete(c);
+                fw_pop(fw_cmd);
+                if ($urandom_range(1)) fw_xfer(fw_cmd, $urandom_range(3) == 0);
+                fw_complete(fw_cmd);
                 break;
               end
             end
@@ -3252,15 +3284,44 @@ module tb_kh_cmdctx;
         fw_pop(c);
         fw_complete(c);
       end
+      // With +idle_rand, slow the path while the last commands retire, so that only
+      // chunk ends keep the unit busy for a while
+      if (idle_main_stream) begin
+        path_bg_pct = 0;
+        path_move_pct = 3;
+      end
       wait_idle();
+      if (idle_main_stream) begin
+        // Leave chunk ends of retired commands on the path
+        repeat ($urandom_range(4, 12)) path_wait.push_back(null);
+        while (path_wait.size() + path_pi.size() + path_buf.size() + path_fill.size() > 0) begin
+          @(posedge clk_i);
+          if (io_outstanding == 0) stat_idle_path++;
+        end
+        $display("random: %0d cycles with chunk ends on the path and no command in flight", stat_idle_path);
+        path_bg_pct = 30;
+        path_move_pct = 60;
+      end
       check_quiet();
     end
+
+    $display("random: drain and clear in mid traffic");
+    for (int i = 0; i < 200; i++) send(m.good_cmd($urandom_range(0, 4), $urandom_range(1, 128)));
+    wait_cycles($urandom_range(300, 600));
+    path_peak_clear = path_pi.size() + path_buf.size() + path_fill.size();
+    drain_and_clear();
+    wait_idle();
+    check_quiet();
+    for (int i = 0; i < 200; i++) send(m.good_cmd($urandom_range(0, 4), $urandom_range(1, 128)));
+    wait_idle();
+    check_quiet();
 
     $display("random: reset in mid traffic");
     for (int i = 0; i < 200; i++) send(m.good_cmd($urandom_range(0, 4), $urandom_range(1, 128)));
     wait_cycles($urandom_range(300, 600));
     // An entry offered in the first cycle after reset; the table is empty then
     c = m.good_cmd(ClsRead, 7);
+    path_peak_reset = path_pi.size() + path_buf.size() + path_fill.size();
     do_reset(5, c);
     wait_sent();
     if (c.exp != m.st(SctGeneric, ScInvalidNs, 1)) fail("model kept the namespace table in reset");
@@ -3269,6 +3330,10 @@ module tb_kh_cmdctx;
     for (int i = 0; i < 300; i++) send(m.good_cmd($urandom_range(0, 4), $urandom_range(1, 128)));
     wait_idle();
     check_quiet();
+    $display("random: %0d chunk ends on the path at the clear and %0d at the reset, path busy in %0d cycles",
+             path_peak_clear, path_peak_reset, stat_path_busy);
+    if (stat_path_busy == 0) fail("the path model never held a chunk end");
+    if (idle_main_stream && stat_idle_path == 0) fail("no idle cycle with chunk ends on the path");
   endtask
 
   // --------------------------------------------------------------------------
