@@ -113,8 +113,10 @@ Features not built
    * - Feature
      - Status
    * - Module size
-     - kh_cmdctx_retire (about 880 lines of logic) is not split at about 600 lines, and kh_regs_ptr is about 816
-       lines with its assertions. kh_media was split into submodules and keeps about 606 lines of logic.
+     - Counted as the lines that are neither blank nor comments, outside the assertion blocks, with declarations
+       and instance port lists included, kh_cpl (730), kh_sqarb (699), kh_dmard (657), kh_media (655) and kh_cmdctx
+       (648) are above 600, as is the top, kh_nvme (1,025, mostly instances). Without declarations and port
+       connections no module has more than 430 lines. None of these five modules is split further.
    * - Tables in RAM
      - The main tables of kh_regs, kh_cmdctx, kh_buf, kh_dmard, kh_ptrwalk and kh_cpl are in register files
        (doc/synthesis.rst, "Tables in RAMs"), but kh_cmdctx (62,869 cells), kh_buf (35,761 with its data path in
@@ -130,23 +132,28 @@ Features not built
 Thin margins
 ------------
 
+The SDC has no clock uncertainty, so each slack in this table is the whole margin. The hold repair aims at 20 ps
+(``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), and the routed wires take a few picoseconds of it back. The layouts
+are those of doc/synthesis.rst, "Layouts" (``make pnr PNR_TOP=<unit> KH_BUILD=<build> NUM_CORES=3``).
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
    * - Target
      - Margin
+   * - Hold at BC, kh_pi layout
+     - 13.3 ps, 0.6% of the period, on the removal of ``rst_ni`` at the flops of the read direction.
+   * - Hold at BC, kh_cpl layout
+     - 16.7 ps, 0.8% of the period.
    * - Hold at BC, kh_irq layout
-     - 17.1 ps, 0.8% of the period (``make pnr PNR_TOP=kh_irq KH_BUILD=small``). The SDC has no clock uncertainty, so
-       each slack in this table is the whole margin. The hold repair aims at 20 ps (``HOLD_SLACK_MARGIN`` in
-       ``syn/config.mk``), and the routed wires took a few picoseconds of it back.
+     - 17.1 ps, 0.8% of the period.
+   * - Hold at BC, kh_pm and kh_dmawr layouts
+     - 18.5 ps each, 0.9% of the period.
    * - Hold at BC, kh_regs layout
-     - 19.0 ps, 0.9% of the period (``make pnr PNR_TOP=kh_regs KH_BUILD=small``).
-   * - Hold at BC, kh_pm layout
-     - 19.0 ps, 0.9% of the period (``make pnr PNR_TOP=kh_pm``).
-   * - Setup at WC, kh_pi layout
-     - 30.6 ps, 1.5% of the period, and hold at BC 19.2 ps, 0.9% (``make pnr PNR_TOP=kh_pi KH_BUILD=small``, under the
-       earlier 40% port budget).
+     - 19.0 ps, 0.9% of the period.
+   * - Setup at WC, kh_dmawr layout
+     - 29.5 ps, 1.4% of the period, from ``axi_wr_rsp_i`` to the counts of the write-response tracker.
    * - Setup at WC, kh_ptrwalk alone before placement
      - 17.0 ps, 0.8% of the period, on the count flops of a walker's hold FIFO to ``rd_chunk_room_o``, whose output
        share is 85% (``ABC_AREA=1 make synth SYNTH_TOPS=kh_ptrwalk KH_BUILD=small NUM_CORES=1``). kh_ptrwalk has no
@@ -246,6 +253,20 @@ Weaknesses found by reasoning or by probes
      - A chunk is delivered only when its walker has a free hold place (HL-1 in doc/design_review.rst). The
        ``media`` and ``ptrwalk`` unit testbenches tie the new room input to 1 or leave the output open, so only the
        top-level tests exercise the rule.
+   * - kh_media
+     - A status is matched from the third cycle after it reaches the head of its queue, once it has read its
+       context's counts and window slot from their register files, and only the 4-place status queue absorbs a
+       burst. Status rates above one per 3 cycles for a long stretch have not been tested. A write of one of those
+       tables after the read restarts the match, which matters only for stray statuses, and no unit or top-level
+       run has reached that restart.
+   * - kh_media
+     - The tag-to-context map and the tag of each context stay in flops, because three and seven readers match
+       them in the cycle an item is offered, and moving them into register files needs a pipeline stage. At the
+       full size the map has 512 entries behind three 512-way selects.
+   * - kh_media
+     - A context is released one per cycle from a registered pick, so ``media_room_o`` rises one cycle after a
+       release. kh_cmdctx only waits for room, and ``media_job_ready_o`` is low in the cycle after a job is taken,
+       while the context opens from a staged copy. Both cost rate only.
    * - kh_ptrwalk
      - A chunk that needs more than 66 SGL entries besides its current one (data blocks shorter than 64 bytes on
        average) is opened when the walker's 66 places are full, before all of its descriptors are read. The walker
@@ -305,13 +326,6 @@ Weaknesses found by reasoning or by probes
        fetch wakes every sleeping SQ. The design review of the sleep (doc/design_review.rst) worked from its
        documents.
    * - kh_sqarb
-     - The conflict check of stage E reads the go bit and CQ left in stage F without its valid bit. A grant whose
-       CQ matches the last grant that issued is therefore cancelled once when stage F is empty, and its SQ requests
-       again, so its fetch starts one pass of the grant pipeline later (an SQ that is served alone meets this on
-       every fetch). It costs latency only. Because such a grant is cancelled before it can go to sleep,
-       ``sqarb_sleep_fetch_error`` puts a fetch of another CQ between the two grants to reach the race with a
-       failed fetch. Seen in a probe of the unit testbench and not fixed.
-   * - kh_sqarb
      - The kh_nvme assertion that kh_sqarb is clocked for a CQ head write report while an SQ sleeps, and through
        the delay of a posting, has not been run against a planted fault. By reasoning, the earlier wake on decode
        alone also met it, because kh_pm holds every enable for at least 2 cycles.
@@ -319,16 +333,17 @@ Weaknesses found by reasoning or by probes
      - Each SQ keeps its CQ id in flops (129 x 8 at full size) with two compares against the room events, so that
        every sleeping SQ is matched in one cycle. The area of this has not been synthesized.
    * - kh_sqarb
-     - ``ready_wake_o`` compares all 129 bits of ``sq_nonempty_i`` with the ready set and reaches the enable flop of
-       kh_pm in the same cycle. The timing of this path has not been synthesized.
+     - ``ready_wake_o`` comes from a flop that notes, in a clocked cycle of a stop, that a non-empty SQ is kept out
+       of the ready set, so the rise of the fetch enable raises no wake. An SQ rung before CSTS.RDY rises is
+       therefore fetched only after the next wake of kh_sqarb, at the latest the next SQ tail doorbell. The host
+       must wait for CSTS.RDY before ringing, so this costs nothing to a host that keeps the rule, and no test
+       rings early. The flop is loaded from ``sq_nonempty_i``, which rises up to 3 cycles after the doorbell that
+       wakes the unit, inside the 4-cycle hold of kh_pm, with one cycle of margin.
    * - kh_sqarb
-     - While two or more admin entries wait for an admin tag (for example when firmware holds eight Asynchronous Event
-       Requests and the host sends more admin commands), the second one stays offered on the admin channel. kh_sqarb
-       then reports busy and the offer keeps kh_cmdctx awake, so neither clock is gated until firmware completes an
-       admin command. One waiting admin entry is held in kh_cmdctx and keeps no clock on. The per-kind channels
-       (a second output queue of four entries in kh_sqarb and a second port register in kh_cmdctx, in place of the
-       park register) have not been synthesized, so their area and the timing of the hand-off pick at 480 MHz are
-       not measured.
+     - The per-kind entry channels (the admin queue of four entries beside the I/O queue) and the registered ready
+       wake have been synthesized only in kh_sqarb alone at the layout size, where it meets its budgets with 240.3
+       ps (31,215 cells, ABC area script) and 178.0 ps (speed script) of setup slack before placement (``make synth
+       SYNTH_TOPS=kh_sqarb KH_BUILD=small NUM_CORES=1``). The full size, with 129 SQs, was not synthesized alone.
    * - kh_pm
      - A drain raises its reset event after every unit has been idle for 20 cycles. The count covers the 16 cycles
        in which kh_media may still act on a cancel that kh_cmdctx took (DR3-4), a bound that kh_nvme asserts, and
@@ -378,11 +393,12 @@ Weaknesses found by reasoning or by probes
        24 tiles and the 9 RAMs make 33 macros in a unit of 35,761 cells, and no layout has placed them yet. The
        return queues grew from 8 to 32 places with this, which lets a read port run further ahead of its consumer.
    * - kh_buf
-     - A firmware allocation whose candidate slot was taken in the cycle before is answered with a retry and is
-       offered again two cycles later. Nothing bounds the number of retries: other allocations, each executed in
-       the cycle before the retry, would keep it waiting as long as they go on. No test measures the wait. The
-       firmware model of the top-level testbench offers a refused allocation again after 200 cycles, so of the
-       top-level tests only ``top_fw_slot_alloc`` fails on a refused firmware allocation.
+     - Read allocations of kh_media, and the slot set aside for port 0, wait while a firmware allocation is offered
+       or executed, also while it waits with every slot in use, so a freed slot goes to firmware first. No test
+       measures how long a read allocation or the first port 0 chunk header waits behind firmware. kh_nvme asserts
+       that a read allocation without a walker is answered within 32 cycles, and such an allocation can now wait
+       about 17 cycles behind a firmware allocation. The worst case of the firmware bound (16 cycles from the first
+       offer, with the three other clients requesting in every cycle) is asserted in every test but built by none.
    * - kh_buf
      - ``SlotSetReady`` checks the slot's state and class but not its owner tag. kh_media sends it only for a slot
        that its window holds for the status's command, so a status that names another command's slot is dropped
@@ -407,14 +423,6 @@ Weaknesses found by reasoning or by probes
        ``top_stale_fill`` is the held media request stream, which the bound leaves out, but which held cycles
        make up the wait of ``top_abort_storm`` was not measured. The bound in exits, which kh_cmdctx_tags asserts,
        held in both.
-   * - kh_cmdctx unit testbench
-     - The path model of the fence test can also run inside ``cmdctx_random`` (``+path``). A lean run of it with
-       seed 1 went out of step with the fence counts during the resets and clears of that test (counts of 1, 1 and
-       1 in kh_cmdctx against 0, 2 and 0 in the model) and stopped with the mailbox empty for 20,000 cycles. The
-       cause, a race of the testbench at a reset or clear or a fault of the counts, was not found, so
-       ``cmdctx_random`` runs without the path model and the counts are not tested across a reset or clear in
-       mid traffic. ``cmdctx_random_idle``, which only moved the path draws onto the main random stream, then
-       repeats ``cmdctx_random``.
    * - kh_cmdctx
      - The fence counts of kh_cmdctx can miss chunk ends in a drain, because the unit's clock may stop then. An exit
        at a zero count is ignored there and the clear zeroes the counts, so this relies on every drain ending in a
@@ -461,11 +469,13 @@ Weaknesses found by reasoning or by probes
        as a group in ``rtl/lint/verilator_small.vlt`` and were not reviewed site by site, so an index that could
        exceed its table at that size would not be reported.
    * - kh_sqarb
-     - An SQ deleted while its fetch waits for host read data, and created again before that fetch ends, takes the
-       old fetch's head write, and the new queue then shows stale entries from that head on (design review RG-3).
-       Firmware that completes a Delete I/O Submission Queue only when INFLIGHT shows no entry of the SQ, as
-       doc/interface.rst requires, never meets the case, because INFLIGHT counts a fetch from its issue. kh_sqarb
-       itself does not refuse the create or drop the old head write, and no test makes firmware break the rule.
+     - A create of an SQ drops every fetch of it whose last beat has not been judged (design review RG-3), but a
+       fetch whose last beat was judged before the create still hands its entries on after the create, with the
+       SQ's id and the CQ it was fetched for. If the new SQ uses the same CQ, they look like commands of the new
+       queue. The entries can be in the fetch buffer, the output queue or kh_cmdctx. Firmware that completes a
+       Delete I/O Submission Queue only when INFLIGHT shows no entry of the SQ, as doc/interface.rst requires,
+       never meets the case, and ``top_sq_recreate_fetch`` covers only the dropped fetch. The new queue's first
+       fetch also waits for the dropped fetch to end, up to one host read latency.
    * - kh_regs
      - The 14 register file copies behind ``sq_rd``, ``cq_free``, ``cq_rd``, ``sqhd`` and the firmware view are
        read in every cycle, idle cycles included, because the consumers give no read enable (design review RG-4).
