@@ -13,7 +13,7 @@ kh_dmard           intake, stream contexts, drain scheduler, events and
                    walker release
 kh_dmard_issue     burst cutting and issue, tag accounting, burst lists
 kh_dmard_segq      segment queues of all contexts in one register file
-kh_dmard_reorder   R intake, four bank write queues and four reorder banks
+kh_dmard_reorder   R intake, four reorder banks with a parking register each
 kh_dmard_align     drain pipeline, realigner and output queue
 ================== ==========================================================
 
@@ -89,18 +89,22 @@ Reorder RAM
 The reorder RAM is four single-port banks of 256 x 256 bits (``kh_sram_sp``).
 Beat b of tag t is in bank b[1:0] at row {t, b[3:2]}. An R beat is registered
 in an intake stage while the beat count of its ID is read from a register
-file, and then goes into a write queue of 4 in front of its bank, so beats of
-different IDs may interleave in any order. The beat count is written back in
-the same stage, and a beat of the same ID in the next cycle takes the written
-value from a forwarding register. A drain read has the bank unless the bank's
-queue holds 3 or more beats. ``r_ready`` comes from flops and is high while
-every bank queue holds at most 2 beats and the done queue at most 6 bursts.
+file, so beats of different IDs may interleave in any order. The beat count
+is written back in the same stage, and a beat of the same ID in the next
+cycle takes the written value from a forwarding register. The beat is written
+to its bank from this stage. If the drain reads that bank in the same cycle,
+or the bank's parking register holds a beat, the beat is parked in that
+register instead. A parked beat has the bank in the next cycle, because the
+drain does not read a bank whose parking register is full. So each bank
+takes one write per cycle, and a beat arriving behind a parked one takes its
+place as it is written. ``r_ready`` comes from flops and is high while the
+done queue holds at most 6 bursts. The banks never hold R back.
 
-The last beat of a burst enters a done queue of 8 with the number of beats
-that each bank queue still holds at that time. The counts step down with the
-bank writes, and a burst is complete when its counts are all zero, so every
-one of its beats is then in its bank. Bursts complete in the order of their
-last beats.
+The last beat of a burst enters a done queue of 8 with the banks whose
+parking registers are full after that cycle. A bank is cleared from every
+waiting burst when its parked beat is written, and a burst is complete when
+no bank is left, so every one of its beats is then in its bank. Bursts
+complete in the order of their last beats.
 
 Drain
 -----
@@ -262,7 +266,7 @@ chunk headers     32 x 137          count per context; read as the drain
 ================  ================  ========================================
 
 The tag free map, one done flag per tag, the first two bursts of each
-context, the four bank write queues and the 8-entry output queue stay in
+context, the four parking registers and the 8-entry output queue stay in
 flops. The free map and the done flags are needed for every tag, or for the
 head of every context, in the same cycle, and the queues have 8 entries or
 fewer.

@@ -2,7 +2,6 @@
 
 module kh_dmard_reorder #(
     parameter int unsigned NumTags = 64,
-    parameter int unsigned QueueDepth = 4,
     parameter int unsigned DoneDepth = 8,
     parameter int unsigned StreamW = 3,
     localparam int unsigned TagWidth = $clog2(NumTags),
@@ -47,7 +46,6 @@ module kh_dmard_reorder #(
     output logic busy_o
 );
 
-  localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
   localparam int unsigned DoneCountWidth = $clog2(DoneDepth + 1);
   localparam int unsigned DonePtrWidth = $clog2(DoneDepth);
 
@@ -63,55 +61,51 @@ module kh_dmard_reorder #(
     logic                 last;
   } r_stage_t;
 
-  // A finished burst waits here until the bank queues hold none of its beats
+  // A finished burst waits here until no beat is parked in front of a bank
   typedef struct packed {
-    logic [TagWidth-1:0]                      tag;
-    logic [NumBanks-1:0][QueueCountWidth-1:0] left;
+    logic [TagWidth-1:0] tag;
+    logic [NumBanks-1:0] left;
   } done_entry_t;
 
-  logic                                                  r_take;
-  logic                                                  r1_valid_q;
-  r_stage_t                                              r1_q;
-  logic        [  BeatIdxWidth-1:0]                      beat_rdata;
-  logic        [  BeatIdxWidth-1:0]                      r1_beat;
-  logic                                                  fwd_valid_q;
-  logic        [      TagWidth-1:0]                      fwd_tag_q;
-  logic        [  BeatIdxWidth-1:0]                      fwd_beat_q;
-  logic        [       NumTags-1:0]                      started_q;
-  logic        [       NumTags-1:0]                      done_q;
-  wr_entry_t                                             r1_entry;
-  logic        [      NumBanks-1:0]                      wq_in_valid;
-  logic        [      NumBanks-1:0]                      wq_in_ready;
-  logic        [      NumBanks-1:0]                      wq_out_valid;
-  wr_entry_t   [      NumBanks-1:0]                      wq_out;
-  logic        [      NumBanks-1:0][QueueCountWidth-1:0] wq_count;
-  logic        [      NumBanks-1:0][QueueCountWidth-1:0] wq_count_next;
-  logic        [      NumBanks-1:0]                      room;
-  logic        [      NumBanks-1:0]                      bank_rd;
-  logic        [      NumBanks-1:0]                      bank_wr;
-  logic        [      NumBanks-1:0]                      bank_en;
-  logic        [      NumBanks-1:0][       RowWidth-1:0] bank_addr;
-  logic        [      NumBanks-1:0][      DataWidth-1:0] bank_rdata;
-  logic        [               1:0]                      rd_bank_q;
-  logic                                                  err_rd_q;
-  logic        [      TagWidth-1:0]                      err_tag_q;
-  logic        [       StreamW-1:0]                      err_stream;
-  done_entry_t [     DoneDepth-1:0]                      done_ring_q;
-  logic        [  DonePtrWidth-1:0]                      done_wr_q;
-  logic        [  DonePtrWidth-1:0]                      done_rd_q;
-  logic        [DoneCountWidth-1:0]                      done_count_q;
-  logic                                                  done_push;
-  logic                                                  done_pop;
-  done_entry_t                                           done_head;
-  logic                                                  done_head_clear;
+  logic                                            r_take;
+  logic                                            r1_valid_q;
+  r_stage_t                                        r1_q;
+  logic        [  BeatIdxWidth-1:0]                beat_rdata;
+  logic        [  BeatIdxWidth-1:0]                r1_beat;
+  logic                                            fwd_valid_q;
+  logic        [      TagWidth-1:0]                fwd_tag_q;
+  logic        [  BeatIdxWidth-1:0]                fwd_beat_q;
+  logic        [       NumTags-1:0]                started_q;
+  logic        [       NumTags-1:0]                done_q;
+  wr_entry_t                                       r1_entry;
+  logic        [      NumBanks-1:0]                r1_here;
+  logic        [      NumBanks-1:0]                park_valid_q;
+  wr_entry_t   [      NumBanks-1:0]                park_q;
+  logic        [      NumBanks-1:0]                park_load;
+  logic        [      NumBanks-1:0]                park_wr;
+  logic        [      NumBanks-1:0]                bank_rd;
+  logic        [      NumBanks-1:0]                bank_wr;
+  logic        [      NumBanks-1:0]                bank_en;
+  logic        [      NumBanks-1:0][ RowWidth-1:0] bank_addr;
+  logic        [      NumBanks-1:0][DataWidth-1:0] bank_wdata;
+  logic        [      NumBanks-1:0][DataWidth-1:0] bank_rdata;
+  logic        [               1:0]                rd_bank_q;
+  logic                                            err_rd_q;
+  logic        [      TagWidth-1:0]                err_tag_q;
+  logic        [       StreamW-1:0]                err_stream;
+  done_entry_t [     DoneDepth-1:0]                done_ring_q;
+  logic        [  DonePtrWidth-1:0]                done_wr_q;
+  logic        [  DonePtrWidth-1:0]                done_rd_q;
+  logic        [DoneCountWidth-1:0]                done_count_q;
+  logic                                            done_push;
+  logic                                            done_pop;
+  done_entry_t                                     done_head;
+  logic                                            done_head_clear;
 
-  // Take R only while every bank queue and the done queue can take the beat
-  // now in R1 and this one, so r_ready_o comes from flops
-  for (genvar b = 0; b < NumBanks; b++) begin : g_room
-    assign room[b] = (wq_count[b] <= QueueCountWidth'(QueueDepth - 2));
-  end
-
-  assign r_ready_o = ~clr_i & (&room) & (done_count_q <= DoneCountWidth'(DoneDepth - 2));
+  // Take R only while the done queue can take the beat now in R1 and this
+  // one, so r_ready_o comes from flops. The banks never hold R back, because
+  // a parked beat is always written in the next cycle.
+  assign r_ready_o = ~clr_i & (done_count_q <= DoneCountWidth'(DoneDepth - 2));
   assign r_take = r_valid_i & r_ready_o;
 
   // Stage R1: register the beat while its beat count is read
@@ -237,37 +231,49 @@ module kh_dmard_reorder #(
   assign err_tag_o    = err_tag_q;
   assign err_stream_o = err_stream;
 
-  // Queue writes per bank
+  // Write each beat from R1, or park it for one cycle while the drain reads its bank
   assign r1_entry.row  = {r1_q.tag, r1_beat[BeatIdxWidth-1:2]};
   assign r1_entry.data = r1_q.data;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-    assign wq_in_valid[b] = r1_valid_q & ~clr_i & (r1_beat[1:0] == 2'(b));
+    assign r1_here[b]   = r1_valid_q & ~clr_i & (r1_beat[1:0] == 2'(b));
 
-    kh_fifo #(
-        .T    (wr_entry_t),
-        .Depth(QueueDepth)
-    ) u_wr_queue (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .clr_i      (clr_i),
-        .in_valid_i (wq_in_valid[b]),
-        .in_ready_o (wq_in_ready[b]),
-        .in_data_i  (r1_entry),
-        .out_valid_o(wq_out_valid[b]),
-        .out_ready_i(bank_wr[b]),
-        .out_data_o (wq_out[b]),
-        .count_o    (wq_count[b])
-    );
+    // Keep the drain off a bank whose parked beat must be written
+    assign rd_ok_o[b]   = ~park_valid_q[b];
+    assign bank_rd[b]   = rd_i & (rd_beat_i[1:0] == 2'(b));
+    assign bank_wr[b]   = (park_valid_q[b] | r1_here[b]) & ~bank_rd[b];
+    assign park_wr[b]   = park_valid_q[b] & ~bank_rd[b];
+    assign park_load[b] = r1_here[b] & (park_valid_q[b] | bank_rd[b]);
+    assign bank_en[b]   = bank_rd[b] | bank_wr[b];
 
-    // Give the drain the bank unless the queue is nearly full
-    assign rd_ok_o[b] = (wq_count[b] < QueueCountWidth'(QueueDepth - 1));
-    assign bank_rd[b] = rd_i & (rd_beat_i[1:0] == 2'(b));
-    assign bank_wr[b] = wq_out_valid[b] & ~bank_rd[b];
-    assign bank_en[b] = bank_rd[b] | bank_wr[b];
-    assign bank_addr[b] = bank_rd[b] ? {rd_tag_i, rd_beat_i[BeatIdxWidth-1:2]} : wq_out[b].row;
-    assign wq_count_next[b] = wq_count[b] + QueueCountWidth'(wq_in_valid[b]) -
-                              QueueCountWidth'(bank_wr[b]);
+    // Write the parked beat ahead of the one in R1
+    always_comb begin
+      if (bank_rd[b]) begin
+        bank_addr[b] = {rd_tag_i, rd_beat_i[BeatIdxWidth-1:2]};
+      end else if (park_valid_q[b]) begin
+        bank_addr[b] = park_q[b].row;
+      end else begin
+        bank_addr[b] = r1_entry.row;
+      end
+    end
+
+    assign bank_wdata[b] = park_valid_q[b] ? park_q[b].data : r1_entry.data;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        park_valid_q[b] <= 1'b0;
+      end else if (clr_i) begin
+        park_valid_q[b] <= 1'b0;
+      end else begin
+        park_valid_q[b] <= park_load[b];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (park_load[b]) begin
+        park_q[b] <= r1_entry;
+      end
+    end
 
     kh_sram_sp #(
         .Width(DataWidth),
@@ -277,13 +283,13 @@ module kh_dmard_reorder #(
         .en_i   (bank_en[b]),
         .we_i   (bank_wr[b]),
         .addr_i (bank_addr[b]),
-        .wdata_i(wq_out[b].data),
+        .wdata_i(bank_wdata[b]),
         .rdata_o(bank_rdata[b])
     );
   end
 
-  // Done queue: the last beat of a burst notes how many queued writes each
-  // bank still owes, and the burst is done once all of them are made
+  // Done queue: the last beat of a burst notes the banks that will hold a
+  // parked beat, and the burst is done once those beats are written
   assign done_push = r1_valid_q & r1_q.last;
   assign done_head = done_ring_q[done_rd_q];
   assign done_head_clear = (done_head.left == '0);
@@ -309,18 +315,14 @@ module kh_dmard_reorder #(
     end
   end
 
-  // Count down the owed writes of every waiting burst
+  // Clear the banks of every waiting burst as their parked beats are written
   always_ff @(posedge clk_i) begin
     for (int unsigned e = 0; e < DoneDepth; e++) begin
       if (done_push && done_wr_q == DonePtrWidth'(e)) begin
         done_ring_q[e].tag  <= r1_q.tag;
-        done_ring_q[e].left <= wq_count_next;
+        done_ring_q[e].left <= park_load;
       end else begin
-        for (int unsigned b = 0; b < NumBanks; b++) begin
-          if (bank_wr[b] && done_ring_q[e].left[b] != '0) begin
-            done_ring_q[e].left[b] <= done_ring_q[e].left[b] - 1'b1;
-          end
-        end
+        done_ring_q[e].left <= done_ring_q[e].left & ~park_wr;
       end
     end
   end
@@ -334,7 +336,7 @@ module kh_dmard_reorder #(
 
   assign rd_data_o = bank_rdata[rd_bank_q];
 
-  assign busy_o = r1_valid_q | (|wq_out_valid) | (done_count_q != '0) | err_rd_q;
+  assign busy_o = r1_valid_q | (|park_valid_q) | (done_count_q != '0) | err_rd_q;
 
 `ifndef SYNTHESIS
   // Shadow of the last beat of each burst, for the checks only
@@ -359,10 +361,12 @@ module kh_dmard_reorder #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_i |-> !(r1_valid_q && r1_q.tag == alloc_tag_i));
 
-  // No write to a full bank queue or done queue
-  for (genvar b = 0; b < NumBanks; b++) begin : g_queue_sva
-    assert property (@(posedge clk_i) disable iff (!rst_ni) wq_in_valid[b] |-> wq_in_ready[b]);
+  // A parked beat is written in the next cycle
+  for (genvar b = 0; b < NumBanks; b++) begin : g_park_sva
+    assert property (@(posedge clk_i) disable iff (!rst_ni) park_valid_q[b] |-> park_wr[b]);
   end
+
+  // No write to a full done queue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     done_push |-> done_count_q < DoneCountWidth'(DoneDepth));
 
