@@ -206,7 +206,10 @@ and emits a full 32-byte beat whenever it has one. A chunk's final beat has
 ``last`` and carries the remaining bytes. When the final input beat leaves
 more than 32 bytes, one more cycle sends the rest. The residue is always
 empty at a chunk boundary, so one realigner serves every stream. Space in the
-8-entry output queue is reserved for each operation before it starts.
+4-entry output queue is reserved for each operation before it starts. An
+entry is taken when the operation enters and returned in the cycle after its
+beat leaves, 4 cycles later when ``beat_ready`` stays high, so 4 entries are
+enough for one beat per cycle.
 
 The output stream follows the stream format toward kh_pi: ``BeatHdr`` with the
 header in ``data[136:0]``, then ``BeatData`` beats of 32 bytes except the
@@ -266,7 +269,7 @@ chunk headers     32 x 137          count per context; read as the drain
 ================  ================  ========================================
 
 The tag free map, one done flag per tag, the first two bursts of each
-context, the four parking registers and the 8-entry output queue stay in
+context, the four parking registers and the 4-entry output queue stay in
 flops. The free map and the done flags are needed for every tag, or for the
 head of every context, in the same cycle, and the queues have 8 entries or
 fewer.

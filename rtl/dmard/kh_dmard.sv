@@ -580,8 +580,11 @@ module kh_dmard
     end
   end
 
+  // Keep 4 beats in the output queue. An operation's space is taken as it
+  // enters the drain and comes back in the cycle after its beat leaves, 4
+  // cycles later at full rate, so 4 entries keep one beat per cycle flowing.
   kh_dmard_align #(
-      .OutDepth(8),
+      .OutDepth(4),
       .StreamW (StreamW)
   ) u_align (
       .clk_i        (clk_i),

@@ -3,7 +3,7 @@
 module kh_dmard_align
   import kh_pkg::*;
 #(
-    parameter  int unsigned OutDepth  = 8,
+    parameter  int unsigned OutDepth  = 4,
     parameter  int unsigned StreamW   = 3,
     localparam int unsigned LaneWidth = $clog2(BeatBytes)
 ) (
