@@ -13,7 +13,7 @@ kh_dmard           intake, stream contexts, drain scheduler, events and
                    walker release
 kh_dmard_issue     burst cutting and issue, tag accounting, burst lists
 kh_dmard_segq      segment queues of all contexts in one register file
-kh_dmard_reorder   R intake, four reorder banks with a parking register each
+kh_dmard_reorder   R intake, parking register and four reorder banks
 kh_dmard_align     drain pipeline, realigner and output queue
 ================== ==========================================================
 
@@ -93,18 +93,20 @@ file, so beats of different IDs may interleave in any order. The beat count
 is written back in the same stage, and a beat of the same ID in the next
 cycle takes the written value from a forwarding register. The beat is written
 to its bank from this stage. If the drain reads that bank in the same cycle,
-or the bank's parking register holds a beat, the beat is parked in that
-register instead. A parked beat has the bank in the next cycle, because the
-drain does not read a bank whose parking register is full. So each bank
-takes one write per cycle, and a beat arriving behind a parked one takes its
-place as it is written. ``r_ready`` comes from flops and is high while the
-done queue holds at most 6 bursts. The banks never hold R back.
+or a parked beat is waiting for that bank, the beat goes into the parking
+register instead. A parked beat has its bank in the next cycle, because the
+drain does not read the bank of a parked beat. Since at most one beat
+arrives per cycle, one parking register serves all four banks, and a beat
+can be parked in the cycle in which the previous one is written. So a bank
+can take a parked beat and another bank the beat in R1 in the same cycle.
+``r_ready`` comes from flops and is high while the done queue holds at most 6
+bursts. The banks never hold R back.
 
-The last beat of a burst enters a done queue of 8 with the banks whose
-parking registers are full after that cycle. A bank is cleared from every
-waiting burst when its parked beat is written, and a burst is complete when
-no bank is left, so every one of its beats is then in its bank. Bursts
-complete in the order of their last beats.
+The last beat of a burst enters a done queue of 8 with a mark that tells
+whether a beat is parked after that cycle. The mark of every waiting burst is
+cleared when the parked beat is written, and a burst is complete when its
+mark is clear, so every one of its beats is then in its bank. Bursts complete
+in the order of their last beats.
 
 Drain
 -----
@@ -269,7 +271,7 @@ chunk headers     32 x 137          count per context; read as the drain
 ================  ================  ========================================
 
 The tag free map, one done flag per tag, the first two bursts of each
-context, the four parking registers and the 4-entry output queue stay in
+context, the parking register and the 4-entry output queue stay in
 flops. The free map and the done flags are needed for every tag, or for the
 head of every context, in the same cycle, and the queues have 8 entries or
 fewer.
@@ -307,7 +309,7 @@ mid-traffic with a segment taken in the first cycle after reset, release of 8
 walkers with open commands while the drain is stalled, the tag reserve (with
 4 streams open and the drain stalled, exactly 64 - 4 x 2 tags held), and the
 rate: 4 KiB Writes on four walkers with 480 cycles of latency keep the R
-channel busy on at least 90% of 20,000 cycles (99.2% in ``make test``, test
+channel busy on at least 90% of 20,000 cycles (99.1% in ``make test``, test
 ``dmard``). The walker models keep each chunk together on ``seg_i``. Chunks of
 64-byte segments on every walker, 1-byte and odd-length segments, and walkers
 that stop inside a chunk before their cancel reaches kh_dmard are also
@@ -330,7 +332,7 @@ segment, and then releases the drain. Once the drain waits on that chunk and
 the other streams have taken their 6 tags, the segment is sent. The phase
 fails unless the burst takes one of the 2 kept tags while another stream holds
 the issue slot at the limit. With seed 1 this happens in the first round, and
-30,863 bursts take one of the last 2 tags over the whole test (``make test``,
+29,410 bursts take one of the last 2 tags over the whole test (``make test``,
 test ``dmard_small``).
 
 The test fails on each of two deliberate faults, applied to a copy of the RTL

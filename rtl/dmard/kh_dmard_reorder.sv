@@ -61,10 +61,10 @@ module kh_dmard_reorder #(
     logic                 last;
   } r_stage_t;
 
-  // A finished burst waits here until no beat is parked in front of a bank
+  // A finished burst waits here while a beat parked with its last one is unwritten
   typedef struct packed {
     logic [TagWidth-1:0] tag;
-    logic [NumBanks-1:0] left;
+    logic                parked;
   } done_entry_t;
 
   logic                                            r_take;
@@ -79,10 +79,13 @@ module kh_dmard_reorder #(
   logic        [       NumTags-1:0]                done_q;
   wr_entry_t                                       r1_entry;
   logic        [      NumBanks-1:0]                r1_here;
-  logic        [      NumBanks-1:0]                park_valid_q;
-  wr_entry_t   [      NumBanks-1:0]                park_q;
-  logic        [      NumBanks-1:0]                park_load;
-  logic        [      NumBanks-1:0]                park_wr;
+  logic                                            park_valid_q;
+  logic        [               1:0]                park_bank_q;
+  wr_entry_t                                       park_q;
+  logic        [      NumBanks-1:0]                park_here;
+  logic        [      NumBanks-1:0]                park_need;
+  logic                                            park_load;
+  logic                                            park_wr;
   logic        [      NumBanks-1:0]                bank_rd;
   logic        [      NumBanks-1:0]                bank_wr;
   logic        [      NumBanks-1:0]                bank_en;
@@ -231,49 +234,35 @@ module kh_dmard_reorder #(
   assign err_tag_o    = err_tag_q;
   assign err_stream_o = err_stream;
 
-  // Write each beat from R1, or park it for one cycle while the drain reads its bank
+  // Write each beat from R1, or park it for one cycle while the drain reads
+  // its bank. A parked beat is always written in the next cycle and at most
+  // one beat arrives per cycle, so one parking register serves all banks.
   assign r1_entry.row  = {r1_q.tag, r1_beat[BeatIdxWidth-1:2]};
   assign r1_entry.data = r1_q.data;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     assign r1_here[b]   = r1_valid_q & ~clr_i & (r1_beat[1:0] == 2'(b));
+    assign park_here[b] = park_valid_q & (park_bank_q == 2'(b));
 
     // Keep the drain off a bank whose parked beat must be written
-    assign rd_ok_o[b]   = ~park_valid_q[b];
+    assign rd_ok_o[b]   = ~park_here[b];
     assign bank_rd[b]   = rd_i & (rd_beat_i[1:0] == 2'(b));
-    assign bank_wr[b]   = (park_valid_q[b] | r1_here[b]) & ~bank_rd[b];
-    assign park_wr[b]   = park_valid_q[b] & ~bank_rd[b];
-    assign park_load[b] = r1_here[b] & (park_valid_q[b] | bank_rd[b]);
+    assign bank_wr[b]   = (park_here[b] | r1_here[b]) & ~bank_rd[b];
+    assign park_need[b] = r1_here[b] & (park_here[b] | bank_rd[b]);
     assign bank_en[b]   = bank_rd[b] | bank_wr[b];
 
     // Write the parked beat ahead of the one in R1
     always_comb begin
       if (bank_rd[b]) begin
         bank_addr[b] = {rd_tag_i, rd_beat_i[BeatIdxWidth-1:2]};
-      end else if (park_valid_q[b]) begin
-        bank_addr[b] = park_q[b].row;
+      end else if (park_here[b]) begin
+        bank_addr[b] = park_q.row;
       end else begin
         bank_addr[b] = r1_entry.row;
       end
     end
 
-    assign bank_wdata[b] = park_valid_q[b] ? park_q[b].data : r1_entry.data;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        park_valid_q[b] <= 1'b0;
-      end else if (clr_i) begin
-        park_valid_q[b] <= 1'b0;
-      end else begin
-        park_valid_q[b] <= park_load[b];
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (park_load[b]) begin
-        park_q[b] <= r1_entry;
-      end
-    end
+    assign bank_wdata[b] = park_here[b] ? park_q.data : r1_entry.data;
 
     kh_sram_sp #(
         .Width(DataWidth),
@@ -288,11 +277,32 @@ module kh_dmard_reorder #(
     );
   end
 
-  // Done queue: the last beat of a burst notes the banks that will hold a
-  // parked beat, and the burst is done once those beats are written
+  // Park the beat in R1
+  assign park_load = |park_need;
+  assign park_wr   = |(park_here & ~bank_rd);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_valid_q <= 1'b0;
+    end else if (clr_i) begin
+      park_valid_q <= 1'b0;
+    end else begin
+      park_valid_q <= park_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (park_load) begin
+      park_bank_q <= r1_beat[1:0];
+      park_q      <= r1_entry;
+    end
+  end
+
+  // Done queue: the last beat of a burst notes whether a beat is parked
+  // after its cycle, and the burst is done once that beat is written
   assign done_push = r1_valid_q & r1_q.last;
   assign done_head = done_ring_q[done_rd_q];
-  assign done_head_clear = (done_head.left == '0);
+  assign done_head_clear = ~done_head.parked;
   assign done_pop = (done_count_q != '0) & done_head_clear;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -315,14 +325,14 @@ module kh_dmard_reorder #(
     end
   end
 
-  // Clear the banks of every waiting burst as their parked beats are written
+  // Clear the parked mark of every waiting burst as the parked beat is written
   always_ff @(posedge clk_i) begin
     for (int unsigned e = 0; e < DoneDepth; e++) begin
       if (done_push && done_wr_q == DonePtrWidth'(e)) begin
-        done_ring_q[e].tag  <= r1_q.tag;
-        done_ring_q[e].left <= park_load;
-      end else begin
-        done_ring_q[e].left <= done_ring_q[e].left & ~park_wr;
+        done_ring_q[e].tag <= r1_q.tag;
+        done_ring_q[e].parked <= park_load;
+      end else if (park_wr) begin
+        done_ring_q[e].parked <= 1'b0;
       end
     end
   end
@@ -336,7 +346,7 @@ module kh_dmard_reorder #(
 
   assign rd_data_o = bank_rdata[rd_bank_q];
 
-  assign busy_o = r1_valid_q | (|park_valid_q) | (done_count_q != '0) | err_rd_q;
+  assign busy_o = r1_valid_q | park_valid_q | (done_count_q != '0) | err_rd_q;
 
 `ifndef SYNTHESIS
   // Shadow of the last beat of each burst, for the checks only
@@ -362,9 +372,7 @@ module kh_dmard_reorder #(
     alloc_i |-> !(r1_valid_q && r1_q.tag == alloc_tag_i));
 
   // A parked beat is written in the next cycle
-  for (genvar b = 0; b < NumBanks; b++) begin : g_park_sva
-    assert property (@(posedge clk_i) disable iff (!rst_ni) park_valid_q[b] |-> park_wr[b]);
-  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) park_valid_q |-> park_wr);
 
   // No write to a full done queue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
