@@ -350,25 +350,17 @@ tag, and the locked chunk does    phase)
 not go first
 ================================  =============================================
 
-With the drain preference, the sequential Writes of ``top_perf_seq`` (``make
-test``) carry payload on these shares of the open host R cycles, where the
-last column is the share of the probe class "no read tag, drain waits for
-the burst at its head":
+The sequential Writes of ``top_perf_seq`` (``make test``) carry payload on
+these shares of the open host R cycles, where the last column is the share of
+the probe class "no read tag, drain waits for the burst at its head":
 
 ====  ===========  ===========  ==================================
 Seed  Default      Lean         Drain waits for its head burst
 ====  ===========  ===========  ==================================
-1     94.0%        98.5%        4.07% and 1.08%
-2     96.3%        97.3%        2.84% and 2.24%
-3     99.2%        97.4%        0.33% and 1.68%
+1     96.1%        95.6%        3.06% and 3.30%
+2     96.0%        97.3%        2.87% and 1.92%
+3     96.2%        97.8%        2.75% and 1.77%
 ====  ===========  ===========  ==================================
-
-On the RTL before this change and the chunk 0 rule of kh_media the same runs
-gave 98.1%, 93.3% and 97.7% in the default build and 91.0%, 97.1% and 97.5%
-in the lean build. Why the default Writes with seed 1 fell from 98.1% to
-94.0% has not been broken down. Their phase now starts at cycle 168,799
-instead of 174,014, because the Reads before it end earlier, so every later
-random draw of the harness falls differently.
 
 ``top_sgl_short`` (default build) runs Reads and Writes whose SGLs hold 4 KiB
 chunks of 64-byte data blocks, 1-byte and odd-length blocks mixed with bit
