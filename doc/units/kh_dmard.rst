@@ -13,7 +13,7 @@ kh_dmard           intake, stream contexts, drain scheduler, events and
                    walker release
 kh_dmard_issue     burst cutting and issue, tag accounting, burst lists
 kh_dmard_segq      segment queues of all contexts in one register file
-kh_dmard_reorder   R intake, four bank write queues and four reorder banks
+kh_dmard_reorder   R intake, parking register and four reorder banks
 kh_dmard_align     drain pipeline, realigner and output queue
 ================== ==========================================================
 
@@ -89,18 +89,24 @@ Reorder RAM
 The reorder RAM is four single-port banks of 256 x 256 bits (``kh_sram_sp``).
 Beat b of tag t is in bank b[1:0] at row {t, b[3:2]}. An R beat is registered
 in an intake stage while the beat count of its ID is read from a register
-file, and then goes into a write queue of 4 in front of its bank, so beats of
-different IDs may interleave in any order. The beat count is written back in
-the same stage, and a beat of the same ID in the next cycle takes the written
-value from a forwarding register. A drain read has the bank unless the bank's
-queue holds 3 or more beats. ``r_ready`` comes from flops and is high while
-every bank queue holds at most 2 beats and the done queue at most 6 bursts.
+file, so beats of different IDs may interleave in any order. The beat count
+is written back in the same stage, and a beat of the same ID in the next
+cycle takes the written value from a forwarding register. The beat is written
+to its bank from this stage. If the drain reads that bank in the same cycle,
+or a parked beat is waiting for that bank, the beat goes into the parking
+register instead. A parked beat has its bank in the next cycle, because the
+drain does not read the bank of a parked beat. Since at most one beat
+arrives per cycle, one parking register serves all four banks, and a beat
+can be parked in the cycle in which the previous one is written. So a bank
+can take a parked beat and another bank the beat in R1 in the same cycle.
+``r_ready`` comes from flops and is high while the done queue holds at most 6
+bursts. The banks never hold R back.
 
-The last beat of a burst enters a done queue of 8 with the number of beats
-that each bank queue still holds at that time. The counts step down with the
-bank writes, and a burst is complete when its counts are all zero, so every
-one of its beats is then in its bank. Bursts complete in the order of their
-last beats.
+The last beat of a burst enters a done queue of 8 with a mark that tells
+whether a beat is parked after that cycle. The mark of every waiting burst is
+cleared when the parked beat is written, and a burst is complete when its
+mark is clear, so every one of its beats is then in its bank. Bursts complete
+in the order of their last beats.
 
 Drain
 -----
@@ -202,7 +208,10 @@ and emits a full 32-byte beat whenever it has one. A chunk's final beat has
 ``last`` and carries the remaining bytes. When the final input beat leaves
 more than 32 bytes, one more cycle sends the rest. The residue is always
 empty at a chunk boundary, so one realigner serves every stream. Space in the
-8-entry output queue is reserved for each operation before it starts.
+4-entry output queue is reserved for each operation before it starts. An
+entry is taken when the operation enters and returned in the cycle after its
+beat leaves, 4 cycles later when ``beat_ready`` stays high, so 4 entries are
+enough for one beat per cycle.
 
 The output stream follows the stream format toward kh_pi: ``BeatHdr`` with the
 header in ``data[136:0]``, then ``BeatData`` beats of 32 bytes except the
@@ -262,7 +271,7 @@ chunk headers     32 x 137          count per context; read as the drain
 ================  ================  ========================================
 
 The tag free map, one done flag per tag, the first two bursts of each
-context, the four bank write queues and the 8-entry output queue stay in
+context, the parking register and the 4-entry output queue stay in
 flops. The free map and the done flags are needed for every tag, or for the
 head of every context, in the same cycle, and the queues have 8 entries or
 fewer.
@@ -300,7 +309,7 @@ mid-traffic with a segment taken in the first cycle after reset, release of 8
 walkers with open commands while the drain is stalled, the tag reserve (with
 4 streams open and the drain stalled, exactly 64 - 4 x 2 tags held), and the
 rate: 4 KiB Writes on four walkers with 480 cycles of latency keep the R
-channel busy on at least 90% of 20,000 cycles (99.2% in ``make test``, test
+channel busy on at least 90% of 20,000 cycles (99.1% in ``make test``, test
 ``dmard``). The walker models keep each chunk together on ``seg_i``. Chunks of
 64-byte segments on every walker, 1-byte and odd-length segments, and walkers
 that stop inside a chunk before their cancel reaches kh_dmard are also
@@ -323,7 +332,7 @@ segment, and then releases the drain. Once the drain waits on that chunk and
 the other streams have taken their 6 tags, the segment is sent. The phase
 fails unless the burst takes one of the 2 kept tags while another stream holds
 the issue slot at the limit. With seed 1 this happens in the first round, and
-30,863 bursts take one of the last 2 tags over the whole test (``make test``,
+29,410 bursts take one of the last 2 tags over the whole test (``make test``,
 test ``dmard_small``).
 
 The test fails on each of two deliberate faults, applied to a copy of the RTL
@@ -341,25 +350,17 @@ tag, and the locked chunk does    phase)
 not go first
 ================================  =============================================
 
-With the drain preference, the sequential Writes of ``top_perf_seq`` (``make
-test``) carry payload on these shares of the open host R cycles, where the
-last column is the share of the probe class "no read tag, drain waits for
-the burst at its head":
+The sequential Writes of ``top_perf_seq`` (``make test``) carry payload on
+these shares of the open host R cycles, where the last column is the share of
+the probe class "no read tag, drain waits for the burst at its head":
 
 ====  ===========  ===========  ==================================
 Seed  Default      Lean         Drain waits for its head burst
 ====  ===========  ===========  ==================================
-1     94.0%        98.5%        4.07% and 1.08%
-2     96.3%        97.3%        2.84% and 2.24%
-3     99.2%        97.4%        0.33% and 1.68%
+1     96.1%        95.6%        3.06% and 3.30%
+2     96.0%        97.3%        2.87% and 1.92%
+3     96.2%        97.8%        2.75% and 1.77%
 ====  ===========  ===========  ==================================
-
-On the RTL before this change and the chunk 0 rule of kh_media the same runs
-gave 98.1%, 93.3% and 97.7% in the default build and 91.0%, 97.1% and 97.5%
-in the lean build. Why the default Writes with seed 1 fell from 98.1% to
-94.0% has not been broken down. Their phase now starts at cycle 168,799
-instead of 174,014, because the Reads before it end earlier, so every later
-random draw of the harness falls differently.
 
 ``top_sgl_short`` (default build) runs Reads and Writes whose SGLs hold 4 KiB
 chunks of 64-byte data blocks, 1-byte and odd-length blocks mixed with bit
