@@ -65,5 +65,10 @@ export MACRO_PLACE_HALO = 2 2
 # Repair hold to a margin before routing
 # Hold is repaired at clock tree synthesis on estimated parasitics, and the
 # routed wires then took up to 3 ps of it back at both corners, so the repair
-# aims 20 ps above zero.
+# aims 20 ps above zero. In kh_sqarb the routed wires took 22 ps back on the
+# flops into its fetch buffer RAM, which left -1.8 ps at BC, so that unit
+# aims 40 ps above zero.
+ifeq ($(DESIGN_TOP),kh_sqarb)
+  export HOLD_SLACK_MARGIN ?= 40
+endif
 export HOLD_SLACK_MARGIN ?= 20
