@@ -103,26 +103,25 @@ Target             Time         Note
 whole run          1,300 s      including the package install
 =================  ===========  =============================================
 
-CI has not been timed on two cores with these sources. The last run pinned to two cores with ``taskset -c 0,1`` (so
-``nproc`` gave 2, ``KH_TEST_JOBS=2`` and ``KH_BUILD_JOBS=2``) was made on a clean clone with the RTL and tests of
-commit 949d441, which had fewer tests, while the other six cores ran other work. Every target passed, and the whole
-run took 4,995 s (83 minutes), inside the 100 minutes that a 2-core machine allows.
+The last run pinned to two cores with ``taskset -c 0,1`` (so ``nproc`` gave 2, ``KH_TEST_JOBS=2`` and
+``KH_BUILD_JOBS=2``) was made on a clean clone of commit 0c39eba, while the other six cores ran a layout and test
+builds. Every target passed, and the whole run took 4,561 s (76 minutes), inside the 100 minutes that a 2-core
+machine allows.
 
 =================  ===========  =============================================
 Target             Time         Note
 =================  ===========  =============================================
-``make lint``      892 s        in the background
-``make test``      4,152 s      261 tests, 4 listed failures
-``make coverage``  8 s          reused the runs of ``make test``
-``make elab``      971 s        in the background
-``make formal``    764 s        in the background
-``make mutants``   833 s        30 rows
-whole run          4,995 s      including the package install
+``make lint``      690 s        in the background
+``make test``      3,883 s      314 tests, 312 passed and 2 listed failures
+``make coverage``  9 s          reused the runs of ``make test``
+``make elab``      1,137 s      in the background
+``make formal``    967 s        in the background
+``make mutants``   667 s        30 rows
+whole run          4,561 s      including the package install
 =================  ===========  =============================================
 
-In that run the tests took 6,057 s of run time, of which the 174 top-level runs took 5,879 s, and the two
-top-level builds 358 s and 338 s side by side. The four longest tests, ``top_random_prp`` and
-``top_prp_list_error`` in both builds, took 263 s to 296 s each. A clean clone has no times of earlier runs, so the
+In that run the tests took 5,602 s of run time. The four longest tests, ``top_prp_list_error`` and
+``top_random_prp`` in both builds, took 217 s to 241 s each. A clean clone has no times of earlier runs, so the
 runner starts its tests in the order of their time-outs. The random top-level tests run at about 6,000 cycles per
 CPU second with coverage at ``-O1``. ``-O2`` and a run without coverage have not been measured.
 

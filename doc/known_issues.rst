@@ -87,21 +87,28 @@ Missed targets
        ``io_basic`` passed in 67 s. That build needs about 9 GB of free memory beside the other jobs of the
        machine. The full size and the lean build have no netlist of this RTL, so neither check has run on them
        (doc/synthesis.rst, "Gate-level runs").
-   * - About 30,000 cells per unit at the layout size, kh_ptrwalk
-     - Missed. ``make synth SYNTH_TOPS=kh_ptrwalk KH_BUILD=small NUM_CORES=1`` (ABC speed script) gives 43,920
-       cells, 5,925 flops, six ``fakeregfile_32x46`` and four ``fakeregfile_128x64`` macros. Removing the AR
-       register of each list unit and the segment register of each walker took it from 41,204 to 40,173 cells,
-       and the entry queues and read-ahead of the chunk gate added 3,747 (doc/synthesis.rst, "Registers and chunk
-       gate of kh_ptrwalk"). What is left is mostly per-walker state that is used in every cycle: in a
-       hierarchical Yosys run the four walkers hold about 17,700 generic cells, the four list units 13,200, the
-       head and ready queues 1,900 and the unit's own registers and arbiters 3,800. Each of these tables has 4
-       entries, one per walker, so the storage rule keeps them in flops.
+   * - About 30,000 cells per unit at the layout size
+     - Missed by six units. Alone at the layout size (``make synth SYNTH_TOPS=<unit> KH_BUILD=small NUM_CORES=1``,
+       with ``ABC_AREA=1`` for the area script) they give:
+
+       * kh_cmdctx, 63,331 cells with the area script,
+       * kh_ptrwalk, 43,920 cells with the speed script and 50,018 with the area script, on older RTL of this
+         unit,
+       * kh_dmard, 37,821 cells with the area script and 37,745 with the speed script,
+       * kh_buf, 37,242 and 38,092,
+       * kh_media, 31,295 and 28,947,
+       * kh_sqarb, 31,215 with the area script.
+
+       In kh_ptrwalk what is left is mostly per-walker state that is used in every cycle (doc/synthesis.rst,
+       "Cells of kh_ptrwalk by module"). Each of those tables has 4 entries, one per walker, so the storage rule
+       keeps them in flops. kh_dmard would lose about 2,200 more cells if it cut the next burst only for the
+       context that its issue stage picks, but that version missed the clock by 18.4 ps with the area script and
+       was not kept.
    * - CI under 100 minutes on 2 cores
-     - Not measured on this RTL. A run of ``.ci/run`` on a clean clone of this release took 1,300 s on 8 cores, inside
-       the half hour aimed at there (doc/build.rst). A run pinned to 2 cores (``taskset -c 0,1``) of older RTL with
-       fewer tests took 4,995 s and passed. The tests of this release took 5,629 s of run time in the 8-core run,
-       against 6,057 s in that 2-core run, but run times under different loads are not a measurement of the 2-core
-       total.
+     - Not measured on the last commits. A run of ``.ci/run`` pinned to 2 cores (``taskset -c 0,1``) on a clean
+       clone of commit 0c39eba passed in 4,561 s, 24 minutes inside the limit (doc/build.rst, "Time in CI"). The
+       changes after it added 2 top-level and 2 unit test rows that run for seconds, and the 2-core time of the
+       last commit has not been measured.
 
 Features not built
 ------------------
@@ -118,16 +125,12 @@ Features not built
        (648) are above 600, as is the top, kh_nvme (1,025, mostly instances). Without declarations and port
        connections no module has more than 430 lines. None of these five modules is split further.
    * - Tables in RAM
-     - The main tables of kh_regs, kh_cmdctx, kh_buf, kh_dmard, kh_ptrwalk and kh_cpl are in register files
-       (doc/synthesis.rst, "Tables in RAMs"), but kh_cmdctx (62,869 cells), kh_buf (35,761 with its data path in
-       register files, the rest being its 256-bit selects), kh_dmard (60,532)
-       and kh_ptrwalk (43,920) are still above the 30,000 cells that one layout takes at the layout size
-       (``make synth SYNTH_TOPS=<unit> KH_BUILD=small``), and none of them is split into submodules for layout.
-       kh_media (56,995, older RTL) was not changed. In kh_cmdctx the valid bits of the CID table and the
-       cancelled-Write marks are still flops, and
-       in kh_cpl the per-CQ pending counts at the full size. The 14 register-file copies that kh_regs keeps for
-       kh_sqarb, kh_cpl and the firmware view are read in every cycle, because those readers give no read
-       enable.
+     - The main tables of kh_regs, kh_cmdctx, kh_buf, kh_dmard, kh_ptrwalk, kh_media and kh_cpl are in register
+       files. In kh_media the tag-to-context map and the tag of each context are still flops, in kh_cmdctx the
+       valid bits of the CID table and the cancelled-Write marks, and in kh_cpl the per-CQ pending counts at the
+       full size. The 14 register-file copies that kh_regs keeps for kh_sqarb, kh_cpl and the firmware view are
+       read in every cycle, because those readers give no read enable. None of the units above 30,000 cells is
+       split into submodules for layout.
 
 Thin margins
 ------------
