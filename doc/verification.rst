@@ -659,11 +659,14 @@ and the runner reports it apart.
    * - ``top_comb_paths``
      - 3,000 cycles of Reads, Writes and Flushes on two queues, admin commands with and without data, BAR0 reads and
        MSI-X table writes, media errors, MSI-X messages, bus master enable and function mask toggles, and
-       backpressure on every port. In every cycle each handshake input, one bit of each payload input and
-       ``bus_master_en_i``, ``msix_enable_i`` and ``msix_func_mask_i`` is flipped alone and the model evaluated
-       without a clock edge. Any output that changes is a combinational path and fails the test, except the paths
-       that the port rules allow (see the choices below). The input is then restored and every output must return.
-       Each handshake input must have been seen at both values, and the states of each handshake are printed
+       backpressure on every port. In every cycle each handshake input, ``bus_master_en_i``, ``msix_enable_i``,
+       ``msix_func_mask_i``, ``pm_quiesce_req_i``, ``flr_req_i`` and ``dft_test_en_i`` (the last two from low only)
+       and one bit of each payload input is flipped alone and the model evaluated without a clock edge. The bit of
+       each payload input moves on by one every cycle, so every bit of every payload input is flipped at least 11
+       times. Any output that changes is a combinational path and fails the test, except the paths that the port
+       rules allow (see the choices below). The input is then restored and every output must return. Each handshake
+       input must have been seen at both values, every payload bit must have been flipped and every offer of the
+       block must have waited in some cycle, and the states of each handshake are printed
      - no path from an input to an output
    * - ``top_cpl_after_reads``
      - a Read and a Write of 40 KiB whose first PRP list read (2 beats) gets SLVERR on beat 0 while beat 1 is held
@@ -1202,6 +1205,13 @@ The model and the harness make these choices. Each is a question for the specifi
   stop an offer from starting in the same cycle, so a path from them to ``msix_valid_o`` is allowed in a cycle
   whose offer was not already waiting, and fails otherwise. Paths into ``pm_clk_en_o``, ``fw_irq_o``,
   ``flr_done_o`` and ``pm_quiesce_ack_o`` fail like any other.
+* doc/interface.rst gives ``flr_req_i``, ``pm_quiesce_req_i`` and ``dft_test_en_i`` no same-cycle effect at the
+  ports, so ``top_comb_paths`` holds them only to the port rules: an offer of the block that was waiting in the
+  cycle before (valid high and ready low) must keep its valid and payload when one of them flips, on the BAR0 B
+  and R, host AW, W and AR, media request, buffer B and R and MSI-X ports. Any other output may follow them and is
+  printed. The one exception is ``pm_clk_en_o``, which must not follow ``dft_test_en_i``, because the requests are
+  forced high only from the cycle after it rises. ``flr_req_i`` and ``dft_test_en_i`` are flipped only while low,
+  because a fall of either in mid-operation is outside their use.
 * ``top_quiesce_random`` allows the acknowledge to rise one cycle after the request falls and to fall one cycle
   after it, because the specification gives no latency for either. PM_CTRL is taken to act from the APB handshake
   of its write.

@@ -73,7 +73,7 @@ bool run_one(Bench& b, Pending& p, Status* status) {
 
 }  // namespace
 
-// Flip every handshake input alone between the clock edges, with mixed traffic running
+// Flip every input but the clock and reset alone between the clock edges, with mixed traffic running
 void test_comb_paths(Bench& b) {
   Setup s;
   s.queues = {{1, 64, 64, 1, 2}, {2, 64, 64, 2, 2}};
@@ -115,7 +115,7 @@ void test_comb_paths(Bench& b) {
   pump.run(3000);
 
   // Check every cycle of the window
-  b.phase("traffic with every handshake input flipped in every cycle");
+  b.phase("traffic with every input flipped in every cycle, one bit of each payload input in turn");
   CombPaths comb(b.dut);
   b.on_low = [&] { comb.check(b.cycle, b.pins); };
   unsigned admin_done = 0, admin_sent = 0, bar_reads = 0;
