@@ -76,6 +76,10 @@ bool bring_up(Bench& b, const Setup& s);
 bool make_command(Bench& b, const Traffic& t, uint64_t& next_lba, Pending& p);
 bool run_traffic(Bench& b, const Traffic& t);
 void finish(Bench& b, bool idle = true);
+// Clean traffic after the faults of a test, then the final checks, so that a lost tag, slot or walker shows. The
+// count, depth and largest size replace those of the given mix.
+void clean_traffic(Bench& b, const std::string& what, uint64_t commands, unsigned depth, uint32_t max_blocks,
+                   Traffic traffic = Traffic());
 // 1 us host latency, light backpressure, back end at 1 to 4 us
 void set_perf_host(Bench& b);
 

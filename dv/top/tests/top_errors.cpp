@@ -95,13 +95,7 @@ void test_prp_offset_error(Bench& b) {
       expect_alone(b, std::move(p), st::PrpOffsetInvalid, chained ? "entry after a chained list page" : "list entry");
     }
   }
-  b.phase("clean traffic afterwards, no tag, slot or walker lost");
-  Traffic t;
-  t.commands = 200;
-  t.depth = 32;
-  t.max_blocks = 256;
-  run_traffic(b, t);
-  finish(b);
+  clean_traffic(b, "clean traffic afterwards, no tag, slot or walker lost", 200, 32, 256);
 }
 
 // SLVERR on an SGL segment read in mid-transfer: the command completes with Data Transfer Error
@@ -160,14 +154,9 @@ void test_sgl_list_error(Bench& b) {
     b.host.errors.push_back({segment[faulted_segment] + 16, 16, true, false});
     expect_alone(b, std::move(p), st::DataTransferError, "SGL segment read SLVERR");
   }
-  b.phase("clean SGL traffic afterwards, no tag, slot or walker lost");
-  Traffic t;
-  t.commands = 150;
-  t.depth = 16;
-  t.max_blocks = 64;
-  t.modes = {PtrMode::Sgl, PtrMode::SglBucket};
-  run_traffic(b, t);
-  finish(b);
+  Traffic sgl;
+  sgl.modes = {PtrMode::Sgl, PtrMode::SglBucket};
+  clean_traffic(b, "clean SGL traffic afterwards, no tag, slot or walker lost", 150, 16, 64, sgl);
 }
 
 // Guard, application tag and reference tag mismatches on Writes and Reads, on 512+8 and 4096+8 namespaces, with a
@@ -246,15 +235,11 @@ void test_pi_errors(Bench& b) {
       expect_alone(b, std::move(p), st::RefTagError, "Read, reference tag, PRACT 1");
     }
   }
-  b.phase("clean PI traffic afterwards");
-  Traffic t;
-  t.nsid = 3;
-  t.commands = 60;
-  t.max_blocks = 24;
-  t.lba_span = 4096;
-  t.prinfo = Pract | PrchkGuard | PrchkRef;
-  run_traffic(b, t);
-  finish(b);
+  Traffic pi;
+  pi.nsid = 3;
+  pi.lba_span = 4096;
+  pi.prinfo = Pract | PrchkGuard | PrchkRef;
+  clean_traffic(b, "clean PI traffic afterwards", 60, 8, 24, pi);
 }
 
 // Namespace formats, SGL and PRINFO as each build takes them: the lean build refuses formats with metadata, SGL
@@ -347,11 +332,7 @@ void test_admin_xfer_error(Bench& b) {
     b.host.read(page, 4096, got.data());
     if (got != b.fw.identify_data) Checker::get().fail(b.cycle, "Identify data in host memory differs from the slot");
   }
-  b.phase("I/O traffic afterwards");
-  Traffic t;
-  t.commands = 60;
-  run_traffic(b, t);
-  finish(b);
+  clean_traffic(b, "I/O traffic afterwards", 60, 8, 16);
 }
 
 // Short transfers from the host into a firmware slot: into a slot that the tag does not own they end with Internal
@@ -374,11 +355,7 @@ void test_admin_xfer_slot(Bench& b) {
                                           expected));
     b.driver.free_page(page);
   }
-  b.phase("I/O traffic afterwards");
-  Traffic t;
-  t.commands = 40;
-  run_traffic(b, t);
-  finish(b);
+  clean_traffic(b, "I/O traffic afterwards", 40, 8, 16);
 }
 
 // One-beat transfers from the host into a slot that the tag does not own, each started while walkers finish 4 KiB

@@ -205,20 +205,15 @@ void time_media(Bench& b, uint64_t slba, unsigned failing) {
 }
 
 // Clean PRP list traffic on the same walkers afterwards
-void clean_traffic(Bench& b) {
-  b.phase("clean PRP list traffic afterwards, no walker, tag or slot lost");
+void clean_list_traffic(Bench& b) {
   b.host.shape_read = nullptr;
   b.backend.latency = nullptr;
   b.backend.errors.clear();
   b.host.errors.clear();
-  Traffic t;
-  t.commands = 40;
-  t.depth = 8;
-  t.min_blocks = 24;
-  t.max_blocks = 96;
-  t.modes = {PtrMode::Prp, PtrMode::PrpOffset, PtrMode::PrpChain};
-  run_traffic(b, t);
-  finish(b);
+  Traffic lists;
+  lists.min_blocks = 24;
+  lists.modes = {PtrMode::Prp, PtrMode::PrpOffset, PtrMode::PrpChain};
+  clean_traffic(b, "clean PRP list traffic afterwards, no walker, tag or slot lost", 40, 8, 96, lists);
 }
 
 // Read through a list or a segment whose read is slow, with a media error on chunk 1, 2 or 3
@@ -264,7 +259,7 @@ void media_error_cases(Bench& b, bool sgl) {
     if (!status_inside)
       check.fail(b.cycle, format("chunk %u: the media error did not return while the slow read was out", failing));
   }
-  clean_traffic(b);
+  clean_list_traffic(b);
 }
 
 }  // namespace
@@ -318,7 +313,7 @@ void test_list_slverr_late(Bench& b) {
     order.check("data read SLVERR");
     b.host.errors.clear();
   }
-  clean_traffic(b);
+  clean_list_traffic(b);
 }
 
 void test_list_media_error(Bench& b) { media_error_cases(b, false); }
@@ -442,7 +437,7 @@ void test_list_abort(Bench& b) {
     if (!(csts & 1)) check.fail(b.cycle, "CSTS.RDY did not rise again");
     for (const QueueSpec& q : s.queues) create_queue(b, q);
   }
-  clean_traffic(b);
+  clean_list_traffic(b);
 }
 
 }  // namespace kh

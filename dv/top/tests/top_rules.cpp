@@ -304,13 +304,7 @@ void test_cpl_after_reads(Bench& b) {
 
   b.host.shape_read = nullptr;
   b.host.on_read_done = previous_done;
-  b.phase("clean traffic afterwards");
-  Traffic t;
-  t.commands = 40;
-  t.depth = 8;
-  t.max_blocks = 128;
-  run_traffic(b, t);
-  finish(b);
+  clean_traffic(b, "clean traffic afterwards", 40, 8, 128);
 }
 
 // Quiesce requests from the port and from firmware at random points, with doorbells around their edges

@@ -367,6 +367,16 @@ void finish(Bench& b, bool idle) {
               (unsigned long long)d.reads_untied, (unsigned long long)d.order_failures);
 }
 
+void clean_traffic(Bench& b, const std::string& what, uint64_t commands, unsigned depth, uint32_t max_blocks,
+                   Traffic traffic) {
+  b.phase(what);
+  traffic.commands = commands;
+  traffic.depth = depth;
+  traffic.max_blocks = max_blocks;
+  run_traffic(b, traffic);
+  finish(b);
+}
+
 void set_perf_host(Bench& b) {
   HostMemConfig& h = b.host.config;
   h.read_latency_min = h.read_latency_max = CyclesPerMicrosecond;
@@ -974,13 +984,7 @@ void test_media_errors(Bench& b) {
   t.zeroes = 10;
   run_traffic(b, t);
   b.backend.errors.clear();
-  b.phase("clean traffic afterwards, no slot lost");
-  Traffic clean;
-  clean.commands = 100;
-  clean.max_blocks = 256;
-  clean.depth = 16;
-  run_traffic(b, clean);
-  finish(b);
+  clean_traffic(b, "clean traffic afterwards, no slot lost", 100, 16, 256);
 }
 
 // Submit a faulted command alone, wait for it and require exactly the given status
@@ -1023,13 +1027,7 @@ void test_prp_list_error(Bench& b) {
     b.host.errors.push_back({entry.first, 8, true, false});
     expect_status(b, p, st::DataTransferError, "PRP list SLVERR");
   }
-  b.phase("clean traffic afterwards, no slot or walker lost");
-  Traffic t;
-  t.commands = 200;
-  t.depth = 32;
-  t.max_blocks = 1024;
-  run_traffic(b, t);
-  finish(b);
+  clean_traffic(b, "clean traffic afterwards, no slot or walker lost", 200, 32, 1024);
 }
 
 // SLVERR on a data read of a Write and on a data write of a Read, in mid-transfer
@@ -1054,13 +1052,7 @@ void test_data_errors(Bench& b) {
     b.host.errors.push_back({middle.address, 32, !is_read, is_read});
     expect_status(b, p, st::DataTransferError, is_read ? "data write SLVERR" : "data read SLVERR");
   }
-  b.phase("clean traffic afterwards, no slot, tag or walker lost");
-  Traffic t;
-  t.commands = 200;
-  t.depth = 32;
-  t.max_blocks = 256;
-  run_traffic(b, t);
-  finish(b);
+  clean_traffic(b, "clean traffic afterwards, no slot, tag or walker lost", 200, 32, 256);
 }
 
 void test_write_fill_slots(Bench& b) {
