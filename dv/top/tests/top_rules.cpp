@@ -73,7 +73,7 @@ bool run_one(Bench& b, Pending& p, Status* status) {
 
 }  // namespace
 
-// Flip every handshake input alone between the clock edges, with mixed traffic running
+// Flip every input but the clock and reset alone between the clock edges, with mixed traffic running
 void test_comb_paths(Bench& b) {
   Setup s;
   s.queues = {{1, 64, 64, 1, 2}, {2, 64, 64, 2, 2}};
@@ -115,7 +115,7 @@ void test_comb_paths(Bench& b) {
   pump.run(3000);
 
   // Check every cycle of the window
-  b.phase("traffic with every handshake input flipped in every cycle");
+  b.phase("traffic with every input flipped in every cycle, one bit of each payload input in turn");
   CombPaths comb(b.dut);
   b.on_low = [&] { comb.check(b.cycle, b.pins); };
   unsigned admin_done = 0, admin_sent = 0, bar_reads = 0;
@@ -304,13 +304,7 @@ void test_cpl_after_reads(Bench& b) {
 
   b.host.shape_read = nullptr;
   b.host.on_read_done = previous_done;
-  b.phase("clean traffic afterwards");
-  Traffic t;
-  t.commands = 40;
-  t.depth = 8;
-  t.max_blocks = 128;
-  run_traffic(b, t);
-  finish(b);
+  clean_traffic(b, "clean traffic afterwards", 40, 8, 128);
 }
 
 // Quiesce requests from the port and from firmware at random points, with doorbells around their edges
