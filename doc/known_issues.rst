@@ -172,11 +172,15 @@ Weaknesses found by reasoning or by probes
    * - Unit
      - Weakness
    * - top-level harness
-     - ``top_comb_paths`` flips one bit of each payload input and no bit of ``flr_req_i``, ``pm_quiesce_req_i``,
-       ``dft_test_en_i`` or ``rst_ni``, so a path from another payload bit or from those inputs is not seen. It
-       compares outputs only, so a flip that changed internal state without changing an output in that cycle
-       would go unnoticed until a later cycle. ``m_host_rready_o``, ``m_host_bready_o`` and ``s_msts_tready_o``
-       stayed high in the whole window, so their inputs were never flipped against a stalled handshake.
+     - ``top_comb_paths`` flips every handshake input, ``bus_master_en_i``, the MSI-X masks, ``pm_quiesce_req_i``,
+       ``flr_req_i`` and ``dft_test_en_i`` (the last two from low only), and one bit of each payload input per cycle
+       in turn, so every payload bit about 11 times. It does not flip ``rst_ni``, and a path that needs two bits
+       flipped together is not seen. ``flr_req_i``, ``pm_quiesce_req_i`` and ``dft_test_en_i`` are held only to the
+       port rules (a waiting offer keeps its valid and payload, and ``pm_clk_en_o`` does not follow
+       ``dft_test_en_i``), so a path from them to a ready or a new offer passes. It compares outputs only, so a flip
+       that changed internal state without changing an output in that cycle would go unnoticed until a later
+       cycle. ``m_host_rready_o``, ``m_host_bready_o`` and ``s_msts_tready_o`` stayed high in the whole window, so
+       their inputs were never flipped against a stalled handshake.
    * - top-level harness
      - The completion order check ties a host read to its command by address at the AR, from the command's data
        buffer, its segments or the list entries its walk needs. A list read that lies outside those entries, or a
