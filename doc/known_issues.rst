@@ -45,20 +45,16 @@ Missed targets
        set. The Writes reached 129.9 on the RTL before this release's unit changes. The command path itself sustains
        one command per 47.6 cycles on 512-byte commands.
    * - 480 MHz at the ASAP7 slow corner
-     - Met before placement at the full size. ``make synth SYNTH_JOBS=2 NUM_CORES=1`` on commit f5555e8 gives
-       730,643 cells and 133.5 ps of setup slack at WC with no failing end (doc/synthesis.rst, "Whole design at the
-       full size"). On commit d88627c the same run missed by 57.6 ps on 422 ends, from the clear of kh_pm through the
-       chunk room of kh_ptrwalk into kh_media, and the chunk room now comes from flops. The layout size was last
-       timed stitched on commit 5692e07, with 187.8 ps of slack. The lean build has never been synthesized. Alone,
-       with the split port budgets and the ABC area script (``ABC_AREA=1 make synth SYNTH_TOPS=<unit> KH_BUILD=small
-       NUM_CORES=1``, on the RTL before this release's kh_buf, kh_sqarb, kh_cmdctx, kh_media and kh_ptrwalk changes),
-       every unit meets its budgets at the layout size except kh_media, which missed by 305.4 ps on 213 ends, from
-       ``rd_chunk_room_i`` to its flops (doc/synthesis.rst, "Units alone with the split budgets"). With the chunk
-       room from flops and that interface split 85% and 15%, kh_media misses alone by 206.3 ps on 12 ends between
-       its own flops (``u_ops.alloc_ctx_o`` to ``media_room_o``, ABC area script), and kh_ptrwalk keeps 17.0 ps. Under
-       the earlier 40% budget kh_buf missed alone by 91.0 ps (``make synth SYNTH_TOPS=kh_buf KH_BUILD=small
-       NUM_CORES=1``, 38,226 cells, with the W skid of its back-end slave) on ``clr_i`` to ``p0_end_o`` and
-       ``p0_end_fill_o``, and it has not been timed alone with the split budgets on that RTL.
+     - Met before placement at the full size. ``make synth SYNTH_JOBS=2 NUM_CORES=1`` on commit aaf9feb gives
+       661,854 cells and 174.9 ps of setup slack at WC with no failing end (doc/synthesis.rst, "Whole design at the
+       full size"). The layout size was last timed stitched on commit 5692e07, with 187.8 ps of slack, and the lean
+       build has never been synthesized. Alone with the split port budgets at the layout size (``make synth
+       SYNTH_TOPS=<unit> KH_BUILD=small NUM_CORES=1``) every unit timed on this RTL meets its budgets: kh_media
+       with 163.7 ps (ABC area script) and 150.5 ps (speed script), kh_buf with 121.9 ps and 112.0 ps, kh_sqarb
+       with 240.3 ps and 178.0 ps, kh_dmard with 290.6 ps and 287.9 ps, and kh_cmdctx with 217.5 ps (area
+       script). kh_ptrwalk keeps 17.0 ps, on older RTL of that unit. Alone at the full size kh_cmdctx misses its
+       budgets by 36.9 ps on 960 ends, from ``tag_ret_i`` to the fence batch flops of its tag pool, a path that the
+       stitched run meets from the flop that drives it.
    * - Place and route of a release
      - Missed. Layouts are made unit by unit at the layout size (kh_pm at full size), one at a time, with port
        budgets whose output and input shares add up to at least the period on every path between units

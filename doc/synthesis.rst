@@ -612,35 +612,53 @@ Whole design at the full size
 
 ``make synth SYNTH_JOBS=2 NUM_CORES=1`` synthesized the twelve units apart
 at the full size and timed the stitched design in one OpenSTA run, on commit
-f5555e8. Only the ports of the block enter the stitched timing, and their
-budget of 40% is the one in the constraint file now.
+aaf9feb (RTL digest ``e0da47f524ab``), with the reset bypass check of
+"Reset bypass". Only the ports of the block enter the stitched timing.
 
 ==============================  ======================
 Figure (full size)              Value
 ==============================  ======================
-RTL digest                      ``16e2c5b8ff29``
-cells                           730,643
-flops                           85,272
-RAM macros                      341
-area (um2)                      334,595.1
-area of macros (um2)            243,081.0
-setup WNS at WC                 133.5 ps
+cells                           661,854
+flops                           77,934
+clock gates                     10 ICG cells
+RAM macros                      353
+area (um2)                      328,049.4
+area of macros (um2)            245,226.6
+setup WNS at WC                 174.9 ps
 setup TNS at WC                 0.0 ps
 failing endpoints               0
-synthesis wall time             1,374 s
+worst path between flops        183.8 ps of slack
+synthesis wall time             888 s
 ==============================  ======================
 
-The worst path runs from ``count_o`` of a walker's hold FIFO in kh_ptrwalk
-into the window state of kh_media (``u_media/u_ctx.win_st_o``). kh_buf gives
-106,123 cells and 4,666 flops in this run. The other units' figures of the
-run are not recorded here.
+The worst path runs from ``msix_func_mask_i`` to ``msix_valid_o`` through
+kh_irq, and the worst path between flops from ``r_q`` to ``held_q`` in
+walker 0 of kh_ptrwalk. The reset bypass check passes on the stitched
+netlist (``u_rst_sync.u_bypass_or`` of ``sync_q[1]``, and
+``u_rst_sync.u_bypass_and`` of ``rst_ni`` and ``dft_test_en_i``). The units
+of the run, with the ABC speed script:
 
-Since this run, the reset bypass of ``kh_rst_sync`` is built from kept
-cells (commit f9fea7a), kh_sqarb has an admin output queue of four places
-and fetches an admin entry only when an admin tag is left for it (commits
-00329a2 and 134d976), and kh_ptrwalk reports a list read that fails while
-the end mark of its walker waits (commit 1b5d055). The reset bypass check
-has therefore not run on a stitched netlist.
+============  ========  ======  ======  ==========
+Unit          Cells     Flops   Macros  Area (um2)
+============  ========  ======  ======  ==========
+kh_regs       34,050    4,406   110     13,459.2
+kh_sqarb      90,111    12,732  4       15,920.0
+kh_cmdctx     113,931   17,820  74      42,193.4
+kh_ptrwalk    47,012    5,929   10      7,740.4
+kh_dmard      46,693    4,922   17      17,660.2
+kh_dmawr      33,521    4,291   0       4,214.7
+kh_buf        106,304   4,666   91      192,005.2
+kh_pi         24,681    3,457   0       3,353.1
+kh_media      72,202    7,144   13      12,278.8
+kh_cpl        46,170    6,307   31      11,919.4
+kh_irq        42,092    5,371   3       6,608.9
+kh_pm         668       114     0       92.9
+============  ========  ======  ======  ==========
+
+Alone with its port budgets (see "Constraints"), kh_cmdctx misses by 36.9 ps
+on 960 ends in this run, from ``tag_ret_i`` to the fence batch flops of its
+tag pool. The stitched run, which times that path from the flop that drives
+it, meets the clock with it.
 
 Whole design at the layout size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -672,45 +690,39 @@ common cells and the top level have changed since.
 Units alone with the split budgets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``ABC_AREA=1 make synth SYNTH_TOPS='<the twelve units>' KH_BUILD=small
-NUM_CORES=1 SYNTH_JOBS=2`` times every unit alone at the layout size with the
-port budgets of "Constraints" (ABC area script, before placement). It ran on
-commit f9fea7a (digest ``f38a6ffa94a7``). kh_media and kh_ptrwalk were run
-again on commit 3fa2dcd with the chunk room split 85% and 15%
-(``ABC_AREA=1 make synth SYNTH_TOPS="kh_media kh_ptrwalk" KH_BUILD=small
-NUM_CORES=1``), and their rows are from that run.
+``ABC_AREA=1 make synth SYNTH_TOPS=<unit> KH_BUILD=small NUM_CORES=1`` times
+a unit alone at the layout size with the port budgets of "Constraints" (ABC
+area script, before placement), and the same command without ``ABC_AREA``
+with the speed script. The table gives the newest run of each unit and the
+commit it ran on. Every unit meets its budgets.
 
-============  ========  =========  ======  ====================================
-Unit          Cells     WNS (ps)   Ends    Worst path
-============  ========  =========  ======  ====================================
-kh_pm         806       183.2      0       flop to ``pm_ctl_o``
-kh_irq        8,895     235.1      0       ``msix_enable_i`` to
-                                           ``msix_valid_o``
-kh_regs       17,170    81.2       0       ``msix_rsp_i`` to ``sq_db_o``
-kh_pi         27,289    137.0      0       ``rd_beat_valid_i`` to
-                                           ``rd_beat_ready_o``
-kh_sqarb      22,528    260.3      0       ``sq_ret_i`` to a flop
-kh_dmawr      31,314    171.6      0       ``seg_i`` to ``seg_ready_o``
-kh_cpl        23,858    194.1      0       ``axi_wr_rsp_i`` to a flop
-kh_buf        34,477    77.0       0       ``clr_i`` to ``p0_end_fill_o``
-kh_media      56,454    -206.3     12      ``u_ops.alloc_ctx_o`` to
-                                           ``media_room_o`` and the context
-                                           counts of ``u_ctx``
-kh_ptrwalk    50,018    17.0       0       count flops of a walker's hold
-                                           FIFO to ``rd_chunk_room_o``
-kh_dmard      59,915    199.6      0       ``clr_i`` to a register file
-                                           address
-kh_cmdctx     63,472    252.5      0       ``tag_ret_i`` to a flop
-============  ========  =========  ======  ====================================
+============  =======  ========  =========  ==========  ====================================
+Unit          Commit   Cells     WNS (ps)   WNS speed   Worst path (area script)
+============  =======  ========  =========  ==========  ====================================
+kh_pm         f9fea7a  806       183.2      -           flop to ``pm_ctl_o``
+kh_irq        f9fea7a  8,895     235.1      -           ``msix_enable_i`` to
+                                                        ``msix_valid_o``
+kh_regs       f9fea7a  17,170    81.2       -           ``msix_rsp_i`` to ``sq_db_o``
+kh_pi         f9fea7a  27,289    137.0      -           ``rd_beat_valid_i`` to
+                                                        ``rd_beat_ready_o``
+kh_dmawr      f9fea7a  31,314    171.6      -           ``seg_i`` to ``seg_ready_o``
+kh_cpl        f9fea7a  23,858    194.1      -           ``axi_wr_rsp_i`` to a flop
+kh_ptrwalk    3fa2dcd  50,018    17.0       -           count flops of a walker's hold
+                                                        FIFO to ``rd_chunk_room_o``
+kh_sqarb      4b5e6aa  31,215    240.3      178.0       ``sq_cfg_i`` to the outstanding
+                                                        counts
+kh_buf        fc33a80  37,242    121.9      112.0       ``clr_i`` to ``p0_end_fill_o``
+kh_media      477267c  31,295    163.7      150.5       not recorded
+kh_cmdctx     a6236c9  63,331    217.5      -           not recorded
+kh_dmard      1ee5b00  37,821    290.6      287.9       not recorded
+============  =======  ========  =========  ==========  ====================================
 
-Every unit but kh_media meets its budgets. kh_media misses on paths between
-its own flops, from the context of its slot allocator to ``media_room_o``
-and the context counts. With the speed script the same path meets the clock
-in the stitched run at the full size. kh_media is not laid out.
-
-Since commit f9fea7a, kh_buf, kh_cmdctx, kh_pm and kh_sqarb have changed,
-and since commit 3fa2dcd kh_ptrwalk. kh_buf was not timed alone with the
-split budgets after its back-end W skid (commit 0f6cf2d).
+With the speed script kh_sqarb has 32,457 cells, kh_buf 38,092, kh_media
+28,947 and kh_dmard 37,745. kh_pm has changed since commit f9fea7a (every
+clock requested in the first drain cycle), and kh_ptrwalk since commit
+3fa2dcd (the list read that fails while an end mark waits). At the full size,
+kh_dmard alone gives 46,693 cells and 306.5 ps with the speed script on
+commit 1ee5b00.
 
 Units alone with the 40% budget
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1356,7 +1368,7 @@ the OR fed from ``sync_q[0]``         flop sync_q[0]$_DFF_PN0_ is not loaded
 The glue of ``kh_nvme`` at the layout size, mapped by ``syn/glue.tcl``
 outside ``make synth`` and read by OpenSTA with the units as black boxes,
 also passes (``u_rst_sync.u_bypass_or`` and ``u_rst_sync.u_bypass_and``).
-The stitched ``make synth`` has not been run with the check.
+The stitched ``make synth`` at the full size also passes it (see "Whole design at the full size").
 
 Layouts
 ~~~~~~~
@@ -1498,13 +1510,11 @@ Not run
 ~~~~~~~
 
 * The lean build has never been synthesized.
-* The whole design has not been synthesized or timed since commit f5555e8 at
-  the full size and commit 5692e07 at the layout size, so the stitched
-  ``make synth`` has not run with the reset bypass check.
+* The whole design was last synthesized at the layout size on commit
+  5692e07, before the unit changes of commit aaf9feb.
 * The top-level test of ``make gates`` has not run to the end under the
   script on any netlist, and neither check has run at the full size or on a
   netlist of the RTL after commit 5692e07.
-* kh_pm, kh_irq and kh_regs are the only units laid out under the split
-  budgets. kh_pi passed only under the earlier budget, and no other unit has
-  a layout.
+* kh_pm, kh_irq, kh_regs, kh_pi, kh_cpl and kh_dmawr are the only units laid
+  out under the split budgets (see "Layouts").
 * ``make pnr PNR_FROM_SYNTH=1`` has not been run to the end.
