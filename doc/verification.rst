@@ -1076,7 +1076,8 @@ this mapping needs a fixed host read latency. The causes, with an ``other`` line
 cycles, or the test fails. The first ``BREAKDOWN`` line gives the payload and idle shares of the open cycles, one
 line per cause gives its cycles and share, and the last line names the largest cause. ``top_perf_seq`` runs in
 ``make test`` with seeds 1, 2 and 3 in both builds (``top_perf_seq``, ``top_perf_seq_seed2``,
-``top_perf_seq_seed3`` and their ``_lean`` forms).
+``top_perf_seq_seed3`` and their ``_lean`` forms). ``top_cmd_rate`` prints them for its two 4 KiB passes, the R
+channel for the Writes and the W channel for the Reads.
 
 =========  ====================================================================================================
 Channel    Causes, in priority order

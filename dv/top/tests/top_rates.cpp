@@ -184,6 +184,7 @@ void test_cmd_rate(Bench& b) {
     const uint64_t completed = b.driver.stats.completed;
     cq_beats = 0;
     b.host.start_window();
+    b.idle.start();
     pump.run(20000);
     b.host.stop_window();
     const uint64_t commands = b.driver.stats.completed - completed;
@@ -203,6 +204,14 @@ void test_cmd_rate(Bench& b) {
                   (unsigned long long)b.cycle, pass.name, (unsigned long long)commands, (unsigned long long)cycles,
                   pass.held == Held::R ? "cycles not held back by the host" : "cycles", per_command,
                   (unsigned long long)b.host.r_beats());
+    }
+    // Say where the idle cycles of the measured channel went
+    if (pass.held != Held::None) {
+      const bool r_channel = pass.held == Held::R;
+      if (b.have_probes)
+        b.idle.report(b.cycle, r_channel, cycles, r_channel ? b.host.r_beats() : b.host.w_beats());
+      else
+        Checker::get().fail(b.cycle, "no idle cause probes in this model, breakdown not measured");
     }
     if (per_command > 128.0)
       Checker::get().fail(b.cycle, format("%s: one command per %.1f cycles, slower than one per 128", pass.name,
