@@ -58,20 +58,15 @@ Missed targets
    * - Place and route of a release
      - Missed. Layouts are made unit by unit at the layout size (kh_pm at full size), one at a time, with port
        budgets whose output and input shares add up to at least the period on every path between units
-       (doc/synthesis.rst, "Constraints"). With these budgets ``make pnr`` passes every check of ``syn/pnr.sh`` (every
-       net routed, no router DRC violation, positive setup and hold slack at WC and BC, minimum and maximum delays
-       on every port) for kh_irq (130.3 ps of setup slack at WC), kh_regs (103.9 ps) and kh_pm (103.6 ps, on its RTL
-       before it requested every clock in the first drain cycle). kh_pi passed only under the earlier budget of 40%
-       on every port, which does not bound the paths between units. Its layout under the new budgets was killed
-       for memory in detailed routing (second optimization pass, 815 violations left, 9.9 GB), while other jobs
-       ran beside it, and has not been run again. kh_sqarb (22,051 cells), kh_dmawr (28,437) and kh_cpl
-       (25,043) are under the 30,000 cells that one layout takes but were not run on this RTL, for want of machine
-       time, one layout taking one to three hours here. kh_buf (35,722), kh_ptrwalk (44,141), kh_media (57,476),
-       kh_dmard (61,506) and kh_cmdctx (63,309) are above it and have no layout. Gates of the top-level glue between
-       units (the ready gating and the wake terms) and the wires between units are in no unit's budget. The
-       gate-level checks are listed in the next row. Two rounds of layout constraints have now been run (the 40%
-       budget and the split budgets), so the layout of the release is recorded here as missed, with these figures
-       as the best.
+       (doc/synthesis.rst, "Constraints"). With these budgets ``make pnr`` passes every check of ``syn/pnr.sh``
+       (every net routed, no router DRC violation, positive setup and hold slack at WC and BC, minimum and maximum
+       delays on every port) for kh_irq, kh_regs, kh_pm, kh_pi, kh_cpl, kh_dmawr and kh_sqarb (doc/synthesis.rst,
+       "Layouts"). kh_sqarb passed at its second run, with its hold repaired to 40 ps before routing. kh_buf,
+       kh_cmdctx, kh_dmard, kh_media and kh_ptrwalk are above the 30,000 cells that one layout takes and have no
+       layout. Two rounds of layout constraints have been run (the 40% budget and the split budgets), so the
+       layout of the release is recorded here as missed, with these figures as the best. Gates of the top-level glue between units (the ready gating and
+       the wake terms) and the wires between units are in no unit's budget. The gate-level checks are listed in
+       the next row.
    * - Gate-level checks of a release (``make gates``)
      - Missed. On the stitched netlist of this release at the layout size (commit 5692e07, RTL digest
        ``ab8c0c5fab25``, 393,501 standard cells and 81 RAM macros, from ``make synth KH_BUILD=small``), the reset
@@ -141,6 +136,9 @@ are those of doc/synthesis.rst, "Layouts" (``make pnr PNR_TOP=<unit> KH_BUILD=<b
 
    * - Target
      - Margin
+   * - Hold at BC, kh_sqarb layout
+     - 12.3 ps, 0.6% of the period, on the flops of the fetch data into the fetch buffer RAM, after a hold repair
+       aimed at 40 ps.
    * - Hold at BC, kh_pi layout
      - 13.3 ps, 0.6% of the period, on the removal of ``rst_ni`` at the flops of the read direction.
    * - Hold at BC, kh_cpl layout
@@ -319,9 +317,12 @@ Weaknesses found by reasoning or by probes
    * - kh_dmard
      - The drain prefers a stream whose head chunk is fully issued, but once it has started a chunk it stays with
        it, so a chunk whose later bursts wait for tags can still idle the R channel. In the Writes of
-       ``top_perf_seq`` the probe class "no read tag, drain waits for the burst at its head" takes 0.33% to 4.07% of
-       the open R cycles with seeds 1 to 3 in both builds (4.07% in the default build with seed 1, Writes at 94.0%,
-       against 1.25% and 98.1% before the change).
+       ``top_perf_seq`` the probe class "no read tag, drain waits for the burst at its head" takes 1.77% to 3.30%
+       of the open R cycles with seeds 1 to 3 in both builds (Writes at 95.6% to 97.8%). Under the interleaved R
+       data of ``top_cmd_rate`` every idle R cycle of the 4 KiB Writes waits for a free stream context, while
+       finished commands hold their tags and contexts. A drain pick that prefers, among fully issued commands,
+       the one with the fewest bursts still arriving brought those Writes from 132.2 to 130.3 cycles at seed 1 on
+       the RTL before the reorder bank changes, but its timing was not measured and it is not in the design.
    * - kh_sqarb
      - An SQ that sleeps on a full CQ is woken by every posting to that CQ, although a posting lowers the free count
        and the outstanding count alike, and by every CQ head doorbell of it, refused ones included. Each wake costs
@@ -462,6 +463,12 @@ Weaknesses found by reasoning or by probes
        wait). A renamed signal stops the top-level build, but a new encoding would move cycles between causes
        without an error. The R mapping needs a fixed host read latency, and puts every idle R cycle in
        ``other`` without one. The doorbell assertion has not been run against a planted fault.
+   * - Design review
+     - The latest changes of four units have had no design review in doc/design_review.rst, only their unit and
+       top-level tests: the precedence of a firmware allocation in kh_buf, the dropped fetch and the registered
+       ready wake of kh_sqarb, the counters, window slots and status counts of kh_media in register files with the
+       registered context release, and the reorder bank writes from the intake stage with a 4-beat drain output
+       queue in kh_dmard.
    * - kh_sram_sp
      - The address assertion of the RAM wrapper has no reset term, because the wrapper has no reset. In a two-state
        simulation that starts from random values, a clock edge before the reset has acted can therefore find a

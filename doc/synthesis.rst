@@ -1390,6 +1390,7 @@ kh_pm     default  0c39eba  1,022   0       229.4       49.1%  106.3          41
 kh_pi     small    0c39eba  26,436  0       13,379.1    26.3%  91.4           37.8          269.2          13.3          1,104  2,655
 kh_cpl    small    0c39eba  27,223  4       10,224.2    42.4%  40.7           44.3          415.8          16.7          870    2,250
 kh_dmawr  small    0c39eba  29,902  0       9,104.6     41.9%  29.5           44.9          291.7          18.5          1,117  2,182
+kh_sqarb  small    aaf9feb  36,162  1       15,566.8    42.5%  118.9          65.1          457.1          12.3          1,836  3,338
 ========  =======  =======  ======  ======  ==========  =====  =============  ============  =============  ============  =====  ========
 
 kh_pi is placed at a lower utilization than the others (``CORE_UTILIZATION``
@@ -1423,9 +1424,15 @@ data paths had not finished detailed routing after 1 h 48 min at 40% and
    * - kh_dmawr
      - ``axi_wr_rsp_i`` to the counts of the write-response tracker
      - ``beat_i`` to the hold register of the realigner
+   * - kh_sqarb
+     - ``fetch_en_i`` to the outstanding counts
+     - the fetch data register into the fetch buffer RAM
 
-kh_sqarb was last tried under the earlier budget of 40% on every port and
-did not reach the end of detailed routing. kh_buf, kh_cmdctx, kh_dmard,
+kh_sqarb repairs hold to 40 ps before routing, where the others aim at 20 ps
+(``syn/config.mk``). Its first run with 20 ps on commit 3e7a8e5 routed with
+no DRC violation and 114.3 ps of setup slack at WC, but the routed wires left
+-1.8 ps of hold slack at BC on the same flops into the fetch buffer RAM.
+kh_buf, kh_cmdctx, kh_dmard,
 kh_media and kh_ptrwalk are above the 30,000 cells of one layout and have no
 layout. The whole design has no layout at either size.
 
@@ -1515,6 +1522,6 @@ Not run
 * The top-level test of ``make gates`` has not run to the end under the
   script on any netlist, and neither check has run at the full size or on a
   netlist of the RTL after commit 5692e07.
-* kh_pm, kh_irq, kh_regs, kh_pi, kh_cpl and kh_dmawr are the only units laid
-  out under the split budgets (see "Layouts").
+* kh_pm, kh_irq, kh_regs, kh_pi, kh_cpl, kh_dmawr and kh_sqarb are the only
+  units laid out under the split budgets (see "Layouts").
 * ``make pnr PNR_FROM_SYNTH=1`` has not been run to the end.
