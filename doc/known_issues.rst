@@ -68,16 +68,13 @@ Missed targets
        the wake terms) and the wires between units are in no unit's budget. The gate-level checks are listed in
        the next row.
    * - Gate-level checks of a release (``make gates``)
-     - Missed. On the stitched netlist of this release at the layout size (commit 5692e07, RTL digest
-       ``ab8c0c5fab25``, 393,501 standard cells and 81 RAM macros, from ``make synth KH_BUILD=small``), the reset
-       check passes in Icarus. The top-level test has no result on it: two Verilator builds were stopped by a memory
-       guard in the conversion, after 3 and 7 minutes at 7.9 and 8.7 GB, when the machine's available memory fell
-       to 2 and 3 GB. On the netlist of the
-       earlier RTL (digest ``cb1520afbbb0``, 416,790 standard cells), with the cells renamed in groups of 1,000
-       instances per type, the Verilator conversion took 478 s and 9.2 GB, the compilation 896 s with 4 jobs, and
-       ``io_basic`` passed in 67 s. That build needs about 9 GB of free memory beside the other jobs of the
-       machine. The full size and the lean build have no netlist of this RTL, so neither check has run on them
-       (doc/synthesis.rst, "Gate-level runs").
+     - Missed. On the stitched netlist of this release at the full size (commit aaf9feb, 661,501 standard cells,
+       from ``make synth``), the reset check passes in Icarus (``make gates GATES_CHECKS=reset``). The top-level
+       test has no result on any netlist of this release. A run of it on that netlist was stopped in its Verilator
+       build when the disk of the machine filled. At the layout size, on the netlist of earlier RTL (digest
+       ``cb1520afbbb0``, 416,790 standard cells), with the cells renamed in groups of 1,000 instances per type, the
+       Verilator conversion took 478 s and 9.2 GB, the compilation 896 s with 4 jobs, and ``io_basic`` passed in
+       67 s. The lean build has no netlist, so neither check has run on it (doc/synthesis.rst, "Gate-level runs").
    * - About 30,000 cells per unit at the layout size
      - Missed by six units. Alone at the layout size (``make synth SYNTH_TOPS=<unit> KH_BUILD=small NUM_CORES=1``,
        with ``ABC_AREA=1`` for the area script) they give:

@@ -1439,6 +1439,17 @@ layout. The whole design has no layout at either size.
 Gate-level runs
 ~~~~~~~~~~~~~~~
 
+``make gates GATES_CHECKS=reset`` passes on the stitched netlist of the full
+size from the run on commit aaf9feb (RTL digest ``e0da47f524ab``, 661,501
+standard cells) under "Whole design at the full size". The simulation ran in
+101 s. After 8 cycles from unknown values 22 control outputs and every bit of
+``pm_clk_en_o`` were unknown, every control output was known after 16 cycles
+in reset and in every cycle up to the 2,000th after it, and at most 1,030 of
+the 1,088 payload bits stayed unknown. The top-level test has not run on
+this netlist.
+
+The runs below are on the layout size of older RTL.
+
 Both checks were run on the stitched netlist of the layout size from the run
 on commit 5692e07 (RTL digest ``ab8c0c5fab25``) under "Whole design at the
 layout size": the glue and the twelve unit netlists, 393,501 standard cells
@@ -1520,8 +1531,8 @@ Not run
 * The whole design was last synthesized at the layout size on commit
   5692e07, before the unit changes of commit aaf9feb.
 * The top-level test of ``make gates`` has not run to the end under the
-  script on any netlist, and neither check has run at the full size or on a
-  netlist of the RTL after commit 5692e07.
+  script on any netlist. The reset check has run at the full size on commit
+  aaf9feb only, and neither check has run on the lean build.
 * kh_pm, kh_irq, kh_regs, kh_pi, kh_cpl, kh_dmawr and kh_sqarb are the only
   units laid out under the split budgets (see "Layouts").
 * ``make pnr PNR_FROM_SYNTH=1`` has not been run to the end.
