@@ -12,21 +12,24 @@ Failing tests
 ===============================  ==========================================================
 Test                             Reason
 ===============================  ==========================================================
-top_cmd_rate                     4 KiB Writes complete one command per 132.2 host R cycles
+top_cmd_rate                     4 KiB Writes complete one command per 130.4 host R cycles
                                  not held back, and 4 KiB Reads at QD 128 over 16 queues
-                                 one per 130.0 host W cycles not held back, against one
+                                 one per 129.9 host W cycles not held back, against one
                                  per 128 (``dv/run_tests.py``). Each Write needs its
                                  64-byte SQ entry on the R channel beside its 128 payload
-                                 beats, so R allows one Write per 130 cycles at best. The
-                                 Writes gave 129.9 on the RTL before this release's unit
-                                 changes, and why they lost 2.3 cycles since has not been
-                                 found. Each Read's completion entry shares the W channel
-                                 with its payload, so W allows one Read per 128.5 cycles
-                                 at best, and all 146 completion bursts carried a single
-                                 entry. 512-byte Reads and Writes pass at one command per
-                                 47.6 cycles. Reads measured 129.9 in the last CI run.
-top_cmd_rate_lean                Writes at 132.8, Reads at 130.0 and 512-byte commands at
-                                 48.1 cycles, for the reasons of the default build.
+                                 beats, so R allows one Write per 130 cycles at best. Of
+                                 the idle R cycles (1.5%), 1.44% wait with the intake of
+                                 kh_dmard full, for a free stream context. Each Read's
+                                 completion entry shares the W channel with its payload,
+                                 and all 146 completion bursts carried a single entry, so
+                                 W allows one Read per 129 cycles. Merging entries of one
+                                 CQ would need each held for about 2,000 cycles at this
+                                 load, because the 16 CQs get an entry each in turn, and
+                                 would still leave 128.5. The figures move by about one
+                                 cycle between seeds. 512-byte Reads and Writes pass at
+                                 one command per 47.3 cycles.
+top_cmd_rate_lean                Writes at 130.2, Reads at 130.4 and 512-byte commands at
+                                 48.2 cycles, for the reasons of the default build.
 ===============================  ==========================================================
 
 Missed targets
@@ -39,11 +42,10 @@ Missed targets
    * - Target
      - Status
    * - One command per 128 cycles on 4 KiB Writes and Reads
-     - Missed in ``top_cmd_rate`` (``dv/run_tests.py``): 4 KiB Writes at one per 132.2 cycles (132.8 lean), against a
+     - Missed in ``top_cmd_rate`` (``dv/run_tests.py``): 4 KiB Writes at one per 130.4 cycles (130.2 lean), against a
        bound of one per 130 cycles that the SQ entries on the host R channel set, and 4 KiB Reads at one per 129.9
-       cycles (130.0 lean), against a bound of one per 128.5 cycles that the completion entries on the host W channel
-       set. The Writes reached 129.9 on the RTL before this release's unit changes. The command path itself sustains
-       one command per 47.6 cycles on 512-byte commands.
+       cycles (130.4 lean), against a bound of one per 129 cycles that single-entry completion bursts on the host W
+       channel set. The command path itself sustains one command per 47.3 cycles on 512-byte commands.
    * - 480 MHz at the ASAP7 slow corner
      - Met before placement at the full size. ``make synth SYNTH_JOBS=2 NUM_CORES=1`` on commit aaf9feb gives
        661,854 cells and 174.9 ps of setup slack at WC with no failing end (doc/synthesis.rst, "Whole design at the
