@@ -911,8 +911,8 @@ this design answers.
    * - CX-4
      - The round robin over ready Reads stays a 512-way arbiter, with no cost or reason given.
      - low
-     - Kept, because a round robin by tag serves the older Reads, which have more chunks ready, better than the
-       order of chunk 0. Its cells are given in doc/synthesis.rst.
+     - Replaced since by a queue of Reads in the order their chunk 0 became ready (``u_read_order`` in
+       kh_cmdctx_walk), so no 512-way arbiter is left.
      - ``top_perf_seq``
    * - SA-6
      - An abort compares SQID and CID several cycles before the pipeline sets the cancel bit. The tag retires, is
