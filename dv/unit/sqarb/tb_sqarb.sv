@@ -1268,15 +1268,8 @@ module tb_sqarb;
       // Deliver the entry of SQ 2, then clear
       sink_on = 1'b1;
       run_until_delivered_of(2);
-      direct_sq  = -1;
-      traffic_on = 1'b0;
-      fetch_en   = 1'b0;
-      repeat (5) @(negedge clk);
-      clr = 1'b1;
-      @(negedge clk);
-      clr = 1'b0;
-      model_clear();
-      @(negedge clk);
+      direct_sq = -1;
+      clear_between_runs();
     end
     for (int s = 2; s <= 5; s++) begin
       if (!stages_seen[s])
