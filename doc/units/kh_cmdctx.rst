@@ -91,7 +91,8 @@ No.  Check                                                              Status
 5    PRINFO: PRCHK nonzero on a PI type 0 namespace; in the lean build  Invalid Field in Command
      any PRINFO bit (Read, Write, Write Zeroes)
 6    PRP1 not dword aligned (Read, Write, DSM with PSDT 00b)            PRP Offset Invalid (00h/13h)
-7    CID of a command in flight on the same SQ                          Command ID Conflict (00h/03h)
+7    CID of a tracked command in flight on the same SQ (see             Command ID Conflict (00h/03h)
+     doc/interface.rst, window 1)
 8    SLBA + NLB at or beyond the namespace size, or past 2^64           LBA Out of Range (00h/80h)
      (Read, Write, Write Zeroes)
 9    host bytes above 4 KiB << MDTS (Read, Write)                       Invalid Field in Command
