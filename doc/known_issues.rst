@@ -12,24 +12,36 @@ Failing tests
 ===============================  ==========================================================
 Test                             Reason
 ===============================  ==========================================================
-top_cmd_rate                     4 KiB Writes complete one command per 130.4 host R cycles
-                                 not held back, and 4 KiB Reads at QD 128 over 16 queues
-                                 one per 129.9 host W cycles not held back, against one
-                                 per 128 (``dv/run_tests.py``). Each Write needs its
-                                 64-byte SQ entry on the R channel beside its 128 payload
-                                 beats, so R allows one Write per 130 cycles at best. Of
-                                 the idle R cycles (1.5%), 1.44% wait with the intake of
-                                 kh_dmard full, for a free stream context. Each Read's
-                                 completion entry shares the W channel with its payload,
-                                 and all 146 completion bursts carried a single entry, so
-                                 W allows one Read per 129 cycles. Merging entries of one
-                                 CQ would need each held for about 2,000 cycles at this
-                                 load, because the 16 CQs get an entry each in turn, and
-                                 would still leave 128.5. The figures move by about one
-                                 cycle between seeds. 512-byte Reads and Writes pass at
-                                 one command per 47.3 cycles.
-top_cmd_rate_lean                Writes at 130.2, Reads at 130.4 and 512-byte commands at
-                                 48.2 cycles, for the reasons of the default build.
+top_cmd_rate                     Over seeds 1 to 8, 4 KiB Writes at QD 128 over 16 queues
+                                 complete one command per 129.1 to 132.8 host R cycles not
+                                 held back (130.4 at seed 1), and 4 KiB Reads one per 129.4
+                                 to 130.2 host W cycles not held back (129.9 at seed 1),
+                                 against one per 128 (``dv/run_tests.py``). ``make test``
+                                 runs seed 1; seeds 2 to 8 were run with its binary and
+                                 ``+verilator+seed+N``. Each Write needs its 64-byte SQ
+                                 entry on the R channel beside its 128 payload beats, so R
+                                 allows one Write per 130 cycles at best over a long run.
+                                 The Write figures spread over 3.7 cycles between seeds
+                                 (4.5 lean), the Read figures over 0.8 (1.4 lean). The
+                                 window of about 19,000 open cycles holds 142 to 147
+                                 completions, so one completion moves the figure by 0.9
+                                 cycles, and a window can count Writes whose data came
+                                 before it (seed 7 counts 147 completions against 18,836 R
+                                 beats, enough for 144.9 Writes). R is idle for 0.5% to
+                                 1.5% of its open cycles over these seeds (0.2% to 2.1%
+                                 lean), 93% or more of them (86% lean) with the intake of
+                                 kh_dmard full, waiting for a free stream context. Each
+                                 Read's completion entry shares the W channel with its
+                                 payload, and every completion burst carried a single
+                                 entry, so W allows one Read per 129 cycles. Merging
+                                 entries of one CQ would need each held for about 2,000
+                                 cycles at this load, because the 16 CQs get an entry each
+                                 in turn, and would still leave 128.5. 512-byte Reads and
+                                 Writes pass at one command per 46.9 to 48.2 cycles.
+top_cmd_rate_lean                Over seeds 1 to 8, Writes at 129.4 to 133.9 (130.2 at seed
+                                 1), Reads at 129.2 to 130.6 (130.4) and 512-byte commands
+                                 at 47.3 to 48.5 cycles, for the reasons of the default
+                                 build.
 ===============================  ==========================================================
 
 Missed targets
@@ -42,10 +54,11 @@ Missed targets
    * - Target
      - Status
    * - One command per 128 cycles on 4 KiB Writes and Reads
-     - Missed in ``top_cmd_rate`` (``dv/run_tests.py``): 4 KiB Writes at one per 130.4 cycles (130.2 lean), against a
-       bound of one per 130 cycles that the SQ entries on the host R channel set, and 4 KiB Reads at one per 129.9
-       cycles (130.4 lean), against a bound of one per 129 cycles that single-entry completion bursts on the host W
-       channel set. The command path itself sustains one command per 47.3 cycles on 512-byte commands.
+     - Missed in ``top_cmd_rate`` (``dv/run_tests.py``), over seeds 1 to 8: 4 KiB Writes at one per 129.1 to 132.8
+       cycles (129.4 to 133.9 lean), against a bound of one per 130 cycles over a long run that the SQ entries on
+       the host R channel set, and 4 KiB Reads at one per 129.4 to 130.2 cycles (129.2 to 130.6 lean), against a
+       bound of one per 129 cycles that single-entry completion bursts on the host W channel set. The command path
+       itself sustains one command per 46.9 to 48.5 cycles on 512-byte commands.
    * - 480 MHz at the ASAP7 slow corner
      - Met before placement at the full size. ``make synth SYNTH_JOBS=2 NUM_CORES=1`` on commit aaf9feb gives
        661,854 cells and 174.9 ps of setup slack at WC with no failing end (doc/synthesis.rst, "Whole design at the
@@ -314,14 +327,15 @@ Weaknesses found by reasoning or by probes
        at the cap but pass on a copy of the RTL that scrubs only cancelled Reads (SQ-3). The ``media`` unit test
        reaches it and fails on that copy.
    * - kh_dmard
-     - The drain prefers a stream whose head chunk is fully issued, but once it has started a chunk it stays with
-       it, so a chunk whose later bursts wait for tags can still idle the R channel. In the Writes of
-       ``top_perf_seq`` the probe class "no read tag, drain waits for the burst at its head" takes 1.77% to 3.30%
-       of the open R cycles with seeds 1 to 3 in both builds (Writes at 95.6% to 97.8%). Under the interleaved R
-       data of ``top_cmd_rate`` every idle R cycle of the 4 KiB Writes waits for a free stream context, while
-       finished commands hold their tags and contexts. A drain pick that prefers, among fully issued commands,
-       the one with the fewest bursts still arriving brought those Writes from 132.2 to 130.3 cycles at seed 1 on
-       the RTL before the reorder bank changes, but its timing was not measured and it is not in the design.
+     - The drain prefers a stream whose head chunk is fully issued, but once it has started a chunk it stays with it,
+       so a chunk whose later bursts wait for tags can still idle the R channel. In the Writes of ``top_perf_seq`` the
+       probe class "no read tag, drain waits for the burst at its head" takes up to 3.33% of the open R cycles with
+       seeds 1 to 3 in both builds (none at seed 1 in the default build; Writes at 95.7% to 99.9%). Under the
+       interleaved R data of ``top_cmd_rate`` 86% or more of the idle R cycles of the 4 KiB Writes (seeds 1 to 8, both
+       builds) wait for a free stream context, while finished commands hold their tags and contexts. A drain pick that
+       prefers, among fully issued commands, the one with the fewest bursts still arriving was run on seed 1 only, on
+       the RTL before the reorder bank changes (130.3 cycles against 132.2 without it). One seed cannot tell that from
+       the spread between seeds, its timing was not measured, and it is not in the design.
    * - kh_sqarb
      - An SQ that sleeps on a full CQ is woken by every posting to that CQ, although a posting lowers the free count
        and the outstanding count alike, and by every CQ head doorbell of it, refused ones included. Each wake costs

@@ -995,38 +995,22 @@ with a full CQ                                      SQ still holds entries to th
                                                     ``pm_clk_en_o`` bit stays low to the end of a 3,000-cycle hold
 ==========================  ======================  ==================================================================
 
-The ``make test`` of the last ``.ci/run`` measured the figures below in the default build.
+The figures of the requirement targets are given in README.rst, "Measured results". ``top_arb_wrr`` measures
+grant shares of 57.1%, 28.6% and 14.3% in both builds, against the weight shares for HPW 7, MPW 3 and LPW 1 of
+57.1%, 28.6% and 14.3%; these are not requirement targets, and the test accepts 10% of each share either way.
 
-==========================================  ==============  ==========================
-Figure                                      Target          Measured by
-==========================================  ==============  ==========================
-4 KiB Writes, one per 129.1 cycles          128 cycles      ``top_cmd_rate``
-512-byte Reads and Writes, one per 48.2     128 cycles      ``top_cmd_rate``
-WRR grant shares 57.2%, 28.6%, 14.2%        weight shares   ``top_arb_wrr``
-sequential Read payload (host W), 84.9%     at least 90%    ``top_perf_seq``
-sequential Write payload (host R), 94.7%    at least 90%    ``top_perf_seq``
-random Read payload (host W), 99.3%         at least 85%    ``top_perf_rand``
-bank selects, 512-byte blocks, 1.000x       at most 1.05x   ``top_bank_ratio``
-clock enables low, worst 15 cycles          32 cycles       ``top_idle_power``
-doorbell to kh_sqarb request, worst 3       4 cycles        ``top_idle_power``
-==========================================  ==============  ==========================
-
-The arbitration figures are not requirement targets. The weight shares for HPW 7, MPW 3 and LPW 1 are 57.1%,
-28.6% and 14.3%, and ``top_arb_wrr`` accepts 10% of each share either way.
-
-The rows below were added after that run. They were first measured with ``python3 dv/run_tests.py NAME`` on seed
-1, in both builds where the test runs in both, on the RTL before this release's unit changes, where each of them
-failed. The last column gives the figures of the last ``.ci/run`` of this release (``make test``).
+The rows below were first measured with ``python3 dv/run_tests.py NAME`` on seed 1, in both builds where the test
+runs in both, on RTL before the fixes that they check, where each of them failed. The last column gives the
+figures of the same command on this RTL.
 
 =========================================  ====================  ==============  ====================================
 Figure (default build, lean build)         Before                Target          This release
 =========================================  ====================  ==============  ====================================
-4 KiB Reads, cycles per command            130.0 and 129.2       128             130.0 and 130.5 (``top_cmd_rate``)
-PRP Read latency beside the SGL walk,      +32,055               below +480      -3 (``top_sgl_list_stall``)
+PRP Read latency beside the SGL walk,      +32,055               below +480      -4 (``top_sgl_list_stall``)
 mean growth in cycles
-PRP Write latency beside the SGL walk,     +22,679               below +480      -28 (``top_sgl_list_stall``)
+PRP Write latency beside the SGL walk,     +22,679               below +480      -30 (``top_sgl_list_stall``)
 mean growth in cycles
-worst return to full depth after an        20,028 and 20,533     none given      34 and 36, 60 of 60 aborts
+worst return to full depth after an        20,028 and 20,533     none given      35 and 34, 60 of 60 aborts
 aborted Write, in cycles                                                         (``top_abort_tag_return``)
 =========================================  ====================  ==============  ====================================
 
@@ -1035,16 +1019,10 @@ the sleep of kh_sqarb on a full CQ it passes in both builds (``python3 dv/run_te
 request is low 15 cycles after the last entry's B in 8 of 8 rounds, and ``pm_clk_en_o[0]`` rises 2 cycles after the
 W handshake of the head doorbell.
 
-Note that a Read's completion entries share the host W channel with its payload. A 4 KiB Read needs 128 payload
-beats and its entry needs one beat of a single-entry burst, or half a beat when eight entries go out in one burst,
-so the W channel allows one 4 KiB Read per 128.5 to 129 cycles, and the 4 KiB Read measure of ``top_cmd_rate``
-cannot reach one per 128. In the first run the W channel carried 18,844 beats in 18,984 open cycles, 146 of them
-in completion bursts of one entry each.
-
 In ``top_abort_tag_return`` on the RTL before the counted fence, the level came back to full depth within 20 cycles
 of every completion B without an abort, and after the B of an aborted Write only after thousands of cycles (mean
 7,959 and 8,050 cycles), or not at all while traffic ran (1 of 60 aborts in the default build, 36 of 60 in the lean
-build). With the counted fence of kh_cmdctx the level came back within 34 and 36 cycles of every aborted Write's B.
+build).
 
 ``top_disable_full`` fills the tag pool with Flush and Write Zeroes, whose completions wait for the held-off AW.
 ``top_tag_fill_mixed`` fills it with Reads and Writes, which also hold media contexts and walkers. Because the block
