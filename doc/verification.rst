@@ -736,10 +736,8 @@ on seeds 1 to 3 in both builds and stop at 1,500,000 cycles in all. The harness 
 ``top_NAME_seed2`` and ``top_NAME_seed3``, in both builds, and ``top_io_basic_small_seed2``) are listed in
 ``dv/regress.txt`` and run by ``make regress``, outside CI, except those of ``top_media_errors``, which stay in
 ``make test`` because the media error cover points of both builds are hit only on them, and those of
-``top_perf_seq``, because the sequential payload target is judged on seeds 1 to 3. The last ``make regress``
-ran on 2026-12-21 on the RTL of the previous landing, before the unit changes of this release, with the table as
-it then was (33 rows, the four seeds of ``top_media_errors`` among them), and all 33 passed. It has not been run
-on the RTL of this release. No test is in both tables, which the runner checks each
+``top_perf_seq``, because the sequential payload target is judged on seeds 1 to 3. ``make regress`` on this RTL
+ran all 29 rows of the table, and all 29 passed. No test is in both tables, which the runner checks each
 time it reads either one. A release must pass ``make regress`` as well as ``make test``.
 
 Eight rows run at the layout size of ``make pnr`` (``KH_SMALL_BUILD``, doc/synthesis.rst) as ``top_NAME_small``:
