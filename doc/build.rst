@@ -87,7 +87,7 @@ reads, so no kind can be left out. The following keep the total down:
 * the baseline of ``make mutants`` runs all its tests in one call of the
   runner, in the build folder of ``make test``, so it reuses those builds.
 
-The last run of ``.ci/run`` was made on a clean clone of commit 245012c, on an 8-core machine with 24 GiB of memory
+The last 8-core run of ``.ci/run`` was made on a clean clone of commit 245012c, on a machine with 24 GiB of memory
 (``KH_TEST_JOBS=8``, ``KH_BUILD_JOBS=4``), with nothing else running. Every target passed, in 1,821 s in all, inside
 the half hour that CI aims at.
 
@@ -109,24 +109,25 @@ which points to a slower machine rather than more work. The tests took 7,783 s o
 there.
 
 The last run pinned to two cores with ``taskset -c 0,1`` (so ``nproc`` gave 2, ``KH_TEST_JOBS=2`` and
-``KH_BUILD_JOBS=2``) was made on a clean clone of commit 0c39eba, while the other six cores ran a layout and test
-builds. Every target passed, and the whole run took 4,561 s (76 minutes), inside the 100 minutes that a 2-core
-machine allows.
+``KH_BUILD_JOBS=2``) was made on a clean clone of commit 07d38a6, which has the RTL and tests of this release,
+while the other six cores ran ``make regress`` for its first 8 minutes and were idle after that. Every target
+passed, and the whole run took 4,517 s (75 minutes), inside the 100 minutes that a 2-core machine allows.
 
 =================  ===========  =============================================
 Target             Time         Note
 =================  ===========  =============================================
-``make lint``      690 s        in the background
-``make test``      3,883 s      314 tests, 312 passed and 2 listed failures
+``make lint``      301 s        in the background
+``make test``      3,888 s      318 tests, 316 passed and 2 listed failures
 ``make coverage``  9 s          reused the runs of ``make test``
-``make elab``      1,137 s      in the background
-``make formal``    967 s        in the background
-``make mutants``   667 s        30 rows
-whole run          4,561 s      including the package install
+``make elab``      304 s        in the background
+``make formal``    280 s        in the background
+``make mutants``   617 s        30 rows, 29 killed and 1 waived
+whole run          4,517 s      including the package install
 =================  ===========  =============================================
 
-In that run the tests took 5,602 s of run time. The four longest tests, ``top_prp_list_error`` and
-``top_random_prp`` in both builds, took 217 s to 241 s each. A clean clone has no times of earlier runs, so the
+In that run the tests took 5,463 s of run time and the two top-level builds 398 s each. The four longest tests,
+``top_prp_list_error`` and ``top_random_prp`` in both builds, took 165 s to 198 s each. A clean clone has no times
+of earlier runs, so the
 runner starts its tests in the order of their time-outs. The random top-level tests run at about 6,000 cycles per
 CPU second with coverage at ``-O1``. ``-O2`` and a run without coverage have not been measured.
 

@@ -107,11 +107,6 @@ Missed targets
        keeps them in flops. kh_dmard would lose about 2,200 more cells if it cut the next burst only for the
        context that its issue stage picks, but that version missed the clock by 18.4 ps with the area script and
        was not kept.
-   * - CI under 100 minutes on 2 cores
-     - Not measured on the last commits. A run of ``.ci/run`` pinned to 2 cores (``taskset -c 0,1``) on a clean
-       clone of commit 0c39eba passed in 4,561 s, 24 minutes inside the limit (doc/build.rst, "Time in CI"). The
-       changes after it added 2 top-level and 2 unit test rows that run for seconds, and the 2-core time of the
-       last commit has not been measured.
 
 Features not built
 ------------------
