@@ -126,10 +126,9 @@ whole run          4,517 s      including the package install
 =================  ===========  =============================================
 
 In that run the tests took 5,463 s of run time and the two top-level builds 398 s each. The four longest tests,
-``top_prp_list_error`` and ``top_random_prp`` in both builds, took 165 s to 198 s each. A clean clone has no times
-of earlier runs, so the
-runner starts its tests in the order of their time-outs. The random top-level tests run at about 6,000 cycles per
-CPU second with coverage at ``-O1``. ``-O2`` and a run without coverage have not been measured.
+``top_prp_list_error`` and ``top_random_prp`` in both builds, took 165 s to 198 s each. A clean clone has no times of
+earlier runs, so the runner starts its tests in the order of their time-outs. The random top-level tests run at about
+6,000 cycles per CPU second with coverage at ``-O1``. ``-O2`` and a run without coverage have not been measured.
 
 The two builds
 --------------
