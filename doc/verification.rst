@@ -994,8 +994,8 @@ with a full CQ                                      SQ still holds entries to th
 ==========================  ======================  ==================================================================
 
 The figures of the requirement targets are given in README.rst, "Measured results". ``top_arb_wrr`` measures
-grant shares of 57.1%, 28.6% and 14.3% in both builds, against the weight shares for HPW 7, MPW 3 and LPW 1 of
-57.1%, 28.6% and 14.3%; these are not requirement targets, and the test accepts 10% of each share either way.
+grant shares equal, to one decimal, to the weight shares for HPW 7, MPW 3 and LPW 1 (57.1%, 28.6% and 14.3%) in both
+builds. These are not requirement targets, and the test accepts 10% of each share either way.
 
 The rows below were first measured with ``python3 dv/run_tests.py NAME`` on seed 1, in both builds where the test
 runs in both, on RTL before the fixes that they check, where each of them failed. The last column gives the
